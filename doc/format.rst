@@ -1,0 +1,473 @@
+Rossland-VENC bitstream format
+==============================
+
+A Rossland-VENC frame is one intra-coded picture. It is stored as a frame
+header, a slice table and the slice data, in that order, in one contiguous
+buffer. Every slice is coded on its own: its coefficients are quantized at
+one scale chosen for that slice, and its entropy coder and DC predictor start
+from fixed values. A decoder can therefore decode any slice from the frame
+header, the slice table and the slice's own bytes.
+
+This document is the specification that the RTL, the reference model and
+the tests are checked against. Everything that bit-exactness depends on is
+given here, and a decoder can be written from it alone.
+
+Conventions
+-----------
+
+Integers in headers and tables of the bitstream are unsigned and big-endian.
+Within the coded data, bits are written most significant bit first: the
+first bit of a code goes to bit 7 of its byte. ``x >> n`` is an arithmetic
+shift right (floor division by 2^n), ``bitlen(v)`` is the number of bits of
+an unsigned integer (``bitlen(0) = 0``, ``bitlen(1) = 1``, ``bitlen(5) = 3``),
+and ``ceil(a / b)`` is rounded up. "Ones" and "a zero" in a code mean literal
+bits.
+
+Pictures, macroblocks and slices
+--------------------------------
+
+A picture is W x H luma samples with 2 <= W <= 8192 and 1 <= H <= 4320 (the
+interface document gives the sizes that the block accepts). Chroma is 4:2:2
+(each chroma plane ``ceil(W/2)`` x H, W may be odd) or 4:4:4 (W x H). Samples are 10 or 12
+bits.
+
+The picture is divided into macroblocks of 16 x 16 luma samples and the
+chroma samples at the same place: ``mb_cols = ceil(W / 16)`` and
+``mb_rows = ceil(H / 16)``. Samples beyond the right or bottom picture edge
+are taken from the last column and the last line of the same plane (edge
+replication), first to the right, then down. In 4:2:2 each chroma plane is
+replicated from its own last column.
+
+A macroblock row is divided into slices of ``slice_mbs = 2^slice_log2``
+macroblocks (1, 2, 4 or 8) from left to right. When ``mb_cols`` is not a
+multiple of ``slice_mbs``, the last slice of every row is narrower and holds
+the remaining ``mb_cols mod slice_mbs`` macroblocks. Slices are numbered in
+raster order from 0: ``slices_per_row = ceil(mb_cols / slice_mbs)`` and the
+frame has ``num_slices = slices_per_row * mb_rows`` slices. At 8192 x 4320
+with single-macroblock slices this is 138,240 slices, the largest count.
+
+Frame layout
+------------
+
+.. list-table:: Frame
+   :header-rows: 1
+
+   * - Byte offset
+     - Size
+     - Content
+   * - 0
+     - 160
+     - Frame header
+   * - 160
+     - ``table_bytes = 32 * ceil(2 * num_slices / 32)``
+     - Slice table: one 16-bit size per slice, then zero bytes up to the end
+   * - ``data_offset = 160 + table_bytes``
+     - sum of slice sizes
+     - Slices 0, 1, 2 ... back to back, each starting on a byte
+
+The frame size is ``data_offset`` plus the sum of the slice sizes. Entry j of
+the slice table is the size of slice j in bytes, slice header included, so
+slice j starts at ``data_offset`` plus the sizes of slices 0 to j-1.
+
+.. list-table:: Frame header (160 bytes)
+   :header-rows: 1
+
+   * - Offset
+     - Bytes
+     - Field
+   * - 0
+     - 4
+     - Magic, the ASCII bytes ``RSLV``
+   * - 4
+     - 1
+     - Format version, 1
+   * - 5
+     - 1
+     - Chroma format: 0 for 4:2:2, 1 for 4:4:4
+   * - 6
+     - 1
+     - Bit depth: 10 or 12
+   * - 7
+     - 1
+     - ``slice_log2`` (0 to 3)
+   * - 8
+     - 2
+     - Width W
+   * - 10
+     - 2
+     - Height H
+   * - 12
+     - 4
+     - ``num_slices``
+   * - 16
+     - 4
+     - Frame size in bytes
+   * - 20
+     - 4
+     - ``data_offset``
+   * - 24
+     - 8
+     - Zero
+   * - 32
+     - 64
+     - Luma quantization matrix, entry ``w[v][u]`` at offset ``32 + 8v + u``
+   * - 96
+     - 64
+     - Chroma quantization matrix, entry at offset ``96 + 8v + u``
+
+Matrix entries are 1 to 255. ``v`` is the vertical and ``u`` the horizontal
+frequency.
+
+Slice header
+------------
+
+Every slice starts with a 4-byte header:
+
+.. list-table:: Slice header (4 bytes)
+   :header-rows: 1
+
+   * - Offset
+     - Bytes
+     - Field
+   * - 0
+     - 1
+     - Scale index s, 1 to 64
+   * - 1
+     - 1
+     - Zero
+   * - 2
+     - 2
+     - ``luma_bytes``, the size of the luma data
+
+The luma data follows the header and the chroma data follows the luma data.
+The chroma data size is the slice size less 4 less ``luma_bytes``. No field
+depends on another slice.
+
+Sample domain
+-------------
+
+Before the transform every sample is brought to 12 bits and centred:
+``x = (sample << (12 - bit_depth)) - 2048``, so x lies in [-2048, 2047] for
+both bit depths. A 10-bit sample uses only the low 10 bits of its 16-bit
+container and a 12-bit sample the low 12 bits; the upper bits are ignored.
+
+Forward transform
+-----------------
+
+(The DCT designer completes this section.) The transform maps the 8 x 8
+block ``x[y][x]`` to coefficients ``C[v][u]``, signed integers in
+[-16384, 16383] that approximate the orthonormal two-dimensional DCT-II,
+rounded.
+
+Quantizer
+---------
+
+Each coefficient is quantized with the matrix entry ``w`` at its position
+(luma matrix for luma blocks, chroma matrix for Cb and Cr) and the slice's
+scale s. The quantizer step is ``w * M(s) / 16``, where M is the scale
+table:
+
+.. list-table:: Scale table M(s)
+   :header-rows: 1
+
+   * - s
+     - M(s)
+   * - 1 to 8
+     - 16, 17, 19, 21, 23, 25, 27, 29
+   * - 9 to 16
+     - 32, 35, 38, 41, 45, 49, 54, 59
+   * - 17 to 24
+     - 64, 70, 76, 83, 91, 99, 108, 117
+   * - 25 to 32
+     - 128, 140, 152, 166, 181, 197, 215, 235
+   * - 33 to 40
+     - 256, 279, 304, 332, 362, 395, 431, 470
+   * - 41 to 48
+     - 512, 558, 609, 664, 724, 790, 861, 939
+   * - 49 to 56
+     - 1024, 1117, 1218, 1328, 1448, 1579, 1722, 1878
+   * - 57 to 64
+     - 2048, 2233, 2435, 2656, 2896, 3158, 3444, 3756
+
+M(s) is ``round(16 * 2^((s-1)/8))``, so neighbouring scales differ by about
+9%. The division is replaced by two reciprocals, one per matrix entry and one
+per scale:
+
+``RW(w) = (65536 + (w >> 1)) div w`` for w = 1 to 255 (17 bits)
+
+``RS(s) = (1048576 + (M(s) >> 1)) div M(s)`` for s = 1 to 64 (17 bits)
+
+where ``div`` is integer division of non-negative numbers. For a
+coefficient C, with ``a = |C|``:
+
+``p = (a * RW(w)) >> 12``
+
+``m = min((p * RS(s) + 393216) >> 20, 16383)``
+
+and the level is ``L = m`` for ``C >= 0`` and ``L = -m`` otherwise. The
+constant 393216 is 3/8 of 2^20, a rounding offset that widens the zero bin.
+|L| never exceeds 16383. Both reciprocal tables are constants of the design,
+so no division is done in hardware.
+
+Blocks and scan
+---------------
+
+Each slice is coded as two components: luma and chroma. The blocks of a
+component are numbered in the order below, macroblock by macroblock from the
+left of the slice, where T, B, L and R stand for top, bottom, left and right
+8 x 8 blocks of the macroblock's area in that plane.
+
+.. list-table:: Block numbering inside macroblock m of a slice
+   :header-rows: 1
+
+   * - Component
+     - Blocks per macroblock
+     - Order
+   * - Luma
+     - 4
+     - 4m: TL, 4m+1: TR, 4m+2: BL, 4m+3: BR
+   * - Chroma 4:2:2
+     - 4
+     - 4m: Cb T, 4m+1: Cr T, 4m+2: Cb B, 4m+3: Cr B
+   * - Chroma 4:4:4
+     - 8
+     - 8m: Cb TL, Cr TL, Cb TR, Cr TR, Cb BL, Cr BL, Cb BR, 8m+7: Cr BR
+
+Blocks 2i and 2i+1 of a component always form a pair: the left and right
+luma blocks of one macroblock line, or the Cb and Cr blocks at the same
+place. A component of a slice of ``mbs`` macroblocks has N blocks, with
+``N = 4 * mbs`` for luma and 4:2:2 chroma and ``N = 8 * mbs`` for 4:4:4
+chroma.
+
+Within a block, positions are visited in the zigzag order of the table
+below, which gives for each scan position p = 0 to 63 the raster index
+``8v + u``:
+
+::
+
+   0  1  8 16  9  2  3 10 17 24 32 25 18 11  4  5
+  12 19 26 33 40 48 41 34 27 20 13  6  7 14 21 28
+  35 42 49 56 57 50 43 36 29 22 15 23 30 37 44 51
+  58 59 52 45 38 31 39 46 53 60 61 54 47 55 62 63
+
+The scan of a component interleaves its blocks: scan index
+``i = p * N + k`` holds position p of block k. The first N entries are the DC
+coefficients of blocks 0 to N-1 in order, followed by position 1 of every
+block, then position 2, and so on. Pairs stay neighbours in the scan, which
+is what the hardware's 32-bit coefficient pairs rely on.
+
+Component data
+--------------
+
+A component's data is its DC tokens followed by its AC tokens, written as
+one bit string and padded with zero bits to a whole byte. Three adaptive
+chains code the data: a DC chain, a run chain and a level chain. Each chain
+has a state of 3 bits (0 to 7), and every chain and the DC predictor restart
+at the start of each component of each slice, with the DC state at 3 and the
+run and level states at 0.
+
+DC tokens
+~~~~~~~~~
+
+Let ``D_k`` be the quantized DC level of block k. The prediction of block k
+is ``D_(k-2)`` for k >= 2 and 0 for blocks 0 and 1, so the left and right
+luma blocks and the Cb and Cr blocks are each predicted from their own
+kind. The difference ``d = D_k - pred`` is mapped to an unsigned value
+``v = 2d`` for d >= 0 and ``v = -2d - 1`` for d < 0 (at most 65,532), which
+is coded with the DC code of the current DC state. The DC state is then
+updated with v.
+
+AC tokens
+~~~~~~~~~
+
+The AC part of the scan, indices N to 64N-1, holds ``total = 63N``
+coefficients. It is coded as a sequence of tokens. Each token stands for a
+run of r zero coefficients (r >= 0) followed by one nonzero level L. A token
+is coded as the run code of r, the level code of ``|L| - 1``, then one sign
+bit (1 for negative), unless the token escape applies. After the token the
+run state is updated with r and the level state with ``|L| - 1``.
+
+When the coefficients after the last nonzero one are all zero, an end run
+closes the component: the run code of the number of those zeros, with no
+level and no sign. A decoder knows the end has been reached when its scan
+position equals ``total``, either after a token or after an end run. A
+component whose last AC coefficient is nonzero has no end run, and one whose
+AC coefficients are all zero is only an end run of ``63N``.
+
+Code families
+~~~~~~~~~~~~~
+
+All codes are built from one hybrid code ``H(v; k, R)`` of an unsigned value
+v with a Golomb-Rice parameter k and a Rice limit R:
+
+- With ``q = v >> k``: if ``q < R`` the code is q ones, a zero and the low k
+  bits of v. It has ``q + 1 + k`` bits and q leading ones.
+- Otherwise let ``u = v - (R << k)``, ``t = (u >> k) + 1`` and
+  ``n = bitlen(t) - 1``. The code is ``R + n`` ones, a zero, the low n bits
+  of t and the low k bits of u. It has ``R + 2n + 1 + k`` bits and ``R + n``
+  leading ones. This is an exp-Golomb code of ``u >> k`` behind the Rice
+  prefix.
+
+The parameter k of every code is the state of its chain.
+
+.. list-table:: Code families
+   :header-rows: 1
+
+   * - Code
+     - Rice limit R
+     - Regular when
+     - Escape
+   * - DC
+     - 3
+     - fewer than 16 leading ones and at most 32 bits
+     - 16 ones, then v in 16 bits (32 bits)
+   * - Run, inside a token
+     - 2
+     - fewer than 5 leading ones, and the whole token at most 32 bits
+     - token escape: 5 ones, r in 12 bits, ``|L| - 1`` in 14 bits, sign (32
+       bits)
+   * - Run, end run
+     - 2
+     - fewer than 5 leading ones
+     - 5 ones, then r in 12 bits (17 bits)
+   * - Level
+     - 3
+     - as part of a regular token
+     - (only through the token escape)
+
+A regular token is its run code, level code and sign bit, and it is used only
+when its run code has fewer than 5 leading ones and the three parts add up to
+at most 32 bits. Otherwise the token is coded with the token escape. A
+decoder that reads 5 leading ones at the start of a run code takes the escape
+form: it reads r in 12 bits, and unless that run reaches ``total`` it then
+reads ``|L| - 1`` in 14 bits and the sign. The escapes do not change how the
+states are updated.
+
+No code, token or escape is longer than 32 bits.
+
+Adaptation
+~~~~~~~~~~
+
+After a DC value, run or level value v is coded, its chain moves from state
+S to
+
+``S' = (S + min(bitlen(v), 8)) >> 1``
+
+which is at most 7. The next state depends only on the current state and
+the value just coded. The table gives S' for every state and every
+``b = min(bitlen(v), 8)``:
+
+::
+
+   S\b  0 1 2 3 4 5 6 7 8
+   0    0 0 1 1 2 2 3 3 4
+   1    0 1 1 2 2 3 3 4 4
+   2    1 1 2 2 3 3 4 4 5
+   3    1 2 2 3 3 4 4 5 5
+   4    2 2 3 3 4 4 5 5 6
+   5    2 3 3 4 4 5 5 6 6
+   6    3 3 4 4 5 5 6 6 7
+   7    3 4 4 5 5 6 6 7 7
+
+Sizes and bounds
+----------------
+
+A component is ``ceil(bits / 8)`` bytes, where bits is the sum of the lengths
+of its DC tokens, AC tokens and end run. The slice size is 4 plus the luma
+and the chroma bytes. Because every token is at most 32 bits and a component
+has at most 64 codes per block, luma takes at most 8,192 bytes at 8
+macroblocks, 4:2:2 chroma 8,192 and 4:4:4 chroma 16,384. The largest slice
+is therefore 16,388 bytes in 4:2:2 and 24,580 bytes in 4:4:4, within the
+16-bit slice table entry.
+
+Rate control
+------------
+
+The descriptor gives a frame byte target T. The rate control spreads the
+bytes left after the header and the slice table over the slices and chooses
+one scale per slice. The rules below are part of the format, because the
+reference model reproduces the encoder's choices exactly.
+
+Base budget
+~~~~~~~~~~~
+
+``b = (T - data_offset) div num_slices``, an unsigned integer division. A
+descriptor whose T or output buffer size is smaller than ``data_offset`` is
+invalid, so b is never negative.
+
+Budget of each slice
+~~~~~~~~~~~~~~~~~~~~
+
+Let ``size(i)`` be the coded size of slice i in bytes. For slice j the
+remaining amount is
+
+``A(j) = (j + 1) * b - (size(0) + ... + size(j-2)) - max(B(j-1), 0)``
+
+with ``B(-1) = 0`` and an empty sum for j < 2, and the budget granted is
+
+``B(j) = A(j)`` if ``A(j) <= b``, otherwise ``B(j) = b + ((A(j) - b) >> 1)``.
+
+All quantities are signed integers of at least 40 bits. The size of slice j-1
+is left out on purpose, because the hardware decides slice j before slice
+j-1's size is known. The part of A(j) above the base that is not granted
+stays in the sums and reaches slice j+1, so unspent bytes reach every later
+slice, an overrun is taken from later budgets, and no byte is offered twice.
+
+Scale selection
+~~~~~~~~~~~~~~~
+
+A scale s fits slice j when the slice coded at s is at most B(j) bytes. The
+chosen scale is defined by a two-pass procedure:
+
+1. Coarse pass. ``s_c`` is the smallest of 8, 16, 24, ... 64 that fits, or
+   64 if none fits.
+2. Fine pass. The chosen scale is the smallest of ``s_c - 7`` to ``s_c``
+   that fits, or ``s_c`` if none of them fits (which happens only when
+   ``s_c = 64`` does not fit).
+
+When the size of the slice does not rise with the scale, the chosen scale is
+the smallest fitting scale in 1 to 64. Adaptive codes can make the size rise
+by a few bits from one scale to the next, and then a scale below the coarse
+bracket may also fit without being tried. The encoder and the reference
+model both follow the procedure above, and the reference model reports how
+often a smaller scale would have fit.
+
+Decoding
+--------
+
+A decoder reads the header, the slice table and each slice, decodes the DC
+and AC tokens of each component into levels, dequantizes each level as
+``L * w * M(s) / 16``, applies the inverse orthonormal DCT in double
+precision, adds 2048, rounds, clips to [0, 4095] and shifts right by
+``12 - bit_depth`` with rounding (adding ``2^(11 - bit_depth)`` before a
+10-bit shift, then clipping to [0, 1023]). Only the coded picture area is
+output. The reference model's decoder does exactly this.
+
+Data rates and test matrices
+----------------------------
+
+The tests and the targets use three data rates, given in bits per luma pixel
+of the picture (``T = floor(W * H * rate / 8)`` bytes):
+
+.. list-table:: Data rates
+   :header-rows: 1
+
+   * - Rate
+     - 4:2:2 10-bit
+     - 4:4:4 12-bit
+   * - Low
+     - 1.5
+     - 2.25
+   * - Middle
+     - 3
+     - 4.5
+   * - High
+     - 6
+     - 9
+
+The tests use the matrix ``w[v][u] = 4 + ((u + v) >> 1)`` for both luma and
+chroma unless a test says otherwise. The mean slice fill is the mean over the
+slices of a frame of ``min(size(j) / B(j), 1)``, taken over the slices whose
+budget is positive and whose chosen scale is above 1, because a slice coded
+at scale 1 cannot spend more. The fill figures also state the share of
+slices that this leaves out.
