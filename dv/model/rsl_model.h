@@ -1,0 +1,148 @@
+/* Rossland-VENC reference model */
+#ifndef RSL_MODEL_H
+#define RSL_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Result codes */
+#define RSL_OK 0
+#define RSL_OVERFLOW 3
+#define RSL_INVALID 5
+
+/* Format limits */
+#define RSL_FRAME_HDR_BYTES 160
+#define RSL_SLICE_HDR_BYTES 4
+#define RSL_NUM_SCALES 64
+#define RSL_LEVEL_MAX 16383
+#define RSL_MAX_WIDTH 8192
+#define RSL_MAX_HEIGHT 4320
+#define RSL_MAX_SLICE_MBS 8
+
+typedef struct {
+  int width, height;              /* luma samples */
+  int chroma444;                  /* 0: 4:2:2, 1: 4:4:4 */
+  int bit_depth;                  /* 10 or 12 */
+  int slice_mbs;                  /* 1, 2, 4, 8 */
+  uint8_t matrix_y[64], matrix_c[64]; /* raster order v*8+u */
+  uint32_t target;                /* frame byte target */
+  uint32_t out_size;              /* output buffer size in bytes */
+} rsl_params;
+
+typedef struct {
+  const uint16_t *plane[3]; /* Y, Cb, Cr: 16-bit containers */
+  int stride[3];            /* in samples */
+} rsl_picture;
+
+typedef struct {
+  int code;              /* 0 ok, 3 overflow, 5 invalid */
+  uint32_t frame_bytes;  /* bytes of the frame (ok only) */
+  uint32_t num_slices, data_offset;
+  uint8_t *frame;        /* malloc'd, frame_bytes long (ok only) */
+  uint32_t *index;       /* byte offset of each slice */
+  uint8_t *scale;        /* chosen scale of each slice */
+  uint32_t *size;        /* bytes of each slice */
+  int64_t *budget;       /* B(j) of each slice */
+  uint32_t smaller_fit;  /* slices where a scale below the chosen one also fits */
+  /* Added fields */
+  uint32_t slices_fit;   /* slices that end within out_size (all on ok) */
+  uint32_t *luma_bytes;  /* luma data bytes of each slice */
+  int smaller_fit_valid; /* 0 when the statistic was skipped */
+} rsl_result;
+
+/*
+ * Encode one frame. Validity follows the interface document for the fields
+ * that rsl_params carries (sizes, formats, matrices, target, out_size) with
+ * MAX_WIDTH 8192 and MAX_SLICE_MB 8. Every per-slice array is filled for all
+ * num_slices slices on ok and on overflow, as if the buffer were unbounded.
+ * On overflow, frame is NULL, frame_bytes is 0 and slices_fit is the number
+ * of leading slices whose last byte lies within out_size.
+ * Returns r->code.
+ */
+int rsl_encode(const rsl_params *p, const rsl_picture *pic, rsl_result *r);
+void rsl_result_free(rsl_result *r);
+
+/* As rsl_encode, with the build limits and the smaller-fit statistic chosen */
+int rsl_encode_ex(const rsl_params *p, const rsl_picture *pic, int max_width,
+                  int max_slice_mbs, int smaller_fit_stat, rsl_result *r);
+
+/* Descriptor validity of the fields in rsl_params: 1 valid, 0 invalid */
+int rsl_params_valid(const rsl_params *p, int max_width, int max_slice_mbs);
+
+/* Geometry of a frame */
+typedef struct {
+  int mb_cols, mb_rows, slices_per_row;
+  uint32_t num_slices, table_bytes, data_offset;
+} rsl_geometry;
+void rsl_frame_geometry(int width, int height, int slice_mbs, rsl_geometry *g);
+
+/* Frame header fields, 0 when the header is well formed */
+typedef struct {
+  int width, height, chroma444, bit_depth, slice_mbs;
+  uint32_t num_slices, frame_bytes, data_offset;
+  uint8_t matrix_y[64], matrix_c[64];
+} rsl_header;
+int rsl_parse_header(const uint8_t *frame, uint32_t bytes, rsl_header *h);
+
+/*
+ * Decode a frame into planes of 16-bit containers (chroma planes ceil(W/2)
+ * wide in 4:2:2). The caller sizes them from rsl_parse_header. Returns 0 on
+ * success and a negative number on any malformed field or code.
+ */
+int rsl_decode(const uint8_t *frame, uint32_t bytes, uint16_t *plane[3],
+               int stride[3]);
+
+/* Building blocks for unit testbenches */
+void rsl_fdct(const int in[64], int out[64]); /* in x[y*8+x] level-shifted, out C[v*8+u] */
+int rsl_quantize(int coef, int w, int scale);
+int rsl_scale_multiplier(int scale); /* M(s) */
+int rsl_recip_w(int w);              /* RW(w) */
+int rsl_recip_s(int scale);          /* RS(s) */
+extern const uint8_t rsl_zigzag[64]; /* scan position to raster index */
+
+/*
+ * Code one component. levels in scan order (index i = p*N + k), n_blocks = N.
+ * Writes the padded bytes to out (NULL only counts) and returns the number
+ * of bits before padding.
+ */
+int rsl_code_component(const int *levels, int n_blocks, uint8_t *out);
+
+/*
+ * Bytes of one slice at a scale, header included. coef_y and coef_c are the
+ * coefficients of each component in scan order, n_y and n_c their block
+ * counts N.
+ */
+uint32_t rsl_slice_bytes(const int *coef_y, int n_y, const int *coef_c, int n_c,
+                         const uint8_t matrix_y[64], const uint8_t matrix_c[64],
+                         int scale, uint32_t *luma_bytes, uint32_t *chroma_bytes);
+
+/*
+ * Rate control alone: sizes[j*64 + s-1] is the size of slice j at scale s.
+ * Writes the chosen scale and B(j) of every slice.
+ */
+void rsl_rate_control(const uint32_t *sizes, uint32_t num_slices, uint32_t target,
+                      uint32_t data_offset, uint8_t *scale_out, int64_t *budget_out);
+
+/* Budget rule step by step, shared by the encoder and rsl_rate_control */
+typedef struct {
+  int64_t base;        /* b */
+  int64_t size_sum;    /* size(0) + ... + size(j-2) */
+  int64_t last_budget; /* B(j-1) */
+  int64_t last_size;   /* size(j-1) */
+  uint32_t slice;      /* j */
+} rsl_rate_state;
+void rsl_rate_init(rsl_rate_state *st, uint32_t target, uint32_t data_offset,
+                   uint32_t num_slices);
+int64_t rsl_rate_budget(rsl_rate_state *st); /* B(j) of the next slice */
+void rsl_rate_commit(rsl_rate_state *st, uint32_t size); /* size of slice j */
+/* Two-pass choice from a size lookup at any scale */
+int rsl_choose_scale(const uint32_t size_at[65], int64_t budget);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
