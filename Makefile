@@ -1,0 +1,131 @@
+# Rossland-VENC build
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+.DEFAULT_GOAL := help
+
+BUILD ?= build
+JOBS ?= 2
+export TMPDIR := /tmp
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+RTL_LIST := rtl/rsl_venc.f
+MACRO_LIST := rtl/macros.f
+RTL_FILES := $(shell cat $(RTL_LIST))
+MACRO_FILES := $(shell cat $(MACRO_LIST))
+CHECKER_FILES := $(wildcard dv/checkers/*.sv)
+LINT_WAIVERS := rtl/lint_waivers.vlt
+INCLUDES := -Irtl
+
+# Testbench build and run options shared by every fragment
+SIM_FLAGS := --binary --timing --assert -j $(JOBS) --x-initial unique --x-assign unique \
+	-Wno-fatal -Wno-lint -Wno-style $(INCLUDES) $(LINT_WAIVERS)
+SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
+
+# Shipped builds of the top level
+LINT_BUILDS := default slice1 counters4 axi128 narrow
+PARAMS_default :=
+PARAMS_slice1 := MAX_SLICE_MB=1
+PARAMS_counters4 := NUM_COUNTERS=4
+PARAMS_axi128 := AXI_DATA_W=128
+PARAMS_narrow := MAX_WIDTH=512
+
+# Shared blocks at shapes the top level may not reach
+LIB_LINT_CASES := \
+	rsl_fifo:WIDTH=8,DEPTH=2 rsl_fifo:WIDTH=33,DEPTH=5 rsl_fifo:WIDTH=256,DEPTH=64 \
+	rsl_skid:WIDTH=1 rsl_skid:WIDTH=256 \
+	rsl_spram:WIDTH=16,DEPTH=64 rsl_spram:WIDTH=256,DEPTH=256 rsl_spram:WIDTH=32,DEPTH=256 \
+	rsl_spram:WIDTH=128,DEPTH=256 rsl_spram:WIDTH=64,DEPTH=256 rsl_spram:WIDTH=32,DEPTH=3072 \
+	rsl_spram:WIDTH=40,DEPTH=600 rsl_clkgate:
+LIB_FILES := rtl/rsl_fifo.v rtl/rsl_skid.v rtl/rsl_spram_tile.v rtl/rsl_spram.v rtl/rsl_clkgate.v
+
+.PHONY: help lint lint-lists lint-lib elab test synth clean $(addprefix lint-,$(LINT_BUILDS))
+
+help:
+	@echo "make lint     Verilator -Wall and slang on every shipped build"
+	@echo "make elab     Yosys elaboration checks (latches, loops, drivers)"
+	@echo "make test     every unit and top-level test"
+	@echo "make synth    ASAP7 synthesis of the default build (not in CI)"
+
+# Lint
+
+lint: lint-lists lint-lib $(addprefix lint-,$(LINT_BUILDS))
+	@echo "lint: every build clean"
+
+# Check that the file lists name every RTL file once
+lint-lists:
+	@echo "lint file lists against rtl/"
+	@diff <(ls rtl/*.v | sort) <(sort $(RTL_LIST)) || { echo "lint: $(RTL_LIST) out of step with rtl/"; exit 1; }
+	@diff <(ls rtl/macros/*.v | sort) <(sort $(MACRO_LIST)) || { echo "lint: $(MACRO_LIST) out of step with rtl/macros/"; exit 1; }
+
+$(addprefix lint-,$(LINT_BUILDS)): lint-%:
+	@echo "lint $* ($(or $(PARAMS_$*),default parameters))"
+	@test -f rtl/rsl_venc.v || { echo "lint: rtl/rsl_venc.v missing"; exit 1; }
+	$(VERILATOR) --lint-only --quiet -Wall $(INCLUDES) $(LINT_WAIVERS) -f $(RTL_LIST) -f $(MACRO_LIST) \
+		--top-module rsl_venc $(addprefix -G,$(PARAMS_$*))
+	$(SLANG) -q -Wextra -Werror $(INCLUDES) -f $(RTL_LIST) -f $(MACRO_LIST) $(CHECKER_FILES) \
+		--top rsl_venc $(addprefix -G ,$(PARAMS_$*))
+
+lint-lib:
+	@for item in $(LIB_LINT_CASES); do \
+	  top=$${item%%:*}; params=$${item#*:}; \
+	  echo "lint $$top $$params"; \
+	  vparams=""; sparams=""; \
+	  for p in $${params//,/ }; do vparams="$$vparams -G$$p"; sparams="$$sparams -G $$p"; done; \
+	  $(VERILATOR) --lint-only --quiet -Wall $(LINT_WAIVERS) $(LIB_FILES) $(MACRO_FILES) --top-module $$top $$vparams; \
+	  $(SLANG) -q -Wextra -Werror $(LIB_FILES) $(MACRO_FILES) --top $$top $$sparams; \
+	done
+
+# Elaboration checks
+
+ELAB_LOG := $(BUILD)/elab
+
+elab:
+	@mkdir -p $(ELAB_LOG)
+	@echo "elab: rsl_clkgate holds its one latch"
+	$(YOSYS) -q -l $(ELAB_LOG)/clkgate.log -p "read_slang -U SYNTHESIS rtl/rsl_clkgate.v --top rsl_clkgate; \
+		proc; select -assert-count 1 t:\$$dlatch; select -assert-none t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+	@echo "elab: rsl_venc has no latch, initial value, loop, undriven or multiply driven net"
+	$(YOSYS) -q -l $(ELAB_LOG)/rsl_venc.log -p "read_slang $(INCLUDES) -f $(RTL_LIST) -f $(MACRO_LIST) \
+		--top rsl_venc --blackboxed-module rsl_clkgate; hierarchy -check -top rsl_venc; proc; flatten; \
+		select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; select -assert-none a:init; \
+		check -assert"
+	@echo "elab: clean"
+
+# Tests
+
+TEST_FRAGMENTS := $(sort $(wildcard dv/*/*.mk))
+TEST_TARGETS := $(foreach fragment,$(TEST_FRAGMENTS),test-$(basename $(notdir $(fragment))))
+
+include $(TEST_FRAGMENTS)
+
+test:
+	@mkdir -p $(BUILD)/logs
+	@passed=0; failed=0; failures=""; \
+	for target in $(TEST_TARGETS); do \
+	  echo "== $$target"; \
+	  if $(MAKE) --no-print-directory $$target 2>&1 | tee $(BUILD)/logs/$$target.log; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); failures="$$failures $$target"; \
+	  fi; \
+	done; \
+	if [ -n "$$failures" ]; then echo "failed:$$failures"; fi; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0 && test $$passed -gt 0
+
+# Synthesis
+
+SYNTH_DIR := $(BUILD)/syn
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYNTH_DIR)
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+		WORK_HOME=$(CURDIR)/$(SYNTH_DIR) NUM_CORES=$$(nproc) synth
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,17 @@
+rtl/rsl_fifo.v
+rtl/rsl_skid.v
+rtl/rsl_spram_tile.v
+rtl/rsl_spram.v
+rtl/rsl_clkgate.v
+rtl/rsl_csr.v
+rtl/rsl_fetch.v
+rtl/rsl_dct.v
+rtl/rsl_sbuf.v
+rtl/rsl_rcount.v
+rtl/rsl_qsearch.v
+rtl/rsl_quant.v
+rtl/rsl_ent.v
+rtl/rsl_pack_wr.v
+rtl/rsl_pack.v
+rtl/rsl_pwr.v
+rtl/rsl_venc.v

@@ -1,0 +1,38 @@
+# Rossland-VENC synthesis setup for the OpenROAD flow
+
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
+
+export DESIGN_NAME = rsl_venc
+export DESIGN_NICKNAME = rsl_venc
+export PLATFORM = asap7
+
+export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/rtl/rsl_venc.f))
+export VERILOG_INCLUDE_DIRS = $(REPO_DIR)/rtl
+export SDC_FILE = $(SYN_DIR)/constraint.sdc
+
+# Top-level parameters, as key and value pairs, for reduced builds
+export VERILOG_TOP_PARAMS ?=
+
+# Front end and mapping
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros behind rsl_spram
+RAM_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 fakeram7_128x64 \
+	fakeram7_256x32 fakeram7_256x34 fakeram7_2048x39 fakeram_512x8
+export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2

@@ -1,0 +1,22 @@
+# Rossland-VENC timing constraints
+
+# Clock at 360 MHz, in picoseconds
+set clock_period 2780
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Port budgets as a share of the period
+set input_max [expr {0.30 * $clock_period}]
+set input_min [expr {0.05 * $clock_period}]
+set output_max [expr {0.30 * $clock_period}]
+set output_min [expr {0.00 * $clock_period}]
+
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay -clock clk -max $input_max $data_inputs
+set_input_delay -clock clk -min $input_min $data_inputs
+set_output_delay -clock clk -max $output_max [all_outputs]
+set_output_delay -clock clk -min $output_min [all_outputs]
+
+# Output load and input drive
+set_load 2.0 [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
