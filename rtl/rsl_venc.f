@@ -3,6 +3,13 @@ rtl/rsl_skid.v
 rtl/rsl_spram_tile.v
 rtl/rsl_spram.v
 rtl/rsl_clkgate.v
+rtl/rsl_rs_rom.v
+rtl/rsl_rw_rom.v
+rtl/rsl_qpre.v
+rtl/rsl_qmul.v
+rtl/rsl_tokenize.v
+rtl/rsl_chain.v
+rtl/rsl_code.v
 rtl/rsl_csr.v
 rtl/rsl_fetch.v
 rtl/rsl_dct.v
@@ -11,7 +18,6 @@ rtl/rsl_rcount.v
 rtl/rsl_qsearch.v
 rtl/rsl_quant.v
 rtl/rsl_ent.v
-rtl/rsl_pack_wr.v
 rtl/rsl_pack.v
 rtl/rsl_pwr.v
 rtl/rsl_venc.v
