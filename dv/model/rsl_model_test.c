@@ -1,0 +1,943 @@
+/* Reference model self-test */
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "rsl_internal.h"
+
+static int passed, failed;
+
+static void check(int ok, const char *name, const char *detail) {
+  if (ok) {
+    passed++;
+    printf("  pass  %s\n", name);
+  } else {
+    failed++;
+    printf("  FAIL  %s%s%s\n", name, detail ? ": " : "", detail ? detail : "");
+  }
+  fflush(stdout);
+}
+
+static uint32_t rng_state = 1;
+static void seed(uint32_t s) { rng_state = s ? s : 1; }
+static uint32_t rnd(void) {
+  rng_state ^= rng_state << 13;
+  rng_state ^= rng_state >> 17;
+  rng_state ^= rng_state << 5;
+  return rng_state;
+}
+static int rnd_range(int lo, int hi) { return lo + (int)(rnd() % (uint32_t)(hi - lo + 1)); }
+
+/* Independent bit-string coder written from the code family rules */
+typedef struct {
+  char bits[1 << 18];
+  int length;
+} bit_string;
+
+typedef struct {
+  char bits[64];
+  int length;
+} code_string;
+
+static void str_ones(char *bits, int *length, int n) {
+  while (n-- > 0) bits[(*length)++] = '1';
+}
+static void str_value(char *bits, int *length, uint32_t v, int n) {
+  int i;
+  for (i = n - 1; i >= 0; i--) bits[(*length)++] = (char)('0' + ((v >> i) & 1u));
+}
+static int str_bitlen(uint32_t v) {
+  int n = 0;
+  for (; v; v >>= 1) n++;
+  return n;
+}
+static void str_hybrid(code_string *c, uint32_t v, int k, int rice) {
+  uint32_t q = v >> k;
+  if (q < (uint32_t)rice) {
+    str_ones(c->bits, &c->length, (int)q);
+    str_value(c->bits, &c->length, 0, 1);
+    str_value(c->bits, &c->length, v, k);
+  } else {
+    uint32_t u = v - ((uint32_t)rice << k);
+    uint32_t t = (u >> k) + 1;
+    int n = str_bitlen(t) - 1;
+    str_ones(c->bits, &c->length, rice + n);
+    str_value(c->bits, &c->length, 0, 1);
+    str_value(c->bits, &c->length, t, n);
+    str_value(c->bits, &c->length, u, k);
+  }
+}
+static int leading_ones(const char *s, int length) {
+  int n = 0;
+  while (n < length && s[n] == '1') n++;
+  return n;
+}
+static void str_append(bit_string *b, const code_string *c) {
+  memcpy(b->bits + b->length, c->bits, (size_t)c->length);
+  b->length += c->length;
+}
+static void str_dc(bit_string *b, uint32_t v, int state) {
+  code_string code;
+  code.length = 0;
+  str_hybrid(&code, v, state, 3);
+  if (leading_ones(code.bits, code.length) < 16 && code.length <= 32) {
+    str_append(b, &code);
+  } else {
+    str_ones(b->bits, &b->length, 16);
+    str_value(b->bits, &b->length, v, 16);
+  }
+}
+static void str_token(bit_string *b, uint32_t run, uint32_t level_minus1, int negative,
+                      int run_state, int level_state) {
+  code_string code;
+  int run_ones;
+  code.length = 0;
+  str_hybrid(&code, run, run_state, 2);
+  run_ones = leading_ones(code.bits, code.length);
+  str_hybrid(&code, level_minus1, level_state, 3);
+  str_value(code.bits, &code.length, (uint32_t)negative, 1);
+  if (run_ones < 5 && code.length <= 32) {
+    str_append(b, &code);
+  } else {
+    str_ones(b->bits, &b->length, 5);
+    str_value(b->bits, &b->length, run, 12);
+    str_value(b->bits, &b->length, level_minus1, 14);
+    str_value(b->bits, &b->length, (uint32_t)negative, 1);
+  }
+}
+static void str_end_run(bit_string *b, uint32_t run, int run_state) {
+  code_string code;
+  code.length = 0;
+  str_hybrid(&code, run, run_state, 2);
+  if (leading_ones(code.bits, code.length) < 5) {
+    str_append(b, &code);
+  } else {
+    str_ones(b->bits, &b->length, 5);
+    str_value(b->bits, &b->length, run, 12);
+  }
+}
+
+/* Adaptation table as printed in the format */
+static const int adaptation[8][9] = {
+    {0, 0, 1, 1, 2, 2, 3, 3, 4}, {0, 1, 1, 2, 2, 3, 3, 4, 4}, {1, 1, 2, 2, 3, 3, 4, 4, 5},
+    {1, 2, 2, 3, 3, 4, 4, 5, 5}, {2, 2, 3, 3, 4, 4, 5, 5, 6}, {2, 3, 3, 4, 4, 5, 5, 6, 6},
+    {3, 3, 4, 4, 5, 5, 6, 6, 7}, {3, 4, 4, 5, 5, 6, 6, 7, 7}};
+static int table_state(int state, uint32_t v) {
+  int b = str_bitlen(v);
+  return adaptation[state][b > 8 ? 8 : b];
+}
+
+/* Whole component as a bit string, walking the scan from the rules */
+static void str_component(bit_string *b, const int *levels, int n) {
+  int dc_state = 3, run_state = 0, level_state = 0;
+  int k, i, run = 0, last = -1;
+  b->length = 0;
+  for (k = 0; k < n; k++) {
+    int d = levels[k] - (k >= 2 ? levels[k - 2] : 0);
+    uint32_t v = d >= 0 ? (uint32_t)(2 * d) : (uint32_t)(-2 * d - 1);
+    str_dc(b, v, dc_state);
+    dc_state = table_state(dc_state, v);
+  }
+  for (i = 0; i < 63 * n; i++)
+    if (levels[n + i]) last = i;
+  for (i = 0; i <= last; i++) {
+    int level = levels[n + i];
+    if (level == 0) {
+      run++;
+      continue;
+    }
+    str_token(b, (uint32_t)run, (uint32_t)abs(level) - 1u, level < 0, run_state, level_state);
+    run_state = table_state(run_state, (uint32_t)run);
+    level_state = table_state(level_state, (uint32_t)abs(level) - 1u);
+    run = 0;
+  }
+  if (last < 63 * n - 1) str_end_run(b, (uint32_t)(63 * n - 1 - last), run_state);
+}
+
+/* Library output as a bit string */
+static void bytes_to_string(const uint8_t *data, int bits, char *out) {
+  int i;
+  for (i = 0; i < bits; i++) out[i] = (char)('0' + ((data[i >> 3] >> (7 - (i & 7))) & 1));
+}
+
+/* Code a component with the library, compare with the rules, decode it back */
+static int round_trip(const int *levels, int n, char *detail) {
+  static uint8_t data[65536];
+  static char text[1 << 19];
+  static bit_string expected;
+  static int decoded[64 * 64];
+  int bits, i, status;
+  memset(data, 0xA5, sizeof(data));
+  bits = rsl_code_component(levels, n, data);
+  str_component(&expected, levels, n);
+  if (bits != expected.length || bits != rsl_code_component(levels, n, NULL)) {
+    sprintf(detail, "%d bits, rules give %d", bits, expected.length);
+    return 0;
+  }
+  bytes_to_string(data, bits, text);
+  if (memcmp(text, expected.bits, (size_t)bits) != 0) {
+    sprintf(detail, "bits differ from the rules");
+    return 0;
+  }
+  for (i = bits; i < (bits + 7) / 8 * 8; i++)
+    if ((data[i >> 3] >> (7 - (i & 7))) & 1) {
+      sprintf(detail, "padding not zero");
+      return 0;
+    }
+  status = rsl_decode_component(data, (uint32_t)(bits + 7) / 8, n, decoded);
+  if (status) {
+    sprintf(detail, "decode error %d", status);
+    return 0;
+  }
+  for (i = 0; i < 64 * n; i++)
+    if (decoded[i] != levels[i]) {
+      sprintf(detail, "level %d decoded %d, coded %d", i, decoded[i], levels[i]);
+      return 0;
+    }
+  return 1;
+}
+
+static void test_tables(void) {
+  int s, w, ok = 1, wide = 1;
+  printf("tables\n");
+  for (s = 1; s <= 64; s++)
+    if (rsl_scale_multiplier(s) != (int)floor(16.0 * pow(2.0, (s - 1) / 8.0) + 0.5)) ok = 0;
+  check(ok, "M(s) equals round(16 * 2^((s-1)/8))", NULL);
+  for (w = 1; w <= 255; w++)
+    if (rsl_recip_w(w) >= (1 << 17) || rsl_recip_w(w) != (int)floor(65536.0 / w + 0.5)) wide = 0;
+  for (s = 1; s <= 64; s++)
+    if (rsl_recip_s(s) >= (1 << 17)) wide = 0;
+  check(wide, "RW and RS fit 17 bits and round to nearest", NULL);
+  ok = 1;
+  for (s = 0; s < 8; s++)
+    for (w = 0; w < 512; w++)
+      if (rsl_next_state(s, (uint32_t)w) != table_state(s, (uint32_t)w)) ok = 0;
+  check(ok, "state update matches the adaptation table", NULL);
+}
+
+static void test_quantizer(void) {
+  int i, ok = 1, zero_bin = 1;
+  char detail[128] = "";
+  printf("quantizer\n");
+  check(rsl_quantize(100, 1, 1) == 100 && rsl_quantize(-100, 1, 1) == -100 &&
+            rsl_quantize(0, 255, 64) == 0,
+        "unit step passes levels through", NULL);
+  check(rsl_quantize(16383, 1, 1) == 16383 && rsl_quantize(-16384, 1, 1) == -16383,
+        "levels clip to 16383", NULL);
+
+  /* Against the real-valued step */
+  seed(7);
+  for (i = 0; i < 200000; i++) {
+    int coef = rnd_range(-16384, 16383);
+    int w = rnd_range(1, 255), s = rnd_range(1, 64);
+    double step = w * rsl_scale_multiplier(s) / 16.0;
+    double ideal = floor(fabs((double)coef) / step + 0.375);
+    int level = rsl_quantize(coef, w, s);
+    if (ideal > 16383) ideal = 16383;
+    if (fabs(fabs((double)level) - ideal) > 1 || (coef < 0 && level > 0) || (coef > 0 && level < 0)) {
+      ok = 0;
+      sprintf(detail, "C=%d w=%d s=%d level %d ideal %.0f", coef, w, s, level, ideal);
+    }
+  }
+  check(ok, "within one level of floor(|C|/step + 3/8)", detail);
+
+  /* Zero bin: 5/8 of a step rounds down, 0.7 of a step rounds up */
+  for (i = 1; i <= 64 && zero_bin; i++) {
+    int step16 = 16 * rsl_scale_multiplier(i); /* w = 16, step = M(s) */
+    int below = (int)(0.60 * step16 / 16), above = (int)ceil(0.70 * step16 / 16);
+    if (rsl_quantize(below, 16, i) != 0 || rsl_quantize(above, 16, i) != 1) zero_bin = 0;
+  }
+  check(zero_bin, "zero bin widened by the 3/8 offset", NULL);
+}
+
+static void test_hybrid_vectors(void) {
+  static const struct {
+    uint32_t v;
+    int k, rice;
+    const char *bits;
+  } vectors[] = {{0, 0, 2, "0"},       {1, 0, 2, "10"},          {2, 0, 2, "110"},
+                 {3, 0, 2, "11100"},   {5, 1, 2, "1101"},        {3, 2, 3, "011"},
+                 {13, 1, 3, "111110001"}, {7, 0, 3, "11111001"},  {24, 3, 3, "1110000"}};
+  int i;
+  printf("hybrid code vectors\n");
+  for (i = 0; i < (int)(sizeof(vectors) / sizeof(vectors[0])); i++) {
+    uint8_t data[8] = {0};
+    char text[64] = {0}, name[96];
+    rsl_bit_writer bw;
+    bw.data = data;
+    bw.bits = 0;
+    rsl_hybrid_put(&bw, vectors[i].v, vectors[i].k, vectors[i].rice);
+    bytes_to_string(data, (int)bw.bits, text);
+    sprintf(name, "H(%u; %d, %d) = %s", vectors[i].v, vectors[i].k, vectors[i].rice,
+            vectors[i].bits);
+    check(strcmp(text, vectors[i].bits) == 0 &&
+              rsl_hybrid_len(vectors[i].v, vectors[i].k, vectors[i].rice) == (int)bw.bits,
+          name, text);
+  }
+}
+
+/* Every value of every family at every state against the rules */
+static void test_families(void) {
+  static bit_string expected;
+  uint8_t data[8];
+  char text[64], detail[160] = "";
+  int state, ok, longest;
+  uint32_t v, r;
+  printf("code families, every state\n");
+
+  ok = 1;
+  longest = 0;
+  for (state = 0; state < 8; state++)
+    for (v = 0; v <= 65532; v++) {
+      rsl_bit_writer bw = {data, 0};
+      int bits = rsl_put_dc(&bw, v, state);
+      expected.length = 0;
+      str_dc(&expected, v, state);
+      bytes_to_string(data, bits, text);
+      if (bits != expected.length || memcmp(text, expected.bits, (size_t)bits)) {
+        ok = 0;
+        sprintf(detail, "v=%u state %d", v, state);
+      }
+      if (bits > longest) longest = bits;
+    }
+  check(ok && longest == 32, "DC code, v 0 to 65532", detail);
+
+  ok = 1;
+  for (state = 0; state < 8; state++)
+    for (r = 0; r < 4096; r++) {
+      rsl_bit_writer bw = {data, 0};
+      int bits = rsl_put_end_run(&bw, r, state);
+      expected.length = 0;
+      str_end_run(&expected, r, state);
+      bytes_to_string(data, bits, text);
+      if (bits != expected.length || memcmp(text, expected.bits, (size_t)bits) || bits > 17) {
+        ok = 0;
+        sprintf(detail, "r=%u state %d", r, state);
+      }
+    }
+  check(ok, "end run code, r 0 to 4095", detail);
+
+  ok = 1;
+  longest = 0;
+  seed(11);
+  for (state = 0; state < 64; state++) {
+    int i;
+    for (i = 0; i < 20000; i++) {
+      rsl_bit_writer bw = {data, 0};
+      uint32_t run = i < 64 ? (uint32_t)i : (rnd() & 1 ? rnd() % 40u : rnd() % 4032u);
+      uint32_t level = i < 64 ? 16382u - (uint32_t)i : (rnd() & 1 ? rnd() % 60u : rnd() % 16383u);
+      int negative = (int)(rnd() & 1);
+      int bits = rsl_put_token(&bw, run, level, negative, state & 7, state >> 3);
+      expected.length = 0;
+      str_token(&expected, run, level, negative, state & 7, state >> 3);
+      bytes_to_string(data, bits, text);
+      if (bits != expected.length || memcmp(text, expected.bits, (size_t)bits)) {
+        ok = 0;
+        sprintf(detail, "run %u level-1 %u states %d/%d", run, level, state & 7, state >> 3);
+      }
+      if (bits > longest) longest = bits;
+    }
+  }
+  check(ok && longest == 32, "tokens at every run and level state", detail);
+}
+
+/* Directed components through coder and decoder */
+static void test_components(void) {
+  static int levels[64 * 64];
+  char detail[160] = "", name[96];
+  int n, i, trial;
+  printf("component round trips\n");
+
+  /* DC at both extremes */
+  for (i = 0; i < 64; i++) levels[i] = (i & 2) ? -16383 : 16383;
+  for (i = 64; i < 64 * 64; i++) levels[i] = 0;
+  check(round_trip(levels, 64, detail), "DC alternating +-16383", detail);
+
+  /* DC escape after the state has fallen to 0 */
+  {
+    uint8_t data[64];
+    int bits, ones = 0;
+    memset(levels, 0, sizeof(int) * 4 * 64);
+    levels[2] = 16383;
+    bits = rsl_code_component(levels, 4, data);
+    for (i = 6; i < 22; i++) ones += (data[i >> 3] >> (7 - (i & 7))) & 1;
+    check(round_trip(levels, 4, detail) && ones == 16 && bits > 38,
+          "DC escape: 16 ones then v in 16 bits", detail);
+  }
+
+  /* All-zero AC: a single escaped end run of 63N */
+  for (n = 4; n <= 64; n *= 2) {
+    uint8_t data[64];
+    int bits;
+    memset(levels, 0, sizeof(int) * 64u * (size_t)n);
+    bits = rsl_code_component(levels, n, data);
+    sprintf(name, "N=%d flat: DC zeros and end run of %d", n, 63 * n);
+    check(round_trip(levels, n, detail) && bits == 4 + 2 + 1 * (n - 2) + 17, name, detail);
+  }
+
+  /* Last AC coefficient nonzero: no end run */
+  memset(levels, 0, sizeof(int) * 4 * 64);
+  levels[4 * 64 - 1] = -3;
+  check(round_trip(levels, 4, detail), "last coefficient nonzero, no end run", detail);
+
+  /* Every AC coefficient at the largest level: token escapes back to back */
+  for (i = 0; i < 8 * 64; i++) levels[i] = (i & 1) ? 16383 : -16383;
+  check(round_trip(levels, 8, detail), "every level 16383", detail);
+
+  /* Token escape from a long run, then from a long level */
+  memset(levels, 0, sizeof(int) * 64 * 64);
+  levels[64 + 4000] = 5;
+  levels[64 + 4001] = -16383;
+  levels[64 + 4002] = 2;
+  check(round_trip(levels, 64, detail), "run 4000 escape, run 0 level 16383", detail);
+
+  /* Regular token of exactly 32 bits and escape at 33 */
+  {
+    uint8_t data[64];
+    memset(levels, 0, sizeof(int) * 4 * 64);
+    levels[4] = 16383; /* run 0, level-1 16382: 1 + 30 + 1 bits */
+    check(round_trip(levels, 4, detail) && rsl_code_component(levels, 4, data) == 4 + 2 + 1 + 1 + 32 + 17,
+          "32-bit regular token", detail);
+    memset(levels, 0, sizeof(int) * 4 * 64);
+    levels[5] = 16383; /* run 1: 2 + 30 + 1 bits, escaped */
+    check(round_trip(levels, 4, detail), "33-bit token takes the escape", detail);
+  }
+
+  /* Longest run in the largest component */
+  memset(levels, 0, sizeof(int) * 64 * 64);
+  levels[64 + 63 * 64 - 1] = 1;
+  check(round_trip(levels, 64, detail), "run of 4031 then a level", detail);
+
+  /* Random components at every size, sparse to dense */
+  seed(23);
+  for (trial = 0; trial < 3000; trial++) {
+    int density = rnd_range(0, 100), magnitude = rnd_range(1, 16383);
+    n = 4 << rnd_range(0, 4);
+    for (i = 0; i < 64 * n; i++)
+      levels[i] = rnd_range(0, 99) < density ? rnd_range(-magnitude, magnitude) : 0;
+    if (!round_trip(levels, n, detail)) break;
+  }
+  check(trial == 3000, "3000 random components", detail);
+}
+
+/* Picture helpers */
+typedef struct {
+  int width, height, chroma444, bit_depth;
+  uint16_t *plane[3];
+  int stride[3];
+} picture;
+
+static void picture_alloc(picture *pic, int width, int height, int chroma444, int depth) {
+  int p;
+  pic->width = width;
+  pic->height = height;
+  pic->chroma444 = chroma444;
+  pic->bit_depth = depth;
+  pic->stride[0] = width;
+  pic->stride[1] = pic->stride[2] = chroma444 ? width : (width + 1) / 2;
+  for (p = 0; p < 3; p++) pic->plane[p] = calloc((size_t)pic->stride[p] * (size_t)height, 2);
+}
+
+static void picture_free(picture *pic) {
+  int p;
+  for (p = 0; p < 3; p++) free(pic->plane[p]);
+}
+
+enum { FLAT, GRADIENT, CHECKER, NOISE, TEXTURE };
+
+static void picture_fill(picture *pic, int kind) {
+  int p, x, y, top = (1 << pic->bit_depth) - 1;
+  for (p = 0; p < 3; p++)
+    for (y = 0; y < pic->height; y++)
+      for (x = 0; x < pic->stride[p]; x++) {
+        int value;
+        switch (kind) {
+          case FLAT: value = 1 << (pic->bit_depth - 1); break;
+          case GRADIENT: value = (x * 7 + y * 5 + p * 100) % (top + 1); break;
+          case CHECKER: value = ((x ^ y) & 1) ? top : 0; break;
+          case NOISE: value = rnd_range(0, top); break;
+          default:
+            value = (int)((top + 1) / 2 + (top / 4) * sin(x * 0.11 + p) * cos(y * 0.07) +
+                          (top / 16) * sin(x * 0.9 + y * 0.6)) +
+                    rnd_range(-4, 4);
+            if (value < 0) value = 0;
+            if (value > top) value = top;
+        }
+        /* Upper container bits are ignored */
+        pic->plane[p][y * pic->stride[p] + x] = (uint16_t)(value | (rnd() & 0xF000u));
+      }
+}
+
+static void default_params(rsl_params *p, const picture *pic, int slice_mbs, double bpp) {
+  int i;
+  memset(p, 0, sizeof(*p));
+  p->width = pic->width;
+  p->height = pic->height;
+  p->chroma444 = pic->chroma444;
+  p->bit_depth = pic->bit_depth;
+  p->slice_mbs = slice_mbs;
+  for (i = 0; i < 64; i++) p->matrix_y[i] = p->matrix_c[i] = (uint8_t)(4 + ((i % 8 + i / 8) >> 1));
+  p->target = (uint32_t)floor(pic->width * (double)pic->height * bpp / 8.0);
+  p->out_size = 64u << 20;
+}
+
+static void as_picture(const picture *pic, rsl_picture *view) {
+  int p;
+  for (p = 0; p < 3; p++) {
+    view->plane[p] = pic->plane[p];
+    view->stride[p] = pic->stride[p];
+  }
+}
+
+static double plane_psnr(const picture *a, const picture *b, int p) {
+  double sum = 0.0, peak = (1 << a->bit_depth) - 1;
+  int x, y, mask = (1 << a->bit_depth) - 1;
+  for (y = 0; y < a->height; y++)
+    for (x = 0; x < a->stride[p]; x++) {
+      double d = (a->plane[p][y * a->stride[p] + x] & mask) - b->plane[p][y * b->stride[p] + x];
+      sum += d * d;
+    }
+  sum /= (double)a->height * a->stride[p];
+  return sum == 0.0 ? 999.0 : 10.0 * log10(peak * peak / sum);
+}
+
+/* Independent budget rule and two-pass choice, from the rate control text */
+static void reference_rate(const uint32_t *sizes, uint32_t count, uint32_t target,
+                           uint32_t data_offset, uint8_t *scales, int64_t *budgets) {
+  int64_t b = (int64_t)(target - data_offset) / count;
+  uint32_t j;
+  for (j = 0; j < count; j++) {
+    int64_t a = (int64_t)(j + 1) * b, previous = j ? budgets[j - 1] : 0;
+    uint32_t i;
+    int s, coarse = 64, chosen;
+    for (i = 0; i + 2 <= j; i++) a -= sizes[i * 64 + scales[i] - 1];
+    a -= previous > 0 ? previous : 0;
+    budgets[j] = a <= b ? a : b + (a - b) / 2;
+    for (s = 64; s >= 8; s -= 8)
+      if (sizes[j * 64 + s - 1] <= budgets[j]) coarse = s;
+    chosen = coarse;
+    for (s = coarse; s >= coarse - 7; s--)
+      if (sizes[j * 64 + s - 1] <= budgets[j]) chosen = s;
+    scales[j] = (uint8_t)chosen;
+  }
+}
+
+/* Header, table, index and decode checks shared by the picture tests */
+static int frame_consistent(const rsl_params *p, const rsl_result *r, char *detail) {
+  rsl_header h;
+  rsl_geometry g;
+  uint32_t j, offset;
+  rsl_frame_geometry(p->width, p->height, p->slice_mbs, &g);
+  if (r->code != RSL_OK) return sprintf(detail, "code %d", r->code), 0;
+  if (rsl_parse_header(r->frame, r->frame_bytes, &h)) return sprintf(detail, "header"), 0;
+  if (h.width != p->width || h.height != p->height || h.chroma444 != p->chroma444 ||
+      h.bit_depth != p->bit_depth || h.slice_mbs != p->slice_mbs || h.frame_bytes != r->frame_bytes ||
+      h.num_slices != g.num_slices || h.data_offset != g.data_offset ||
+      memcmp(h.matrix_y, p->matrix_y, 64) || memcmp(h.matrix_c, p->matrix_c, 64))
+    return sprintf(detail, "header fields"), 0;
+  offset = g.data_offset;
+  for (j = 0; j < g.num_slices; j++) {
+    const uint8_t *slice = r->frame + offset;
+    uint32_t entry = (uint32_t)r->frame[160 + 2 * j] << 8 | r->frame[161 + 2 * j];
+    if (r->index[j] != offset || entry != r->size[j] || slice[0] != r->scale[j] ||
+        ((uint32_t)slice[2] << 8 | slice[3]) != r->luma_bytes[j])
+      return sprintf(detail, "slice %u table, index or header", j), 0;
+    if (r->size[j] > (p->chroma444 ? 24580u : 16388u)) return sprintf(detail, "slice too big"), 0;
+    offset += r->size[j];
+  }
+  if (offset != r->frame_bytes || r->frame_bytes > p->out_size)
+    return sprintf(detail, "frame size"), 0;
+  return 1;
+}
+
+static int decode_into(const rsl_result *r, picture *out, char *detail) {
+  int status = rsl_decode(r->frame, r->frame_bytes, out->plane, out->stride);
+  if (status) sprintf(detail, "decode error %d", status);
+  return status == 0;
+}
+
+static void test_pictures(void) {
+  static const struct {
+    int width, height, chroma444, depth, slice_mbs, kind;
+    double bpp, floor_db;
+  } cases[] = {
+      {64, 48, 0, 10, 8, TEXTURE, 6.0, 40.0},  {200, 40, 0, 10, 4, TEXTURE, 6.0, 40.0},
+      {33, 17, 0, 10, 2, GRADIENT, 6.0, 40.0}, {130, 32, 1, 12, 8, TEXTURE, 9.0, 40.0},
+      {72, 24, 1, 12, 1, GRADIENT, 9.0, 40.0}, {48, 32, 0, 12, 2, FLAT, 1.5, 60.0},
+      {48, 32, 1, 10, 8, FLAT, 2.25, 60.0},    {40, 16, 0, 10, 1, NOISE, 6.0, 0.0},
+      {96, 32, 1, 12, 4, NOISE, 2.25, 0.0},    {17, 16, 0, 10, 8, TEXTURE, 40.0, 40.0},
+  };
+  int c;
+  printf("generated pictures\n");
+  seed(31);
+  for (c = 0; c < (int)(sizeof(cases) / sizeof(cases[0])); c++) {
+    picture pic, out;
+    rsl_params params;
+    rsl_picture view;
+    rsl_result result;
+    char detail[160] = "", name[160];
+    uint8_t scales[4096];
+    int64_t budgets[4096];
+    uint32_t *sizes, j;
+    int ok, p;
+    double worst = 999.0;
+    picture_alloc(&pic, cases[c].width, cases[c].height, cases[c].chroma444, cases[c].depth);
+    picture_alloc(&out, cases[c].width, cases[c].height, cases[c].chroma444, cases[c].depth);
+    picture_fill(&pic, cases[c].kind);
+    default_params(&params, &pic, cases[c].slice_mbs, cases[c].bpp);
+    as_picture(&pic, &view);
+    rsl_encode(&params, &view, &result);
+    ok = frame_consistent(&params, &result, detail) && decode_into(&result, &out, detail);
+    for (p = 0; ok && p < 3; p++) {
+      double value = plane_psnr(&pic, &out, p);
+      if (value < worst) worst = value;
+    }
+    sprintf(name, "%dx%d %s %d-bit slices of %d at %.2f bpp: decode, PSNR %.1f dB >= %.0f",
+            cases[c].width, cases[c].height, cases[c].chroma444 ? "444" : "422", cases[c].depth,
+            cases[c].slice_mbs, cases[c].bpp, worst, cases[c].floor_db);
+    check(ok && worst >= cases[c].floor_db, name, detail);
+
+    /* Rate control against the independent rule, with sizes from rsl_slice_bytes */
+    if (ok) {
+      rsl_geometry g;
+      static int coef_y[64 * 32], coef_c[64 * 64];
+      rsl_frame_geometry(params.width, params.height, params.slice_mbs, &g);
+      sizes = malloc(sizeof(uint32_t) * 64u * g.num_slices);
+      for (j = 0; j < g.num_slices; j++) {
+        rsl_slice_geom sg;
+        int component, k, s;
+        rsl_slice_geometry(&g, params.slice_mbs, params.chroma444, j, &sg);
+        for (component = 0; component < 2; component++) {
+          int n = component ? sg.n_chroma : sg.n_luma;
+          int *dest = component ? coef_c : coef_y;
+          for (k = 0; k < n; k++) {
+            int plane, x0, y0, x, y, in[64], coef[64], pos;
+            int pw = pic.stride[0], mask = (1 << pic.bit_depth) - 1;
+            rsl_block_origin(component, params.chroma444, sg.first_mb, k, sg.row, &plane, &x0, &y0);
+            pw = pic.stride[plane];
+            for (y = 0; y < 8; y++)
+              for (x = 0; x < 8; x++) {
+                int xx = x0 + x < pw ? x0 + x : pw - 1;
+                int yy = y0 + y < pic.height ? y0 + y : pic.height - 1;
+                in[y * 8 + x] = ((pic.plane[plane][yy * pw + xx] & mask) << (12 - pic.bit_depth)) - 2048;
+              }
+            rsl_fdct(in, coef);
+            for (pos = 0; pos < 64; pos++) dest[pos * n + k] = coef[rsl_zigzag[pos]];
+          }
+        }
+        for (s = 1; s <= 64; s++) {
+          uint32_t luma;
+          sizes[j * 64 + s - 1] = rsl_slice_bytes(coef_y, sg.n_luma, coef_c, sg.n_chroma,
+                                                  params.matrix_y, params.matrix_c, s, &luma, NULL);
+          if (s == result.scale[j] && luma != result.luma_bytes[j]) ok = 0;
+        }
+      }
+      reference_rate(sizes, g.num_slices, params.target, g.data_offset, scales, budgets);
+      for (j = 0; j < g.num_slices; j++)
+        if (scales[j] != result.scale[j] || budgets[j] != result.budget[j] ||
+            sizes[j * 64 + scales[j] - 1] != result.size[j])
+          ok = 0;
+      sprintf(name, "%dx%d: scales, budgets and sizes match the rate rule", cases[c].width,
+              cases[c].height);
+      check(ok, name, NULL);
+      free(sizes);
+    }
+    rsl_result_free(&result);
+    picture_free(&pic);
+    picture_free(&out);
+  }
+}
+
+static void test_rate_control(void) {
+  static uint32_t sizes[64 * 512];
+  static uint8_t scales[512], expected_scales[512];
+  static int64_t budgets[512], expected_budgets[512];
+  int trial, ok = 1;
+  printf("rate control\n");
+  seed(41);
+  for (trial = 0; trial < 400 && ok; trial++) {
+    uint32_t count = (uint32_t)rnd_range(1, 512), j;
+    uint32_t data_offset = 160 + 32 * ((2 * count + 31) / 32);
+    uint32_t target = data_offset + (uint32_t)rnd_range(0, 400) * count;
+    for (j = 0; j < count; j++) {
+      int s, base = rnd_range(20, 4000);
+      for (s = 1; s <= 64; s++) {
+        /* Falling sizes with small rises */
+        int size = base * 40 / (s + 39) + rnd_range(-3, 3);
+        sizes[j * 64 + s - 1] = (uint32_t)(size < 5 ? 5 : size);
+      }
+    }
+    rsl_rate_control(sizes, count, target, data_offset, scales, budgets);
+    reference_rate(sizes, count, target, data_offset, expected_scales, expected_budgets);
+    for (j = 0; j < count; j++)
+      if (scales[j] != expected_scales[j] || budgets[j] != expected_budgets[j]) ok = 0;
+  }
+  check(ok, "400 random frames against the budget rule", NULL);
+}
+
+/* Every slice overruns at 64 */
+static void test_overrun(void) {
+  picture pic, out;
+  rsl_params params;
+  rsl_picture view;
+  rsl_result result;
+  rsl_geometry g;
+  char detail[160] = "";
+  uint32_t j, all64 = 1, budget_ok = 1;
+  int64_t b;
+  printf("overrun at 64\n");
+  seed(53);
+  picture_alloc(&pic, 128, 64, 0, 10);
+  picture_alloc(&out, 128, 64, 0, 10);
+  picture_fill(&pic, NOISE);
+  default_params(&params, &pic, 1, 0.0);
+  rsl_frame_geometry(128, 64, 1, &g);
+  params.target = g.data_offset + g.num_slices * 8;
+  as_picture(&pic, &view);
+  rsl_encode(&params, &view, &result);
+  check(frame_consistent(&params, &result, detail) && decode_into(&result, &out, detail),
+        "noise frame at 8 bytes a slice codes and decodes", detail);
+
+  /* Budgets from the rule with every slice at 64 */
+  b = 8;
+  for (j = 0; j < result.num_slices; j++) {
+    int64_t a = (int64_t)(j + 1) * b, previous = j ? result.budget[j - 1] : 0;
+    uint32_t i;
+    for (i = 0; i + 2 <= j; i++) a -= result.size[i];
+    a -= previous > 0 ? previous : 0;
+    if (result.scale[j] != 64 || (int64_t)result.size[j] <= result.budget[j]) all64 = 0;
+    if (result.budget[j] != (a <= b ? a : b + ((a - b) >> 1))) budget_ok = 0;
+  }
+  check(all64, "every slice at 64 and over its budget", NULL);
+  check(budget_ok, "budgets carry the overrun", NULL);
+  check(result.frame_bytes > params.target, "frame larger than its target", NULL);
+  rsl_result_free(&result);
+  picture_free(&pic);
+  picture_free(&out);
+}
+
+/* Output buffer too small, and invalid descriptors */
+static void test_limits(void) {
+  picture pic;
+  rsl_params params, bad;
+  rsl_picture view;
+  rsl_result full, result;
+  rsl_geometry g;
+  uint32_t fit, end;
+  int ok = 1, i;
+  printf("overflow and invalid descriptors\n");
+  seed(61);
+  picture_alloc(&pic, 96, 48, 0, 10);
+  picture_fill(&pic, TEXTURE);
+  default_params(&params, &pic, 2, 6.0);
+  as_picture(&pic, &view);
+  rsl_encode(&params, &view, &full);
+  rsl_frame_geometry(96, 48, 2, &g);
+
+  /* Buffer ends inside slice 5, and exactly at the frame end */
+  params.out_size = full.index[5] + full.size[5] - 1;
+  rsl_encode(&params, &view, &result);
+  check(result.code == RSL_OVERFLOW && result.slices_fit == 5 && result.frame == NULL &&
+            result.frame_bytes == 0,
+        "buffer one byte short of slice 5: overflow, 5 slices fit", NULL);
+  rsl_result_free(&result);
+  params.out_size = full.frame_bytes;
+  rsl_encode(&params, &view, &result);
+  check(result.code == RSL_OK && result.frame_bytes == full.frame_bytes &&
+            memcmp(result.frame, full.frame, full.frame_bytes) == 0,
+        "buffer of exactly the frame size", NULL);
+  rsl_result_free(&result);
+  params.out_size = g.data_offset;
+  rsl_encode(&params, &view, &result);
+  check(result.code == RSL_OVERFLOW && result.slices_fit == 0, "buffer of header and table only",
+        NULL);
+  rsl_result_free(&result);
+  end = g.data_offset;
+  for (fit = 0; fit < full.num_slices; fit++) end += full.size[fit];
+  check(end == full.frame_bytes, "slice sizes add up to the frame", NULL);
+
+  /* Invalid fields */
+  for (i = 0; i < 12; i++) {
+    bad = params;
+    bad.out_size = 1u << 20;
+    switch (i) {
+      case 0: bad.width = 15; break;
+      case 1: bad.width = 8193; break;
+      case 2: bad.height = 15; break;
+      case 3: bad.height = 4321; break;
+      case 4: bad.chroma444 = 2; break;
+      case 5: bad.bit_depth = 8; break;
+      case 6: bad.slice_mbs = 3; break;
+      case 7: bad.matrix_y[63] = 0; break;
+      case 8: bad.matrix_c[0] = 0; break;
+      case 9: bad.target = g.data_offset - 1; break;
+      case 10: bad.out_size = g.data_offset - 1; break;
+      default: bad.slice_mbs = 16; break;
+    }
+    rsl_encode(&bad, &view, &result);
+    if (result.code != RSL_INVALID) {
+      printf("    invalid case %d gave code %d\n", i, result.code);
+      ok = 0;
+    }
+    rsl_result_free(&result);
+  }
+  bad = params;
+  bad.target = g.data_offset;
+  bad.out_size = 1u << 20;
+  rsl_encode(&bad, &view, &result);
+  check(ok && result.code == RSL_OK, "invalid fields give code 5, target of data_offset is valid",
+        NULL);
+  rsl_result_free(&result);
+  rsl_result_free(&full);
+  picture_free(&pic);
+}
+
+/* DC escape and scale-1 checkerboard through the whole frame */
+static void test_extreme_pictures(void) {
+  picture pic, out;
+  rsl_params params;
+  rsl_picture view;
+  rsl_result result;
+  char detail[160] = "";
+  int x, y, i, ones = 0, ok;
+  printf("extreme pictures\n");
+
+  /* Gray top blocks and a white bottom-left block with a unit luma matrix */
+  picture_alloc(&pic, 16, 16, 0, 12);
+  picture_alloc(&out, 16, 16, 0, 12);
+  for (i = 0; i < 3; i++)
+    for (y = 0; y < 16; y++)
+      for (x = 0; x < pic.stride[i]; x++)
+        pic.plane[i][y * pic.stride[i] + x] = (uint16_t)(i == 0 && y >= 8 && x < 8 ? 4095 : 2048);
+  default_params(&params, &pic, 1, 64.0);
+  memset(params.matrix_y, 1, 64);
+  as_picture(&pic, &view);
+  rsl_encode(&params, &view, &result);
+  ok = frame_consistent(&params, &result, detail) && decode_into(&result, &out, detail);
+  if (ok)
+    for (i = 6; i < 22; i++) {
+      const uint8_t *luma = result.frame + result.data_offset + 4;
+      ones += (luma[i >> 3] >> (7 - (i & 7))) & 1;
+    }
+  check(ok && result.scale[0] == 1 && ones == 16 && plane_psnr(&pic, &out, 0) > 60.0,
+        "DC escape in a coded frame decodes", detail);
+  rsl_result_free(&result);
+  picture_free(&pic);
+  picture_free(&out);
+
+  /* Full-range 12-bit checkerboard at scale 1 */
+  picture_alloc(&pic, 64, 32, 1, 12);
+  picture_alloc(&out, 64, 32, 1, 12);
+  picture_fill(&pic, CHECKER);
+  default_params(&params, &pic, 8, 200.0);
+  memset(params.matrix_y, 1, 64);
+  memset(params.matrix_c, 1, 64);
+  as_picture(&pic, &view);
+  rsl_encode(&params, &view, &result);
+  ok = frame_consistent(&params, &result, detail) && decode_into(&result, &out, detail);
+  for (i = 0; ok && i < (int)result.num_slices; i++)
+    if (result.scale[i] != 1) ok = 0;
+  check(ok && plane_psnr(&pic, &out, 0) > 50.0, "12-bit checkerboard at scale 1", detail);
+  rsl_result_free(&result);
+  picture_free(&pic);
+  picture_free(&out);
+}
+
+/* A slice whose size rises with scale, so the two passes miss a fitting scale */
+static void test_rising(const char *dump) {
+  picture pic;
+  rsl_params params;
+  rsl_picture view;
+  rsl_result result;
+  rsl_geometry g;
+  int trial, found = 0, k, pos, s, plane;
+  uint32_t budget = 0;
+  int smallest = 0, chosen = 0;
+  printf("size rising with scale\n");
+  seed(71);
+  picture_alloc(&pic, 16, 16, 0, 10);
+  default_params(&params, &pic, 1, 0.0);
+  rsl_frame_geometry(16, 16, 1, &g);
+  as_picture(&pic, &view);
+
+  for (trial = 0; trial < 5000 && !found; trial++) {
+    static int coef_y[256], coef_c[256];
+    uint32_t size_at[65];
+    int amplitude = rnd_range(8, 400), x, y;
+    uint32_t candidate;
+    picture_fill(&pic, FLAT);
+    for (y = 0; y < 16; y++)
+      for (x = 0; x < 16; x++) pic.plane[0][y * 16 + x] = (uint16_t)(512 + rnd_range(-amplitude, amplitude));
+
+    /* Sizes at every scale */
+    for (k = 0; k < 4; k++) {
+      int in[64], coef[64];
+      rsl_block_origin(0, 0, 0, k, 0, &plane, &x, &y);
+      for (pos = 0; pos < 64; pos++)
+        in[pos] = (pic.plane[0][(y + pos / 8) * 16 + x + pos % 8] << 2) - 2048;
+      rsl_fdct(in, coef);
+      for (pos = 0; pos < 64; pos++) coef_y[pos * 4 + k] = coef[rsl_zigzag[pos]];
+    }
+    memset(coef_c, 0, sizeof(coef_c));
+    for (s = 1; s <= 64; s++)
+      size_at[s] = rsl_slice_bytes(coef_y, 4, coef_c, 4, params.matrix_y, params.matrix_c, s,
+                                   NULL, NULL);
+
+    /* A budget at which the procedure passes over a smaller fitting scale */
+    for (candidate = 5; candidate < 400 && !found; candidate++) {
+      int c = rsl_choose_scale(size_at, candidate);
+      for (s = 1; s < c; s++)
+        if (size_at[s] <= candidate) {
+          found = 1;
+          budget = candidate;
+          smallest = s;
+          chosen = c;
+          break;
+        }
+    }
+  }
+  check(found, "search finds a rising slice", NULL);
+  if (!found) return;
+
+  /* Through the whole encoder */
+  params.target = g.data_offset + budget;
+  rsl_encode(&params, &view, &result);
+  printf("    trial %d: budget %u, smallest fitting scale %d, chosen %d\n", trial, budget,
+         smallest, chosen);
+  check(result.code == RSL_OK && result.scale[0] == chosen && result.smaller_fit == 1 &&
+            result.budget[0] == (int64_t)budget,
+        "encoder codes the procedure's scale and counts the smaller fit", NULL);
+  if (dump) {
+    FILE *file = fopen(dump, "wb");
+    int p;
+    for (p = 0; file && p < 3; p++)
+      for (k = 0; k < pic.stride[p] * 16; k++) {
+        uint8_t pair[2] = {(uint8_t)pic.plane[p][k], (uint8_t)(pic.plane[p][k] >> 8)};
+        fwrite(pair, 1, 2, file);
+      }
+    if (file) fclose(file);
+    printf("    picture written to %s (16x16 422 10-bit, slices of 1, target %u)\n", dump,
+           params.target);
+  }
+  rsl_result_free(&result);
+  picture_free(&pic);
+}
+
+int main(int argc, char **argv) {
+  const char *dump = NULL;
+  if (argc == 3 && strcmp(argv[1], "--dump-rising") == 0) dump = argv[2];
+  test_tables();
+  test_quantizer();
+  test_hybrid_vectors();
+  test_families();
+  test_components();
+  test_rate_control();
+  test_pictures();
+  test_overrun();
+  test_limits();
+  test_extreme_pictures();
+  test_rising(dump);
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

@@ -1,0 +1,329 @@
+/* Reference encoder and decoder command line */
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "rsl_model.h"
+
+static void usage(void) {
+  fprintf(stderr,
+          "usage: rslenc encode -i in.yuv -W width -H height -f 422|444 -d 10|12\n"
+          "                     -s slice_mbs -r low|middle|high|<bpp> [-n frames]\n"
+          "                     -o out.rsl [-q] [-v]\n"
+          "       rslenc decode -i in.rsl -o out.yuv\n"
+          "  -q  skip the smaller-fit statistic (codes 15 scales a slice, not 64)\n"
+          "  -v  print every slice: scale, budget, size, luma bytes\n");
+}
+
+/* Bits per luma pixel of the named rates, by chroma format */
+static double named_rate(const char *name, int chroma444) {
+  static const char *names[3] = {"low", "middle", "high"};
+  static const double rates[2][3] = {{1.5, 3.0, 6.0}, {2.25, 4.5, 9.0}};
+  int i;
+  for (i = 0; i < 3; i++)
+    if (strcmp(name, names[i]) == 0) return rates[chroma444][i];
+  return atof(name);
+}
+
+static int compare_int(const void *a, const void *b) {
+  return *(const int *)a - *(const int *)b;
+}
+
+static int encode_clip(int argc, char **argv) {
+  const char *in_name = NULL, *out_name = NULL, *rate_name = NULL;
+  int width = 0, height = 0, format = 422, depth = 10, slice_mbs = 8;
+  int max_frames = -1, stat = 1, verbose = 0;
+  rsl_params params;
+  FILE *in, *out;
+  size_t chroma_w, plane_samples[3], frame_samples;
+  uint16_t *samples;
+  uint8_t *raw;
+  double rate;
+  int frames = 0, i, status = 0;
+  uint64_t total_bytes = 0, total_target = 0, total_slices = 0, excluded = 0;
+  uint64_t smaller_fit = 0, over_target = 0, unfit = 0;
+  double fill_sum = 0.0, worst_ratio = 0.0;
+  int fill_frames = 0;
+  uint64_t histogram[64];
+  int *all_scales = NULL;
+  size_t all_count = 0, all_capacity = 0;
+
+  /* Options */
+  for (i = 2; i < argc; i++) {
+    const char *arg = argv[i];
+    const char *value = i + 1 < argc ? argv[i + 1] : NULL;
+    if (strcmp(arg, "-q") == 0) {
+      stat = 0;
+      continue;
+    }
+    if (strcmp(arg, "-v") == 0) {
+      verbose = 1;
+      continue;
+    }
+    if (!value) {
+      usage();
+      return 2;
+    }
+    i++;
+    if (strcmp(arg, "-i") == 0)
+      in_name = value;
+    else if (strcmp(arg, "-o") == 0)
+      out_name = value;
+    else if (strcmp(arg, "-W") == 0)
+      width = atoi(value);
+    else if (strcmp(arg, "-H") == 0)
+      height = atoi(value);
+    else if (strcmp(arg, "-f") == 0)
+      format = atoi(value);
+    else if (strcmp(arg, "-d") == 0)
+      depth = atoi(value);
+    else if (strcmp(arg, "-s") == 0)
+      slice_mbs = atoi(value);
+    else if (strcmp(arg, "-r") == 0)
+      rate_name = value;
+    else if (strcmp(arg, "-n") == 0)
+      max_frames = atoi(value);
+    else {
+      usage();
+      return 2;
+    }
+  }
+  if (!in_name || !out_name || !rate_name || width <= 0 || height <= 0 ||
+      (format != 422 && format != 444)) {
+    usage();
+    return 2;
+  }
+
+  /* Descriptor with the test matrix */
+  memset(&params, 0, sizeof(params));
+  params.width = width;
+  params.height = height;
+  params.chroma444 = format == 444;
+  params.bit_depth = depth;
+  params.slice_mbs = slice_mbs;
+  for (i = 0; i < 64; i++) {
+    int u = i % 8, v = i / 8;
+    params.matrix_y[i] = params.matrix_c[i] = (uint8_t)(4 + ((u + v) >> 1));
+  }
+  rate = named_rate(rate_name, params.chroma444);
+  params.target = (uint32_t)floor((double)width * (double)height * rate / 8.0);
+  {
+    rsl_geometry g;
+    uint64_t worst;
+    rsl_frame_geometry(width, height, slice_mbs, &g);
+    worst = g.data_offset + (uint64_t)g.num_slices * (params.chroma444 ? 24580u : 16388u);
+    params.out_size = worst > 0xFFFFFFFFu ? 0xFFFFFFFFu : (uint32_t)worst;
+  }
+
+  chroma_w = params.chroma444 ? (size_t)width : (size_t)(width + 1) / 2;
+  plane_samples[0] = (size_t)width * (size_t)height;
+  plane_samples[1] = plane_samples[2] = chroma_w * (size_t)height;
+  frame_samples = plane_samples[0] + 2 * plane_samples[1];
+  samples = malloc(frame_samples * sizeof(uint16_t));
+  raw = malloc(frame_samples * 2);
+  in = fopen(in_name, "rb");
+  out = fopen(out_name, "wb");
+  if (!samples || !raw || !in || !out) {
+    fprintf(stderr, "rslenc: cannot open %s or %s\n", in_name, out_name);
+    return 1;
+  }
+  memset(histogram, 0, sizeof(histogram));
+  printf("encode %s: %dx%d %d %d-bit, slices of %d, target %u bytes (%.3g bpp)\n", in_name,
+         width, height, format, depth, slice_mbs, params.target, rate);
+
+  /* Frames */
+  while (max_frames < 0 || frames < max_frames) {
+    rsl_picture pic;
+    rsl_result result;
+    size_t k;
+    uint32_t j, counted = 0;
+    double fill = 0.0;
+    if (fread(raw, 2, frame_samples, in) != frame_samples) break;
+    for (k = 0; k < frame_samples; k++)
+      samples[k] = (uint16_t)(raw[2 * k] | (raw[2 * k + 1] << 8));
+    pic.plane[0] = samples;
+    pic.plane[1] = samples + plane_samples[0];
+    pic.plane[2] = samples + plane_samples[0] + plane_samples[1];
+    pic.stride[0] = width;
+    pic.stride[1] = pic.stride[2] = (int)chroma_w;
+
+    rsl_encode_ex(&params, &pic, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS, stat, &result);
+    if (result.code != RSL_OK) {
+      fprintf(stderr, "rslenc: frame %d result code %d\n", frames, result.code);
+      rsl_result_free(&result);
+      status = 1;
+      break;
+    }
+    fwrite(result.frame, 1, result.frame_bytes, out);
+
+    /* Statistics */
+    for (j = 0; j < result.num_slices; j++) {
+      int s = result.scale[j];
+      histogram[s - 1]++;
+      if ((int64_t)result.size[j] > result.budget[j]) unfit++;
+      if (result.budget[j] > 0 && s > 1) {
+        double ratio = (double)result.size[j] / (double)result.budget[j];
+        fill += ratio < 1.0 ? ratio : 1.0;
+        counted++;
+      } else {
+        excluded++;
+      }
+      if (verbose)
+        printf("  frame %d slice %u: scale %d budget %lld size %u luma %u\n", frames, j, s,
+               (long long)result.budget[j], result.size[j], result.luma_bytes[j]);
+      if (all_count == all_capacity) {
+        all_capacity = all_capacity * 2 + 1024;
+        all_scales = realloc(all_scales, all_capacity * sizeof(int));
+      }
+      all_scales[all_count++] = s;
+    }
+    if (counted) {
+      fill_sum += fill / counted;
+      fill_frames++;
+    }
+    total_slices += result.num_slices;
+    total_bytes += result.frame_bytes;
+    total_target += params.target;
+    smaller_fit += result.smaller_fit;
+    if (result.frame_bytes > params.target) over_target++;
+    if ((double)result.frame_bytes / params.target > worst_ratio)
+      worst_ratio = (double)result.frame_bytes / params.target;
+    printf("frame %d: %u bytes, %.4f of target, fill %.4f\n", frames, result.frame_bytes,
+           (double)result.frame_bytes / params.target, counted ? fill / counted : 0.0);
+    fflush(stdout);
+    rsl_result_free(&result);
+    frames++;
+  }
+  fclose(in);
+  fclose(out);
+
+  /* Clip summary */
+  if (frames > 0) {
+    double mean_scale = 0.0;
+    qsort(all_scales, all_count, sizeof(int), compare_int);
+    for (i = 0; i < (int)all_count; i++) mean_scale += all_scales[i];
+    mean_scale /= (double)all_count;
+    printf("frames         %d\n", frames);
+    printf("bytes          %llu of %llu target (%.4f), largest frame %.4f of target, "
+           "%llu frames over\n",
+           (unsigned long long)total_bytes, (unsigned long long)total_target,
+           (double)total_bytes / (double)total_target, worst_ratio,
+           (unsigned long long)over_target);
+    if (fill_frames)
+      printf("mean fill      %.4f (%.2f%% of slices left out)\n", fill_sum / fill_frames,
+             100.0 * (double)excluded / (double)total_slices);
+    else
+      printf("mean fill      none (every slice left out)\n");
+    printf("scales         min %d, median %d, mean %.2f, max %d, %llu slices over budget\n",
+           all_scales[0], all_scales[all_count / 2], mean_scale, all_scales[all_count - 1],
+           (unsigned long long)unfit);
+    printf("scale bands   ");
+    for (i = 0; i < 8; i++) {
+      uint64_t band = 0;
+      int s;
+      for (s = 0; s < 8; s++) band += histogram[i * 8 + s];
+      printf(" %d-%d:%llu", i * 8 + 1, i * 8 + 8, (unsigned long long)band);
+    }
+    printf("\n");
+    if (stat)
+      printf("smaller fit    %llu of %llu slices (%.3f%%)\n", (unsigned long long)smaller_fit,
+             (unsigned long long)total_slices, 100.0 * (double)smaller_fit / (double)total_slices);
+    else
+      printf("smaller fit    not computed\n");
+  } else {
+    fprintf(stderr, "rslenc: no whole frame in %s\n", in_name);
+    status = 1;
+  }
+  free(all_scales);
+  free(samples);
+  free(raw);
+  return status;
+}
+
+static int decode_clip(int argc, char **argv) {
+  const char *in_name = NULL, *out_name = NULL;
+  FILE *in, *out;
+  uint8_t *data;
+  long length;
+  uint32_t offset = 0;
+  int frames = 0, i;
+
+  for (i = 2; i + 1 < argc; i += 2) {
+    if (strcmp(argv[i], "-i") == 0)
+      in_name = argv[i + 1];
+    else if (strcmp(argv[i], "-o") == 0)
+      out_name = argv[i + 1];
+  }
+  if (!in_name || !out_name) {
+    usage();
+    return 2;
+  }
+  in = fopen(in_name, "rb");
+  if (!in) {
+    fprintf(stderr, "rslenc: cannot open %s\n", in_name);
+    return 1;
+  }
+  fseek(in, 0, SEEK_END);
+  length = ftell(in);
+  fseek(in, 0, SEEK_SET);
+  data = malloc((size_t)length + 1);
+  if (!data || fread(data, 1, (size_t)length, in) != (size_t)length) {
+    fprintf(stderr, "rslenc: cannot read %s\n", in_name);
+    return 1;
+  }
+  fclose(in);
+  out = fopen(out_name, "wb");
+  if (!out) {
+    fprintf(stderr, "rslenc: cannot open %s\n", out_name);
+    return 1;
+  }
+
+  /* Frames back to back */
+  while (offset < (uint32_t)length) {
+    rsl_header h;
+    uint16_t *planes[3];
+    int stride[3], p, status;
+    size_t samples[3], k;
+    status = rsl_parse_header(data + offset, (uint32_t)length - offset, &h);
+    if (status) {
+      fprintf(stderr, "rslenc: frame %d: bad header (%d)\n", frames, status);
+      return 1;
+    }
+    stride[0] = h.width;
+    stride[1] = stride[2] = h.chroma444 ? h.width : (h.width + 1) / 2;
+    for (p = 0; p < 3; p++) {
+      samples[p] = (size_t)stride[p] * (size_t)h.height;
+      planes[p] = calloc(samples[p], sizeof(uint16_t));
+    }
+    status = rsl_decode(data + offset, h.frame_bytes, planes, stride);
+    if (status) {
+      fprintf(stderr, "rslenc: frame %d: decode error %d\n", frames, status);
+      return 1;
+    }
+    for (p = 0; p < 3; p++) {
+      for (k = 0; k < samples[p]; k++) {
+        uint8_t pair[2];
+        pair[0] = (uint8_t)planes[p][k];
+        pair[1] = (uint8_t)(planes[p][k] >> 8);
+        fwrite(pair, 1, 2, out);
+      }
+      free(planes[p]);
+    }
+    printf("frame %d: %dx%d %s %d-bit, %u slices, %u bytes decoded\n", frames, h.width,
+           h.height, h.chroma444 ? "444" : "422", h.bit_depth, h.num_slices, h.frame_bytes);
+    offset += h.frame_bytes;
+    frames++;
+  }
+  fclose(out);
+  free(data);
+  printf("decoded %d frames\n", frames);
+  return frames > 0 ? 0 : 1;
+}
+
+int main(int argc, char **argv) {
+  if (argc >= 2 && strcmp(argv[1], "encode") == 0) return encode_clip(argc, argv);
+  if (argc >= 2 && strcmp(argv[1], "decode") == 0) return decode_clip(argc, argv);
+  usage();
+  return 2;
+}
