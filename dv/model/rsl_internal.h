@@ -58,6 +58,9 @@ int rsl_put_end_run(rsl_bit_writer *bw, uint32_t run, int run_state);
 int rsl_decode_component(const uint8_t *data, uint32_t bytes, int n_blocks,
                          int *levels);
 
+/* Forward transform in double precision, x[y*8+x] to C[v*8+u] */
+void rsl_fdct_double(const int in[64], double out[64]);
+
 /* Inverse transform in double precision, C[v*8+u] to x[y*8+x] */
 void rsl_idct_double(const double in[64], double out[64]);
 

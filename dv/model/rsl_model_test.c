@@ -251,6 +251,72 @@ static void test_quantizer(void) {
   check(zero_bin, "zero bin widened by the 3/8 offset", NULL);
 }
 
+/* Transform vectors computed by hand from the forward transform rules */
+static const int checker_coef[64] = {
+     -4, 0, 0, 0, 0, 0, 0, 0, 0, -532, 0, -628,
+     0, -939, 0, -2675, 0, 0, 0, 0, 0, 0, 0, 0,
+     0, -628, 0, -740, 0, -1108, 0, -3156, 0, 0, 0, 0,
+     0, 0, 0, 0, 0, -939, 0, -1108, 0, -1658, 0, -4723,
+     0, 0, 0, 0, 0, 0, 0, 0, 0, -2675, 0, -3156,
+     0, -4723, 0, -13449,};
+static const int ramp_coef[64] = {
+     -12800, -674, 0, -71, 0, -21, 0, -5, -1658, 0, 0, 0,
+     0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+     -173, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+     0, 0, 0, 0, -52, 0, 0, 0, 0, 0, 0, 0,
+     0, 0, 0, 0, 0, 0, 0, 0, -13, 0, 0, 0,
+     0, 0, 0, 0,};
+
+static void test_transform(void) {
+  int in[64], out[64], i, trial, pos, ok = 1, ok_range = 1;
+  double exact[64], worst = 0.0;
+  char detail[160] = "";
+  printf("forward transform\n");
+
+  /* Flat, checkerboard and ramp blocks */
+  for (i = 0; i < 64; i++) in[i] = 2047;
+  rsl_fdct(in, out);
+  for (i = 1; i < 64; i++) ok &= out[i] == 0;
+  check(ok && out[0] == 16376, "flat 2047 gives DC 16376 only", NULL);
+  for (i = 0; i < 64; i++) in[i] = -2048;
+  rsl_fdct(in, out);
+  check(out[0] == -16384, "flat -2048 gives DC -16384", NULL);
+  for (i = 0; i < 64; i++) in[i] = ((i / 8 + i % 8) % 2) ? 2047 : -2048;
+  rsl_fdct(in, out);
+  check(memcmp(out, checker_coef, sizeof(out)) == 0, "full-range checkerboard vector", NULL);
+  for (i = 0; i < 64; i++) in[i] = ((i % 8) * 37 + (i / 8) * 91) % 4096 - 2048;
+  rsl_fdct(in, out);
+  check(memcmp(out, ramp_coef, sizeof(out)) == 0, "ramp vector", NULL);
+
+  /* Within one of the rounded exact transform */
+  seed(5);
+  for (trial = 0; trial < 20000; trial++) {
+    int kind = trial % 5;
+    for (i = 0; i < 64; i++) {
+      switch (kind) {
+        case 0: in[i] = rnd_range(-2048, 2047); break;
+        case 1: in[i] = (rnd() & 1) ? 2047 : -2048; break;
+        case 2: in[i] = i == (trial / 5) % 64 ? (trial & 1 ? 2047 : -2048) : 0; break;
+        case 3: in[i] = ((i % 8) * (trial % 13) + (i / 8) * (trial % 7)) * 31 % 4096 - 2048; break;
+        default: in[i] = rnd_range(-40, 40) + (trial % 4000) - 2000; break;
+      }
+    }
+    rsl_fdct(in, out);
+    rsl_fdct_double(in, exact);
+    for (pos = 0; pos < 64; pos++) {
+      double error = fabs(out[pos] - floor(exact[pos] + 0.5));
+      if (error > worst) worst = error;
+      if (error > 1.0) {
+        ok = 0;
+        sprintf(detail, "trial %d coefficient %d: %d, exact %.3f", trial, pos, out[pos], exact[pos]);
+      }
+      if (out[pos] < -16384 || out[pos] > 16383) ok_range = 0;
+    }
+  }
+  check(ok && worst <= 1.0, "20000 blocks within 1 of the rounded exact DCT", detail);
+  check(ok_range, "coefficients stay in [-16384, 16383]", NULL);
+}
+
 static void test_hybrid_vectors(void) {
   static const struct {
     uint32_t v;
@@ -929,6 +995,7 @@ int main(int argc, char **argv) {
   if (argc == 3 && strcmp(argv[1], "--dump-rising") == 0) dump = argv[2];
   test_tables();
   test_quantizer();
+  test_transform();
   test_hybrid_vectors();
   test_families();
   test_components();
