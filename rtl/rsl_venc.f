@@ -12,6 +12,9 @@ rtl/rsl_chain.v
 rtl/rsl_code.v
 rtl/rsl_csr.v
 rtl/rsl_fetch.v
+rtl/rsl_dct_row.v
+rtl/rsl_dct_col.v
+rtl/rsl_dct_lane.v
 rtl/rsl_dct.v
 rtl/rsl_sbuf.v
 rtl/rsl_rcount.v

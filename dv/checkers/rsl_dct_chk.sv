@@ -1,0 +1,152 @@
+// DCT checker
+
+module rsl_dct_chk #(
+    parameter int TAG_W = 32,
+    parameter int OUT_DEPTH = 5
+) (
+    input logic             clk,
+    input logic             rst,
+    input logic             flush,
+    input logic [      1:0] gate_en,
+    input logic [      1:0] active,
+    input logic             s_row_valid,
+    input logic             s_row_ready,
+    input logic [16*12-1:0] s_row_data,
+    input logic [TAG_W-1:0] s_row_tag,
+    input logic             m_coef_valid,
+    input logic             m_coef_ready,
+    input logic [ 8*32-1:0] m_coef_data,
+    input logic [      2:0] m_coef_col,
+    input logic [TAG_W-1:0] m_coef_tag,
+    input logic             row_hold,
+    input logic             row3_valid,
+    input logic             land,
+    input logic             land_bank,
+    input logic             issue,
+    input logic             read_bank,
+    input logic [      1:0] full,
+    input logic             col1_valid,
+    input logic             col2_valid,
+    input logic             col3_valid,
+    input logic [      2:0] out_level,
+    input logic             out_room,
+    input logic             tag_push,
+    input logic             tag_ready,
+    input logic             tag_valid
+);
+
+  logic clear;
+  assign clear = rst || flush;
+
+  // Row producer holds its offer
+  a_row_hold :
+  assert property (@(posedge clk) disable iff (clear) s_row_valid && !s_row_ready |=>
+      s_row_valid && $stable(
+      s_row_data
+  ) && $stable(
+      s_row_tag
+  ));
+
+  // Coefficient beat held until taken
+  a_coef_hold :
+  assert property (@(posedge clk) disable iff (clear) m_coef_valid && !m_coef_ready |=>
+      m_coef_valid && $stable(
+      m_coef_data
+  ) && $stable(
+      m_coef_col
+  ) && $stable(
+      m_coef_tag
+  ));
+
+  // Nothing accepted or offered while clearing
+  a_clear_ready :
+  assert property (@(posedge clk) clear |-> !s_row_ready && !m_coef_valid);
+
+  // Input refused only while the transpose cannot take the landing row
+  a_ready_rule :
+  assert property (@(posedge clk) disable iff (clear) !s_row_ready |-> row_hold);
+  a_hold_rule :
+  assert property (@(posedge clk) disable iff (clear) row_hold |-> row3_valid && full[land_bank]);
+
+  // Banks are written only when free and read only when complete
+  a_land_free :
+  assert property (@(posedge clk) disable iff (clear) land |-> !full[land_bank]);
+  a_issue_full :
+  assert property (@(posedge clk) disable iff (clear) issue |-> full[read_bank]);
+
+  // Credits cover every column in flight, so the output FIFO never overflows
+  a_credit :
+  assert property (@(posedge clk) disable iff (clear)
+      int'(out_level) + int'(col1_valid) + int'(col2_valid) + int'(col3_valid) <= OUT_DEPTH);
+  a_out_room :
+  assert property (@(posedge clk) disable iff (clear) col3_valid |-> out_room);
+
+  // A tag waits for every block pair in the unit
+  a_tag_room :
+  assert property (@(posedge clk) disable iff (clear) tag_push |-> tag_ready);
+  a_tag_present :
+  assert property (@(posedge clk) disable iff (clear) m_coef_valid |-> tag_valid);
+
+  // Beats leave in column order
+  a_col_step :
+  assert property (@(posedge clk) disable iff (clear) m_coef_valid && m_coef_ready |=>
+      !m_coef_valid || m_coef_col == $past(
+      m_coef_col
+  ) + 3'd1);
+
+  // Power control opens the gate of every lane that asks
+  a_gate_open :
+  assert property (@(posedge clk) disable iff (rst) active[0] |-> gate_en[0]);
+  a_gate_open_1 :
+  assert property (@(posedge clk) disable iff (rst) active[1] |-> gate_en[1]);
+
+  // A block waiting with output room is read at once
+  a_progress :
+  assert property (@(posedge clk) disable iff (clear) full[read_bank] &&
+      int'(out_level) + int'(col1_valid) + int'(col2_valid) + int'(col3_valid) < OUT_DEPTH |->
+      issue);
+
+  // Coverage of the stall and full cases
+  c_row_hold :
+  cover property (@(posedge clk) disable iff (clear) row_hold);
+  c_both_full :
+  cover property (@(posedge clk) disable iff (clear) full == 2'b11);
+  c_credit_stop :
+  cover property (@(posedge clk) disable iff (clear) full[read_bank] && !issue);
+
+endmodule
+
+bind rsl_dct rsl_dct_chk #(
+    .TAG_W    (TAG_W),
+    .OUT_DEPTH(OUT_DEPTH)
+) u_rsl_dct_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .flush       (flush),
+    .gate_en     (gate_en),
+    .active      (active),
+    .s_row_valid (s_row_valid),
+    .s_row_ready (s_row_ready),
+    .s_row_data  (s_row_data),
+    .s_row_tag   (s_row_tag),
+    .m_coef_valid(m_coef_valid),
+    .m_coef_ready(m_coef_ready),
+    .m_coef_data (m_coef_data),
+    .m_coef_col  (m_coef_col),
+    .m_coef_tag  (m_coef_tag),
+    .row_hold    (row_hold),
+    .row3_valid  (row3_valid_reg),
+    .land        (land),
+    .land_bank   (land_bank_reg),
+    .issue       (issue),
+    .read_bank   (read_bank_reg),
+    .full        (full_reg),
+    .col1_valid  (col1_valid_reg),
+    .col2_valid  (col2_valid_reg),
+    .col3_valid  (col3_valid_reg),
+    .out_level   (out_level),
+    .out_room    (out_room),
+    .tag_push    (accept && in_row_reg == 3'd0),
+    .tag_ready   (tag_ready),
+    .tag_valid   (tag_valid)
+);
