@@ -1,0 +1,443 @@
+// rsl_pack unit testbench
+`timescale 1ns / 1ps
+
+module tb_pack;
+  parameter int AXI_DATA_W = 256;
+  localparam int STRB_W = AXI_DATA_W / 8;
+  localparam int RATIO = 256 / AXI_DATA_W;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  logic flush = 1'b0;
+  logic frame_start = 1'b0;
+  logic [13:0] cfg_width = 14'd1920;
+  logic [12:0] cfg_height = 13'd1080;
+  logic cfg_chroma444 = 1'b0;
+  logic cfg_depth12 = 1'b0;
+  logic [1:0] cfg_slice_log2 = 2'd3;
+  logic [17:0] cfg_num_slices;
+  logic [31:0] cfg_data_offset;
+  logic [39:0] cfg_out_addr;
+  logic [31:0] cfg_out_size;
+  logic [39:0] cfg_index_addr;
+  logic [511:0] cfg_matrix_y;
+  logic [511:0] cfg_matrix_c;
+  wire frame_done;
+  wire [31:0] frame_bytes;
+  wire write_error;
+  wire overflow;
+  wire active;
+  wire idle;
+
+  logic info_valid = 1'b0;
+  wire info_ready;
+  logic [79:0] info_data;
+  logic word_valid = 1'b0;
+  wire word_ready;
+  logic [255:0] word_data;
+  logic [5:0] word_bytes;
+  logic word_last;
+  logic [17:0] word_slice;
+
+  wire awvalid;
+  logic awready;
+  wire [39:0] awaddr;
+  wire [7:0] awlen;
+  wire [2:0] awsize;
+  wire [1:0] awburst;
+  wire [3:0] awid;
+  wire [3:0] awcache;
+  wire [2:0] awprot;
+  wire wvalid;
+  logic wready;
+  wire [AXI_DATA_W-1:0] wdata;
+  wire [STRB_W-1:0] wstrb;
+  wire wlast;
+  logic bvalid = 1'b0;
+  wire bready;
+  logic [1:0] bresp = 2'b00;
+
+  always #1.389 clk = ~clk;
+
+  rsl_pack #(
+      .AXI_DATA_W(AXI_DATA_W)
+  ) dut (
+      .clk            (clk),
+      .rst            (rst),
+      .flush          (flush),
+      .gate_en        (active | rst | flush),
+      .active         (active),
+      .idle           (idle),
+      .frame_start    (frame_start),
+      .cfg_width      (cfg_width),
+      .cfg_height     (cfg_height),
+      .cfg_chroma444  (cfg_chroma444),
+      .cfg_depth12    (cfg_depth12),
+      .cfg_slice_log2 (cfg_slice_log2),
+      .cfg_num_slices (cfg_num_slices),
+      .cfg_data_offset(cfg_data_offset),
+      .cfg_out_addr   (cfg_out_addr),
+      .cfg_out_size   (cfg_out_size),
+      .cfg_index_addr (cfg_index_addr),
+      .cfg_matrix_y   (cfg_matrix_y),
+      .cfg_matrix_c   (cfg_matrix_c),
+      .frame_done     (frame_done),
+      .frame_bytes    (frame_bytes),
+      .write_error    (write_error),
+      .overflow       (overflow),
+      .s_info_valid   (info_valid),
+      .s_info_ready   (info_ready),
+      .s_info_data    (info_data),
+      .s_word_valid   (word_valid),
+      .s_word_ready   (word_ready),
+      .s_word_data    (word_data),
+      .s_word_bytes   (word_bytes),
+      .s_word_last    (word_last),
+      .s_word_slice   (word_slice),
+      .m_axi_awvalid  (awvalid),
+      .m_axi_awready  (awready),
+      .m_axi_awaddr   (awaddr),
+      .m_axi_awlen    (awlen),
+      .m_axi_awsize   (awsize),
+      .m_axi_awburst  (awburst),
+      .m_axi_awid     (awid),
+      .m_axi_awcache  (awcache),
+      .m_axi_awprot   (awprot),
+      .m_axi_wvalid   (wvalid),
+      .m_axi_wready   (wready),
+      .m_axi_wdata    (wdata),
+      .m_axi_wstrb    (wstrb),
+      .m_axi_wlast    (wlast),
+      .m_axi_bvalid   (bvalid),
+      .m_axi_bready   (bready),
+      .m_axi_bresp    (bresp),
+      .m_axi_bid      (4'd0)
+  );
+
+  // Write memory
+  byte unsigned mem[longint];
+  longint aw_q_addr[$];
+  int aw_q_len[$];
+  int b_pending = 0;
+  int w_beat = 0;
+  longint w_addr;
+  int w_len;
+  bit w_active = 0;
+  int errors = 0;
+  int stall_pct = 10;
+
+  always @(posedge clk) begin
+    awready <= ($urandom_range(99) >= stall_pct);
+    wready  <= ($urandom_range(99) >= stall_pct);
+  end
+
+  // Accept AW, W and answer B
+  always @(posedge clk) begin
+    if (rst) begin
+      aw_q_addr.delete();
+      aw_q_len.delete();
+      b_pending = 0;
+      w_active  = 0;
+      bvalid <= 1'b0;
+    end else begin
+      if (awvalid && awready) begin
+        if (awlen > 15) begin
+          $display("ERROR: AWLEN %0d above 15", awlen);
+          errors++;
+        end
+        if ((awaddr & 40'hFFF) + (awlen + 1) * STRB_W > 4096) begin
+          $display("ERROR: burst at %h len %0d crosses 4 KB", awaddr, awlen);
+          errors++;
+        end
+        if (awaddr % STRB_W != 0 || awburst != 2'b01) begin
+          $display("ERROR: misaligned or non-INCR burst");
+          errors++;
+        end
+        aw_q_addr.push_back(awaddr);
+        aw_q_len.push_back(awlen + 1);
+      end
+      if (wvalid && wready) begin
+        if (!w_active) begin
+          if (aw_q_addr.size() == 0) begin
+            $display("ERROR: W beat without an accepted AW");
+            errors++;
+          end else begin
+            w_addr   = aw_q_addr.pop_front();
+            w_len    = aw_q_len.pop_front();
+            w_beat   = 0;
+            w_active = 1;
+          end
+        end
+        for (int i = 0; i < STRB_W; i++) begin
+          if (wstrb[i]) mem[w_addr+w_beat*STRB_W+i] = wdata[8*i+:8];
+        end
+        if (wlast != (w_beat == w_len - 1)) begin
+          $display("ERROR: WLAST wrong at beat %0d of %0d", w_beat, w_len);
+          errors++;
+        end
+        w_beat++;
+        if (wlast) begin
+          w_active = 0;
+          b_pending++;
+        end
+      end
+      if (bvalid && bready) b_pending--;
+
+      bvalid <= (b_pending > 0);
+    end
+  end
+
+  // Expected frame
+  byte unsigned exp_data[$];
+  int slice_bytes[$];
+  int slice_luma[$];
+  int slice_scale[$];
+  int n_slices;
+
+  function automatic void make_frame(int n, int max_bytes);
+    n_slices = n;
+    exp_data.delete();
+    slice_bytes.delete();
+    slice_luma.delete();
+    slice_scale.delete();
+    for (int j = 0; j < n; j++) begin
+      int luma = $urandom_range(max_bytes, 1);
+      int chroma = $urandom_range(max_bytes, 1);
+      slice_luma.push_back(luma);
+      slice_bytes.push_back(4 + luma + chroma);
+      slice_scale.push_back($urandom_range(64, 1));
+    end
+  endfunction
+
+  task automatic drive_info();
+    for (int j = 0; j < n_slices; j++) begin
+      repeat ($urandom_range(3)) @(posedge clk);
+      info_data <= '0;
+      @(negedge clk);
+      info_data = '0;
+      info_data[17:0] = j;
+      info_data[24:18] = slice_scale[j];
+      info_data[40:25] = slice_luma[j];
+      info_data[56:41] = slice_bytes[j] - 4 - slice_luma[j];
+      info_data[72:57] = slice_bytes[j];
+      info_data[73] = (j == n_slices - 1);
+      info_valid = 1'b1;
+      do @(posedge clk); while (!info_ready);
+      @(negedge clk);
+      info_valid = 1'b0;
+    end
+  endtask
+
+  byte unsigned payload[$];
+
+  task automatic drive_words();
+    for (int j = 0; j < n_slices; j++) begin
+      int n = slice_bytes[j] - 4;
+      int pos = 0;
+      while (pos < n) begin
+        int take = (n - pos > 32) ? 32 : n - pos;
+        repeat ($urandom_range(2) == 0 ? 1 : 0) @(posedge clk);
+        @(negedge clk);
+        word_data = {8{$urandom()}};
+        for (int i = 0; i < 32; i++) begin
+          if (i < take) payload.push_back(word_data[8*i+:8]);
+        end
+        word_bytes = take;
+        word_last = (pos + take == n);
+        word_slice = j;
+        word_valid = 1'b1;
+        do @(posedge clk); while (!word_ready);
+        @(negedge clk);
+        word_valid = 1'b0;
+        pos += take;
+      end
+    end
+  endtask
+
+  function automatic int check_frame(longint out, longint index, int fbytes);
+    int data_offset = 160 + 32 * ((2 * n_slices + 31) / 32);
+    int total = data_offset;
+    int bad = 0;
+    int p = 0;
+    byte unsigned image[$];
+    for (int j = 0; j < n_slices; j++) total += slice_bytes[j];
+    if (fbytes != total) begin
+      $display("ERROR: frame_bytes %0d expected %0d", fbytes, total);
+      bad++;
+    end
+    image = {};
+    for (int i = 0; i < total; i++) image.push_back(0);
+    image[0] = "R"; image[1] = "S"; image[2] = "L"; image[3] = "V";
+    image[4] = 1; image[5] = cfg_chroma444; image[6] = cfg_depth12 ? 12 : 10;
+    image[7] = cfg_slice_log2;
+    image[8] = cfg_width >> 8; image[9] = cfg_width[7:0];
+    image[10] = cfg_height >> 8; image[11] = cfg_height[7:0];
+    image[12] = 0; image[13] = n_slices >> 16; image[14] = n_slices >> 8; image[15] = n_slices;
+    image[16] = total >> 24; image[17] = total >> 16; image[18] = total >> 8; image[19] = total;
+    image[20] = data_offset >> 24; image[21] = data_offset >> 16; image[22] = data_offset >> 8;
+    image[23] = data_offset;
+    for (int i = 0; i < 64; i++) begin
+      image[32+i] = cfg_matrix_y[8*i+:8];
+      image[96+i] = cfg_matrix_c[8*i+:8];
+    end
+    for (int j = 0; j < n_slices; j++) begin
+      image[160+2*j] = slice_bytes[j] >> 8;
+      image[160+2*j+1] = slice_bytes[j];
+    end
+    p = data_offset;
+    for (int j = 0, q = 0; j < n_slices; j++) begin
+      if (mem.exists(index + 4 * j)) begin
+        int v = {mem[index+4*j+3], mem[index+4*j+2], mem[index+4*j+1], mem[index+4*j]};
+        if (v != p) begin
+          $display("ERROR: index entry %0d is %0d, expected %0d", j, v, p);
+          bad++;
+        end
+      end else begin
+        $display("ERROR: index entry %0d not written", j);
+        bad++;
+      end
+      image[p] = slice_scale[j];
+      image[p+1] = 0;
+      image[p+2] = slice_luma[j] >> 8;
+      image[p+3] = slice_luma[j];
+      for (int i = 4; i < slice_bytes[j]; i++) image[p+i] = payload[q++];
+      p += slice_bytes[j];
+    end
+    for (int i = 0; i < total; i++) begin
+      if (!mem.exists(out + i)) begin
+        if (bad < 10) $display("ERROR: byte %0d of the frame not written", i);
+        bad++;
+      end else if (mem[out+i] != image[i]) begin
+        if (bad < 10) $display("ERROR: byte %0d is %02x, expected %02x", i, mem[out+i], image[i]);
+        bad++;
+      end
+    end
+    foreach (mem[a]) begin
+      if (!((a >= out && a < out + total) || (a >= index && a < index + 4 * n_slices))) begin
+        if (bad < 10) $display("ERROR: write outside the buffers at %h", a);
+        bad++;
+      end
+    end
+    return bad;
+  endfunction
+
+  task automatic start_frame(int n, longint out, longint index, int size);
+    cfg_num_slices  = n;
+    cfg_data_offset = 160 + 32 * ((2 * n + 31) / 32);
+    cfg_out_addr    = out;
+    cfg_index_addr  = index;
+    cfg_out_size    = size;
+    for (int i = 0; i < 16; i++) begin
+      cfg_matrix_y[32*i+:32] = $urandom();
+      cfg_matrix_c[32*i+:32] = $urandom();
+    end
+    mem.delete();
+    payload.delete();
+    @(negedge clk);
+    frame_start = 1'b1;
+    @(negedge clk);
+    frame_start = 1'b0;
+  endtask
+
+  int passed = 0;
+  int failed = 0;
+
+  task automatic run_frame(string name, int n, int max_bytes, longint out, longint index);
+    int bad;
+    int cycles = 0;
+    make_frame(n, max_bytes);
+    start_frame(n, out, index, 32'hFFFF_FFFF);
+    fork
+      drive_info();
+      drive_words();
+      begin
+        while (!frame_done && cycles < 200000) begin
+          @(posedge clk);
+          cycles++;
+        end
+      end
+    join
+    if (!frame_done) begin
+      foreach (aw_q_addr[i]) $display("  pending AW %h len %0d", aw_q_addr[i], aw_q_len[i]);
+      $display("FAIL %s: watchdog, frame_done never came", name);
+      failed++;
+      return;
+    end
+    repeat (2) @(posedge clk);
+    bad = check_frame(out, index, frame_bytes) + errors;
+    errors = 0;
+    if (bad == 0 && idle) begin
+      $display("PASS %s: %0d slices, %0d bytes, %0d cycles", name, n, frame_bytes, cycles);
+      passed++;
+    end else begin
+      $display("FAIL %s: %0d errors, idle %0d", name, bad, idle);
+      failed++;
+    end
+  endtask
+
+  task automatic run_overflow(string name, longint out, longint index);
+    int cycles = 0;
+    bit seen = 0;
+    make_frame(40, 200);
+    start_frame(40, out, index, 160 + 96 + 2000);
+    fork
+      drive_info();
+      begin
+        fork
+          drive_words();
+        join_none
+        while (!seen && cycles < 100000) begin
+          @(posedge clk);
+          seen = overflow;
+          cycles++;
+        end
+        @(negedge clk);
+        flush = 1'b1;
+        repeat (5) @(posedge clk);
+        while (!idle) @(posedge clk);
+        @(negedge clk);
+        flush = 1'b0;
+        disable fork;
+      end
+    join_any
+    disable fork;
+    info_valid = 1'b0;
+    word_valid = 1'b0;
+    foreach (mem[a]) begin
+      if (!((a >= out && a < out + 160 + 96 + 2000) || (a >= index && a < index + 160))) begin
+        errors++;
+      end
+    end
+    if (seen && errors == 0) begin
+      $display("PASS %s: overflow raised, nothing written outside the buffer", name);
+      passed++;
+    end else begin
+      $display("FAIL %s: overflow %0d, errors %0d", name, seen, errors);
+      failed++;
+    end
+    errors = 0;
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_pack: AXI_DATA_W %0d, seed %0d", AXI_DATA_W, seed);
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst = 1'b0;
+    run_frame("one_slice", 1, 40, 40'h10_0000_0000, 40'h20_0000_0000);
+    run_frame("small_slices", 37, 20, 40'h10_0000_0F00, 40'h20_0000_0FE0);
+    run_frame("large_slices", 24, 2000, 40'h10_0001_0FA0, 40'h20_0000_0000);
+    run_frame("many_slices", 300, 60, 40'h10_0002_0000, 40'h20_0001_0FC0);
+    stall_pct = 50;
+    run_frame("heavy_backpressure", 50, 300, 40'h10_0003_0FE0, 40'h20_0002_0000);
+    stall_pct = 10;
+    run_overflow("overflow", 40'h10_0004_0000, 40'h20_0003_0000);
+    run_frame("after_overflow", 16, 100, 40'h10_0005_0020, 40'h20_0004_0000);
+    $display("tb_pack: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_pack failed");
+    $finish;
+  end
+
+endmodule
