@@ -12,9 +12,9 @@ MODEL_LIB := $(MODEL_BUILD)/librsl_model.a
 MODEL_TOOL := $(MODEL_BUILD)/rslenc
 MODEL_TEST := $(MODEL_BUILD)/rsl_model_test
 
-.PHONY: model test-model
+.PHONY: model-tools test-model
 
-model: $(MODEL_LIB) $(MODEL_TOOL)
+model-tools: $(MODEL_LIB) $(MODEL_TOOL)
 
 $(MODEL_BUILD)/%.o: $(MODEL_DIR)/%.c $(MODEL_HDRS)
 	@mkdir -p $(MODEL_BUILD)

@@ -88,7 +88,7 @@ int rsl_decode(const uint8_t *frame, uint32_t bytes, uint16_t *plane[3], int str
   for (offset = RSL_FRAME_HDR_BYTES + 2u * (uint64_t)g.num_slices; offset < g.data_offset; offset++)
     if (frame[offset] != 0) return -41;
 
-  levels = malloc(sizeof(int) * 64u * 8u * RSL_MAX_SLICE_MBS);
+  levels = (int *)malloc(sizeof(int) * 64u * 8u * RSL_MAX_SLICE_MBS);
   if (!levels) return -42;
   offset = g.data_offset;
   for (j = 0; j < g.num_slices; j++) {

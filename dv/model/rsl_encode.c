@@ -143,7 +143,7 @@ uint32_t rsl_slice_bytes(const int *coef_y, int n_y, const int *coef_c, int n_c,
     const int *coef = component == 0 ? coef_y : coef_c;
     const uint8_t *matrix = component == 0 ? matrix_y : matrix_c;
     int n = component == 0 ? n_y : n_c;
-    int *levels = malloc(sizeof(int) * 64u * (size_t)(n > 0 ? n : 1));
+    int *levels = (int *)malloc(sizeof(int) * 64u * (size_t)(n > 0 ? n : 1));
     int i, bits;
     for (i = 0; i < 64 * n; i++) levels[i] = rsl_quantize(coef[i], matrix[rsl_zigzag[i / n]], scale);
     bits = rsl_code_component(levels, n, NULL);
@@ -168,7 +168,7 @@ static int grow(uint8_t **buffer, size_t *capacity, size_t needed) {
   size_t size = *capacity;
   if (needed <= size) return 0;
   while (size < needed) size = size * 2 + 65536;
-  bigger = realloc(*buffer, size);
+  bigger = (uint8_t *)realloc(*buffer, size);
   if (!bigger) return -1;
   memset(bigger + *capacity, 0, size - *capacity);
   *buffer = bigger;
@@ -200,13 +200,13 @@ int rsl_encode_ex(const rsl_params *p, const rsl_picture *pic, int max_width,
   rsl_frame_geometry(p->width, p->height, p->slice_mbs, &g);
   r->num_slices = g.num_slices;
   r->data_offset = g.data_offset;
-  r->index = calloc(g.num_slices, sizeof(uint32_t));
-  r->scale = calloc(g.num_slices, 1);
-  r->size = calloc(g.num_slices, sizeof(uint32_t));
-  r->budget = calloc(g.num_slices, sizeof(int64_t));
-  r->luma_bytes = calloc(g.num_slices, sizeof(uint32_t));
+  r->index = (uint32_t *)calloc(g.num_slices, sizeof(uint32_t));
+  r->scale = (uint8_t *)calloc(g.num_slices, 1);
+  r->size = (uint32_t *)calloc(g.num_slices, sizeof(uint32_t));
+  r->budget = (int64_t *)calloc(g.num_slices, sizeof(int64_t));
+  r->luma_bytes = (uint32_t *)calloc(g.num_slices, sizeof(uint32_t));
   r->smaller_fit_valid = smaller_fit_stat;
-  work = malloc(sizeof(*work));
+  work = (slice_work *)malloc(sizeof(*work));
   if (!r->index || !r->scale || !r->size || !r->budget || !r->luma_bytes || !work ||
       grow(&frame, &capacity, g.data_offset)) {
     free(work);

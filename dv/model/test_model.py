@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Reference model self-test: unit checks, then ffmpeg clips through rslenc"""
+"""Reference model self-test"""
 import argparse
 import os
 import re
