@@ -268,9 +268,8 @@ below plus half the largest rms error. Both methods, the decomposition of
 fixed-coefficient multipliers into pipelined signed-power-of-two adder
 trees and the re-optimization of quantized constants against the
 floating-point reference, follow "FPGA implementation of a direct digital
-frequency synthesizer based on piecewise polynomial approximation" (Han
-Xiao, Zeng Li, Zhan Feng, Chen Yu, Application of Electronic Technique,
-2018), sections 2.1 and 2.2.
+frequency synthesizer based on piecewise polynomial approximation"
+(Application of Electronic Technique), sections 2.1 and 2.2.
 
 Ranges
 ~~~~~~
@@ -381,7 +380,7 @@ coefficient C, with ``a = |C|``:
 
 and the level is ``L = m`` for ``C >= 0`` and ``L = -m`` otherwise. The
 constant 393216 is 3/8 of 2^20, a rounding offset that widens the zero bin.
-|L| never exceeds 16383. Both reciprocal tables are constants of the design,
+The magnitude of L never exceeds 16383. Both reciprocal tables are constants of the design,
 so no division is done in hardware.
 
 Blocks and scan
@@ -613,7 +612,7 @@ Decoding
 A decoder reads the header, the slice table and each slice, decodes the DC
 and AC tokens of each component into levels, dequantizes each level as
 ``L * w * M(s) / 16``, applies the inverse orthonormal DCT in double
-precision, adds 2048, rounds, clips to [0, 4095] and shifts right by
+precision, adds 2048, rounds half away from zero, clips to [0, 4095] and shifts right by
 ``12 - bit_depth`` with rounding (adding ``2^(11 - bit_depth)`` before a
 10-bit shift, then clipping to [0, 1023]). Only the coded picture area is
 output. The reference model's decoder does exactly this.
@@ -640,7 +639,8 @@ of the picture (``T = floor(W * H * rate / 8)`` bytes):
      - 6
      - 9
 
-The tests use the matrix ``w[v][u] = 4 + ((u + v) >> 1)`` for both luma and
+A 4:2:2 picture of either bit depth uses the 4:2:2 column and a 4:4:4
+picture the 4:4:4 column. The tests use the matrix ``w[v][u] = 4 + ((u + v) >> 1)`` for both luma and
 chroma unless a test says otherwise. The mean slice fill is the mean over the
 slices of a frame of ``min(size(j) / B(j), 1)``, taken over the slices whose
 budget is positive and whose chosen scale is above 1, because a slice coded
