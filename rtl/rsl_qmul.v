@@ -17,7 +17,80 @@ module rsl_qmul (
 );
 
   // Latency 2 cycles of ce
-  assign m_valid = 1'b0;
-  assign m_level = {16 * 15{1'b0}};
+
+  localparam LANE_N = 16;
+  localparam MAG_W = 19;
+  localparam RECIP_W = 17;
+  localparam RECIP_LO_W = 9;
+  localparam RECIP_HI_W = RECIP_W - RECIP_LO_W;
+  localparam PART_LO_W = MAG_W + RECIP_LO_W;
+  localparam PART_HI_W = MAG_W + RECIP_HI_W;
+  localparam SUM_W = MAG_W + RECIP_W + 1;
+  localparam LEVEL_W = 15;
+  localparam SCALE_SHIFT = 20;
+  localparam [SUM_W-1:0] ROUNDING = {{(SUM_W - SCALE_SHIFT) {1'b0}}, 20'd393216};
+  localparam [LEVEL_W-1:0] LEVEL_MAX = 15'd16383;
+
+  reg [                 1:0] valid_reg;
+  reg [LANE_N*PART_LO_W-1:0] part_lo_reg;
+  reg [LANE_N*PART_HI_W-1:0] part_hi_reg;
+  reg [          LANE_N-1:0] neg_reg;
+  reg [  LANE_N*LEVEL_W-1:0] level_reg;
+
+  always @(posedge clk) begin
+    if (rst || flush) begin
+      valid_reg <= 2'b00;
+    end else if (ce) begin
+      valid_reg <= {valid_reg[0], s_valid};
+    end
+  end
+
+  // Split the 19x17 multiply into two partial products
+  reg [LANE_N*PART_LO_W-1:0] part_lo_next;
+  reg [LANE_N*PART_HI_W-1:0] part_hi_next;
+  integer lane;
+  always @(*) begin
+    for (lane = 0; lane < LANE_N; lane = lane + 1) begin
+      part_lo_next[PART_LO_W*lane+:PART_LO_W] = s_mag[MAG_W*lane+:MAG_W] * s_recip[RECIP_LO_W-1:0];
+      part_hi_next[PART_HI_W*lane+:PART_HI_W] = s_mag[MAG_W*lane+:MAG_W] * s_recip[RECIP_W-1:RECIP_LO_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ce && s_valid) begin
+      part_lo_reg <= part_lo_next;
+      part_hi_reg <= part_hi_next;
+      neg_reg     <= s_neg;
+    end
+  end
+
+  // Add the parts, round, clamp and apply the sign
+  reg [LANE_N*LEVEL_W-1:0] level_next;
+  // The fraction below the rounding point is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [SUM_W-1:0] sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [LEVEL_W-1:0] magnitude;
+  always @(*) begin
+    for (lane = 0; lane < LANE_N; lane = lane + 1) begin
+      sum = {part_hi_reg[PART_HI_W*lane+:PART_HI_W], {RECIP_LO_W{1'b0}}} +
+          {{(SUM_W - PART_LO_W) {1'b0}}, part_lo_reg[PART_LO_W*lane+:PART_LO_W]} + ROUNDING;
+      if (|sum[SUM_W-1:SCALE_SHIFT+LEVEL_W-1]) begin
+        magnitude = LEVEL_MAX;
+      end else begin
+        magnitude = sum[SCALE_SHIFT+:LEVEL_W];
+      end
+      level_next[LEVEL_W*lane+:LEVEL_W] = neg_reg[lane] ? -magnitude : magnitude;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ce && valid_reg[0]) begin
+      level_reg <= level_next;
+    end
+  end
+
+  assign m_valid = valid_reg[1];
+  assign m_level = level_reg;
 
 endmodule

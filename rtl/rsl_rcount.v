@@ -2,46 +2,410 @@
 module rsl_rcount #(
     parameter NUM_COUNTERS = 8
 ) (
-    input  wire                        clk,
-    input  wire                        rst,
-    input  wire                        flush,
-    input  wire [NUM_COUNTERS-1:0]     gate_en,
-    output wire [NUM_COUNTERS-1:0]     active,
-    output wire                        idle,
+    input  wire                    clk,
+    input  wire                    rst,
+    input  wire                    flush,
+    input  wire [NUM_COUNTERS-1:0] gate_en,
+    output wire [NUM_COUNTERS-1:0] active,
+    output wire                    idle,
 
     // Frame
-    input  wire [511:0]                cfg_matrix_y,
-    input  wire [511:0]                cfg_matrix_c,
+    input wire [511:0] cfg_matrix_y,
+    input wire [511:0] cfg_matrix_c,
 
     // Scale of each counter, one record per slice and round
-    input  wire                        s_scale_valid,
-    output wire                        s_scale_ready,
-    input  wire [NUM_COUNTERS*7-1:0]   s_scale_data,
+    input  wire                      s_scale_valid,
+    output wire                      s_scale_ready,
+    input  wire [NUM_COUNTERS*7-1:0] s_scale_data,
 
     // Scan-order coefficients
-    input  wire                        s_scan_valid,
-    output wire                        s_scan_ready,
-    input  wire [8*32-1:0]             s_scan_data,
-    input  wire [79:0]                 s_scan_tag,
+    input  wire            s_scan_valid,
+    output wire            s_scan_ready,
+    input  wire [8*32-1:0] s_scan_data,
+    input  wire [    79:0] s_scan_tag,
 
     // Luma and chroma bytes of each counter, one record per slice and round
-    output wire                        m_size_valid,
-    input  wire                        m_size_ready,
-    output wire [NUM_COUNTERS*32-1:0]  m_size_data,
-    output wire [17:0]                 m_size_slice,
-    output wire                        m_size_round,
-    output wire                        m_size_frame_last
+    output wire                       m_size_valid,
+    input  wire                       m_size_ready,
+    output wire [NUM_COUNTERS*32-1:0] m_size_data,
+    output wire [               17:0] m_size_slice,
+    output wire                       m_size_round,
+    output wire                       m_size_frame_last
 );
 
-  // Placeholder until the unit body lands
-  assign active = {NUM_COUNTERS{1'b0}};
-  assign idle = 1'b1;
-  assign s_scale_ready = 1'b1;
-  assign s_scan_ready = 1'b1;
-  assign m_size_valid = 1'b0;
-  assign m_size_data = {NUM_COUNTERS * 32{1'b0}};
-  assign m_size_slice = 18'd0;
-  assign m_size_round = 1'b0;
-  assign m_size_frame_last = 1'b0;
+  // Latency 16 cycles from the slice's last beat to its size record
+
+  `include "rsl_defs.vh"
+
+  localparam SCALES_W = NUM_COUNTERS * SCALE_W;
+  localparam SIZES_W = NUM_COUNTERS * SIZE_W;
+  localparam POS_ALL_W = PAIRS * SCAN_POS_W;
+  localparam RECIP_W = 17;
+  localparam MAG_W = 19;
+  localparam BYTES_W = 16;
+  localparam QPRE_STAGES = 3;
+  localparam COUNTER_STAGES = 11;
+  localparam END_STAGES = QPRE_STAGES + COUNTER_STAGES;
+  // Two cycles of margin keep the gates open after the last beat, also when
+  // the clock enables come one cycle after active
+  localparam DRAIN_CYCLES = END_STAGES + 3;
+  localparam DRAIN_W = 5;
+  localparam [DRAIN_W-1:0] DRAIN_START = DRAIN_CYCLES;
+  localparam RECORD_DEPTH = 2;
+  localparam SIZE_DEPTH = 2;
+  localparam SIZE_LEVEL_W = 2;
+  localparam META_W = SLICE_W + 2 + NUM_COUNTERS;
+  localparam SIZE_RECORD_W = SIZES_W + SLICE_W + 2;
+
+  // Seen only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                     1:0] record_level;
+  wire                            meta_ready;
+  wire                            meta_valid;
+  wire [                     1:0] meta_level;
+  wire                            size_s_ready;
+  wire [        NUM_COUNTERS-1:0] counter_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Scale records
+  wire                            record_valid;
+  wire                            record_ready;
+  wire [            SCALES_W-1:0] record_data;
+
+  // Size records and their slice information
+  wire                            meta_push;
+  wire [              META_W-1:0] meta_data;
+  wire                            size_push;
+  wire [       SIZE_RECORD_W-1:0] size_record;
+  wire [       SIZE_RECORD_W-1:0] size_out;
+  wire [        SIZE_LEVEL_W-1:0] size_level;
+
+  // Input stage and weighting
+  wire                            accept;
+  wire                            qpre_valid;
+  wire [         LANES*MAG_W-1:0] qpre_mag;
+  wire [               LANES-1:0] qpre_neg;
+  wire [        NUM_COUNTERS-1:0] counter_valid;
+  wire [NUM_COUNTERS*BYTES_W-1:0] counter_luma;
+  wire [NUM_COUNTERS*BYTES_W-1:0] counter_chroma;
+  wire [        NUM_COUNTERS-1:0] counter_clk;
+  wire                            counter_clear;
+  wire [NUM_COUNTERS*RECIP_W-1:0] recip;
+
+  reg                             pass_open_reg;
+  reg  [            SCALES_W-1:0] pass_scale_reg;
+  reg  [        SIZE_LEVEL_W-1:0] inflight_reg;
+  reg                             in_valid_reg;
+  reg  [                8*32-1:0] in_data_reg;
+  reg  [           POS_ALL_W-1:0] in_pos_reg;
+  reg                             in_chroma_reg;
+  reg                             in_first_reg;
+  reg                             in_last_reg;
+  reg                             in_slice_first_reg;
+  reg                             in_slice_last_reg;
+  reg  [             SLICE_W-1:0] in_slice_reg;
+  reg                             in_round_reg;
+  reg                             in_frame_last_reg;
+  reg  [         QPRE_STAGES-1:0] side_valid_reg;
+  reg  [               LANES-1:0] side_dc_reg          [0:QPRE_STAGES-1];
+  reg  [         QPRE_STAGES-1:0] side_chroma_reg;
+  reg  [         QPRE_STAGES-1:0] side_first_reg;
+  reg  [         QPRE_STAGES-1:0] side_last_reg;
+  reg  [         QPRE_STAGES-1:0] side_slice_first_reg;
+  reg  [         QPRE_STAGES-1:0] side_slice_last_reg;
+  reg  [            SCALES_W-1:0] side_scale_reg       [0:QPRE_STAGES-2];
+  reg  [NUM_COUNTERS*RECIP_W-1:0] recip_reg;
+  reg  [        NUM_COUNTERS-1:0] used_reg;
+  reg  [          END_STAGES-1:0] end_reg;
+  reg  [NUM_COUNTERS*DRAIN_W-1:0] drain_reg;
+  reg  [                     1:0] clear_hold_reg;
+
+  // Take a record for every pass
+  rsl_fifo #(
+      .WIDTH(SCALES_W),
+      .DEPTH(RECORD_DEPTH)
+  ) u_record (
+      .clk    (clk),
+      .rst    (rst || flush),
+      .s_valid(s_scale_valid && !rst && !flush),
+      .s_ready(record_ready),
+      .s_data (s_scale_data),
+      .m_valid(record_valid),
+      .m_ready(accept && !pass_open_reg),
+      .m_data (record_data),
+      .level  (record_level)
+  );
+
+  assign s_scale_ready = record_ready && !rst && !flush;
+
+  // Accept beats while the pass has a record and a size slot is free
+  assign s_scan_ready = !rst && !flush && (pass_open_reg || record_valid) &&
+      ({1'b0, inflight_reg} + {1'b0, size_level} < SIZE_DEPTH);
+  assign accept = s_scan_valid && s_scan_ready;
+
+  always @(posedge clk) begin
+    if (rst || flush) begin
+      pass_open_reg <= 1'b0;
+      in_valid_reg  <= 1'b0;
+      inflight_reg  <= {SIZE_LEVEL_W{1'b0}};
+    end else begin
+      in_valid_reg <= accept;
+      if (accept) begin
+        pass_open_reg <= !s_scan_tag[SCAN_SLICE_LAST];
+      end
+      case ({
+        accept && s_scan_tag[SCAN_SLICE_LAST], size_push
+      })
+        2'b10:   inflight_reg <= inflight_reg + 1'b1;
+        2'b01:   inflight_reg <= inflight_reg - 1'b1;
+        default: inflight_reg <= inflight_reg;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      in_data_reg        <= s_scan_data;
+      in_pos_reg         <= s_scan_tag[SCAN_POS_LSB+:POS_ALL_W];
+      in_chroma_reg      <= s_scan_tag[SCAN_COMP];
+      in_first_reg       <= s_scan_tag[SCAN_COMP_FIRST];
+      in_last_reg        <= s_scan_tag[SCAN_COMP_LAST];
+      in_slice_first_reg <= !pass_open_reg;
+      in_slice_last_reg  <= s_scan_tag[SCAN_SLICE_LAST];
+      in_slice_reg       <= s_scan_tag[SCAN_SLICE_LSB+:SLICE_W];
+      in_round_reg       <= s_scan_tag[SCAN_ROUND];
+      in_frame_last_reg  <= s_scan_tag[SCAN_FRAME_LAST];
+    end
+    if (accept && !pass_open_reg) begin
+      pass_scale_reg <= record_data;
+    end
+  end
+
+  // Weight the beat once for every counter
+  rsl_qpre u_qpre (
+      .clk         (clk),
+      .rst         (rst),
+      .flush       (flush),
+      .ce          (1'b1),
+      .cfg_matrix_y(cfg_matrix_y),
+      .cfg_matrix_c(cfg_matrix_c),
+      .s_valid     (in_valid_reg),
+      .s_data      (in_data_reg),
+      .s_pos       (in_pos_reg),
+      .s_chroma    (in_chroma_reg),
+      .m_valid     (qpre_valid),
+      .m_mag       (qpre_mag),
+      .m_neg       (qpre_neg)
+  );
+
+  // Carry the beat flags and the pass scales alongside
+  reg [LANES-1:0] in_dc;
+  integer lane;
+  integer stage;
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      in_dc[lane] = ~|in_pos_reg[SCAN_POS_W*(lane/2)+:SCAN_POS_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || flush) begin
+      side_valid_reg <= {QPRE_STAGES{1'b0}};
+    end else begin
+      side_valid_reg <= {side_valid_reg[QPRE_STAGES-2:0], in_valid_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_valid_reg) begin
+      side_dc_reg[0]          <= in_dc;
+      side_chroma_reg[0]      <= in_chroma_reg;
+      side_first_reg[0]       <= in_first_reg;
+      side_last_reg[0]        <= in_last_reg;
+      side_slice_first_reg[0] <= in_slice_first_reg;
+      side_slice_last_reg[0]  <= in_slice_last_reg;
+    end
+    if (in_valid_reg && in_slice_first_reg) begin
+      side_scale_reg[0] <= pass_scale_reg;
+    end
+    for (stage = 1; stage < QPRE_STAGES; stage = stage + 1) begin
+      if (side_valid_reg[stage-1]) begin
+        side_dc_reg[stage]          <= side_dc_reg[stage-1];
+        side_chroma_reg[stage]      <= side_chroma_reg[stage-1];
+        side_first_reg[stage]       <= side_first_reg[stage-1];
+        side_last_reg[stage]        <= side_last_reg[stage-1];
+        side_slice_first_reg[stage] <= side_slice_first_reg[stage-1];
+        side_slice_last_reg[stage]  <= side_slice_last_reg[stage-1];
+      end
+    end
+    for (stage = 1; stage < QPRE_STAGES - 1; stage = stage + 1) begin
+      if (side_valid_reg[stage-1] && side_slice_first_reg[stage-1]) begin
+        side_scale_reg[stage] <= side_scale_reg[stage-1];
+      end
+    end
+  end
+
+  // Look up each counter's scale reciprocal as its pass reaches the multipliers
+  genvar gcounter;
+  generate
+    for (gcounter = 0; gcounter < NUM_COUNTERS; gcounter = gcounter + 1) begin : g_recip
+      rsl_rs_rom u_rs_rom (
+          .scale(side_scale_reg[QPRE_STAGES-2][SCALE_W*gcounter+:SCALE_W]),
+          .recip(recip[RECIP_W*gcounter+:RECIP_W])
+      );
+    end
+  endgenerate
+
+  integer counter;
+  always @(posedge clk) begin
+    if (side_valid_reg[QPRE_STAGES-2] && side_slice_first_reg[QPRE_STAGES-2]) begin
+      recip_reg <= recip;
+      for (counter = 0; counter < NUM_COUNTERS; counter = counter + 1) begin
+        used_reg[counter] <= |side_scale_reg[QPRE_STAGES-2][SCALE_W*counter+:SCALE_W];
+      end
+    end
+  end
+
+  // Open each counter's clock gate from its record until its pass drains
+  reg [NUM_COUNTERS*DRAIN_W-1:0] drain_next;
+  reg [NUM_COUNTERS-1:0] active_next;
+  reg head_used;
+  reg pass_used;
+  always @(*) begin
+    for (counter = 0; counter < NUM_COUNTERS; counter = counter + 1) begin
+      head_used = record_valid && |record_data[SCALE_W*counter+:SCALE_W];
+      pass_used = |pass_scale_reg[SCALE_W*counter+:SCALE_W];
+      if (in_valid_reg && pass_used) begin
+        drain_next[DRAIN_W*counter+:DRAIN_W] = DRAIN_START;
+      end else if (|drain_reg[DRAIN_W*counter+:DRAIN_W]) begin
+        drain_next[DRAIN_W*counter+:DRAIN_W] = drain_reg[DRAIN_W*counter+:DRAIN_W] - 1'b1;
+      end else begin
+        drain_next[DRAIN_W*counter+:DRAIN_W] = {DRAIN_W{1'b0}};
+      end
+      active_next[counter] = head_used || (pass_open_reg && pass_used) ||
+          |drain_reg[DRAIN_W*counter+:DRAIN_W] || counter_clear;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || flush) begin
+      drain_reg <= {NUM_COUNTERS * DRAIN_W{1'b0}};
+    end else begin
+      drain_reg <= drain_next;
+    end
+  end
+
+  // Stretch reset and flush so that a gate opened one cycle late still sees them
+  always @(posedge clk) begin
+    clear_hold_reg <= {clear_hold_reg[0], rst || flush};
+  end
+
+  assign counter_clear = rst || flush || |clear_hold_reg;
+  assign active = active_next;
+
+  // Count at every scale of the pass
+  generate
+    for (gcounter = 0; gcounter < NUM_COUNTERS; gcounter = gcounter + 1) begin : g_counter
+      rsl_clkgate u_gate (
+          .clk (clk),
+          .en  (gate_en[gcounter]),
+          .gclk(counter_clk[gcounter])
+      );
+
+      rsl_rcount_counter u_counter (
+          .clk           (counter_clk[gcounter]),
+          .rst           (counter_clear),
+          .flush         (1'b0),
+          .s_valid       (counter_valid[gcounter]),
+          .s_mag         (qpre_mag),
+          .s_neg         (qpre_neg),
+          .s_recip       (recip_reg[RECIP_W*gcounter+:RECIP_W]),
+          .s_dc          (side_dc_reg[QPRE_STAGES-1]),
+          .s_chroma      (side_chroma_reg[QPRE_STAGES-1]),
+          .s_first       (side_first_reg[QPRE_STAGES-1]),
+          .s_last        (side_last_reg[QPRE_STAGES-1]),
+          .s_slice_last  (side_slice_last_reg[QPRE_STAGES-1]),
+          .m_valid       (counter_done[gcounter]),
+          .m_luma_bytes  (counter_luma[BYTES_W*gcounter+:BYTES_W]),
+          .m_chroma_bytes(counter_chroma[BYTES_W*gcounter+:BYTES_W])
+      );
+
+      assign counter_valid[gcounter] = qpre_valid && used_reg[gcounter];
+    end
+  endgenerate
+
+  // Keep each pass's slice information until its counts arrive
+  reg [NUM_COUNTERS-1:0] pass_used_flags;
+  always @(*) begin
+    for (counter = 0; counter < NUM_COUNTERS; counter = counter + 1) begin
+      pass_used_flags[counter] = |pass_scale_reg[SCALE_W*counter+:SCALE_W];
+    end
+  end
+
+  assign meta_push = in_valid_reg && in_slice_last_reg;
+
+  rsl_fifo #(
+      .WIDTH(META_W),
+      .DEPTH(SIZE_DEPTH)
+  ) u_meta (
+      .clk    (clk),
+      .rst    (rst || flush),
+      .s_valid(meta_push),
+      .s_ready(meta_ready),
+      .s_data ({in_slice_reg, in_round_reg, in_frame_last_reg, pass_used_flags}),
+      .m_valid(meta_valid),
+      .m_ready(size_push),
+      .m_data (meta_data),
+      .level  (meta_level)
+  );
+
+  always @(posedge clk) begin
+    if (rst || flush) begin
+      end_reg <= {END_STAGES{1'b0}};
+    end else begin
+      end_reg <= {end_reg[END_STAGES-2:0], meta_push};
+    end
+  end
+
+  assign size_push = end_reg[END_STAGES-1];
+
+  // Assemble the size record, zero for unused counters
+  reg [SIZES_W-1:0] sizes;
+  always @(*) begin
+    for (counter = 0; counter < NUM_COUNTERS; counter = counter + 1) begin
+      if (meta_data[counter]) begin
+        sizes[SIZE_W*counter+:SIZE_W] = {
+          counter_chroma[BYTES_W*counter+:BYTES_W], counter_luma[BYTES_W*counter+:BYTES_W]
+        };
+      end else begin
+        sizes[SIZE_W*counter+:SIZE_W] = {SIZE_W{1'b0}};
+      end
+    end
+  end
+
+  assign size_record = {meta_data[META_W-1:NUM_COUNTERS], sizes};
+
+  rsl_fifo #(
+      .WIDTH(SIZE_RECORD_W),
+      .DEPTH(SIZE_DEPTH)
+  ) u_size (
+      .clk    (clk),
+      .rst    (rst || flush),
+      .s_valid(size_push),
+      .s_ready(size_s_ready),
+      .s_data (size_record),
+      .m_valid(m_size_valid),
+      .m_ready(m_size_ready),
+      .m_data (size_out),
+      .level  (size_level)
+  );
+
+  assign m_size_data = size_out[SIZES_W-1:0];
+  assign m_size_frame_last = size_out[SIZES_W];
+  assign m_size_round = size_out[SIZES_W+1];
+  assign m_size_slice = size_out[SIZES_W+2+:SLICE_W];
+
+  assign idle = !pass_open_reg && !record_valid && inflight_reg == {SIZE_LEVEL_W{1'b0}} &&
+      !m_size_valid;
 
 endmodule

@@ -3,6 +3,9 @@
 // Included inside module bodies. One lane's token is TOKEN_W bits. A DC
 // token keeps its mapped value where an AC token keeps its level.
 
+// Each includer uses only some of these names
+/* verilator lint_off UNUSEDPARAM */
+
 localparam MAG_W = 19;
 localparam RECIP_W = 17;
 localparam CODE_LEN_W = 6;
@@ -29,3 +32,4 @@ localparam STATES_W = 9;
 localparam STATE_DC_LSB = 0;
 localparam STATE_RUN_LSB = 3;
 localparam STATE_LEVEL_LSB = 6;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,36 @@
+# Counter bank and code length tests
+
+RCOUNT_DIR := $(BUILD)/rcount
+RCOUNT_MODEL_LIB := $(CURDIR)/build/model/librsl_model.a
+RCOUNT_CORE_RTL := rtl/rsl_rw_rom.v rtl/rsl_rs_rom.v rtl/rsl_qpre.v rtl/rsl_qmul.v \
+	rtl/rsl_tokenize.v rtl/rsl_chain.v rtl/rsl_code.v
+RCOUNT_RTL := rtl/rsl_fifo.v rtl/rsl_clkgate.v $(RCOUNT_CORE_RTL) rtl/rsl_rcount_counter.v \
+	rtl/rsl_rcount.v
+RCOUNT_HEADERS := rtl/rsl_defs.vh rtl/rsl_token.vh
+RCOUNT_CHECKERS := dv/checkers/rsl_fifo_chk.sv dv/checkers/rsl_tokenize_chk.sv \
+	dv/checkers/rsl_chain_chk.sv dv/checkers/rsl_rcount_chk.sv
+RCOUNT_C := dv/rcount/tb_rcount.c
+RCOUNT_CFLAGS := -CFLAGS "-O2 -I$(CURDIR)/dv/model"
+
+.PHONY: test-rcount
+
+$(RCOUNT_DIR)/code/Vtb_rsl_code: rtl/rsl_code.v $(RCOUNT_HEADERS) dv/rcount/tb_rsl_code.sv \
+		$(RCOUNT_C) $(RCOUNT_MODEL_LIB)
+	@echo "build tb_rsl_code"
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SIM_FLAGS) -Mdir $(@D) --top-module tb_rsl_code $(RCOUNT_CFLAGS) \
+		rtl/rsl_code.v dv/rcount/tb_rsl_code.sv $(RCOUNT_C) $(RCOUNT_MODEL_LIB) > $(@D)/build.log
+
+$(RCOUNT_DIR)/bank%/Vtb_rsl_rcount: $(RCOUNT_RTL) $(RCOUNT_HEADERS) $(RCOUNT_CHECKERS) \
+		dv/rcount/tb_rsl_rcount.sv $(RCOUNT_C) $(RCOUNT_MODEL_LIB)
+	@echo "build tb_rsl_rcount with $* counters"
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SIM_FLAGS) -Mdir $(@D) --top-module tb_rsl_rcount -GNUM_COUNTERS=$* \
+		$(RCOUNT_CFLAGS) $(RCOUNT_RTL) $(RCOUNT_CHECKERS) dv/rcount/tb_rsl_rcount.sv $(RCOUNT_C) \
+		$(RCOUNT_MODEL_LIB) > $(@D)/build.log
+
+test-rcount: $(RCOUNT_DIR)/code/Vtb_rsl_code $(RCOUNT_DIR)/bank8/Vtb_rsl_rcount \
+		$(RCOUNT_DIR)/bank4/Vtb_rsl_rcount
+	$(RCOUNT_DIR)/code/Vtb_rsl_code $(SIM_RUN_FLAGS)
+	$(RCOUNT_DIR)/bank8/Vtb_rsl_rcount $(SIM_RUN_FLAGS)
+	$(RCOUNT_DIR)/bank4/Vtb_rsl_rcount $(SIM_RUN_FLAGS)
