@@ -49,6 +49,7 @@ help:
 	@echo "make elab     Yosys elaboration checks (latches, loops, drivers)"
 	@echo "make test     every unit and top-level test"
 	@echo "make synth    ASAP7 synthesis of the default build (not in CI)"
+	@echo "make synth-unit UNIT=name   ASAP7 synthesis and timing of one unit (not in CI)"
 
 # Lint
 
@@ -126,6 +127,15 @@ synth:
 	@mkdir -p $(SYNTH_DIR)
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 		WORK_HOME=$(CURDIR)/$(SYNTH_DIR) NUM_CORES=$$(nproc) synth
+
+# Unit synthesis and timing, one unit at a time (not in CI)
+# Example: make synth-unit UNIT=rsl_fifo UNIT_PARAMS="WIDTH=256 DEPTH=32"
+
+.PHONY: synth-unit
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT, for example UNIT=rsl_dct"; exit 1; }
+	syn/units/unit.sh $(UNIT) $(UNIT_PARAMS)
 
 clean:
 	rm -rf $(BUILD)
