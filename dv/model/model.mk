@@ -11,8 +11,9 @@ MODEL_OBJS := $(patsubst $(MODEL_DIR)/%.c,$(MODEL_BUILD)/%.o,$(MODEL_SRCS))
 MODEL_LIB := $(MODEL_BUILD)/librsl_model.a
 MODEL_TOOL := $(MODEL_BUILD)/rslenc
 MODEL_TEST := $(MODEL_BUILD)/rsl_model_test
+MODEL_RATE_TEST := $(MODEL_BUILD)/rsl_rate_test
 
-.PHONY: model-tools test-model
+.PHONY: model-tools test-model fill
 
 model-tools: $(MODEL_LIB) $(MODEL_TOOL)
 
@@ -30,5 +31,12 @@ $(MODEL_TOOL): $(MODEL_DIR)/rslenc.c $(MODEL_LIB)
 $(MODEL_TEST): $(MODEL_DIR)/rsl_model_test.c $(MODEL_LIB)
 	$(MODEL_CC) $(MODEL_CFLAGS) -I$(MODEL_DIR) $< $(MODEL_LIB) -lm -o $@
 
-test-model: $(MODEL_TOOL) $(MODEL_TEST)
+$(MODEL_RATE_TEST): $(MODEL_DIR)/rsl_rate_test.c $(MODEL_LIB)
+	$(MODEL_CC) $(MODEL_CFLAGS) -I$(MODEL_DIR) $< $(MODEL_LIB) -lm -o $@
+
+test-model: $(MODEL_TOOL) $(MODEL_TEST) $(MODEL_RATE_TEST)
 	python3 $(MODEL_DIR)/test_model.py --build $(MODEL_BUILD)
+
+# Mean slice fill over the clip set, outside CI
+fill: $(MODEL_TOOL)
+	python3 $(MODEL_DIR)/fill.py --build $(MODEL_BUILD)

@@ -22,7 +22,10 @@ CLIPS = [
 
 
 def run(command):
-    result = subprocess.run(command, capture_output=True, text=True)
+    try:
+        result = subprocess.run(command, capture_output=True, text=True)
+    except OSError as error:
+        return 127, f"{command[0]}: {error}\n"
     return result.returncode, result.stdout + result.stderr
 
 
@@ -44,17 +47,22 @@ def main():
     args = parser.parse_args()
     passed = failed = 0
 
-    # Unit checks
-    print("model unit checks", flush=True)
-    code, output = run([os.path.join(args.build, "rsl_model_test"),
-                        "--dump-rising", os.path.join(args.build, "rising_16x16.yuv")])
-    print(output, end="", flush=True)
-    counts = re.search(r"(\d+) passed, (\d+) failed\s*$", output)
-    if counts:
-        passed += int(counts.group(1))
-        failed += int(counts.group(2))
-    if not counts or code != 0:
-        failed += 1 if counts is None or int(counts.group(2)) == 0 else 0
+    # Unit checks and rate control cases
+    programs = [
+        ("model unit checks", ["rsl_model_test", "--dump-rising",
+                               os.path.join(args.build, "rising_16x16.yuv")]),
+        ("rate control cases", ["rsl_rate_test"]),
+    ]
+    for title, command in programs:
+        print(title, flush=True)
+        code, output = run([os.path.join(args.build, command[0])] + command[1:])
+        print(output, end="", flush=True)
+        counts = re.search(r"(\d+) passed, (\d+) failed\s*$", output)
+        if counts:
+            passed += int(counts.group(1))
+            failed += int(counts.group(2))
+        if not counts or (code != 0 and int(counts.group(2)) == 0):
+            failed += 1
 
     # Clips
     print("clips", flush=True)
