@@ -4,68 +4,480 @@ module rsl_fetch #(
     parameter MAX_SLICE_MB = 8,
     parameter AXI_DATA_W = 256
 ) (
-    input  wire                    clk,
-    input  wire                    rst,
-    input  wire                    flush,
-    input  wire                    gate_en,
-    output wire                    active,
-    output wire                    idle,
+    input  wire clk,
+    input  wire rst,
+    input  wire flush,
+    input  wire gate_en,
+    output wire active,
+    output wire idle,
 
     // Frame
-    input  wire                    frame_start,
-    input  wire [13:0]             cfg_width,
-    input  wire [12:0]             cfg_height,
-    input  wire                    cfg_chroma444,
-    input  wire                    cfg_depth12,
-    input  wire [1:0]              cfg_slice_log2,
-    input  wire [9:0]              cfg_mb_cols,
-    input  wire [8:0]              cfg_mb_rows,
-    input  wire [39:0]             cfg_y_addr,
-    input  wire [39:0]             cfg_cb_addr,
-    input  wire [39:0]             cfg_cr_addr,
-    input  wire [23:0]             cfg_y_stride,
-    input  wire [23:0]             cfg_c_stride,
-    output wire                    read_error,
+    input  wire        frame_start,
+    input  wire [13:0] cfg_width,
+    input  wire [12:0] cfg_height,
+    input  wire        cfg_chroma444,
+    input  wire        cfg_depth12,
+    input  wire [ 1:0] cfg_slice_log2,
+    input  wire [ 9:0] cfg_mb_cols,
+    input  wire [ 8:0] cfg_mb_rows,
+    input  wire [39:0] cfg_y_addr,
+    input  wire [39:0] cfg_cb_addr,
+    input  wire [39:0] cfg_cr_addr,
+    input  wire [23:0] cfg_y_stride,
+    input  wire [23:0] cfg_c_stride,
+    output wire        read_error,
 
     // AXI4 read master
-    output wire                    m_axi_arvalid,
-    input  wire                    m_axi_arready,
-    output wire [39:0]             m_axi_araddr,
-    output wire [7:0]              m_axi_arlen,
-    output wire [2:0]              m_axi_arsize,
-    output wire [1:0]              m_axi_arburst,
-    output wire [3:0]              m_axi_arid,
-    output wire [3:0]              m_axi_arcache,
-    output wire [2:0]              m_axi_arprot,
-    input  wire                    m_axi_rvalid,
-    output wire                    m_axi_rready,
-    input  wire [AXI_DATA_W-1:0]   m_axi_rdata,
-    input  wire [1:0]              m_axi_rresp,
-    input  wire                    m_axi_rlast,
-    input  wire [3:0]              m_axi_rid,
+    output wire                  m_axi_arvalid,
+    input  wire                  m_axi_arready,
+    output wire [          39:0] m_axi_araddr,
+    output wire [           7:0] m_axi_arlen,
+    output wire [           2:0] m_axi_arsize,
+    output wire [           1:0] m_axi_arburst,
+    output wire [           3:0] m_axi_arid,
+    output wire [           3:0] m_axi_arcache,
+    output wire [           2:0] m_axi_arprot,
+    input  wire                  m_axi_rvalid,
+    output wire                  m_axi_rready,
+    input  wire [AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [           1:0] m_axi_rresp,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // One ID and a fixed burst length per entry, so the beat count ends each burst
+    input  wire                  m_axi_rlast,
+    input  wire [           3:0] m_axi_rid,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Rows to the DCT
-    output wire                    m_row_valid,
-    input  wire                    m_row_ready,
-    output wire [16*12-1:0]        m_row_data,
-    output wire [31:0]             m_row_tag
+    output wire             m_row_valid,
+    input  wire             m_row_ready,
+    output wire [16*12-1:0] m_row_data,
+    output wire [     31:0] m_row_tag
 );
 
-  // Placeholder until the unit body lands
-  assign active = 1'b0;
-  assign idle = 1'b1;
-  assign read_error = 1'b0;
-  assign m_axi_arvalid = 1'b0;
-  assign m_axi_araddr = 40'd0;
-  assign m_axi_arlen = 8'd0;
-  assign m_axi_arsize = 3'd0;
-  assign m_axi_arburst = 2'd1;
-  assign m_axi_arid = 4'd0;
-  assign m_axi_arcache = 4'd0;
-  assign m_axi_arprot = 3'd0;
-  assign m_axi_rready = 1'b1;
-  assign m_row_valid = 1'b0;
-  assign m_row_data = {16 * 12{1'b0}};
-  assign m_row_tag = 32'd0;
+  localparam SAMPLE_SHIFT = (AXI_DATA_W == 256) ? 4 : 3;
+  localparam TILE_SAMPLES = 16 << SAMPLE_SHIFT;
+  localparam [5:0] TILE_MBS = TILE_SAMPLES / 16;
+  localparam [5:0] TILE_MBS_422 = TILE_SAMPLES / 8;
+  localparam OUT_DEPTH = 4;
+  localparam OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
+  localparam [OUT_LEVEL_W-1:0] OUT_ROOM = OUT_DEPTH;
+  localparam OUT_W = 16 * 12 + 32;
+
+  localparam [2:0] ARSIZE_BEAT = SAMPLE_SHIFT + 1;
+  localparam [1:0] ARBURST_INCR = 2'b01;
+  localparam [3:0] ARCACHE_MODIFIABLE = 4'b0011;
+
+  // Build options
+  generate
+    if (AXI_DATA_W != 256 && AXI_DATA_W != 128) begin : g_bad_bus
+      $error("rsl_fetch: AXI_DATA_W must be 128 or 256");
+    end
+    if (MAX_WIDTH < 16 || MAX_WIDTH > 8192) begin : g_bad_width
+      $error("rsl_fetch: MAX_WIDTH must be 16 to 8192");
+    end
+    if (MAX_SLICE_MB != 1 && MAX_SLICE_MB != 2 && MAX_SLICE_MB != 4 && MAX_SLICE_MB != 8)
+    begin : g_bad_slice
+      $error("rsl_fetch: MAX_SLICE_MB must be 1, 2, 4 or 8");
+    end
+  endgenerate
+
+  reg                     busy_reg;
+  reg                     error_reg;
+  reg                     clear_hold_reg;
+
+  wire                    gclk;
+  wire                    start;
+  wire                    clear;
+  wire [            13:0] c_width;
+  wire [             5:0] c_tile_mbs;
+
+  wire [             2:0] walk_running;
+  wire [             2:0] slot_free;
+  wire [             2:0] tile_alloc;
+  wire [             2:0] tile_ready;
+  wire [             2:0] tile_filled;
+  wire [             2:0] req_valid;
+  wire [             2:0] req_ready;
+  wire [        3*40-1:0] req_addr;
+  wire [         3*4-1:0] req_len;
+  wire [         3*2-1:0] req_slot;
+  wire [         3*4-1:0] req_line;
+  wire [         3*4-1:0] req_beat;
+  wire [             2:0] req_tile_last;
+  wire [         3*9-1:0] req_row;
+  wire [        3*10-1:0] req_mb;
+
+  wire                    issue_en;
+  wire [             2:0] wr_en;
+  wire [             1:0] wr_slot;
+  wire [             7:0] wr_addr;
+  wire [  AXI_DATA_W-1:0] wr_data;
+  wire [             2:0] filled;
+  wire                    error_beat;
+  wire                    rd_busy;
+
+  wire                    issue_ok;
+  wire                    seq_running;
+  wire                    frame_done;
+  wire                    y_done;
+  wire                    c_done;
+  wire                    y_rd_en;
+  wire [             7:0] y_rd_addr;
+  wire                    c_rd_en;
+  wire [             7:0] c_rd_addr;
+  wire [  AXI_DATA_W-1:0] y_data;
+  wire [  AXI_DATA_W-1:0] cb_data;
+  wire [  AXI_DATA_W-1:0] cr_data;
+
+  wire                    op_valid;
+  wire                    op_luma;
+  wire [             1:0] op_half;
+  wire [            15:0] op_mask;
+  wire [SAMPLE_SHIFT-1:0] op_rep;
+  wire                    op_left;
+  wire                    op_push;
+  wire [            31:0] op_tag;
+  wire [             1:0] fmt_pending;
+  wire                    fmt_busy;
+  wire                    fmt_push;
+  wire [           191:0] fmt_data;
+  wire [            31:0] fmt_tag;
+
+  wire                    out_valid;
+  wire [       OUT_W-1:0] out_data;
+  wire [ OUT_LEVEL_W-1:0] out_level;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Credit at issue keeps room for every beat in flight
+  wire                    out_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rsl_clkgate u_gate (
+      .clk (clk),
+      .en  (gate_en),
+      .gclk(gclk)
+  );
+
+  // Frame state
+  assign start = frame_start && !flush;
+  assign clear = flush || clear_hold_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      busy_reg  <= 1'b0;
+      error_reg <= 1'b0;
+    end else if (flush) begin
+      busy_reg  <= 1'b0;
+      error_reg <= 1'b0;
+    end else begin
+      if (start) begin
+        busy_reg <= 1'b1;
+      end else if (frame_done) begin
+        busy_reg <= 1'b0;
+      end
+      if (error_beat && busy_reg) begin
+        error_reg <= 1'b1;
+      end
+    end
+  end
+
+  // The output queue runs on the gated clock, so keep clearing it until an
+  // edge has passed with the clear asserted.
+  always @(posedge clk) begin
+    if (rst) begin
+      clear_hold_reg <= 1'b1;
+    end else begin
+      clear_hold_reg <= clear && !gate_en;
+    end
+  end
+
+  assign read_error = error_reg;
+  assign active = busy_reg || (|walk_running) || seq_running || rd_busy || fmt_busy || out_valid ||
+      clear_hold_reg;
+  assign idle = !active;
+
+  // Plane shapes
+  assign c_width = cfg_chroma444 ? cfg_width : ((cfg_width + 14'd1) >> 1);
+  assign c_tile_mbs = cfg_chroma444 ? TILE_MBS : TILE_MBS_422;
+
+  // Burst walkers
+  rsl_fetch_walk #(
+      .AXI_DATA_W(AXI_DATA_W)
+  ) u_walk_y (
+      .clk            (clk),
+      .rst            (rst),
+      .start          (start),
+      .stop           (flush),
+      .cfg_addr       (cfg_y_addr),
+      .cfg_stride     (cfg_y_stride),
+      .cfg_width      (cfg_width),
+      .cfg_height     (cfg_height),
+      .cfg_mb_rows    (cfg_mb_rows),
+      .cfg_tile_mbs   (TILE_MBS),
+      .slot_free      (slot_free[0]),
+      .tile_alloc     (tile_alloc[0]),
+      .running        (walk_running[0]),
+      .m_req_valid    (req_valid[0]),
+      .m_req_ready    (req_ready[0]),
+      .m_req_addr     (req_addr[0+:40]),
+      .m_req_len      (req_len[0+:4]),
+      .m_req_slot     (req_slot[0+:2]),
+      .m_req_line     (req_line[0+:4]),
+      .m_req_beat     (req_beat[0+:4]),
+      .m_req_tile_last(req_tile_last[0]),
+      .m_req_row      (req_row[0+:9]),
+      .m_req_mb       (req_mb[0+:10])
+  );
+
+  rsl_fetch_walk #(
+      .AXI_DATA_W(AXI_DATA_W)
+  ) u_walk_cb (
+      .clk            (clk),
+      .rst            (rst),
+      .start          (start),
+      .stop           (flush),
+      .cfg_addr       (cfg_cb_addr),
+      .cfg_stride     (cfg_c_stride),
+      .cfg_width      (c_width),
+      .cfg_height     (cfg_height),
+      .cfg_mb_rows    (cfg_mb_rows),
+      .cfg_tile_mbs   (c_tile_mbs),
+      .slot_free      (slot_free[1]),
+      .tile_alloc     (tile_alloc[1]),
+      .running        (walk_running[1]),
+      .m_req_valid    (req_valid[1]),
+      .m_req_ready    (req_ready[1]),
+      .m_req_addr     (req_addr[40+:40]),
+      .m_req_len      (req_len[4+:4]),
+      .m_req_slot     (req_slot[2+:2]),
+      .m_req_line     (req_line[4+:4]),
+      .m_req_beat     (req_beat[4+:4]),
+      .m_req_tile_last(req_tile_last[1]),
+      .m_req_row      (req_row[9+:9]),
+      .m_req_mb       (req_mb[10+:10])
+  );
+
+  rsl_fetch_walk #(
+      .AXI_DATA_W(AXI_DATA_W)
+  ) u_walk_cr (
+      .clk            (clk),
+      .rst            (rst),
+      .start          (start),
+      .stop           (flush),
+      .cfg_addr       (cfg_cr_addr),
+      .cfg_stride     (cfg_c_stride),
+      .cfg_width      (c_width),
+      .cfg_height     (cfg_height),
+      .cfg_mb_rows    (cfg_mb_rows),
+      .cfg_tile_mbs   (c_tile_mbs),
+      .slot_free      (slot_free[2]),
+      .tile_alloc     (tile_alloc[2]),
+      .running        (walk_running[2]),
+      .m_req_valid    (req_valid[2]),
+      .m_req_ready    (req_ready[2]),
+      .m_req_addr     (req_addr[80+:40]),
+      .m_req_len      (req_len[8+:4]),
+      .m_req_slot     (req_slot[4+:2]),
+      .m_req_line     (req_line[8+:4]),
+      .m_req_beat     (req_beat[8+:4]),
+      .m_req_tile_last(req_tile_last[2]),
+      .m_req_row      (req_row[18+:9]),
+      .m_req_mb       (req_mb[20+:10])
+  );
+
+  // Read master
+  assign issue_en = busy_reg && !error_reg && !error_beat && !flush;
+
+  rsl_fetch_rd #(
+      .AXI_DATA_W(AXI_DATA_W)
+  ) u_rd (
+      .clk            (clk),
+      .gclk           (gclk),
+      .rst            (rst),
+      .issue_en       (issue_en),
+      .s_req_valid    (req_valid),
+      .s_req_ready    (req_ready),
+      .s_req_addr     (req_addr),
+      .s_req_len      (req_len),
+      .s_req_slot     (req_slot),
+      .s_req_line     (req_line),
+      .s_req_beat     (req_beat),
+      .s_req_tile_last(req_tile_last),
+      .s_req_row      (req_row),
+      .s_req_mb       (req_mb),
+      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arready  (m_axi_arready),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (m_axi_rready),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .wr_en          (wr_en),
+      .wr_slot        (wr_slot),
+      .wr_addr        (wr_addr),
+      .wr_data        (wr_data),
+      .filled         (filled),
+      .error_beat     (error_beat),
+      .busy           (rd_busy)
+  );
+
+  assign m_axi_arsize  = ARSIZE_BEAT;
+  assign m_axi_arburst = ARBURST_INCR;
+  assign m_axi_arid    = 4'd0;
+  assign m_axi_arcache = ARCACHE_MODIFIABLE;
+  assign m_axi_arprot  = 3'd0;
+
+  // A tile counts only when it arrived whole and clean in a running frame
+  assign tile_filled = (busy_reg && !error_reg && !error_beat) ? filled : 3'b000;
+
+  // Tile rings
+  rsl_fetch_ring #(
+      .AXI_DATA_W(AXI_DATA_W)
+  ) u_ring_y (
+      .clk        (clk),
+      .gclk       (gclk),
+      .rst        (rst),
+      .start      (start),
+      .tile_alloc (tile_alloc[0]),
+      .tile_filled(tile_filled[0]),
+      .tile_done  (y_done),
+      .slot_free  (slot_free[0]),
+      .tile_ready (tile_ready[0]),
+      .wr_en      (wr_en[0]),
+      .wr_slot    (wr_slot),
+      .wr_addr    (wr_addr),
+      .wr_data    (wr_data),
+      .rd_en      (y_rd_en),
+      .rd_addr    (y_rd_addr),
+      .rd_data    (y_data)
+  );
+
+  rsl_fetch_ring #(
+      .AXI_DATA_W(AXI_DATA_W)
+  ) u_ring_cb (
+      .clk        (clk),
+      .gclk       (gclk),
+      .rst        (rst),
+      .start      (start),
+      .tile_alloc (tile_alloc[1]),
+      .tile_filled(tile_filled[1]),
+      .tile_done  (c_done),
+      .slot_free  (slot_free[1]),
+      .tile_ready (tile_ready[1]),
+      .wr_en      (wr_en[1]),
+      .wr_slot    (wr_slot),
+      .wr_addr    (wr_addr),
+      .wr_data    (wr_data),
+      .rd_en      (c_rd_en),
+      .rd_addr    (c_rd_addr),
+      .rd_data    (cb_data)
+  );
+
+  rsl_fetch_ring #(
+      .AXI_DATA_W(AXI_DATA_W)
+  ) u_ring_cr (
+      .clk        (clk),
+      .gclk       (gclk),
+      .rst        (rst),
+      .start      (start),
+      .tile_alloc (tile_alloc[2]),
+      .tile_filled(tile_filled[2]),
+      .tile_done  (c_done),
+      .slot_free  (slot_free[2]),
+      .tile_ready (tile_ready[2]),
+      .wr_en      (wr_en[2]),
+      .wr_slot    (wr_slot),
+      .wr_addr    (wr_addr),
+      .wr_data    (wr_data),
+      .rd_en      (c_rd_en),
+      .rd_addr    (c_rd_addr),
+      .rd_data    (cr_data)
+  );
+
+  // Macroblock order out of the rings
+  assign issue_ok = gate_en && !clear &&
+      ((out_level + {{(OUT_LEVEL_W - 2) {1'b0}}, fmt_pending}) < OUT_ROOM);
+
+  rsl_fetch_seq #(
+      .AXI_DATA_W  (AXI_DATA_W),
+      .MAX_SLICE_MB(MAX_SLICE_MB)
+  ) u_seq (
+      .clk           (clk),
+      .rst           (rst),
+      .start         (start),
+      .stop          (flush),
+      .cfg_chroma444 (cfg_chroma444),
+      .cfg_slice_log2(cfg_slice_log2),
+      .cfg_mb_cols   (cfg_mb_cols),
+      .cfg_mb_rows   (cfg_mb_rows),
+      .cfg_height    (cfg_height),
+      .cfg_y_width   (cfg_width),
+      .cfg_c_width   (c_width),
+      .issue_ok      (issue_ok),
+      .running       (seq_running),
+      .frame_done    (frame_done),
+      .y_ready       (tile_ready[0]),
+      .c_ready       (tile_ready[1] && tile_ready[2]),
+      .y_done        (y_done),
+      .c_done        (c_done),
+      .y_rd_en       (y_rd_en),
+      .y_rd_addr     (y_rd_addr),
+      .c_rd_en       (c_rd_en),
+      .c_rd_addr     (c_rd_addr),
+      .m_op_valid    (op_valid),
+      .m_op_luma     (op_luma),
+      .m_op_half     (op_half),
+      .m_op_mask     (op_mask),
+      .m_op_rep      (op_rep),
+      .m_op_left     (op_left),
+      .m_op_push     (op_push),
+      .m_op_tag      (op_tag)
+  );
+
+  rsl_fetch_fmt #(
+      .AXI_DATA_W(AXI_DATA_W)
+  ) u_fmt (
+      .clk        (clk),
+      .gclk       (gclk),
+      .rst        (rst),
+      .clear      (clear),
+      .cfg_depth12(cfg_depth12),
+      .s_op_valid (op_valid),
+      .s_op_luma  (op_luma),
+      .s_op_half  (op_half),
+      .s_op_mask  (op_mask),
+      .s_op_rep   (op_rep),
+      .s_op_left  (op_left),
+      .s_op_push  (op_push),
+      .s_op_tag   (op_tag),
+      .y_data     (y_data),
+      .cb_data    (cb_data),
+      .cr_data    (cr_data),
+      .pending    (fmt_pending),
+      .busy       (fmt_busy),
+      .m_push     (fmt_push),
+      .m_data     (fmt_data),
+      .m_tag      (fmt_tag)
+  );
+
+  // Output queue
+  rsl_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk    (gclk),
+      .rst    (rst || clear),
+      .s_valid(fmt_push),
+      .s_ready(out_ready),
+      .s_data ({fmt_tag, fmt_data}),
+      .m_valid(out_valid),
+      .m_ready(m_row_ready),
+      .m_data (out_data),
+      .level  (out_level)
+  );
+
+  assign m_row_valid = out_valid && !clear && !rst;
+  assign m_row_data  = out_data[0+:16*12];
+  assign m_row_tag   = out_data[16*12+:32];
 
 endmodule

@@ -1,0 +1,208 @@
+// Tile fetch checkers
+
+module rsl_fetch_chk #(
+    parameter int AXI_DATA_W = 256
+) (
+    input logic             clk,
+    input logic             rst,
+    input logic             flush,
+    input logic             gate_en,
+    input logic             idle,
+    input logic             frame_start,
+    input logic             read_error,
+    input logic             busy_reg,
+    input logic             m_axi_arvalid,
+    input logic             m_axi_arready,
+    input logic [     39:0] m_axi_araddr,
+    input logic [      7:0] m_axi_arlen,
+    input logic             m_axi_rvalid,
+    input logic             m_axi_rready,
+    input logic             m_axi_rlast,
+    input logic [      3:0] m_axi_rid,
+    input logic             m_row_valid,
+    input logic             m_row_ready,
+    input logic [16*12-1:0] m_row_data,
+    input logic [     31:0] m_row_tag,
+    input logic [      2:0] wr_en,
+    input logic             fmt_push,
+    input logic             y_rd_en,
+    input logic             c_rd_en
+);
+
+  localparam int BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int MAX_BURSTS = 16;
+
+  logic r_take;
+  logic ar_take;
+  int   outstanding;
+  int   beats_left  [$];
+  int   beat_count;
+
+  assign r_take  = m_axi_rvalid && m_axi_rready;
+  assign ar_take = m_axi_arvalid && m_axi_arready;
+
+  // Address held until accepted, flush included
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (rst) m_axi_arvalid && !m_axi_arready |=>
+      m_axi_arvalid && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arlen
+  ));
+
+  // Bursts of at most 16 beats inside one 4 KB page
+  a_ar_len :
+  assert property (@(posedge clk) disable iff (rst) m_axi_arvalid |-> m_axi_arlen < 8'd16);
+  a_ar_page :
+  assert property (@(posedge clk) disable iff (rst) m_axi_arvalid |->
+      int'(m_axi_araddr[11:0]) + (int'(m_axi_arlen) + 1) * BEAT_BYTES <= 4096);
+  a_ar_aligned :
+  assert property (@(posedge clk) disable iff (rst) m_axi_arvalid |->
+      int'(m_axi_araddr[11:0]) % BEAT_BYTES == 0);
+
+  // No VALID while in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) rst |-> !m_axi_arvalid && !m_row_valid);
+
+  // Beats arrive for issued bursts only, and rlast ends each burst
+  always @(posedge clk) begin
+    if (rst) begin
+      beats_left.delete();
+      outstanding = 0;
+      beat_count  = 0;
+    end else begin
+      if (r_take) begin
+        a_beat_expected : assert (beats_left.size() != 0);
+        a_rid_zero : assert (m_axi_rid == 4'd0);
+        if (beats_left.size() != 0) begin
+          a_rlast : assert (m_axi_rlast == (beat_count == beats_left[0]));
+          if (beat_count == beats_left[0]) begin
+            void'(beats_left.pop_front());
+            beat_count = 0;
+          end else begin
+            beat_count++;
+          end
+        end
+      end
+      if (ar_take) begin
+        beats_left.push_back(int'(m_axi_arlen));
+      end
+      outstanding = beats_left.size();
+      a_outstanding : assert (outstanding <= MAX_BURSTS);
+    end
+  end
+
+  // Every beat taken is written to a slot exactly once, one cycle later
+  a_beat_written :
+  assert property (@(posedge clk) disable iff (rst) r_take |=> $onehot(wr_en));
+  a_write_from_beat :
+  assert property (@(posedge clk) disable iff (rst) (|wr_en) |-> $past(r_take));
+
+  // Idle means nothing issued is left
+  a_idle_drained :
+  assert property (@(posedge clk) disable iff (rst) idle |-> !m_axi_arvalid && outstanding == 0);
+  a_start_quiet :
+  assert property (@(posedge clk) disable iff (rst) frame_start |->
+      !busy_reg && !m_axi_arvalid && outstanding == 0);
+
+  // Read error holds until flush
+  a_error_held :
+  assert property (@(posedge clk) disable iff (rst) read_error && !flush |=> read_error);
+
+  // Row stream holds its offer except through a flush
+  a_row_hold :
+  assert property (@(posedge clk) disable iff (rst || flush) m_row_valid && !m_row_ready |=>
+      flush || (m_row_valid && $stable(
+      m_row_data
+  ) && $stable(
+      m_row_tag
+  )));
+
+  // Gated flops move only with the gate open
+  a_gate_beat :
+  assert property (@(posedge clk) disable iff (rst) r_take || (|wr_en) |-> gate_en);
+  a_gate_read :
+  assert property (@(posedge clk) disable iff (rst) y_rd_en || c_rd_en || fmt_push |-> gate_en);
+  a_gate_row :
+  assert property (@(posedge clk) disable iff (rst) m_row_valid && m_row_ready |-> gate_en);
+
+endmodule
+
+module rsl_fetch_ring_chk (
+    input logic       clk,
+    input logic       rst,
+    input logic       start,
+    input logic       tile_alloc,
+    input logic       tile_filled,
+    input logic       tile_done,
+    input logic [1:0] free_count_reg,
+    input logic [1:0] full_count_reg,
+    input logic       wr_en,
+    input logic [1:0] wr_slot,
+    input logic       rd_en,
+    input logic [1:0] rd_slot_reg
+);
+
+  // A slot is never read and written in one cycle
+  a_slot_exclusive :
+  assert property (@(posedge clk) disable iff (rst) !(wr_en && rd_en && wr_slot == rd_slot_reg));
+
+  // Slot counts stay within the ring
+  a_counts :
+  assert property (@(posedge clk) disable iff (rst)
+      int'(free_count_reg) + int'(full_count_reg) <= 3);
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (rst || start) tile_alloc |-> free_count_reg != 2'd0);
+  a_done_full :
+  assert property (@(posedge clk) disable iff (rst || start) tile_done |-> full_count_reg != 2'd0);
+  a_read_full :
+  assert property (@(posedge clk) disable iff (rst || start) rd_en |-> full_count_reg != 2'd0);
+  a_fill_slot :
+  assert property (@(posedge clk) disable iff (rst || start) tile_filled |->
+      int'(free_count_reg) + int'(full_count_reg) < 3);
+
+endmodule
+
+bind rsl_fetch rsl_fetch_chk #(
+    .AXI_DATA_W(AXI_DATA_W)
+) u_rsl_fetch_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .flush        (flush),
+    .gate_en      (gate_en),
+    .idle         (idle),
+    .frame_start  (frame_start),
+    .read_error   (read_error),
+    .busy_reg     (busy_reg),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_arlen  (m_axi_arlen),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready),
+    .m_axi_rlast  (m_axi_rlast),
+    .m_axi_rid    (m_axi_rid),
+    .m_row_valid  (m_row_valid),
+    .m_row_ready  (m_row_ready),
+    .m_row_data   (m_row_data),
+    .m_row_tag    (m_row_tag),
+    .wr_en        (wr_en),
+    .fmt_push     (fmt_push),
+    .y_rd_en      (y_rd_en),
+    .c_rd_en      (c_rd_en)
+);
+
+bind rsl_fetch_ring rsl_fetch_ring_chk u_rsl_fetch_ring_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .start         (start),
+    .tile_alloc    (tile_alloc),
+    .tile_filled   (tile_filled),
+    .tile_done     (tile_done),
+    .free_count_reg(free_count_reg),
+    .full_count_reg(full_count_reg),
+    .wr_en         (wr_en),
+    .wr_slot       (wr_slot),
+    .rd_en         (rd_en),
+    .rd_slot_reg   (rd_slot_reg)
+);

@@ -1,0 +1,31 @@
+# Tile fetch unit test
+
+FETCH_DIR := $(BUILD)/fetch
+FETCH_RTL := rtl/rsl_fetch_walk.v rtl/rsl_fetch_ring.v rtl/rsl_fetch_seq.v rtl/rsl_fetch_fmt.v \
+	rtl/rsl_fetch_rd.v rtl/rsl_fetch.v
+FETCH_CHECKERS := dv/checkers/rsl_fetch_chk.sv dv/checkers/rsl_fifo_chk.sv
+FETCH_TB := dv/fetch/tb_fetch.sv
+
+# Builds under test
+FETCH_BUILDS := default slice1 axi128
+FETCH_PARAMS_default := AXI_DATA_W=256 MAX_SLICE_MB=8
+FETCH_PARAMS_slice1 := AXI_DATA_W=256 MAX_SLICE_MB=1
+FETCH_PARAMS_axi128 := AXI_DATA_W=128 MAX_SLICE_MB=8
+
+.PHONY: test-fetch
+
+$(FETCH_DIR)/%/Vtb_fetch: $(LIB_FILES) $(MACRO_FILES) $(FETCH_RTL) $(FETCH_CHECKERS) $(FETCH_TB)
+	@echo "build tb_fetch $* ($(FETCH_PARAMS_$*))"
+	@mkdir -p $(FETCH_DIR)/$*
+	$(VERILATOR) $(SIM_FLAGS) -Mdir $(FETCH_DIR)/$* --top-module tb_fetch \
+		$(addprefix -G,$(FETCH_PARAMS_$*)) $(LIB_FILES) $(MACRO_FILES) $(FETCH_RTL) \
+		$(FETCH_CHECKERS) $(FETCH_TB) > $(FETCH_DIR)/$*/build.log 2>&1 || \
+		{ tail -40 $(FETCH_DIR)/$*/build.log; exit 1; }
+
+test-fetch: $(foreach build,$(FETCH_BUILDS),$(FETCH_DIR)/$(build)/Vtb_fetch)
+	@status=0; \
+	for build in $(FETCH_BUILDS); do \
+	  echo "run tb_fetch $$build"; \
+	  $(FETCH_DIR)/$$build/Vtb_fetch $(SIM_RUN_FLAGS) || status=1; \
+	done; \
+	exit $$status

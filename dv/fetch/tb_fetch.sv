@@ -1,0 +1,728 @@
+// Tile fetch testbench
+
+module tb_fetch #(
+    parameter int AXI_DATA_W = 256,
+    parameter int MAX_SLICE_MB = 8,
+    parameter int SEED = 1
+);
+
+  localparam int BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int BEAT_SAMPLES = AXI_DATA_W / 16;
+  localparam int MAX_OUTSTANDING = 16;
+  localparam int GATE_HOLD = 8;
+  localparam logic [39:0] PLANE_SPACING = 40'h01_0000_0000;
+
+  // Clock, reset and frame controls
+  logic                  clk;
+  logic                  rst;
+  logic                  flush;
+  logic                  gate_en;
+  logic                  active;
+  logic                  idle;
+  logic                  frame_start;
+  logic [          13:0] cfg_width;
+  logic [          12:0] cfg_height;
+  logic                  cfg_chroma444;
+  logic                  cfg_depth12;
+  logic [           1:0] cfg_slice_log2;
+  logic [           9:0] cfg_mb_cols;
+  logic [           8:0] cfg_mb_rows;
+  logic [          39:0] cfg_y_addr;
+  logic [          39:0] cfg_cb_addr;
+  logic [          39:0] cfg_cr_addr;
+  logic [          23:0] cfg_y_stride;
+  logic [          23:0] cfg_c_stride;
+  logic                  read_error;
+
+  logic                  arvalid;
+  logic                  arready;
+  logic [          39:0] araddr;
+  logic [           7:0] arlen;
+  logic [           2:0] arsize;
+  logic [           1:0] arburst;
+  logic [           3:0] arid;
+  logic [           3:0] arcache;
+  logic [           2:0] arprot;
+  logic                  rvalid;
+  logic                  rready;
+  logic [AXI_DATA_W-1:0] rdata;
+  logic [           1:0] rresp;
+  logic                  rlast;
+  logic [           3:0] rid;
+
+  logic                  row_valid;
+  logic                  row_ready;
+  logic [     16*12-1:0] row_data;
+  logic [          31:0] row_tag;
+
+  rsl_fetch #(
+      .MAX_WIDTH   (8192),
+      .MAX_SLICE_MB(MAX_SLICE_MB),
+      .AXI_DATA_W  (AXI_DATA_W)
+  ) dut (
+      .clk           (clk),
+      .rst           (rst),
+      .flush         (flush),
+      .gate_en       (gate_en),
+      .active        (active),
+      .idle          (idle),
+      .frame_start   (frame_start),
+      .cfg_width     (cfg_width),
+      .cfg_height    (cfg_height),
+      .cfg_chroma444 (cfg_chroma444),
+      .cfg_depth12   (cfg_depth12),
+      .cfg_slice_log2(cfg_slice_log2),
+      .cfg_mb_cols   (cfg_mb_cols),
+      .cfg_mb_rows   (cfg_mb_rows),
+      .cfg_y_addr    (cfg_y_addr),
+      .cfg_cb_addr   (cfg_cb_addr),
+      .cfg_cr_addr   (cfg_cr_addr),
+      .cfg_y_stride  (cfg_y_stride),
+      .cfg_c_stride  (cfg_c_stride),
+      .read_error    (read_error),
+      .m_axi_arvalid (arvalid),
+      .m_axi_arready (arready),
+      .m_axi_araddr  (araddr),
+      .m_axi_arlen   (arlen),
+      .m_axi_arsize  (arsize),
+      .m_axi_arburst (arburst),
+      .m_axi_arid    (arid),
+      .m_axi_arcache (arcache),
+      .m_axi_arprot  (arprot),
+      .m_axi_rvalid  (rvalid),
+      .m_axi_rready  (rready),
+      .m_axi_rdata   (rdata),
+      .m_axi_rresp   (rresp),
+      .m_axi_rlast   (rlast),
+      .m_axi_rid     (rid),
+      .m_row_valid   (row_valid),
+      .m_row_ready   (row_ready),
+      .m_row_data    (row_data),
+      .m_row_tag     (row_tag)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  longint cycle;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Clock enable as the power controller gives it: open in reset and flush,
+  // one cycle late on activity, closed a few cycles after the fetch goes quiet
+  int   quiet_cycles;
+  logic gate_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      quiet_cycles <= 0;
+      gate_reg     <= 1'b1;
+    end else begin
+      quiet_cycles <= active ? 0 : (quiet_cycles < GATE_HOLD ? quiet_cycles + 1 : quiet_cycles);
+      gate_reg     <= active || (quiet_cycles < GATE_HOLD);
+    end
+  end
+  assign gate_en = gate_reg || rst || flush;
+
+  // Picture memory: every 16-bit container is a hash of its address
+  function automatic logic [15:0] container_at(logic [39:0] addr);
+    logic [63:0] x;
+    x = {25'd0, addr[39:1]} ^ (64'h243F_6A88_85A3_08D3 * 64'(SEED));
+    x = x * 64'h9E37_79B9_7F4A_7C15;
+    x = x ^ (x >> 29);
+    x = x * 64'hBF58_476D_1CE4_E5B9;
+    x = x ^ (x >> 32);
+    return x[15:0];
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] beat_at(logic [39:0] addr);
+    logic [AXI_DATA_W-1:0] beat;
+    for (int i = 0; i < BEAT_SAMPLES; i++) begin
+      beat[i*16+:16] = container_at(addr + 40'(2 * i));
+    end
+    return beat;
+  endfunction
+
+  // Frame geometry seen by the slave and the expected-beat generator
+  int          pic_width;
+  int          pic_height;
+  int          plane_width [3];
+  logic [39:0] plane_base  [3];
+  int          plane_stride[3];
+
+  // Beat is inside a picture line, up to the last beat holding samples
+  function automatic bit beat_in_picture(logic [39:0] addr);
+    for (int p = 0; p < 3; p++) begin
+      if (addr >= plane_base[p] && addr < plane_base[p] + PLANE_SPACING / 2) begin
+        longint offset = longint'(addr - plane_base[p]);
+        longint line = offset / plane_stride[p];
+        longint column = offset % plane_stride[p];
+        longint line_beats = (2 * plane_width[p] + BEAT_BYTES - 1) / BEAT_BYTES;
+        return (line < pic_height) && (column < line_beats * BEAT_BYTES) &&
+            (column % BEAT_BYTES == 0);
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // AXI read slave
+  typedef struct {
+    logic [39:0] addr;
+    int          len;
+    longint      due;
+    int          error_beat;
+  } burst_t;
+
+  burst_t       bursts           [$];
+  int           slave_latency;
+  int           ar_ready_percent;
+  int           r_valid_percent;
+  bit           ar_block;
+  int           bursts_accepted;
+  int           beats_delivered;
+  int           inject_burst;
+  int           inject_beat;
+  logic   [1:0] inject_resp;
+  int           slave_errors;
+  int           beat_in_burst;
+
+  task automatic slave_error(string message);
+    slave_errors++;
+    if (slave_errors <= 8) $display("  slave: %s (cycle %0d)", message, cycle);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst) begin
+      bursts.delete();
+      beat_in_burst = 0;
+      arready <= 1'b0;
+      rvalid  <= 1'b0;
+      rlast   <= 1'b0;
+      rresp   <= 2'b00;
+      rid     <= 4'd0;
+    end else begin
+      // Accept an address
+      if (arvalid && arready) begin
+        burst_t burst;
+        int page_end;
+        burst.addr = araddr;
+        burst.len = int'(arlen);
+        burst.due = cycle + slave_latency;
+        burst.error_beat = -1;
+        if (bursts_accepted == inject_burst) begin
+          burst.error_beat = (inject_beat <= int'(arlen)) ? inject_beat : int'(arlen);
+        end
+        if (arsize != 3'($clog2(BEAT_BYTES))) slave_error($sformatf("ARSIZE %0d", arsize));
+        if (arburst != 2'b01) slave_error("ARBURST not INCR");
+        if (arid != 4'd0) slave_error("ARID not 0");
+        if (arcache != 4'b0011 || arprot != 3'b000) slave_error("ARCACHE or ARPROT");
+        if (arlen > 8'd15) slave_error($sformatf("ARLEN %0d", arlen));
+        page_end = int'(araddr[11:0]) + (int'(arlen) + 1) * BEAT_BYTES;
+        if (page_end > 4096) slave_error($sformatf("burst at %h crosses 4 KB", araddr));
+        for (int i = 0; i <= int'(arlen); i++) begin
+          if (!beat_in_picture(araddr + 40'(i * BEAT_BYTES))) begin
+            slave_error($sformatf("beat %0d of burst at %h is outside the picture", i, araddr));
+            break;
+          end
+        end
+        bursts.push_back(burst);
+        bursts_accepted++;
+        if (bursts.size() > MAX_OUTSTANDING) slave_error("more than 16 bursts outstanding");
+      end
+      arready <= !ar_block && ($urandom_range(99) < ar_ready_percent);
+
+      // Retire a beat
+      if (rvalid && rready) begin
+        beats_delivered++;
+        beat_in_burst++;
+        if (beat_in_burst > bursts[0].len) begin
+          void'(bursts.pop_front());
+          beat_in_burst = 0;
+        end
+      end
+
+      // Offer the next beat, holding one not yet taken
+      if (!(rvalid && !rready)) begin
+        if (bursts.size() != 0 && bursts[0].due <= cycle && $urandom_range(
+                99
+            ) < r_valid_percent) begin
+          rvalid <= 1'b1;
+          rdata  <= beat_at(bursts[0].addr + 40'(beat_in_burst * BEAT_BYTES));
+          rlast  <= (beat_in_burst == bursts[0].len);
+          rresp  <= (beat_in_burst == bursts[0].error_beat) ? inject_resp : 2'b00;
+        end else begin
+          rvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Expected beats, written from the format's sample and block order
+  typedef struct {
+    logic [16*12-1:0] data;
+    logic [31:0]      tag;
+  } row_beat_t;
+
+  row_beat_t expected[$];
+
+  function automatic logic [11:0] sample_at(int plane, int x, int y, bit depth12);
+    int xx = (x < plane_width[plane]) ? x : plane_width[plane] - 1;
+    int yy = (y < pic_height) ? y : pic_height - 1;
+    logic [15:0] c = container_at(plane_base[plane] + 40'(yy * plane_stride[plane] + 2 * xx));
+    return depth12 ? c[11:0] : {c[9:0], 2'b00};
+  endfunction
+
+  function automatic logic [31:0] tag_of(bit chroma, int pair, bit last_pair, int col, int row,
+                                         int mb_cols, int mb_rows, int slice_mbs);
+    int group_start = (col / MAX_SLICE_MB) * MAX_SLICE_MB;
+    int group_mbs = (mb_cols - group_start < MAX_SLICE_MB) ? mb_cols - group_start : MAX_SLICE_MB;
+    int slices_per_row = (mb_cols + slice_mbs - 1) / slice_mbs;
+    int first_slice = row * slices_per_row + group_start / slice_mbs;
+    logic [31:0] tag = 32'd0;
+    tag[0] = chroma;
+    tag[2:1] = 2'(pair);
+    tag[5:3] = 3'(col - group_start);
+    tag[6] = last_pair;
+    tag[7] = (col == group_start + group_mbs - 1);
+    tag[8] = (row == mb_rows - 1) && (group_start + group_mbs == mb_cols);
+    tag[12:9] = 4'(group_mbs);
+    tag[30:13] = 18'(first_slice);
+    return tag;
+  endfunction
+
+  task automatic build_expected(bit chroma444, bit depth12, int slice_mbs);
+    int mb_cols = (pic_width + 15) / 16;
+    int mb_rows = (pic_height + 15) / 16;
+    row_beat_t beat;
+    expected.delete();
+    for (int row = 0; row < mb_rows; row++) begin
+      for (int col = 0; col < mb_cols; col++) begin
+        for (int y = 0; y < 16; y++) begin
+          for (int i = 0; i < 16; i++) begin
+            beat.data[i*12+:12] = sample_at(0, 16 * col + i, 16 * row + y, depth12);
+          end
+          beat.tag = tag_of(0, y / 8, 0, col, row, mb_cols, mb_rows, slice_mbs);
+          expected.push_back(beat);
+        end
+        if (!chroma444) begin
+          for (int y = 0; y < 16; y++) begin
+            for (int i = 0; i < 8; i++) begin
+              beat.data[i*12+:12] = sample_at(1, 8 * col + i, 16 * row + y, depth12);
+              beat.data[(8+i)*12+:12] = sample_at(2, 8 * col + i, 16 * row + y, depth12);
+            end
+            beat.tag = tag_of(1, y / 8, y / 8 == 1, col, row, mb_cols, mb_rows, slice_mbs);
+            expected.push_back(beat);
+          end
+        end else begin
+          for (int pair = 0; pair < 4; pair++) begin
+            for (int l = 0; l < 8; l++) begin
+              int y = (pair / 2) * 8 + l;
+              int x = 16 * col + (pair % 2) * 8;
+              for (int i = 0; i < 8; i++) begin
+                beat.data[i*12+:12] = sample_at(1, x + i, 16 * row + y, depth12);
+                beat.data[(8+i)*12+:12] = sample_at(2, x + i, 16 * row + y, depth12);
+              end
+              beat.tag = tag_of(1, pair, pair == 3, col, row, mb_cols, mb_rows, slice_mbs);
+              expected.push_back(beat);
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // Output check with random backpressure
+  int     ready_percent;
+  int     beats_checked;
+  int     beat_errors;
+  int     beats_unexpected;
+  longint first_beat_cycle;
+  longint last_beat_cycle;
+  int     mark_beat;
+  longint mark_cycle;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      row_ready <= 1'b0;
+    end else begin
+      row_ready <= ($urandom_range(99) < ready_percent);
+      if (row_valid && row_ready) begin
+        if (beats_checked == 0) first_beat_cycle = cycle;
+        if (beats_checked == mark_beat) mark_cycle = cycle;
+        last_beat_cycle = cycle;
+        if (expected.size() == 0) begin
+          beats_unexpected++;
+          if (beats_unexpected <= 4) $display("  unexpected beat at cycle %0d", cycle);
+        end else begin
+          row_beat_t want;
+          want = expected.pop_front();
+          if (want.data !== row_data || want.tag !== row_tag) begin
+            beat_errors++;
+            if (beat_errors <= 3) begin
+              $display("  beat %0d at cycle %0d: tag %h want %h", beats_checked, cycle, row_tag,
+                       want.tag);
+              $display("    got  %h", row_data);
+              $display("    want %h", want.data);
+            end
+          end
+        end
+        beats_checked++;
+      end
+    end
+  end
+
+  // Test cases
+  int passed;
+  int failed;
+
+  typedef struct {
+    string name;
+    int    width;
+    int    height;
+    bit    chroma444;
+    bit    depth12;
+    int    slice_log2;
+    int    stride_pad;
+    logic [39:0] base;
+    int    latency;
+    int    ar_percent;
+    int    r_percent;
+    int    ready_percent;
+  } frame_t;
+
+  function automatic frame_t frame(string name, int width, int height, bit chroma444, bit depth12,
+                                   int slice_log2);
+    frame_t f;
+    f.name = name;
+    f.width = width;
+    f.height = height;
+    f.chroma444 = chroma444;
+    f.depth12 = depth12;
+    f.slice_log2 = slice_log2;
+    f.stride_pad = 1;
+    f.base = 40'h12_3400_0000;
+    f.latency = 200;
+    f.ar_percent = 80;
+    f.r_percent = 85;
+    f.ready_percent = 90;
+    return f;
+  endfunction
+
+  task automatic reset_dut(int cycles);
+    rst <= 1'b1;
+    repeat (cycles) @(posedge clk);
+    rst <= 1'b0;
+  endtask
+
+  task automatic program_frame(frame_t f);
+    int c_width = f.chroma444 ? f.width : (f.width + 1) / 2;
+    pic_width = f.width;
+    pic_height = f.height;
+    plane_width[0] = f.width;
+    plane_width[1] = c_width;
+    plane_width[2] = c_width;
+    for (int p = 0; p < 3; p++) begin
+      plane_base[p]   = f.base + PLANE_SPACING * p + 40'(32 * p * f.stride_pad);
+      plane_stride[p] = ((2 * plane_width[p] + 31) / 32 + f.stride_pad) * 32;
+    end
+    slave_latency = f.latency;
+    ar_ready_percent = f.ar_percent;
+    r_valid_percent = f.r_percent;
+    ready_percent = f.ready_percent;
+    cfg_width <= 14'(f.width);
+    cfg_height <= 13'(f.height);
+    cfg_chroma444 <= f.chroma444;
+    cfg_depth12 <= f.depth12;
+    cfg_slice_log2 <= 2'(f.slice_log2);
+    cfg_mb_cols <= 10'((f.width + 15) / 16);
+    cfg_mb_rows <= 9'((f.height + 15) / 16);
+    cfg_y_addr <= plane_base[0];
+    cfg_cb_addr <= plane_base[1];
+    cfg_cr_addr <= plane_base[2];
+    cfg_y_stride <= 24'(plane_stride[0]);
+    cfg_c_stride <= 24'(plane_stride[1]);
+    build_expected(f.chroma444, f.depth12, 1 << f.slice_log2);
+    beats_checked = 0;
+    beat_errors = 0;
+    beats_unexpected = 0;
+    bursts_accepted = 0;
+    beats_delivered = 0;
+    slave_errors = 0;
+  endtask
+
+  function automatic int read_beats_expected(frame_t f);
+    int total = 0;
+    for (int p = 0; p < 3; p++) begin
+      total += f.height * ((plane_width[p] + BEAT_SAMPLES - 1) / BEAT_SAMPLES);
+    end
+    return total;
+  endfunction
+
+  task automatic pulse_start();
+    frame_start <= 1'b1;
+    @(posedge clk);
+    frame_start <= 1'b0;
+  endtask
+
+  task automatic wait_idle(int limit, output bit timed_out);
+    int waited = 0;
+    timed_out = 0;
+    while (!(idle && bursts.size() == 0 && !rvalid)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        timed_out = 1;
+        return;
+      end
+    end
+  endtask
+
+  task automatic report(string name, bit ok, string detail);
+    if (ok) begin
+      passed++;
+      $display("PASS %s %s", name, detail);
+    end else begin
+      failed++;
+      $display("FAIL %s %s", name, detail);
+    end
+  endtask
+
+  // Run one frame to the end and check every beat
+  task automatic run_frame(frame_t f, bit print_rate = 0);
+    int total;
+    int limit;
+    bit timed_out;
+    bit ok;
+    longint start_cycle;
+    program_frame(f);
+    total = expected.size();
+    limit = 20000 + total * 40;
+    mark_beat = total / ((f.height + 15) / 16);
+    @(posedge clk);
+    start_cycle = cycle;
+    pulse_start();
+    @(posedge clk);
+    wait_idle(limit, timed_out);
+    ok = !timed_out && expected.size() == 0 && beat_errors == 0 && beats_unexpected == 0 &&
+        slave_errors == 0 && !read_error && beats_delivered == read_beats_expected(f);
+    report(f.name, ok, $sformatf(
+           "(%0dx%0d %0s %0d-bit, slice %0d, %0d beats, %0d bursts, %0d read beats of %0d, timeout %0d)",
+           f.width,
+           f.height,
+           f.chroma444 ? "4:4:4" : "4:2:2",
+           f.depth12 ? 12 : 10,
+           1 << f.slice_log2,
+           beats_checked,
+           bursts_accepted,
+           beats_delivered,
+           read_beats_expected(
+               f
+           ),
+           timed_out
+           ));
+    if (print_rate && ok) begin
+      real frame_rate = real'(beats_checked) / real'(last_beat_cycle - start_cycle);
+      real row_rate = real'(beats_checked - mark_beat) / real'(last_beat_cycle - mark_cycle + 1);
+      $display("  beats per clock %0.3f over the frame, %0.3f after the first macroblock row",
+               frame_rate, row_rate);
+      $display("  first beat after %0d cycles, %0d cycles in all", first_beat_cycle - start_cycle,
+               last_beat_cycle - start_cycle);
+    end
+  endtask
+
+  // Read error mid-frame: drain, hold the error until flush, then a clean frame
+  task automatic run_read_error(frame_t f, int at_burst, logic [1:0] resp);
+    bit timed_out;
+    bit ok;
+    int beats_before;
+    int flush_delay;
+    program_frame(f);
+    inject_burst = at_burst;
+    inject_beat  = at_burst % 16;
+    inject_resp  = resp;
+    @(posedge clk);
+    pulse_start();
+    while (!read_error) @(posedge clk);
+    flush_delay = 10 + $urandom_range(300);
+    repeat (flush_delay) begin
+      @(posedge clk);
+      if (!read_error) break;
+    end
+    ok = read_error;
+    beats_before = beats_checked;
+    flush <= 1'b1;
+    @(posedge clk);
+    flush <= 1'b0;
+    expected.delete();
+    @(posedge clk);
+    wait_idle(20000, timed_out);
+    ok = ok && !timed_out && !read_error && beat_errors == 0 && beats_unexpected == 0 &&
+        slave_errors == 0;
+    report({f.name, " read error"}, ok, $sformatf(
+           "(error on burst %0d, flush %0d cycles later, %0d beats out before flush, %0d bursts drained, timeout %0d)",
+           at_burst,
+           flush_delay,
+           beats_before,
+           bursts_accepted,
+           timed_out
+           ));
+    inject_burst = -1;
+  endtask
+
+  // Flush with an address held by the slave, then a clean frame
+  task automatic run_abort(frame_t f, int after_cycles);
+    bit timed_out;
+    bit ok;
+    bit held_at_flush;
+    program_frame(f);
+    @(posedge clk);
+    pulse_start();
+    repeat (after_cycles) @(posedge clk);
+    ar_block = 1'b1;
+    while (!arvalid) @(posedge clk);
+    repeat (3) @(posedge clk);
+    held_at_flush = arvalid && !arready;
+    flush <= 1'b1;
+    @(posedge clk);
+    flush <= 1'b0;
+    expected.delete();
+    repeat (20) @(posedge clk);
+    ar_block = 1'b0;
+    wait_idle(20000, timed_out);
+    ok = held_at_flush && !timed_out && beat_errors == 0 && beats_unexpected == 0 &&
+        slave_errors == 0 && !read_error;
+    report({f.name, " abort"}, ok, $sformatf(
+           "(flush at %0d cycles with ARVALID held, %0d beats out, %0d bursts drained, timeout %0d)",
+           after_cycles,
+           beats_checked,
+           bursts_accepted,
+           timed_out
+           ));
+  endtask
+
+  // Reset in mid-traffic, then a frame started in the first cycle after reset
+  task automatic run_reset(frame_t first, frame_t second, int after_cycles);
+    int total;
+    bit timed_out;
+    bit ok;
+    program_frame(first);
+    @(posedge clk);
+    pulse_start();
+    repeat (after_cycles) @(posedge clk);
+    ok = (bursts.size() != 0);
+    rst <= 1'b1;
+    @(posedge clk);
+    program_frame(second);
+    total = expected.size();
+    repeat (2) @(posedge clk);
+    rst <= 1'b0;
+    frame_start <= 1'b1;
+    @(posedge clk);
+    frame_start <= 1'b0;
+    wait_idle(20000 + total * 40, timed_out);
+    ok = ok && !timed_out && expected.size() == 0 && beat_errors == 0 &&
+        beats_unexpected == 0 && slave_errors == 0 && !read_error;
+    report({second.name, " after reset"}, ok, $sformatf(
+           "(reset %0d cycles into %0s with bursts outstanding, %0d beats, timeout %0d)",
+           after_cycles,
+           first.name,
+           beats_checked,
+           timed_out
+           ));
+  endtask
+
+  initial begin
+    frame_t f;
+    void'($urandom(SEED));
+    rst = 1'b1;
+    flush = 1'b0;
+    frame_start = 1'b0;
+    ar_block = 1'b0;
+    inject_burst = -1;
+    inject_beat = 0;
+    inject_resp = 2'b10;
+    ready_percent = 100;
+    ar_ready_percent = 100;
+    r_valid_percent = 100;
+    slave_latency = 200;
+    cycle = 0;
+    passed = 0;
+    failed = 0;
+    cfg_width = 14'd16;
+    cfg_height = 13'd16;
+    cfg_chroma444 = 1'b0;
+    cfg_depth12 = 1'b0;
+    cfg_slice_log2 = 2'd0;
+    cfg_mb_cols = 10'd1;
+    cfg_mb_rows = 9'd1;
+    cfg_y_addr = 40'd0;
+    cfg_cb_addr = 40'd0;
+    cfg_cr_addr = 40'd0;
+    cfg_y_stride = 24'd32;
+    cfg_c_stride = 24'd32;
+    $display("tb_fetch: AXI_DATA_W %0d, MAX_SLICE_MB %0d, seed %0d", AXI_DATA_W, MAX_SLICE_MB,
+             SEED);
+    repeat (4) @(posedge clk);
+    rst <= 1'b0;
+    @(posedge clk);
+
+    // Sizes and formats
+    run_frame(frame("small 4:2:2", 64, 32, 0, 0, 0));
+    run_frame(frame("odd 4:2:2", 33, 23, 0, 0, MAX_SLICE_MB >= 2 ? 1 : 0));
+    run_frame(frame("odd 4:4:4", 17, 16, 1, 1, 0));
+    run_frame(frame("two tiles 4:4:4", 300, 40, 1, 0, MAX_SLICE_MB >= 4 ? 2 : 0));
+    run_frame(frame("wide 4:2:2", 520, 48, 0, 1, MAX_SLICE_MB >= 8 ? 3 : 0));
+    run_frame(frame("narrow last slice", 200, 33, 0, 0, MAX_SLICE_MB >= 8 ? 3 : 0));
+    run_frame(frame("slice 2 4:4:4", 150, 20, 1, 1, MAX_SLICE_MB >= 2 ? 1 : 0));
+
+    // Lines crossing 4 KB pages
+    f = frame("4 KB splits 4:2:2", 1000, 40, 0, 0, MAX_SLICE_MB >= 4 ? 2 : 0);
+    f.stride_pad = 3;
+    f.base = 40'h00_FFFF_F000 + 40'h0E0;
+    run_frame(f);
+    f = frame("4 KB splits 4:4:4", 700, 24, 1, 1, 0);
+    f.stride_pad = 5;
+    f.base = 40'h7F_0000_0F20;
+    run_frame(f);
+
+    // Heavy backpressure and short latency
+    f = frame("slow sink", 270, 35, 0, 1, MAX_SLICE_MB >= 8 ? 3 : 0);
+    f.ready_percent = 30;
+    f.latency = 20;
+    run_frame(f);
+    f = frame("slow memory", 100, 30, 1, 0, MAX_SLICE_MB >= 2 ? 1 : 0);
+    f.r_percent = 30;
+    f.ar_percent = 40;
+    run_frame(f);
+
+    // Errors, abort and reset
+    run_read_error(frame("error", 400, 64, 0, 0, 0), 21, 2'b10);
+    run_frame(frame("after error", 48, 48, 0, 1, 0));
+    run_read_error(frame("decerr", 96, 40, 1, 1, 0), 5, 2'b11);
+    run_abort(frame("abort", 640, 48, 0, 0, 0), 150);
+    run_frame(frame("after abort", 40, 17, 1, 0, 0));
+    run_reset(frame("reset victim", 512, 64, 0, 0, 0), frame("reset", 72, 20, 0, 1, 0), 260);
+
+    // Throughput with no throttling
+    f = frame("unthrottled 4:2:2", 1024, 64, 0, 0, MAX_SLICE_MB >= 8 ? 3 : 0);
+    f.stride_pad = 0;
+    f.base = 40'h20_0000_0000;
+    f.ar_percent = 100;
+    f.r_percent = 100;
+    f.ready_percent = 100;
+    run_frame(f, 1);
+    f = frame("unthrottled 4:4:4", 512, 64, 1, 1, 0);
+    f.stride_pad = 0;
+    f.base = 40'h20_0000_0000;
+    f.ar_percent = 100;
+    f.r_percent = 100;
+    f.ready_percent = 100;
+    run_frame(f, 1);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_fetch: FAIL");
+    $display("tb_fetch: PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,204 @@
+// Read bursts and beat routing
+
+module rsl_fetch_rd #(
+    parameter AXI_DATA_W = 256
+) (
+    input wire clk,
+    input wire gclk,
+    input wire rst,
+    input wire issue_en,
+
+    // Walker requests, luma in slot 0, Cb in 1, Cr in 2
+    input  wire [     2:0] s_req_valid,
+    output wire [     2:0] s_req_ready,
+    input  wire [3*40-1:0] s_req_addr,
+    input  wire [ 3*4-1:0] s_req_len,
+    input  wire [ 3*2-1:0] s_req_slot,
+    input  wire [ 3*4-1:0] s_req_line,
+    input  wire [ 3*4-1:0] s_req_beat,
+    input  wire [     2:0] s_req_tile_last,
+    input  wire [ 3*9-1:0] s_req_row,
+    input  wire [3*10-1:0] s_req_mb,
+
+    // AXI4 read master
+    output wire                  m_axi_arvalid,
+    input  wire                  m_axi_arready,
+    output wire [          39:0] m_axi_araddr,
+    output wire [           7:0] m_axi_arlen,
+    input  wire                  m_axi_rvalid,
+    output wire                  m_axi_rready,
+    input  wire [AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [           1:0] m_axi_rresp,
+
+    // Ring writes
+    output wire [           2:0] wr_en,
+    output wire [           1:0] wr_slot,
+    output wire [           7:0] wr_addr,
+    output wire [AXI_DATA_W-1:0] wr_data,
+    output wire [           2:0] filled,
+    output wire                  error_beat,
+    output wire                  busy
+);
+
+  localparam ENTRY_W = 2 + 2 + 4 + 4 + 4 + 1;
+  localparam BURSTS = 16;
+  localparam [1:0] RESP_SLVERR = 2'b10;
+  localparam [1:0] RESP_DECERR = 2'b11;
+
+  reg                         arvalid_reg;
+  reg  [                39:0] araddr_reg;
+  reg  [                 3:0] arlen_reg;
+  reg                         rready_reg;
+  reg                         beat_valid_reg;
+  reg                         beat_error_reg;
+  reg  [      AXI_DATA_W-1:0] beat_data_reg;
+  reg  [                 3:0] beat_count_reg;
+  reg  [                 3:0] beat_count_next;
+
+  wire [                 2:0] earlier;
+  wire [                 2:0] grant;
+  wire                        load;
+  wire [                 1:0] grant_comp;
+  wire [         ENTRY_W-1:0] entry_in;
+  wire                        entry_room;
+  wire                        head_valid;
+  wire [         ENTRY_W-1:0] head;
+  wire [                 1:0] head_comp;
+  wire [                 1:0] head_slot;
+  wire [                 3:0] head_line;
+  wire [                 3:0] head_beat;
+  wire [                 3:0] head_len;
+  wire                        head_tile_last;
+  wire                        beat_write;
+  wire                        burst_end;
+  wire [$clog2(BURSTS+1)-1:0] burst_level;
+
+  // Tile of request a is needed earlier that of request b
+  function needed_first;
+    input [8:0] row_a;
+    input [9:0] mb_a;
+    input [8:0] row_b;
+    input [9:0] mb_b;
+    begin
+      needed_first = (row_a < row_b) || ((row_a == row_b) && (mb_a < mb_b));
+    end
+  endfunction
+
+  // Serve the tile needed first, luma on a tie
+  assign earlier[0] = needed_first(
+      s_req_row[9+:9], s_req_mb[10+:10], s_req_row[0+:9], s_req_mb[0+:10]
+  );
+  assign earlier[1] = needed_first(
+      s_req_row[18+:9], s_req_mb[20+:10], s_req_row[0+:9], s_req_mb[0+:10]
+  );
+  assign earlier[2] = needed_first(
+      s_req_row[18+:9], s_req_mb[20+:10], s_req_row[9+:9], s_req_mb[10+:10]
+  );
+
+  assign grant[0] = s_req_valid[0] && !(s_req_valid[1] && earlier[0]) &&
+      !(s_req_valid[2] && earlier[1]);
+  assign grant[1] = s_req_valid[1] && !grant[0] && !(s_req_valid[2] && earlier[2]);
+  assign grant[2] = s_req_valid[2] && !grant[0] && !grant[1];
+  assign grant_comp = grant[2] ? 2'd2 : (grant[1] ? 2'd1 : 2'd0);
+
+  assign load = issue_en && (|s_req_valid) && (!arvalid_reg || m_axi_arready) && entry_room;
+  assign s_req_ready = load ? grant : 3'b000;
+
+  // Address channel, held until accepted and low in reset
+  always @(posedge clk) begin
+    if (rst) begin
+      arvalid_reg <= 1'b0;
+      araddr_reg  <= 40'd0;
+      arlen_reg   <= 4'd0;
+    end else if (load) begin
+      arvalid_reg <= 1'b1;
+      araddr_reg  <= s_req_addr[grant_comp*40+:40];
+      arlen_reg   <= s_req_len[grant_comp*4+:4];
+    end else if (m_axi_arready) begin
+      arvalid_reg <= 1'b0;
+    end
+  end
+
+  assign m_axi_arvalid = arvalid_reg && !rst;
+  assign m_axi_araddr = araddr_reg;
+  assign m_axi_arlen = {4'd0, arlen_reg};
+
+  // Bursts in flight, in issue order
+  assign entry_in = {
+    grant_comp,
+    s_req_slot[grant_comp*2+:2],
+    s_req_line[grant_comp*4+:4],
+    s_req_beat[grant_comp*4+:4],
+    s_req_len[grant_comp*4+:4],
+    s_req_tile_last[grant_comp]
+  };
+
+  rsl_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(BURSTS)
+  ) u_bursts (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(load),
+      .s_ready(entry_room),
+      .s_data (entry_in),
+      .m_valid(head_valid),
+      .m_ready(burst_end),
+      .m_data (head),
+      .level  (burst_level)
+  );
+
+  assign {head_comp, head_slot, head_line, head_beat, head_len, head_tile_last} = head;
+
+  // Take every beat, also while draining
+  always @(posedge clk) begin
+    if (rst) begin
+      rready_reg     <= 1'b0;
+      beat_valid_reg <= 1'b0;
+      beat_error_reg <= 1'b0;
+    end else begin
+      rready_reg <= 1'b1;
+      beat_valid_reg <= m_axi_rvalid && m_axi_rready;
+      beat_error_reg <= m_axi_rvalid && m_axi_rready &&
+          ((m_axi_rresp == RESP_SLVERR) || (m_axi_rresp == RESP_DECERR));
+    end
+  end
+
+  always @(posedge gclk) begin
+    if (m_axi_rvalid && m_axi_rready) begin
+      beat_data_reg <= m_axi_rdata;
+    end
+  end
+
+  assign m_axi_rready = rready_reg && !rst;
+
+  // Route each beat to its slot line
+  assign beat_write = beat_valid_reg && head_valid;
+  assign burst_end = beat_write && (beat_count_reg == head_len);
+
+  always @(*) begin
+    beat_count_next = beat_count_reg;
+    if (burst_end) begin
+      beat_count_next = 4'd0;
+    end else if (beat_write) begin
+      beat_count_next = beat_count_reg + 4'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      beat_count_reg <= 4'd0;
+    end else begin
+      beat_count_reg <= beat_count_next;
+    end
+  end
+
+  assign wr_en = beat_write ? (3'b001 << head_comp) : 3'b000;
+  assign wr_slot = head_slot;
+  assign wr_addr = {head_line, head_beat + beat_count_reg};
+  assign wr_data = beat_data_reg;
+  assign filled = (burst_end && head_tile_last) ? (3'b001 << head_comp) : 3'b000;
+  assign error_beat = beat_error_reg;
+  assign busy = arvalid_reg || beat_valid_reg || (burst_level != 0);
+
+endmodule
