@@ -1,35 +1,266 @@
 // Rossland-VENC entropy coder
 module rsl_ent (
-    input  wire                    clk,
-    input  wire                    rst,
-    input  wire                    flush,
-    input  wire                    gate_en,
-    output wire                    active,
-    output wire                    idle,
+    input  wire clk,
+    input  wire rst,
+    input  wire flush,
+    input  wire gate_en,
+    output wire active,
+    output wire idle,
 
     // Levels in scan order
-    input  wire                    s_level_valid,
-    output wire                    s_level_ready,
-    input  wire [16*15-1:0]        s_level_data,
-    input  wire [79:0]             s_level_tag,
+    input  wire             s_level_valid,
+    output wire             s_level_ready,
+    input  wire [16*15-1:0] s_level_data,
+    input  wire [     79:0] s_level_tag,
 
     // Slice data words, byte 0 at bits [7:0]; every slice starts a new word
-    output wire                    m_word_valid,
-    input  wire                    m_word_ready,
-    output wire [255:0]            m_word_data,
-    output wire [5:0]              m_word_bytes,
-    output wire                    m_word_last,
-    output wire [17:0]             m_word_slice
+    output wire         m_word_valid,
+    input  wire         m_word_ready,
+    output wire [255:0] m_word_data,
+    output wire [  5:0] m_word_bytes,
+    output wire         m_word_last,
+    output wire [ 17:0] m_word_slice
 );
 
-  // Placeholder until the unit body lands
-  assign active = 1'b0;
-  assign idle = 1'b1;
-  assign s_level_ready = 1'b1;
-  assign m_word_valid = 1'b0;
-  assign m_word_data = 256'd0;
-  assign m_word_bytes = 6'd0;
-  assign m_word_last = 1'b0;
-  assign m_word_slice = 18'd0;
+  `include "rsl_defs.vh"
+  `include "rsl_token.vh"
+
+  localparam CORE_STAGES = 7;
+  localparam SIDE_W = SLICE_W + 2;
+  localparam SIDE_COMP_LAST = 0;
+  localparam SIDE_SLICE_LAST = 1;
+  localparam SIDE_SLICE_LSB = 2;
+  localparam CHUNK_W = 512;
+  localparam CHUNK_LEN_W = 10;
+  localparam FIFO_W = CHUNK_W + CHUNK_LEN_W + SIDE_W;
+  localparam FIFO_DEPTH = 2;
+  localparam FIFO_LEVEL_W = 2;
+  localparam [FIFO_LEVEL_W-1:0] FIFO_FULL = 2'd2;
+  localparam CE_COPIES = 4;
+  localparam CE_FRONT = 0;
+  localparam CE_CODE_LOW = 1;
+  localparam CE_CODE_HIGH = 2;
+  localparam CE_PACK = 3;
+  localparam FLIGHT_W = 4;
+  localparam [FLIGHT_W-1:0] FLIGHT_ZERO = 4'd0;
+  localparam [FLIGHT_W-1:0] FLIGHT_ONE = 4'd1;
+
+  genvar lane;
+  integer                         i;
+
+  wire                            gclk;
+  wire                            take;
+  wire    [            LANES-1:0] dc_lane;
+  wire    [           SIDE_W-1:0] side_in;
+
+  wire                            token_valid;
+  wire    [    LANES*TOKEN_W-1:0] token;
+  wire                            token_first;
+  wire                            token_last;
+  wire                            chain_valid;
+  wire    [    LANES*TOKEN_W-1:0] chain_token;
+  wire    [   LANES*STATES_W-1:0] chain_state;
+
+  // The side register carries the component flags, and every lane is valid with lane 0
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                            chain_first;
+  wire                            chain_last;
+  wire    [            LANES-1:0] code_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [ LANES*CODE_LEN_W-1:0] code_length;
+  wire    [LANES*CODE_BITS_W-1:0] code_bits;
+
+  wire                            pack_valid;
+  wire    [          CHUNK_W-1:0] pack_chunk;
+  wire    [      CHUNK_LEN_W-1:0] pack_length;
+  wire    [           SIDE_W-1:0] pack_side;
+
+  wire                            push;
+  wire                            chunk_room;
+  wire                            pop;
+  wire                            fifo_valid;
+  wire    [           FIFO_W-1:0] fifo_data;
+  wire    [     FIFO_LEVEL_W-1:0] fifo_level;
+  wire    [           SIDE_W-1:0] fifo_side;
+  wire                            word_busy;
+
+  reg     [           SIDE_W-1:0] side_reg        [0:CORE_STAGES-1];
+  reg     [        CE_COPIES-1:0] ce_reg;
+  reg                             ce_next;
+  reg     [     FIFO_LEVEL_W-1:0] fifo_level_next;
+  reg     [         FLIGHT_W-1:0] flight_reg;
+  reg     [         FLIGHT_W-1:0] flight_next;
+
+  rsl_clkgate u_gate (
+      .clk (clk),
+      .en  (gate_en),
+      .gclk(gclk)
+  );
+
+  // Accept a beat when the lanes move
+  assign s_level_ready = ce_reg[CE_FRONT] && gate_en;
+  assign take = s_level_valid && s_level_ready;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_dc
+      assign dc_lane[lane] = (s_level_tag[SCAN_POS_LSB+SCAN_POS_W*(lane/2)+:SCAN_POS_W] == 6'd0);
+    end
+  endgenerate
+
+  assign side_in = {
+    s_level_tag[SCAN_SLICE_LSB+:SLICE_W],
+    s_level_tag[SCAN_SLICE_LAST],
+    s_level_tag[SCAN_COMP_LAST] || s_level_tag[SCAN_SLICE_LAST]
+  };
+
+  // Tokens and chain states
+  rsl_tokenize u_tokenize (
+      .clk    (gclk),
+      .rst    (rst),
+      .flush  (flush),
+      .ce     (ce_reg[CE_FRONT]),
+      .s_valid(take),
+      .s_level(s_level_data),
+      .s_dc   (dc_lane),
+      .s_first(s_level_tag[SCAN_COMP_FIRST]),
+      .s_last (s_level_tag[SCAN_COMP_LAST]),
+      .m_valid(token_valid),
+      .m_token(token),
+      .m_first(token_first),
+      .m_last (token_last)
+  );
+
+  rsl_chain u_chain (
+      .clk    (gclk),
+      .rst    (rst),
+      .flush  (flush),
+      .ce     (ce_reg[CE_FRONT]),
+      .s_valid(token_valid),
+      .s_token(token),
+      .s_first(token_first),
+      .s_last (token_last),
+      .m_valid(chain_valid),
+      .m_token(chain_token),
+      .m_state(chain_state),
+      .m_first(chain_first),
+      .m_last (chain_last)
+  );
+
+  // Code of every lane
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_code
+      rsl_code u_code (
+          .clk     (gclk),
+          .rst     (rst),
+          .flush   (flush),
+          .ce      (ce_reg[(lane<LANES/2)?CE_CODE_LOW : CE_CODE_HIGH]),
+          .s_valid (chain_valid),
+          .s_token (chain_token[TOKEN_W*lane+:TOKEN_W]),
+          .s_state (chain_state[STATES_W*lane+:STATES_W]),
+          .m_valid (code_valid[lane]),
+          .m_length(code_length[CODE_LEN_W*lane+:CODE_LEN_W]),
+          .m_bits  (code_bits[CODE_BITS_W*lane+:CODE_BITS_W])
+      );
+    end
+  endgenerate
+
+  // Carry slice index and ends beside the core
+  always @(posedge gclk) begin
+    if (ce_reg[CE_FRONT]) begin
+      side_reg[0] <= side_in;
+      for (i = 1; i < CORE_STAGES; i = i + 1) begin
+        side_reg[i] <= side_reg[i-1];
+      end
+    end
+  end
+
+  // Merge the lane codes into one chunk per beat
+  rsl_ent_pack #(
+      .SIDE_W(SIDE_W)
+  ) u_pack (
+      .clk     (gclk),
+      .rst     (rst),
+      .flush   (flush),
+      .ce      (ce_reg[CE_PACK]),
+      .s_valid (code_valid[0]),
+      .s_value (code_bits),
+      .s_length(code_length),
+      .s_side  (side_reg[CORE_STAGES-1]),
+      .m_valid (pack_valid),
+      .m_chunk (pack_chunk),
+      .m_length(pack_length),
+      .m_side  (pack_side)
+  );
+
+  // Buffer chunks ahead of the word assembly
+  assign push = ce_reg[CE_PACK] && pack_valid;
+
+  rsl_fifo #(
+      .WIDTH(FIFO_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_chunks (
+      .clk    (gclk),
+      .rst    (rst || flush),
+      .s_valid(push),
+      .s_ready(chunk_room),
+      .s_data ({pack_side, pack_length, pack_chunk}),
+      .m_valid(fifo_valid),
+      .m_ready(pop),
+      .m_data (fifo_data),
+      .level  (fifo_level)
+  );
+
+  assign fifo_side = fifo_data[CHUNK_W+CHUNK_LEN_W+:SIDE_W];
+
+  rsl_ent_word u_word (
+      .clk         (gclk),
+      .rst         (rst),
+      .flush       (flush),
+      .s_valid     (fifo_valid),
+      .s_ready     (pop),
+      .s_chunk     (fifo_data[0+:CHUNK_W]),
+      .s_length    (fifo_data[CHUNK_W+:CHUNK_LEN_W]),
+      .s_comp_last (fifo_side[SIDE_COMP_LAST]),
+      .s_slice_last(fifo_side[SIDE_SLICE_LAST]),
+      .s_slice     (fifo_side[SIDE_SLICE_LSB+:SLICE_W]),
+      .m_word_valid(m_word_valid),
+      .m_word_ready(m_word_ready),
+      .m_word_data (m_word_data),
+      .m_word_bytes(m_word_bytes),
+      .m_word_last (m_word_last),
+      .m_word_slice(m_word_slice),
+      .busy        (word_busy)
+  );
+
+  // Stall the lanes one cycle ahead of a full chunk FIFO
+  always @(*) begin
+    fifo_level_next = fifo_level;
+    if (push && !pop) begin
+      fifo_level_next = fifo_level + 2'd1;
+    end else if (pop && !push) begin
+      fifo_level_next = fifo_level - 2'd1;
+    end
+    ce_next     = (fifo_level_next != FIFO_FULL);
+
+    flight_next = flight_reg;
+    if (take && !(push && chunk_room)) begin
+      flight_next = flight_reg + FLIGHT_ONE;
+    end else if (push && chunk_room && !take) begin
+      flight_next = flight_reg - FLIGHT_ONE;
+    end
+  end
+
+  always @(posedge gclk) begin
+    if (rst || flush) begin
+      ce_reg     <= {CE_COPIES{1'b1}};
+      flight_reg <= FLIGHT_ZERO;
+    end else begin
+      ce_reg     <= {CE_COPIES{ce_next}};
+      flight_reg <= flight_next;
+    end
+  end
+
+  assign idle   = (flight_reg == FLIGHT_ZERO) && !fifo_valid && !word_busy;
+  assign active = !idle || s_level_valid;
 
 endmodule

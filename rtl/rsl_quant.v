@@ -1,42 +1,205 @@
 // Rossland-VENC final quantizer
 module rsl_quant (
-    input  wire                    clk,
-    input  wire                    rst,
-    input  wire                    flush,
-    input  wire                    gate_en,
-    output wire                    active,
-    output wire                    idle,
+    input  wire clk,
+    input  wire rst,
+    input  wire flush,
+    input  wire gate_en,
+    output wire active,
+    output wire idle,
 
     // Frame
-    input  wire [511:0]            cfg_matrix_y,
-    input  wire [511:0]            cfg_matrix_c,
+    input wire [511:0] cfg_matrix_y,
+    input wire [511:0] cfg_matrix_c,
 
     // Chosen scale, one record per slice
-    input  wire                    s_scale_valid,
-    output wire                    s_scale_ready,
-    input  wire [6:0]              s_scale_data,
-    input  wire [17:0]             s_scale_slice,
+    input  wire        s_scale_valid,
+    output wire        s_scale_ready,
+    input  wire [ 6:0] s_scale_data,
+    // The slice index is compared with the beat's tag by the bound checker only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [17:0] s_scale_slice,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Scan-order coefficients from the coding reader
-    input  wire                    s_scan_valid,
-    output wire                    s_scan_ready,
-    input  wire [8*32-1:0]         s_scan_data,
-    input  wire [79:0]             s_scan_tag,
+    input  wire            s_scan_valid,
+    output wire            s_scan_ready,
+    input  wire [8*32-1:0] s_scan_data,
+    input  wire [    79:0] s_scan_tag,
 
     // Levels in scan order, level i at bits [15*i +: 15]
-    output wire                    m_level_valid,
-    input  wire                    m_level_ready,
-    output wire [16*15-1:0]        m_level_data,
-    output wire [79:0]             m_level_tag
+    output wire             m_level_valid,
+    input  wire             m_level_ready,
+    output wire [16*15-1:0] m_level_data,
+    output wire [     79:0] m_level_tag
 );
 
-  // Placeholder until the unit body lands
-  assign active = 1'b0;
-  assign idle = 1'b1;
-  assign s_scale_ready = 1'b1;
-  assign s_scan_ready = 1'b1;
-  assign m_level_valid = 1'b0;
-  assign m_level_data = {16 * 15{1'b0}};
-  assign m_level_tag = 80'd0;
+  `include "rsl_defs.vh"
+
+  localparam RECIP_W = 17;
+  localparam MAG_W = 19;
+  localparam PRE_STAGES = 3;
+  localparam MUL_STAGES = 2;
+  localparam TAG_STAGES = PRE_STAGES + MUL_STAGES;
+  localparam OUT_W = LANES * LEVEL_W + SCAN_TAG_W;
+  localparam OUT_DEPTH = 2;
+  localparam OUT_LEVEL_W = 2;
+  localparam CE_COPIES = 3;
+  localparam CE_FRONT = 0;
+  localparam CE_PRE = 1;
+  localparam CE_MUL = 2;
+  localparam FLIGHT_W = 4;
+  localparam [OUT_LEVEL_W-1:0] OUT_FULL = 2'd2;
+  localparam [FLIGHT_W-1:0] FLIGHT_ZERO = 4'd0;
+  localparam [FLIGHT_W-1:0] FLIGHT_ONE = 4'd1;
+
+  integer                     i;
+
+  wire                        gclk;
+  wire                        take;
+  wire                        slice_first;
+  wire    [      SCALE_W-1:0] beat_scale;
+  wire    [      RECIP_W-1:0] beat_recip;
+  wire                        pre_valid;
+  wire    [  LANES*MAG_W-1:0] pre_mag;
+  wire    [        LANES-1:0] pre_neg;
+  wire                        mul_valid;
+  wire    [LANES*LEVEL_W-1:0] mul_level;
+  wire                        push;
+  wire                        out_room;
+  wire                        pop;
+  wire                        out_valid;
+  wire    [        OUT_W-1:0] out_data;
+  wire    [  OUT_LEVEL_W-1:0] out_level;
+
+  reg     [      SCALE_W-1:0] scale_reg;
+  reg     [      RECIP_W-1:0] recip_reg      [0:PRE_STAGES-1];
+  reg     [   SCAN_TAG_W-1:0] tag_reg        [0:TAG_STAGES-1];
+  reg     [    CE_COPIES-1:0] ce_reg;
+  reg                         ce_next;
+  reg     [     FLIGHT_W-1:0] flight_reg;
+  reg     [     FLIGHT_W-1:0] flight_next;
+  reg     [  OUT_LEVEL_W-1:0] out_level_next;
+
+  rsl_clkgate u_gate (
+      .clk (clk),
+      .en  (gate_en),
+      .gclk(gclk)
+  );
+
+  // Take a beat only with its slice's scale in hand
+  assign slice_first   = s_scan_tag[SCAN_SLICE_FIRST];
+  assign s_scan_ready  = ce_reg[CE_FRONT] && gate_en && (!slice_first || s_scale_valid);
+  assign s_scale_ready = s_scan_valid && slice_first && ce_reg[CE_FRONT] && gate_en;
+  assign take          = s_scan_valid && s_scan_ready;
+  assign beat_scale    = slice_first ? s_scale_data : scale_reg;
+
+  always @(posedge gclk) begin
+    if (take && slice_first) begin
+      scale_reg <= s_scale_data;
+    end
+  end
+
+  rsl_rs_rom u_rs_rom (
+      .scale(beat_scale),
+      .recip(beat_recip)
+  );
+
+  // Weight each coefficient by its matrix entry
+  rsl_qpre u_qpre (
+      .clk         (gclk),
+      .rst         (rst),
+      .flush       (flush),
+      .ce          (ce_reg[CE_PRE]),
+      .cfg_matrix_y(cfg_matrix_y),
+      .cfg_matrix_c(cfg_matrix_c),
+      .s_valid     (take),
+      .s_data      (s_scan_data),
+      .s_pos       (s_scan_tag[SCAN_POS_LSB+:PAIRS*SCAN_POS_W]),
+      .s_chroma    (s_scan_tag[SCAN_COMP]),
+      .m_valid     (pre_valid),
+      .m_mag       (pre_mag),
+      .m_neg       (pre_neg)
+  );
+
+  // Carry each beat's reciprocal and tag beside the lanes
+  always @(posedge gclk) begin
+    if (ce_reg[CE_FRONT]) begin
+      recip_reg[0] <= beat_recip;
+      tag_reg[0]   <= s_scan_tag;
+      for (i = 1; i < PRE_STAGES; i = i + 1) begin
+        recip_reg[i] <= recip_reg[i-1];
+      end
+      for (i = 1; i < TAG_STAGES; i = i + 1) begin
+        tag_reg[i] <= tag_reg[i-1];
+      end
+    end
+  end
+
+  // Apply the slice's scale
+  rsl_qmul u_qmul (
+      .clk    (gclk),
+      .rst    (rst),
+      .flush  (flush),
+      .ce     (ce_reg[CE_MUL]),
+      .s_valid(pre_valid),
+      .s_mag  (pre_mag),
+      .s_neg  (pre_neg),
+      .s_recip(recip_reg[PRE_STAGES-1]),
+      .m_valid(mul_valid),
+      .m_level(mul_level)
+  );
+
+  // Hold finished beats while the coder is busy
+  assign push = ce_reg[CE_MUL] && mul_valid;
+  assign pop  = out_valid && m_level_ready;
+
+  rsl_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk    (gclk),
+      .rst    (rst || flush),
+      .s_valid(push),
+      .s_ready(out_room),
+      .s_data ({tag_reg[TAG_STAGES-1], mul_level}),
+      .m_valid(out_valid),
+      .m_ready(m_level_ready),
+      .m_data (out_data),
+      .level  (out_level)
+  );
+
+  // Stall the lanes one cycle ahead of a full output FIFO
+  always @(*) begin
+    out_level_next = out_level;
+    if (push && !pop) begin
+      out_level_next = out_level + 2'd1;
+    end else if (pop && !push) begin
+      out_level_next = out_level - 2'd1;
+    end
+    ce_next     = (out_level_next != OUT_FULL);
+
+    flight_next = flight_reg;
+    if (take && !(push && out_room)) begin
+      flight_next = flight_reg + FLIGHT_ONE;
+    end else if (push && out_room && !take) begin
+      flight_next = flight_reg - FLIGHT_ONE;
+    end
+  end
+
+  always @(posedge gclk) begin
+    if (rst || flush) begin
+      ce_reg     <= {CE_COPIES{1'b1}};
+      flight_reg <= FLIGHT_ZERO;
+    end else begin
+      ce_reg     <= {CE_COPIES{ce_next}};
+      flight_reg <= flight_next;
+    end
+  end
+
+  assign m_level_valid = out_valid;
+  assign m_level_data  = out_data[0+:LANES*LEVEL_W];
+  assign m_level_tag   = out_data[LANES*LEVEL_W+:SCAN_TAG_W];
+  assign idle          = (flight_reg == FLIGHT_ZERO) && !out_valid;
+  assign active        = !idle || s_scan_valid;
 
 endmodule

@@ -1,0 +1,100 @@
+// Final quantizer checker
+
+module rsl_quant_chk (
+    input logic         clk,
+    input logic         rst,
+    input logic         flush,
+    input logic         gate_en,
+    input logic         idle,
+    input logic         s_scale_valid,
+    input logic         s_scale_ready,
+    input logic [  6:0] s_scale_data,
+    input logic [ 17:0] s_scale_slice,
+    input logic         s_scan_valid,
+    input logic         s_scan_ready,
+    input logic [255:0] s_scan_data,
+    input logic [ 79:0] s_scan_tag,
+    input logic         m_level_valid,
+    input logic         m_level_ready,
+    input logic [239:0] m_level_data,
+    input logic [ 79:0] m_level_tag,
+    input logic [  3:0] flight
+);
+
+  localparam int SCAN_SLICE_LSB = 48;
+  localparam int SCAN_SLICE_FIRST = 67;
+  localparam int FLIGHT_MAX = 5;
+
+  // Producers hold their offers
+  a_scan_hold :
+  assert property (@(posedge clk) disable iff (rst || flush)
+      s_scan_valid && !s_scan_ready |=> s_scan_valid && $stable(
+      s_scan_data
+  ) && $stable(
+      s_scan_tag
+  ));
+  a_scale_hold :
+  assert property (@(posedge clk) disable iff (rst || flush)
+      s_scale_valid && !s_scale_ready |=> s_scale_valid && $stable(
+      s_scale_data
+  ) && $stable(
+      s_scale_slice
+  ));
+
+  // Quantizer holds its beat
+  a_level_hold :
+  assert property (@(posedge clk) disable iff (rst || flush)
+      m_level_valid && !m_level_ready |=> m_level_valid && $stable(
+      m_level_data
+  ) && $stable(
+      m_level_tag
+  ));
+
+  // A scale record goes with the first beat of its own slice
+  a_scale_with_first :
+  assert property (@(posedge clk) disable iff (rst)
+      s_scale_valid && s_scale_ready |-> s_scan_valid && s_scan_ready && s_scan_tag[SCAN_SLICE_FIRST]);
+  a_scale_slice :
+  assert property (@(posedge clk) disable iff (rst)
+      s_scale_valid && s_scale_ready |-> s_scale_slice == s_scan_tag[SCAN_SLICE_LSB+:18]);
+  a_scale_in_range :
+  assert property (@(posedge clk) disable iff (rst)
+      s_scale_valid && s_scale_ready |-> s_scale_data >= 7'd1 && s_scale_data <= 7'd64);
+  a_first_has_scale :
+  assert property (@(posedge clk) disable iff (rst)
+      s_scan_valid && s_scan_ready && s_scan_tag[SCAN_SLICE_FIRST] |-> s_scale_valid && s_scale_ready);
+
+  // Clock runs whenever work is held, and through reset and flush
+  a_gate_busy :
+  assert property (@(posedge clk) disable iff (rst) !idle |-> gate_en);
+  a_gate_reset :
+  assert property (@(posedge clk) (rst || flush) |-> gate_en);
+
+  // Occupancy and flush
+  a_flight :
+  assert property (@(posedge clk) disable iff (rst) int'(flight) <= FLIGHT_MAX);
+  a_flush_idle :
+  assert property (@(posedge clk) disable iff (rst) flush |=> idle && !m_level_valid);
+
+endmodule
+
+bind rsl_quant rsl_quant_chk u_rsl_quant_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .flush        (flush),
+    .gate_en      (gate_en),
+    .idle         (idle),
+    .s_scale_valid(s_scale_valid),
+    .s_scale_ready(s_scale_ready),
+    .s_scale_data (s_scale_data),
+    .s_scale_slice(s_scale_slice),
+    .s_scan_valid (s_scan_valid),
+    .s_scan_ready (s_scan_ready),
+    .s_scan_data  (s_scan_data),
+    .s_scan_tag   (s_scan_tag),
+    .m_level_valid(m_level_valid),
+    .m_level_ready(m_level_ready),
+    .m_level_data (m_level_data),
+    .m_level_tag  (m_level_tag),
+    .flight       (flight_reg)
+);
