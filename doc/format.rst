@@ -347,24 +347,24 @@ table:
    * - s
      - M(s)
    * - 1 to 8
-     - 16, 17, 19, 21, 23, 25, 27, 29
+     - 16, 18, 20, 22, 24, 26, 29, 32
    * - 9 to 16
-     - 32, 35, 38, 41, 45, 49, 54, 59
+     - 35, 39, 43, 48, 53, 58, 64, 71
    * - 17 to 24
-     - 64, 70, 76, 83, 91, 99, 108, 117
+     - 78, 86, 95, 105, 116, 128, 141, 156
    * - 25 to 32
-     - 128, 140, 152, 166, 181, 197, 215, 235
+     - 172, 190, 210, 232, 256, 283, 312, 345
    * - 33 to 40
-     - 256, 279, 304, 332, 362, 395, 431, 470
+     - 380, 420, 464, 512, 565, 624, 689, 761
    * - 41 to 48
-     - 512, 558, 609, 664, 724, 790, 861, 939
+     - 840, 927, 1024, 1131, 1248, 1378, 1522, 1680
    * - 49 to 56
-     - 1024, 1117, 1218, 1328, 1448, 1579, 1722, 1878
+     - 1855, 2048, 2261, 2497, 2756, 3043, 3360, 3710
    * - 57 to 64
-     - 2048, 2233, 2435, 2656, 2896, 3158, 3444, 3756
+     - 4096, 4522, 4993, 5513, 6087, 6720, 7420, 8192
 
-M(s) is ``round(16 * 2^((s-1)/8))``, so neighbouring scales differ by about
-9%. The division is replaced by two reciprocals, one per matrix entry and one
+M(s) is ``round(16 * 2^((s-1)/7))``, so neighbouring scales differ by about
+10%. The division is replaced by two reciprocals, one per matrix entry and one
 per scale:
 
 ``RW(w) = (65536 + (w >> 1)) div w`` for w = 1 to 255 (17 bits)
@@ -640,7 +640,7 @@ of the picture (``T = floor(W * H * rate / 8)`` bytes):
      - 9
 
 A 4:2:2 picture of either bit depth uses the 4:2:2 column and a 4:4:4
-picture the 4:4:4 column. The tests use the matrix ``w[v][u] = 4 + ((u + v) >> 1)`` for both luma and
+picture the 4:4:4 column. The tests use the matrix ``w[v][u] = 1 + ((u + v) >> 1)`` for both luma and
 chroma unless a test says otherwise. The mean slice fill is the mean over the
 slices of a frame of ``min(size(j) / B(j), 1)``, taken over the slices whose
 budget is positive and whose chosen scale is above 1, because a slice coded

@@ -9,14 +9,14 @@ SCALES = 64
 
 # M(s) for s = 1 to 64, as listed in the format
 SCALE_TABLE = [
-    16, 17, 19, 21, 23, 25, 27, 29,
-    32, 35, 38, 41, 45, 49, 54, 59,
-    64, 70, 76, 83, 91, 99, 108, 117,
-    128, 140, 152, 166, 181, 197, 215, 235,
-    256, 279, 304, 332, 362, 395, 431, 470,
-    512, 558, 609, 664, 724, 790, 861, 939,
-    1024, 1117, 1218, 1328, 1448, 1579, 1722, 1878,
-    2048, 2233, 2435, 2656, 2896, 3158, 3444, 3756,
+    16, 18, 20, 22, 24, 26, 29, 32,
+    35, 39, 43, 48, 53, 58, 64, 71,
+    78, 86, 95, 105, 116, 128, 141, 156,
+    172, 190, 210, 232, 256, 283, 312, 345,
+    380, 420, 464, 512, 565, 624, 689, 761,
+    840, 927, 1024, 1131, 1248, 1378, 1522, 1680,
+    1855, 2048, 2261, 2497, 2756, 3043, 3360, 3710,
+    4096, 4522, 4993, 5513, 6087, 6720, 7420, 8192,
 ]
 
 
@@ -68,8 +68,8 @@ def main():
 
     # Check the listed table against its defining formula
     for s in range(1, SCALES + 1):
-        if scale_multiplier(s) != int(16 * 2 ** ((s - 1) / 8) + 0.5):
-            sys.exit(f"scale table entry {s} does not match round(16 * 2^((s-1)/8))")
+        if scale_multiplier(s) != int(16 * 2 ** ((s - 1) / 7) + 0.5):
+            sys.exit(f"scale table entry {s} does not match round(16 * 2^((s-1)/7))")
 
     rw = rom_module("rsl_rw_rom", "Matrix entry reciprocal table", "weight", 8,
                     [(w, weight_recip(w)) for w in range(1, 256)])

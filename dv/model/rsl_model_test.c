@@ -202,8 +202,8 @@ static void test_tables(void) {
   int s, w, ok = 1, wide = 1;
   printf("tables\n");
   for (s = 1; s <= 64; s++)
-    if (rsl_scale_multiplier(s) != (int)floor(16.0 * pow(2.0, (s - 1) / 8.0) + 0.5)) ok = 0;
-  check(ok, "M(s) equals round(16 * 2^((s-1)/8))", NULL);
+    if (rsl_scale_multiplier(s) != (int)floor(16.0 * pow(2.0, (s - 1) / 7.0) + 0.5)) ok = 0;
+  check(ok, "M(s) equals round(16 * 2^((s-1)/7))", NULL);
   for (w = 1; w <= 255; w++)
     if (rsl_recip_w(w) >= (1 << 17) || rsl_recip_w(w) != (int)floor(65536.0 / w + 0.5)) wide = 0;
   for (s = 1; s <= 64; s++)

@@ -104,7 +104,7 @@ static int encode_clip(int argc, char **argv) {
   params.slice_mbs = slice_mbs;
   for (i = 0; i < 64; i++) {
     int u = i % 8, v = i / 8;
-    params.matrix_y[i] = params.matrix_c[i] = (uint8_t)(4 + ((u + v) >> 1));
+    params.matrix_y[i] = params.matrix_c[i] = (uint8_t)(1 + ((u + v) >> 1));
   }
   rate = named_rate(rate_name, params.chroma444);
   params.target = (uint32_t)floor((double)width * (double)height * rate / 8.0);
