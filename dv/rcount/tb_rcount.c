@@ -54,7 +54,7 @@ void tb_matrix_set(int kind, int seed) {
       for (u = 0; u < 8; u++) {
         int w;
         switch (kind) {
-          case 0: w = 4 + ((u + v) >> 1); break;
+          case 0: w = 1 + ((u + v) >> 1); break;
           case 1: w = random_range(1, 255); break;
           case 2: w = 1; break;
           default: w = 255; break;
