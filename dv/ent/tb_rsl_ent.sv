@@ -77,9 +77,9 @@ module tb_rsl_ent;
   logic                             m_word_last;
   logic         [             17:0] m_word_slice;
 
-  beat_t                            beats           [$];
-  expect_t                          expected        [$];
-  byte unsigned                     received        [$];
+  beat_t                            beats             [$];
+  expect_t                          expected          [$];
+  byte unsigned                     received          [$];
   int                               gap_percent;
   int                               ready_percent;
   int                               gate_timer;
@@ -95,6 +95,12 @@ module tb_rsl_ent;
   int                               last_word_cycle;
   int                               quiet;
   bit                               slice_bad;
+  bit                               in_slice;
+  int                               corner_long_tail;
+  int                               corner_spill;
+  int                               corner_full_last;
+  int                               corner_one_word;
+  int                               corner_lane_stall;
 
   rsl_ent u_dut (
       .clk          (clk),
@@ -175,6 +181,20 @@ module tb_rsl_ent;
         words++;
         last_word_cycle = cycle;
       end
+    end
+  end
+
+  // Corners of the word assembly that the phases must reach
+  always @(posedge clk) begin
+    if (!rst && !flush) begin
+      if (u_dut.u_word.drain_reg && u_dut.u_word.fill_reg > 10'd256) corner_long_tail++;
+      if (!u_dut.u_word.drain_reg && u_dut.u_word.fill_reg >= 10'd256) corner_spill++;
+      if (m_word_valid && m_word_ready && m_word_last && m_word_bytes == 6'd32) corner_full_last++;
+      if (m_word_valid && m_word_ready && m_word_last && !in_slice) corner_one_word++;
+      if (!u_dut.ce_reg[0] && s_level_valid) corner_lane_stall++;
+      if (m_word_valid && m_word_ready) in_slice = !m_word_last;
+    end else begin
+      in_slice = 1'b0;
     end
   end
 
@@ -317,6 +337,7 @@ module tb_rsl_ent;
   task automatic check(input bit ok, input string what);
     if (ok) begin
       passed++;
+      $display("  ok %s", what);
     end else begin
       failed++;
       $display("  FAIL %s", what);
@@ -379,6 +400,11 @@ module tb_rsl_ent;
     real beat_rate;
     void'($value$plusargs("seed=%d", seed));
     ent_tb_init(seed);
+    corner_long_tail = 0;
+    corner_spill = 0;
+    corner_full_last = 0;
+    corner_one_word = 0;
+    corner_lane_stall = 0;
     passed = 0;
     failed = 0;
     next_slice = 0;
@@ -395,18 +421,18 @@ module tb_rsl_ent;
     rst = 1'b0;
 
     // Realistic slices at full rate
-    run_phase("random", 48, KIND_MIXED, 0, 0, 100);
+    run_phase("random", 160, KIND_MIXED, 0, 0, 100);
     beat_rate = real'(accepted_beats) / real'(offer_cycles);
     $display("  %0d beats in %0d offered cycles, %0.3f beats per clock", accepted_beats,
              offer_cycles, beat_rate);
     check(beat_rate >= 0.95, "random slices at 0.95 beats per clock or more");
 
-    run_phase("random with backpressure", 64, KIND_MIXED, 0, 25, 70);
-    run_phase("sparse, narrow slices", 64, KIND_SPARSE, 1, 10, 90);
-    run_phase("all-zero blocks", 24, KIND_ZERO, 0, 0, 60);
+    run_phase("random with backpressure", 200, KIND_MIXED, 0, 25, 70);
+    run_phase("sparse, narrow slices", 200, KIND_SPARSE, 1, 10, 90);
+    run_phase("all-zero blocks", 40, KIND_ZERO, 0, 0, 60);
 
     // Longest codes at full output rate
-    run_phase("checkerboard levels", 16, KIND_CHECKER, 0, 0, 100);
+    run_phase("checkerboard levels", 32, KIND_CHECKER, 0, 0, 100);
     rate = real'(words) / real'(last_word_cycle - start_cycle + 1);
     stall_share = real'(stall_cycles) / real'(offer_cycles);
     $display(
@@ -414,12 +440,12 @@ module tb_rsl_ent;
         words, last_word_cycle - start_cycle + 1, rate, 100.0 * stall_share);
     check(rate >= 0.9, "checkerboard at 0.9 words per clock or more");
 
-    run_phase("checkerboard at scale 1", 12, KIND_DCT, 0, 0, 100);
+    run_phase("checkerboard at scale 1", 24, KIND_DCT, 0, 0, 100);
     rate = real'(words) / real'(last_word_cycle - start_cycle + 1);
     stall_share = real'(stall_cycles) / real'(offer_cycles);
     $display("  %0.3f words per clock, input stalled %0.1f%% of offered cycles", rate,
              100.0 * stall_share);
-    run_phase("checkerboard with backpressure", 12, KIND_CHECKER, 0, 15, 50);
+    run_phase("checkerboard with backpressure", 24, KIND_CHECKER, 0, 15, 50);
 
     // Idle gaps long enough to close the gate
     $display("phase gated: slices with idle gaps");
@@ -446,6 +472,15 @@ module tb_rsl_ent;
       interrupt_slice(1'b1);
       run_phase("after reset", 6, KIND_MIXED, 0, 10, 80);
     end
+
+    $display(
+        "corners: %0d two-word tails, %0d spilled words, %0d full last words, %0d one-word slices, %0d lane stalls",
+        corner_long_tail, corner_spill, corner_full_last, corner_one_word, corner_lane_stall);
+    check(corner_long_tail != 0, "a slice tail of two words");
+    check(corner_spill != 0, "a word spilled from a long chunk");
+    check(corner_full_last != 0, "a slice ending on a full word");
+    check(corner_one_word != 0, "a slice of one word");
+    check(corner_lane_stall != 0, "lanes stalled by a full chunk FIFO");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
