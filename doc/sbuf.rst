@@ -1,0 +1,264 @@
+Slice buffers
+=============
+
+rsl_sbuf holds the DCT coefficients of four slice groups. A group is the run
+of whole slices that covers up to MAX_SLICE_MB macroblocks of one macroblock
+row, and it is written once by the DCT and read three times in the
+interleaved scan order of the bitstream format: by the coarse counter bank,
+by the fine counter bank and by the quantizer. Group g lives in buffer
+g mod 4, so the four stages (fill, coarse, fine, coding) work on four
+consecutive groups at the same time.
+
+Every transfer moves eight 32-bit pairs. A pair holds the coefficients of
+blocks 2j and 2j+1 of a component at the same frequency, with the even block
+in bits 15:0. The DCT writes one column of a block pair per clock (pair i at
+vertical frequency v = i), and each reader reads eight consecutive pairs of
+the scan per clock.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``s_coef_*``
+     - in
+     - Block-pair columns from rsl_dct, with the block-pair tag of rtl/rsl_defs.vh (TAG_*)
+   * - ``m_coarse_*``
+     - out
+     - Coarse pass beats, each slice twice when NUM_COUNTERS is 4
+   * - ``m_fine_*``
+     - out
+     - Fine pass beats, each slice twice when NUM_COUNTERS is 4
+   * - ``m_code_*``
+     - out
+     - Coding beats, each slice once
+   * - ``cfg_chroma444``, ``cfg_slice_log2``
+     - in
+     - Chroma format and slice width of the frame, stable while it runs
+   * - ``flush``
+     - in
+     - Drops every group, releases every buffer and empties the read-ahead FIFOs
+   * - ``gate_en``, ``active``
+     - in, out
+     - Clock enable of the datapath flops and RAMs, and the activity that asks for it
+   * - ``idle``
+     - out
+     - Nothing stored and nothing in flight
+
+Scan beats
+----------
+
+Each reader walks the slices of a group in order. For every slice it reads
+the luma component, then the chroma component, and with NUM_COUNTERS = 4 the
+coarse and fine readers repeat the slice (round 0, then round 1) before they
+move on. A component of N blocks is 4N beats long, and beat b carries scan
+indices 16b to 16b+15, so pair m of the beat holds positions 16b+2m and
+16b+2m+1 of the scan.
+
+.. list-table:: Beat tag (SCAN_* in rtl/rsl_defs.vh)
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - SCAN_POS, six bits per pair
+     - Zigzag position p of pair m
+   * - SCAN_SLICE
+     - First slice of the group plus the slice number within the group
+   * - SCAN_COMP
+     - 0 for luma, 1 for chroma
+   * - SCAN_SLICE_FIRST, SCAN_SLICE_LAST
+     - First luma beat and last chroma beat of the slice, in every round
+   * - SCAN_COMP_FIRST, SCAN_COMP_LAST
+     - First and last beat of the component
+   * - SCAN_FRAME_LAST
+     - Set on every beat of the last slice of the frame
+   * - SCAN_ROUND
+     - Round of the pass, always 0 on the coding port
+   * - SCAN_MBS
+     - Macroblocks in the slice, 1 to 8
+
+The slice width is 2^cfg_slice_log2 macroblocks. The last slice of a group
+holds the remaining macroblocks when the group size is not a multiple of the
+width.
+
+Bank mapping
+------------
+
+Each buffer is built from twelve single-port RAMs of 32 bits and
+32 x MAX_SLICE_MB words (fakeram7_256x32 in the default build). A group of
+eight 4:4:4 macroblocks is 3,072 pairs and fills the twelve RAMs exactly.
+
+For a component with P = N/2 pairs per position, the pair j at zigzag
+position p has pair index q = p x P + j, and it belongs to beat
+b = floor(q / 8) of the component. The pair goes to logical bank
+
+    L = (q + r) mod 8
+
+where the rotation r depends on P mod 8 and on p:
+
+.. list-table::
+   :header-rows: 1
+
+   * - P mod 8
+     - Rotation r
+   * - 0
+     - The row v of position p (its raster index is 8v + u)
+   * - 2
+     - R2[floor(p / 4)]
+   * - 4
+     - R4[floor(p / 2)]
+   * - 6
+     - (8 - R2[floor(p / 4)]) mod 8
+
+.. list-table:: Rotation tables
+   :header-rows: 1
+
+   * - Table
+     - Entries, index 0 first
+   * - R2
+     - 0 3 7 4 6 5 5 7 4 6 6 5 7 4 0 3
+   * - R4
+     - 0 2 6 0 7 4 7 7 2 6 1 1 5 6 4 4 4 3 5 1 2 5 5 6 3 4 4 3 7 5 2 3
+
+Each run of positions that shares a rotation starts on a beat boundary, so
+the eight pairs of a beat have one rotation and fill the eight logical banks.
+The tables were chosen so that the eight rows of any column also fall into
+eight different banks, for every P. They were found with a constraint solver,
+and every slice geometry of every build was checked offline when they were
+chosen.
+
+The logical bank and the group beat g give the RAM and its address. M is
+MAX_SLICE_MB and m0 is the first macroblock of the slice within the group.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - Logical bank
+     - Group beat g
+     - RAM
+     - Address
+   * - Luma
+     - 0 to 7
+     - 16 m0 + b
+     - L
+     - g
+   * - 4:2:2 chroma
+     - 0 to 7
+     - 16 m0 + b
+     - L
+     - 16 M + g
+   * - 4:4:4 chroma
+     - 0 to 3
+     - 32 m0 + b
+     - 8 + L
+     - g
+   * - 4:4:4 chroma
+     - 4 to 7
+     - 32 m0 + b
+     - L - 4 + 4 (g mod 2)
+     - 16 M + floor(g / 2)
+
+RAMs 8 to 11 are used only by 4:4:4 chroma.
+
+Capacity
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Default build
+     - Bits
+   * - Group buffers
+     - 4 x 12 fakeram7_256x32
+     - 393,216
+   * - Fine and coding read-ahead FIFOs
+     - 2 x 2 fakeram7_64x256
+     - 65,536
+   * - Coarse output FIFO
+     - 6 x 256 flops
+     - 1,536
+   * - Read-ahead output queues
+     - 2 x 4 x 256 flops
+     - 2,048
+   * - Buffer output registers
+     - 4 x 12 x 32 flops
+     - 1,536
+
+With MAX_SLICE_MB below 8 the buffer RAMs shrink to 32 x MAX_SLICE_MB words,
+which the RAM wrapper builds from flops. The read-ahead FIFOs keep their size
+in every build.
+
+Ownership
+---------
+
+Every buffer has one owner at a time, recorded as its stage: fill, coarse,
+fine or coding. The owner hands the buffer to the next stage, and only the
+owner's requests reach the buffer's RAMs. A stage takes buffers in the order
+0, 1, 2, 3 and waits when its next buffer is still held by the stage before
+it, so the fill of group g+4 waits for the coding of group g.
+
+The fill releases a buffer in the cycle that writes the last beat of its
+group. A reader releases a buffer in the cycle that reads its last beat,
+whether or not the consumer has taken the beats. This is possible because
+the fine and coding readers write into read-ahead FIFOs of 128 beats, so the
+reading of a group is not held up while a counter bank waits for its scale
+decision. The coarse reader has a FIFO of six beats, which is enough to read
+at one beat per clock.
+
+The fill records the geometry of each group (chroma format, slice width,
+group size, first slice, last group of the frame) in the buffer's record when
+its first beat arrives. A reader copies the record when it takes the buffer
+and passes it to its output side, which rebuilds the beat tags as the beats
+leave the FIFO.
+
+A handover costs a stage about two cycles. With every reader ready, a stream
+of 4:2:2 groups of eight macroblocks passes at 0.992 beats per clock, which
+is a ring period of 258 cycles per 256-beat group.
+
+Flush, reset and clock gating
+-----------------------------
+
+``flush`` and ``rst`` return every buffer to the fill stage, clear every
+pipeline and FIFO, and drop the records. No beat is accepted or offered while
+either is high, and ``idle`` is set in the cycle after. The first beat
+presented in the cycle after the reset or flush ends is accepted.
+
+The datapath flops and the RAMs run on a clock gated by ``gate_en``. The
+control state runs on ``clk``. ``active`` is high whenever anything is stored
+or in flight and whenever a beat is offered at ``s_coef``. A beat is accepted
+only while ``gate_en`` is high, so a gate that opens one cycle after
+``active`` rises costs one cycle and loses nothing. The gate must stay open
+while ``active`` is high.
+
+Verification
+------------
+
+``make test-sbuf`` builds the testbench in dv/sbuf for five parameter sets
+and runs each one. The testbench sends groups as the DCT would, with random
+coefficients and gaps, drains the three ports with random backpressure, and
+compares every beat and tag with a stream it computes from the scan rule of
+the bitstream format (scan index i = p x N + k). It covers 4:2:2 and 4:4:4,
+every slice width the build allows, every narrow last slice, random
+geometries, a flush and a reset in mid-traffic with a beat in the first cycle
+after each, and the beats per clock with every reader always ready. The
+bound checkers assert the handshakes, exclusive ownership, the stage order,
+that every group passes every stage once and in order, eight RAMs per access,
+and the FIFO limits.
+
+.. list-table:: Beats per clock, every reader ready, 192 macroblocks
+   :header-rows: 1
+
+   * - Build
+     - 4:2:2
+     - 4:4:4
+     - Bound (group beats over group beats plus 8)
+   * - MAX_SLICE_MB 8, NUM_COUNTERS 8
+     - 0.9919
+     - 0.9946
+     - 0.9697 and 0.9796

@@ -1,0 +1,61 @@
+// Slice buffer reader checker
+
+module rsl_sbuf_rd_chk #(
+    parameter int CAPACITY = 6,
+    parameter int LEVEL_W  = 3
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic               flush,
+    input logic               take_load,
+    input logic               take_granted,
+    input logic               record_ready,
+    input logic               scan_valid,
+    input logic               issue,
+    input logic [        2:0] inflight,
+    input logic [LEVEL_W-1:0] fifo_level,
+    input logic               fifo_valid,
+    input logic               out_valid,
+    input logic               push
+);
+
+  logic clear;
+  assign clear = rst || flush;
+
+  // A buffer is taken only when granted, with room for its record
+  a_take :
+  assert property (@(posedge clk) disable iff (clear) take_load |-> take_granted && record_ready);
+
+  // Reads stay within the FIFO space
+  a_credit :
+  assert property (@(posedge clk) disable iff (clear) int'(fifo_level) + int'(inflight) <=
+      CAPACITY);
+  a_issue_scan :
+  assert property (@(posedge clk) disable iff (clear) issue |-> scan_valid);
+  a_push_room :
+  assert property (@(posedge clk) disable iff (clear) push |-> int'(fifo_level) < CAPACITY);
+
+  // Every stored beat has its tag
+  a_tag_ready :
+  assert property (@(posedge clk) disable iff (clear) fifo_valid |-> out_valid);
+
+endmodule
+
+bind rsl_sbuf_rd rsl_sbuf_rd_chk #(
+    .CAPACITY(CAPACITY),
+    .LEVEL_W (FIFO_LEVEL_W)
+) u_rsl_sbuf_rd_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .flush       (flush),
+    .take_load   (take_load),
+    .take_granted(take_granted),
+    .record_ready(record_ready),
+    .scan_valid  (scan_valid),
+    .issue       (issue),
+    .inflight    (inflight),
+    .fifo_level  (fifo_level),
+    .fifo_valid  (fifo_valid),
+    .out_valid   (out_valid),
+    .push        (bank_valid_reg)
+);

@@ -1,0 +1,557 @@
+// Slice buffer testbench
+
+module tb_rsl_sbuf;
+
+  parameter int MAX_SLICE_MB = 8;
+  parameter int NUM_COUNTERS = 8;
+  parameter int SEED = 1;
+
+  `include "rsl_defs.vh"
+
+  localparam int PASS_ROUNDS = (NUM_COUNTERS == 4) ? 2 : 1;
+  localparam int PORTS = 3;
+  localparam int MAX_SHOWN = 8;
+
+  typedef struct {
+    logic [8*32-1:0] data;
+    logic [2:0]      col;
+    logic [31:0]     tag;
+  } coef_beat_t;
+
+  typedef struct {
+    logic [8*32-1:0]       data;
+    logic [SCAN_TAG_W-1:0] tag;
+  } scan_beat_t;
+
+  typedef struct {
+    bit chroma444;
+    int slice_log2;
+    int mb_cols;
+    int mb_rows;
+    int input_rate;
+    int ready_rate;
+    string name;
+  } frame_t;
+
+  // Zigzag order of the bitstream format
+  // verilog_format: off
+  localparam int ZIGZAG[64] = '{
+      0, 1, 8, 16, 9, 2, 3, 10, 17, 24, 32, 25, 18, 11, 4, 5,
+      12, 19, 26, 33, 40, 48, 41, 34, 27, 20, 13, 6, 7, 14, 21, 28,
+      35, 42, 49, 56, 57, 50, 43, 36, 29, 22, 15, 23, 30, 37, 44, 51,
+      58, 59, 52, 45, 38, 31, 39, 46, 53, 60, 61, 54, 47, 55, 62, 63
+  };
+  // verilog_format: on
+
+  logic                  clk;
+  logic                  rst;
+  logic                  flush;
+  logic                  gate_en;
+  logic                  active;
+  logic                  idle;
+  logic                  frame_start;
+  logic                  cfg_chroma444;
+  logic [           1:0] cfg_slice_log2;
+  logic                  s_coef_valid = 1'b0;
+  logic                  s_coef_ready;
+  logic [      8*32-1:0] s_coef_data;
+  logic [           2:0] s_coef_col;
+  logic [          31:0] s_coef_tag;
+  logic [     PORTS-1:0] m_valid;
+  logic [     PORTS-1:0] m_ready;
+  logic [      8*32-1:0] m_data              [PORTS];
+  logic [SCAN_TAG_W-1:0] m_tag               [PORTS];
+
+  rsl_sbuf #(
+      .MAX_SLICE_MB(MAX_SLICE_MB),
+      .NUM_COUNTERS(NUM_COUNTERS)
+  ) u_dut (
+      .clk           (clk),
+      .rst           (rst),
+      .flush         (flush),
+      .gate_en       (gate_en),
+      .active        (active),
+      .idle          (idle),
+      .frame_start   (frame_start),
+      .cfg_chroma444 (cfg_chroma444),
+      .cfg_slice_log2(cfg_slice_log2),
+      .s_coef_valid  (s_coef_valid),
+      .s_coef_ready  (s_coef_ready),
+      .s_coef_data   (s_coef_data),
+      .s_coef_col    (s_coef_col),
+      .s_coef_tag    (s_coef_tag),
+      .m_coarse_valid(m_valid[0]),
+      .m_coarse_ready(m_ready[0]),
+      .m_coarse_data (m_data[0]),
+      .m_coarse_tag  (m_tag[0]),
+      .m_fine_valid  (m_valid[1]),
+      .m_fine_ready  (m_ready[1]),
+      .m_fine_data   (m_data[1]),
+      .m_fine_tag    (m_tag[1]),
+      .m_code_valid  (m_valid[2]),
+      .m_code_ready  (m_ready[2]),
+      .m_code_data   (m_data[2]),
+      .m_code_tag    (m_tag[2])
+  );
+
+  // Stimulus and expected streams
+  coef_beat_t input_queue      [    $];
+  scan_beat_t expected         [PORTS] [$];
+  int         input_rate = 100;
+  int         ready_rate = 100;
+  bit         drop = 1'b0;
+  bit         clear = 1'b0;
+  int         passed = 0;
+  int         failed = 0;
+  longint     cycle = 0;
+
+  // Mismatches and throughput of the current frame
+  int         port_errors      [PORTS];
+  int         port_shown       [PORTS];
+  longint     first_beat       [PORTS];
+  longint     last_beat        [PORTS];
+  longint     beat_count       [PORTS];
+  longint     input_first = 0;
+  longint     input_last = 0;
+  longint     input_count = 0;
+
+  // Power control model: the gate follows activity one cycle late
+  logic       gate_reg = 1'b1;
+  int         gate_hold = 0;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (active || rst || flush) begin
+      gate_hold <= 4;
+      gate_reg  <= 1'b1;
+    end else if (gate_hold > 0) begin
+      gate_hold <= gate_hold - 1;
+    end else begin
+      gate_reg <= 1'b0;
+    end
+  end
+
+  assign gate_en = gate_reg || rst || flush;
+
+  // Drive the coefficient stream, holding every beat until it is taken
+  always @(posedge clk) begin
+    if (clear) begin
+      input_count <= 0;
+    end
+    if (drop) begin
+      input_queue.delete();
+      s_coef_valid <= 1'b0;
+    end else begin
+      if (s_coef_valid && s_coef_ready) begin
+        void'(input_queue.pop_front());
+        if (input_count == 0 || clear) input_first <= cycle;
+        input_last  <= cycle;
+        input_count <= clear ? 1 : input_count + 1;
+      end
+      if (s_coef_valid && !s_coef_ready) begin
+        s_coef_valid <= 1'b1;
+      end else if (input_queue.size() != 0 && $urandom_range(99) < input_rate) begin
+        s_coef_valid <= 1'b1;
+        s_coef_data  <= input_queue[0].data;
+        s_coef_col   <= input_queue[0].col;
+        s_coef_tag   <= input_queue[0].tag;
+      end else begin
+        s_coef_valid <= 1'b0;
+        s_coef_data  <= {8 * 32{1'bx}};
+      end
+    end
+  end
+
+  // Drain the reader ports and compare every beat
+  for (genvar port = 0; port < PORTS; port++) begin : g_monitor
+    logic ready_reg = 1'b0;
+
+    assign m_ready[port] = ready_reg;
+
+    always @(posedge clk) begin
+      ready_reg <= ($urandom_range(99) < ready_rate);
+      if (clear) begin
+        port_errors[port] <= 0;
+        port_shown[port]  <= 0;
+        beat_count[port]  <= 0;
+      end
+      if (drop) begin
+        expected[port].delete();
+      end else if (m_valid[port] && m_ready[port] && !rst && !flush) begin
+        if (beat_count[port] == 0) first_beat[port] <= cycle;
+        last_beat[port]  <= cycle;
+        beat_count[port] <= beat_count[port] + 1;
+        if (expected[port].size() == 0) begin
+          port_errors[port] <= port_errors[port] + 1;
+          if (port_shown[port] < MAX_SHOWN) begin
+            $display("  port %0d: unexpected beat, tag %h", port, m_tag[port]);
+            port_shown[port] <= port_shown[port] + 1;
+          end
+        end else begin
+          if (m_data[port] !== expected[port][0].data || m_tag[port] !== expected[port][0].tag) begin
+            port_errors[port] <= port_errors[port] + 1;
+            if (port_shown[port] < MAX_SHOWN) begin
+              $display("  port %0d beat %0d: tag %h, expected %h", port, beat_count[port],
+                       m_tag[port], expected[port][0].tag);
+              if (m_data[port] !== expected[port][0].data) begin
+                $display("    data %h\n    expected %h", m_data[port], expected[port][0].data);
+              end
+              port_shown[port] <= port_shown[port] + 1;
+            end
+          end
+          void'(expected[port].pop_front());
+        end
+      end
+    end
+  end
+
+  // Build one group: its DCT beats and the three scan streams
+  task automatic add_group(input frame_t frame, input int group_mbs, input int first_slice,
+                           input bit frame_last);
+    logic [15:0] coef          [8][2][8][64];
+    int          chroma_blocks;
+    int          width;
+    int          slices;
+    int          pairs;
+
+    chroma_blocks = frame.chroma444 ? 8 : 4;
+    width = 1 << frame.slice_log2;
+    slices = (group_mbs + width - 1) / width;
+
+    // Fill the blocks with random coefficients
+    for (int mb = 0; mb < group_mbs; mb++) begin
+      for (int comp = 0; comp < 2; comp++) begin
+        for (int block = 0; block < 8; block++) begin
+          for (int raster = 0; raster < 64; raster++) begin
+            coef[mb][comp][block][raster] = 16'($urandom);
+          end
+        end
+      end
+    end
+
+    // Send block pairs column by column, luma pairs before chroma pairs
+    for (int mb = 0; mb < group_mbs; mb++) begin
+      for (int comp = 0; comp < 2; comp++) begin
+        pairs = (comp == 1) ? chroma_blocks / 2 : 2;
+        for (int pair = 0; pair < pairs; pair++) begin
+          for (int u = 0; u < 8; u++) begin
+            coef_beat_t beat;
+            beat.col = 3'(u);
+            for (int v = 0; v < 8; v++) begin
+              beat.data[32*v+:32] = {
+                coef[mb][comp][2*pair+1][8*v+u], coef[mb][comp][2*pair][8*v+u]
+              };
+            end
+            beat.tag = 32'd0;
+            beat.tag[TAG_COMP] = 1'(comp);
+            beat.tag[TAG_PAIR_LSB+:TAG_PAIR_W] = 2'(pair);
+            beat.tag[TAG_MB_LSB+:TAG_MB_W] = 3'(mb);
+            beat.tag[TAG_MB_LAST_PAIR] = (comp == 1) && (pair == pairs - 1);
+            beat.tag[TAG_GROUP_LAST_MB] = (mb == group_mbs - 1);
+            beat.tag[TAG_FRAME_LAST_GROUP] = frame_last;
+            beat.tag[TAG_GROUP_MBS_LSB+:TAG_GROUP_MBS_W] = 4'(group_mbs);
+            beat.tag[TAG_FIRST_SLICE_LSB+:SLICE_W] = SLICE_W'(first_slice);
+            input_queue.push_back(beat);
+          end
+        end
+      end
+    end
+
+    // Scan every slice: scan index i = p * N + k holds position p of block k
+    for (int slice = 0; slice < slices; slice++) begin
+      int mb_first = slice * width;
+      int mbs = (group_mbs - mb_first < width) ? group_mbs - mb_first : width;
+      for (int port = 0; port < PORTS; port++) begin
+        int rounds = (port < 2) ? PASS_ROUNDS : 1;
+        for (int round = 0; round < rounds; round++) begin
+          for (int comp = 0; comp < 2; comp++) begin
+            int per_mb = (comp == 1) ? chroma_blocks : 4;
+            int blocks = per_mb * mbs;
+            int beats = 64 * blocks / 16;
+            for (int b = 0; b < beats; b++) begin
+              scan_beat_t beat;
+              beat.tag = {SCAN_TAG_W{1'b0}};
+              for (int m = 0; m < 8; m++) begin
+                int index = 16 * b + 2 * m;
+                int position = index / blocks;
+                int block = index % blocks;
+                int mb = mb_first + block / per_mb;
+                int inside_mb = block % per_mb;
+                int raster = ZIGZAG[position];
+                beat.data[32*m+:32] = {
+                  coef[mb][comp][inside_mb+1][raster], coef[mb][comp][inside_mb][raster]
+                };
+                beat.tag[SCAN_POS_LSB+m*SCAN_POS_W+:SCAN_POS_W] = 6'(position);
+              end
+              beat.tag[SCAN_SLICE_LSB+:SLICE_W] = SLICE_W'(first_slice + slice);
+              beat.tag[SCAN_COMP] = 1'(comp);
+              beat.tag[SCAN_SLICE_FIRST] = (comp == 0) && (b == 0);
+              beat.tag[SCAN_SLICE_LAST] = (comp == 1) && (b == beats - 1);
+              beat.tag[SCAN_COMP_FIRST] = (b == 0);
+              beat.tag[SCAN_COMP_LAST] = (b == beats - 1);
+              beat.tag[SCAN_FRAME_LAST] = frame_last && (slice == slices - 1);
+              beat.tag[SCAN_ROUND] = 1'(round);
+              beat.tag[SCAN_MBS_LSB+:SCAN_MBS_W] = 4'(mbs);
+              expected[port].push_back(beat);
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // Queue a whole frame, one group per run of up to MAX_SLICE_MB macroblocks
+  task automatic add_frame(input frame_t frame);
+    int width = 1 << frame.slice_log2;
+    int slices_per_row = (frame.mb_cols + width - 1) / width;
+    for (int row = 0; row < frame.mb_rows; row++) begin
+      for (int mb = 0; mb < frame.mb_cols; mb += MAX_SLICE_MB) begin
+        int group_mbs = (frame.mb_cols - mb < MAX_SLICE_MB) ? frame.mb_cols - mb : MAX_SLICE_MB;
+        bit last = (row == frame.mb_rows - 1) && (mb + group_mbs == frame.mb_cols);
+        add_group(frame, group_mbs, row * slices_per_row + mb / width, last);
+      end
+    end
+  endtask
+
+  // Control changes are made at the falling edge, away from the driver and monitors
+  task automatic clear_counts();
+    @(negedge clk);
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+  endtask
+
+  function automatic int errors();
+    int total = 0;
+    for (int port = 0; port < PORTS; port++) total += port_errors[port];
+    return total;
+  endfunction
+
+  function automatic int pending();
+    int total = input_queue.size();
+    for (int port = 0; port < PORTS; port++) total += expected[port].size();
+    return total;
+  endfunction
+
+  task automatic start_frame(input frame_t frame);
+    @(negedge clk);
+    cfg_chroma444 = frame.chroma444;
+    cfg_slice_log2 = 2'(frame.slice_log2);
+    input_rate = frame.input_rate;
+    ready_rate = frame.ready_rate;
+    frame_start = 1'b1;
+    @(negedge clk);
+    frame_start = 1'b0;
+    add_frame(frame);
+  endtask
+
+  // Wait for every beat to come out and the buffers to go idle
+  task automatic finish_frame(input frame_t frame, input int limit, output bit ok);
+    int waited = 0;
+    while ((pending() != 0 || !idle || s_coef_valid) && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (8) @(negedge clk);
+    ok = (errors() == 0) && (pending() == 0) && idle && (m_valid == '0);
+    if (waited >= limit) $display("  timeout with %0d beats outstanding", pending());
+    if (!idle) $display("  not idle at the end of the frame");
+  endtask
+
+  task automatic report(input string name, input bit ok);
+    if (ok) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d mismatches)", name, errors());
+    end
+  endtask
+
+  // Run one frame and check every port
+  task automatic run_frame(input frame_t frame);
+    bit ok;
+    clear_counts();
+    start_frame(frame);
+    $display("frame %s: %0d beats in, %0d/%0d/%0d beats out", frame.name, input_queue.size(),
+             expected[0].size(), expected[1].size(), expected[2].size());
+    finish_frame(frame, 40 * input_queue.size() + 20000, ok);
+    report(frame.name, ok);
+  endtask
+
+  // Run a frame with every reader ready and measure beats per clock
+  task automatic run_rate(input frame_t frame, input real bound);
+    bit ok;
+    real rate[PORTS];
+    real input_rate_measured;
+    int group_beats;
+    clear_counts();
+    start_frame(frame);
+    finish_frame(frame, 40 * input_queue.size() + 20000, ok);
+    input_rate_measured = real'(input_count) / real'(input_last - input_first + 1);
+    for (int port = 0; port < PORTS; port++) begin
+      rate[port] = real'(beat_count[port]) / real'(last_beat[port] - first_beat[port] + 1);
+    end
+    rate[2] = rate[2] * PASS_ROUNDS;
+    group_beats = MAX_SLICE_MB * (frame.chroma444 ? 48 : 32);
+    $display("rate %s: input %.4f, coarse %.4f, fine %.4f, coding %.4f beats per clock",
+             frame.name, input_rate_measured, rate[0], rate[1], rate[2] / PASS_ROUNDS);
+    if (bound > 0.0) begin
+      $display("  bound %.4f (%0d-beat group, 8-cycle handover)", bound, group_beats);
+      for (int port = 0; port < PORTS; port++) begin
+        if (rate[port] < bound) ok = 1'b0;
+      end
+      if (input_rate_measured * PASS_ROUNDS < bound) ok = 1'b0;
+    end
+    report({"rate ", frame.name}, ok);
+  endtask
+
+  // Interrupt a frame after some beats, by flush or by reset
+  task automatic run_interrupted(input frame_t frame, input bit use_reset, input int after,
+                                 input frame_t next);
+    bit ok;
+    bit first_ready;
+    clear_counts();
+    start_frame(frame);
+    if (after > input_queue.size() / 2) after = input_queue.size() / 2;
+    while (input_count < after) @(negedge clk);
+    repeat ($urandom_range(40)) @(negedge clk);
+    $display("%s after %0d input beats", use_reset ? "reset" : "flush", input_count);
+    if (use_reset) rst = 1'b1;
+    else flush = 1'b1;
+    drop  = 1'b1;
+    clear = 1'b1;
+    repeat (use_reset ? 3 : 1 + $urandom_range(2)) @(negedge clk);
+
+    // Present a beat in the first cycle after the interruption ends
+    drop = 1'b0;
+    clear = 1'b0;
+    cfg_chroma444 = next.chroma444;
+    cfg_slice_log2 = 2'(next.slice_log2);
+    input_rate = 100;
+    ready_rate = next.ready_rate;
+    add_frame(next);
+    @(negedge clk);
+    rst   = 1'b0;
+    flush = 1'b0;
+    @(posedge clk);
+    first_ready = s_coef_valid && s_coef_ready;
+    if (!first_ready) $display("  first beat after the interruption was not taken");
+    input_rate = next.input_rate;
+    finish_frame(next, 40 * input_queue.size() + 20000, ok);
+    report($sformatf("%s then %s", use_reset ? "reset" : "flush", next.name), ok && first_ready);
+  endtask
+
+  function automatic frame_t make_frame(bit chroma444, int slice_log2, int mb_cols, int mb_rows,
+                                        int input_rate, int ready_rate);
+    frame_t frame;
+    frame.chroma444 = chroma444;
+    frame.slice_log2 = slice_log2;
+    frame.mb_cols = mb_cols;
+    frame.mb_rows = mb_rows;
+    frame.input_rate = input_rate;
+    frame.ready_rate = ready_rate;
+    frame.name = $sformatf(
+        "%s slice %0d, %0dx%0d mb, in %0d%%, ready %0d%%",
+        chroma444 ? "4:4:4" : "4:2:2",
+        1 << slice_log2,
+        mb_cols,
+        mb_rows,
+        input_rate,
+        ready_rate
+    );
+    return frame;
+  endfunction
+
+  int max_log2;
+
+  initial begin
+    process::self().srandom(SEED);
+    $display("tb_rsl_sbuf: MAX_SLICE_MB %0d, NUM_COUNTERS %0d", MAX_SLICE_MB, NUM_COUNTERS);
+    max_log2 = $clog2(MAX_SLICE_MB);
+    rst = 1'b1;
+    flush = 1'b0;
+    frame_start = 1'b0;
+    cfg_chroma444 = 1'b0;
+    cfg_slice_log2 = 2'd0;
+    repeat (4) @(negedge clk);
+    rst = 1'b0;
+    clear_counts();
+
+    // Every slice width with random gaps and backpressure
+    for (int log2 = 0; log2 <= max_log2; log2++) begin
+      run_frame(make_frame(0, log2, 3 * MAX_SLICE_MB + 3, 2, 70, 60));
+      run_frame(make_frame(1, log2, 2 * MAX_SLICE_MB + 1, 2, 85, 75));
+    end
+
+    // Every narrow last slice at the widest slice
+    for (int rest = 1; rest < MAX_SLICE_MB; rest++) begin
+      run_frame(make_frame(rest % 2, max_log2, MAX_SLICE_MB + rest, 1, 90, 80));
+      run_frame(make_frame((rest + 1) % 2, max_log2, rest, 2, 60, 90));
+    end
+
+    // Narrow slices at half width
+    if (max_log2 >= 2) begin
+      for (int rest = 1; rest < MAX_SLICE_MB / 2; rest++) begin
+        run_frame(make_frame(1, max_log2 - 1, MAX_SLICE_MB + rest, 1, 95, 50));
+      end
+    end
+
+    // Random geometries and rates
+    for (int trial = 0; trial < 24; trial++) begin
+      run_frame(make_frame(
+                $urandom_range(
+                    1
+                ),
+                $urandom_range(
+                    max_log2
+                ),
+                $urandom_range(
+                    1, 3 * MAX_SLICE_MB + 7
+                ),
+                $urandom_range(
+                    1, 2
+                ),
+                $urandom_range(
+                    30, 100
+                ),
+                $urandom_range(
+                    30, 100)
+                ));
+    end
+
+    // Slow readers, then stalled input
+    run_frame(make_frame(0, max_log2, 4 * MAX_SLICE_MB, 1, 100, 20));
+    run_frame(make_frame(1, 0, 2 * MAX_SLICE_MB + 1, 1, 15, 100));
+
+    // Flush and reset in the middle of traffic
+    run_interrupted(make_frame(0, max_log2, 6 * MAX_SLICE_MB, 1, 90, 50), 0, 300, make_frame(
+                    1, 0, 2 * MAX_SLICE_MB + 1, 1, 90, 70));
+    run_interrupted(make_frame(1, 0, 6 * MAX_SLICE_MB, 1, 80, 70), 0, 1000, make_frame(
+                    0, max_log2, 3 * MAX_SLICE_MB + 1, 1, 80, 60));
+    run_interrupted(make_frame(0, 0, 6 * MAX_SLICE_MB, 1, 90, 60), 1, 700, make_frame(
+                    0, max_log2, 2 * MAX_SLICE_MB + 3, 1, 90, 90));
+    run_interrupted(make_frame(1, max_log2, 6 * MAX_SLICE_MB, 1, 70, 80), 1, 90, make_frame(
+                    1, max_log2, 2 * MAX_SLICE_MB, 1, 70, 80));
+
+    // Beats per clock with every reader always ready
+    for (int chroma444 = 0; chroma444 < 2; chroma444++) begin
+      for (int log2 = 0; log2 <= max_log2; log2 += (max_log2 > 0 ? max_log2 : 1)) begin
+        automatic int  group_beats = MAX_SLICE_MB * (chroma444 ? 48 : 32);
+        automatic real bound = real'(group_beats) / real'(group_beats + 8);
+        if (MAX_SLICE_MB != 8) bound = 0.0;
+        run_rate(make_frame(chroma444[0], log2, 24 * MAX_SLICE_MB, 1, 100, 100), bound);
+      end
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_rsl_sbuf: FAIL");
+    $finish;
+  end
+
+endmodule
