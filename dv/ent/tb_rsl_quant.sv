@@ -275,8 +275,8 @@ module tb_rsl_quant;
       for (int u = 0; u < 8; u++) begin
         case (kind)
           0: begin
-            matrix_y[8*(8*v+u)+:8] = 8'(4 + ((u + v) >> 1));
-            matrix_c[8*(8*v+u)+:8] = 8'(4 + ((u + v) >> 1));
+            matrix_y[8*(8*v+u)+:8] = 8'(1 + ((u + v) >> 1));
+            matrix_c[8*(8*v+u)+:8] = 8'(1 + ((u + v) >> 1));
           end
           1: begin
             matrix_y[8*(8*v+u)+:8] = 8'(1 + ent_tb_random(255));
