@@ -67,7 +67,7 @@ module rsl_fetch #(
   localparam [1:0] ARBURST_INCR = 2'b01;
   localparam [3:0] ARCACHE_MODIFIABLE = 4'b0011;
 
-  // Build options
+  // Reject unsupported builds
   generate
     if (AXI_DATA_W != 256 && AXI_DATA_W != 128) begin : g_bad_bus
       $error("rsl_fetch: AXI_DATA_W must be 128 or 256");
@@ -157,7 +157,7 @@ module rsl_fetch #(
       .gclk(gclk)
   );
 
-  // Frame state
+  // Track the frame
   assign start = frame_start && !flush;
   assign clear = flush || clear_hold_reg;
 
@@ -195,11 +195,11 @@ module rsl_fetch #(
       clear_hold_reg;
   assign idle = !active;
 
-  // Plane shapes
+  // Derive the chroma plane shape
   assign c_width = cfg_chroma444 ? cfg_width : ((cfg_width + 14'd1) >> 1);
   assign c_tile_mbs = cfg_chroma444 ? TILE_MBS : TILE_MBS_422;
 
-  // Burst walkers
+  // Walk the three planes
   rsl_fetch_walk #(
       .AXI_DATA_W(AXI_DATA_W)
   ) u_walk_y (
@@ -284,7 +284,7 @@ module rsl_fetch #(
       .m_req_mb       (req_mb[20+:10])
   );
 
-  // Read master
+  // Issue bursts and route beats
   assign issue_en = busy_reg && !error_reg && !error_beat && !flush;
 
   rsl_fetch_rd #(
@@ -330,7 +330,7 @@ module rsl_fetch #(
   // A tile counts only when it arrived whole and clean in a running frame
   assign tile_filled = (busy_reg && !error_reg && !error_beat) ? filled : 3'b000;
 
-  // Tile rings
+  // Store tiles in the rings
   rsl_fetch_ring #(
       .AXI_DATA_W(AXI_DATA_W)
   ) u_ring_y (
@@ -394,7 +394,7 @@ module rsl_fetch #(
       .rd_data    (cr_data)
   );
 
-  // Macroblock order out of the rings
+  // Read the rings in macroblock order
   assign issue_ok = gate_en && !clear &&
       ((out_level + {{(OUT_LEVEL_W - 2) {1'b0}}, fmt_pending}) < OUT_ROOM);
 
@@ -460,7 +460,7 @@ module rsl_fetch #(
       .m_tag      (fmt_tag)
   );
 
-  // Output queue
+  // Queue beats for the DCT
   rsl_fifo #(
       .WIDTH(OUT_W),
       .DEPTH(OUT_DEPTH)

@@ -88,7 +88,7 @@ module rsl_fetch_fmt #(
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
       wire [11:0] edge_sample;
 
-      // Upper container bits are ignored
+      // Ignore the upper container bits
       assign edge_sample = lane_word[lane][op_rep*16+:12];
 
       for (sample = 0; sample < 8; sample = sample + 1) begin : g_sample

@@ -73,7 +73,7 @@ module rsl_fetch_rd #(
   wire                        burst_end;
   wire [$clog2(BURSTS+1)-1:0] burst_level;
 
-  // Tile of request a is needed earlier that of request b
+  // Compare when two tiles are needed
   function needed_first;
     input [8:0] row_a;
     input [9:0] mb_a;
@@ -104,7 +104,7 @@ module rsl_fetch_rd #(
   assign load = issue_en && (|s_req_valid) && (!arvalid_reg || m_axi_arready) && entry_room;
   assign s_req_ready = load ? grant : 3'b000;
 
-  // Address channel, held until accepted and low in reset
+  // Hold the address until accepted, low in reset
   always @(posedge clk) begin
     if (rst) begin
       arvalid_reg <= 1'b0;
@@ -123,7 +123,7 @@ module rsl_fetch_rd #(
   assign m_axi_araddr = araddr_reg;
   assign m_axi_arlen = {4'd0, arlen_reg};
 
-  // Bursts in flight, in issue order
+  // Queue the bursts in flight in issue order
   assign entry_in = {
     grant_comp,
     s_req_slot[grant_comp*2+:2],

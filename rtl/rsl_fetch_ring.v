@@ -86,7 +86,7 @@ module rsl_fetch_ring #(
     end
   end
 
-  // Slot macros, each written or read in a cycle, never both
+  // Write or read each slot macro, never both in one cycle
   genvar slot;
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot

@@ -118,7 +118,7 @@ module rsl_fetch_seq #(
   wire               frame_last_group;
   wire [        9:0] group_left_rest;
 
-  // Tail samples of a lane that lie beyond the plane's last column
+  // Mark lane samples beyond the plane's last column
   function [7:0] tail_mask;
     input [GROUP_W-1:0] group;
     input [LX_W-1:0] last;
@@ -133,7 +133,7 @@ module rsl_fetch_seq #(
     end
   endfunction
 
-  // Position checks
+  // Check the position
   assign step_last = chroma_reg ? (step_reg == (cfg_chroma444 ? 5'd31 : 5'd15)) :
       (step_reg == LUMA_STEP_LAST);
   assign col_last = (col_reg == cfg_mb_cols - 10'd1);
@@ -144,7 +144,7 @@ module rsl_fetch_seq #(
   assign issue = running_reg && issue_ok && (chroma_reg ? c_ready : y_ready);
   assign mb_end = issue && chroma_reg && step_last;
 
-  // Line, half and pair of this beat
+  // Find the line, half and pair of this beat
   generate
     if (AXI_DATA_W == 256) begin : g_line_256
       assign line = (chroma_reg && cfg_chroma444) ? {step_reg[4], step_reg[2:0]} : step_reg[3:0];
@@ -162,12 +162,12 @@ module rsl_fetch_seq #(
   assign last_line = (h_left_reg > 13'd15) ? 4'd15 : h_left_reg[3:0] - 4'd1;
   assign line_eff = (line > last_line) ? last_line : line;
 
-  // Last column inside each tile
+  // Find the last column inside each tile
   assign y_lx = (y_left_reg > TILE_SAMPLES_W) ? LX_FULL : y_left_reg[LX_W-1:0] - 1'b1;
   assign c_lx = (c_left_reg > TILE_SAMPLES_W) ? LX_FULL : c_left_reg[LX_W-1:0] - 1'b1;
   assign lx = chroma_reg ? c_lx : y_lx;
 
-  // Eight-sample groups and slot words
+  // Map eight-sample groups to slot words
   assign y_group0 = {y_mb_reg[MB_W-1:0], 1'b0};
   assign y_group1 = {y_mb_reg[MB_W-1:0], 1'b1};
   assign c_group = cfg_chroma444 ? {c_mb_reg[MB_W-1:0], half} : c_mb_reg[GROUP_W-1:0];
@@ -189,7 +189,7 @@ module rsl_fetch_seq #(
   assign y_word_eff = (y_word > y_last_word) ? y_last_word : y_word;
   assign c_word_eff = (c_word > c_last_word) ? c_last_word : c_word;
 
-  // Ring reads and releases
+  // Read and release the rings
   assign y_rd_en = issue && !chroma_reg;
   assign y_rd_addr = {line_eff, y_word_eff};
   assign c_rd_en = issue && chroma_reg;
@@ -197,7 +197,7 @@ module rsl_fetch_seq #(
   assign y_done = issue && !chroma_reg && step_last && (y_mb_last || col_last);
   assign c_done = mb_end && (c_mb_last || col_last);
 
-  // Group geometry
+  // Track the group geometry
   assign group_mbs = (group_left_reg > GROUP_MBS_MAX) ? GROUP_MBS_MAX[3:0] : group_left_reg[3:0];
   assign slice_round = (4'd1 << cfg_slice_log2) - 4'd1;
   assign group_slices = (group_mbs + slice_round) >> cfg_slice_log2;
@@ -205,7 +205,7 @@ module rsl_fetch_seq #(
   assign frame_last_group = row_last && (group_left_reg <= GROUP_MBS_MAX);
   assign group_left_rest = group_left_reg - {6'd0, group_mbs};
 
-  // Beat operation
+  // Describe the beat operation
   assign m_op_valid = issue;
   assign m_op_luma = !chroma_reg;
   assign m_op_half = (AXI_DATA_W == 256) ? {group1[0], group0[0]} : 2'b00;

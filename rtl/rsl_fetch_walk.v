@@ -79,7 +79,7 @@ module rsl_fetch_walk #(
   wire [39:0] tile_addr_step;
   wire [39:0] page_addr;
 
-  // Line shape of the current tile
+  // Shape the lines of the current tile
   assign row_last_tile = (width_left_reg <= TILE_SAMPLES_W);
   assign frame_last_row = (row_reg == cfg_mb_rows - 9'd1);
   assign width_beats = width_left_reg[SAMPLE_SHIFT+4:SAMPLE_SHIFT] +

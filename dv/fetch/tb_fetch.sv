@@ -1,14 +1,14 @@
 // Tile fetch testbench
 
-module tb_fetch #(
+module tb_fetch
+  import tb_fetch_pkg::*;
+#(
     parameter int AXI_DATA_W = 256,
     parameter int MAX_SLICE_MB = 8,
     parameter int SEED = 1
 );
 
-  localparam int BEAT_BYTES = AXI_DATA_W / 8;
   localparam int BEAT_SAMPLES = AXI_DATA_W / 16;
-  localparam int MAX_OUTSTANDING = 16;
   localparam int GATE_HOLD = 8;
   localparam logic [39:0] PLANE_SPACING = 40'h01_0000_0000;
 
@@ -124,138 +124,65 @@ module tb_fetch #(
   end
   assign gate_en = gate_reg || rst || flush;
 
-  // Picture memory: every 16-bit container is a hash of its address
-  function automatic logic [15:0] container_at(logic [39:0] addr);
-    logic [63:0] x;
-    x = {25'd0, addr[39:1]} ^ (64'h243F_6A88_85A3_08D3 * 64'(SEED));
-    x = x * 64'h9E37_79B9_7F4A_7C15;
-    x = x ^ (x >> 29);
-    x = x * 64'hBF58_476D_1CE4_E5B9;
-    x = x ^ (x >> 32);
-    return x[15:0];
-  endfunction
-
-  function automatic logic [AXI_DATA_W-1:0] beat_at(logic [39:0] addr);
-    logic [AXI_DATA_W-1:0] beat;
-    for (int i = 0; i < BEAT_SAMPLES; i++) begin
-      beat[i*16+:16] = container_at(addr + 40'(2 * i));
-    end
-    return beat;
-  endfunction
-
   // Frame geometry seen by the slave and the expected-beat generator
   int          pic_width;
   int          pic_height;
-  int          plane_width [3];
-  logic [39:0] plane_base  [3];
-  int          plane_stride[3];
+  int          plane_width      [3];
+  logic [39:0] plane_base       [3];
+  int          plane_stride     [3];
 
-  // Beat is inside a picture line, up to the last beat holding samples
-  function automatic bit beat_in_picture(logic [39:0] addr);
-    for (int p = 0; p < 3; p++) begin
-      if (addr >= plane_base[p] && addr < plane_base[p] + PLANE_SPACING / 2) begin
-        longint offset = longint'(addr - plane_base[p]);
-        longint line = offset / plane_stride[p];
-        longint column = offset % plane_stride[p];
-        longint line_beats = (2 * plane_width[p] + BEAT_BYTES - 1) / BEAT_BYTES;
-        return (line < pic_height) && (column < line_beats * BEAT_BYTES) &&
-            (column % BEAT_BYTES == 0);
-      end
-    end
-    return 1'b0;
-  endfunction
+  // AXI read memory
+  int          slave_latency;
+  int          ar_ready_percent;
+  int          r_valid_percent;
+  logic        ar_block;
+  int          inject_burst;
+  int          inject_beat;
+  logic [ 1:0] inject_resp;
+  logic        clear_counts;
+  int          bursts_accepted;
+  int          beats_delivered;
+  int          slave_errors;
+  int          outstanding;
 
-  // AXI read slave
-  typedef struct {
-    logic [39:0] addr;
-    int          len;
-    longint      due;
-    int          error_beat;
-  } burst_t;
-
-  burst_t       bursts           [$];
-  int           slave_latency;
-  int           ar_ready_percent;
-  int           r_valid_percent;
-  bit           ar_block;
-  int           bursts_accepted;
-  int           beats_delivered;
-  int           inject_burst;
-  int           inject_beat;
-  logic   [1:0] inject_resp;
-  int           slave_errors;
-  int           beat_in_burst;
-
-  task automatic slave_error(string message);
-    slave_errors++;
-    if (slave_errors <= 8) $display("  slave: %s (cycle %0d)", message, cycle);
-  endtask
-
-  always @(posedge clk) begin
-    if (rst) begin
-      bursts.delete();
-      beat_in_burst = 0;
-      arready <= 1'b0;
-      rvalid  <= 1'b0;
-      rlast   <= 1'b0;
-      rresp   <= 2'b00;
-      rid     <= 4'd0;
-    end else begin
-      // Accept an address
-      if (arvalid && arready) begin
-        burst_t burst;
-        int page_end;
-        burst.addr = araddr;
-        burst.len = int'(arlen);
-        burst.due = cycle + slave_latency;
-        burst.error_beat = -1;
-        if (bursts_accepted == inject_burst) begin
-          burst.error_beat = (inject_beat <= int'(arlen)) ? inject_beat : int'(arlen);
-        end
-        if (arsize != 3'($clog2(BEAT_BYTES))) slave_error($sformatf("ARSIZE %0d", arsize));
-        if (arburst != 2'b01) slave_error("ARBURST not INCR");
-        if (arid != 4'd0) slave_error("ARID not 0");
-        if (arcache != 4'b0011 || arprot != 3'b000) slave_error("ARCACHE or ARPROT");
-        if (arlen > 8'd15) slave_error($sformatf("ARLEN %0d", arlen));
-        page_end = int'(araddr[11:0]) + (int'(arlen) + 1) * BEAT_BYTES;
-        if (page_end > 4096) slave_error($sformatf("burst at %h crosses 4 KB", araddr));
-        for (int i = 0; i <= int'(arlen); i++) begin
-          if (!beat_in_picture(araddr + 40'(i * BEAT_BYTES))) begin
-            slave_error($sformatf("beat %0d of burst at %h is outside the picture", i, araddr));
-            break;
-          end
-        end
-        bursts.push_back(burst);
-        bursts_accepted++;
-        if (bursts.size() > MAX_OUTSTANDING) slave_error("more than 16 bursts outstanding");
-      end
-      arready <= !ar_block && ($urandom_range(99) < ar_ready_percent);
-
-      // Retire a beat
-      if (rvalid && rready) begin
-        beats_delivered++;
-        beat_in_burst++;
-        if (beat_in_burst > bursts[0].len) begin
-          void'(bursts.pop_front());
-          beat_in_burst = 0;
-        end
-      end
-
-      // Offer the next beat, holding one not yet taken
-      if (!(rvalid && !rready)) begin
-        if (bursts.size() != 0 && bursts[0].due <= cycle && $urandom_range(
-                99
-            ) < r_valid_percent) begin
-          rvalid <= 1'b1;
-          rdata  <= beat_at(bursts[0].addr + 40'(beat_in_burst * BEAT_BYTES));
-          rlast  <= (beat_in_burst == bursts[0].len);
-          rresp  <= (beat_in_burst == bursts[0].error_beat) ? inject_resp : 2'b00;
-        end else begin
-          rvalid <= 1'b0;
-        end
-      end
-    end
-  end
+  tb_fetch_mem #(
+      .AXI_DATA_W(AXI_DATA_W),
+      .SEED      (SEED)
+  ) u_mem (
+      .clk             (clk),
+      .rst             (rst),
+      .pic_height      (pic_height),
+      .plane_width     (plane_width),
+      .plane_base      (plane_base),
+      .plane_stride    (plane_stride),
+      .latency         (slave_latency),
+      .ar_ready_percent(ar_ready_percent),
+      .r_valid_percent (r_valid_percent),
+      .ar_block        (ar_block),
+      .inject_burst    (inject_burst),
+      .inject_beat     (inject_beat),
+      .inject_resp     (inject_resp),
+      .clear_counts    (clear_counts),
+      .bursts_accepted (bursts_accepted),
+      .beats_delivered (beats_delivered),
+      .errors          (slave_errors),
+      .outstanding     (outstanding),
+      .arvalid         (arvalid),
+      .arready         (arready),
+      .araddr          (araddr),
+      .arlen           (arlen),
+      .arsize          (arsize),
+      .arburst         (arburst),
+      .arid            (arid),
+      .arcache         (arcache),
+      .arprot          (arprot),
+      .rvalid          (rvalid),
+      .rready          (rready),
+      .rdata           (rdata),
+      .rresp           (rresp),
+      .rlast           (rlast),
+      .rid             (rid)
+  );
 
   // Expected beats, written from the format's sample and block order
   typedef struct {
@@ -268,7 +195,7 @@ module tb_fetch #(
   function automatic logic [11:0] sample_at(int plane, int x, int y, bit depth12);
     int xx = (x < plane_width[plane]) ? x : plane_width[plane] - 1;
     int yy = (y < pic_height) ? y : pic_height - 1;
-    logic [15:0] c = container_at(plane_base[plane] + 40'(yy * plane_stride[plane] + 2 * xx));
+    logic [15:0] c = container_at(plane_base[plane] + 40'(yy * plane_stride[plane] + 2 * xx), SEED);
     return depth12 ? c[11:0] : {c[9:0], 2'b00};
   endfunction
 
@@ -445,9 +372,9 @@ module tb_fetch #(
     beats_checked = 0;
     beat_errors = 0;
     beats_unexpected = 0;
-    bursts_accepted = 0;
-    beats_delivered = 0;
-    slave_errors = 0;
+    clear_counts <= 1'b1;
+    @(posedge clk);
+    clear_counts <= 1'b0;
   endtask
 
   function automatic int read_beats_expected(frame_t f);
@@ -467,7 +394,7 @@ module tb_fetch #(
   task automatic wait_idle(int limit, output bit timed_out);
     int waited = 0;
     timed_out = 0;
-    while (!(idle && bursts.size() == 0 && !rvalid)) begin
+    while (!(idle && outstanding == 0 && !rvalid)) begin
       @(posedge clk);
       waited++;
       if (waited > limit) begin
@@ -558,7 +485,7 @@ module tb_fetch #(
     wait_idle(20000, timed_out);
     ok = ok && !timed_out && !read_error && beat_errors == 0 && beats_unexpected == 0 &&
         slave_errors == 0;
-    report({f.name, " read error"}, ok, $sformatf(
+    report(f.name, ok, $sformatf(
            "(error on burst %0d, flush %0d cycles later, %0d beats out before flush, %0d bursts drained, timeout %0d)",
            at_burst,
            flush_delay,
@@ -591,7 +518,7 @@ module tb_fetch #(
     wait_idle(20000, timed_out);
     ok = held_at_flush && !timed_out && beat_errors == 0 && beats_unexpected == 0 &&
         slave_errors == 0 && !read_error;
-    report({f.name, " abort"}, ok, $sformatf(
+    report(f.name, ok, $sformatf(
            "(flush at %0d cycles with ARVALID held, %0d beats out, %0d bursts drained, timeout %0d)",
            after_cycles,
            beats_checked,
@@ -609,7 +536,7 @@ module tb_fetch #(
     @(posedge clk);
     pulse_start();
     repeat (after_cycles) @(posedge clk);
-    ok = (bursts.size() != 0);
+    ok = (outstanding != 0);
     rst <= 1'b1;
     @(posedge clk);
     program_frame(second);
@@ -622,7 +549,7 @@ module tb_fetch #(
     wait_idle(20000 + total * 40, timed_out);
     ok = ok && !timed_out && expected.size() == 0 && beat_errors == 0 &&
         beats_unexpected == 0 && slave_errors == 0 && !read_error;
-    report({second.name, " after reset"}, ok, $sformatf(
+    report(second.name, ok, $sformatf(
            "(reset %0d cycles into %0s with bursts outstanding, %0d beats, timeout %0d)",
            after_cycles,
            first.name,
@@ -633,11 +560,15 @@ module tb_fetch #(
 
   initial begin
     frame_t f;
-    void'($urandom(SEED));
+    int seed;
+    seed = SEED;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
     rst = 1'b1;
     flush = 1'b0;
     frame_start = 1'b0;
     ar_block = 1'b0;
+    clear_counts = 1'b0;
     inject_burst = -1;
     inject_beat = 0;
     inject_resp = 2'b10;
@@ -661,7 +592,7 @@ module tb_fetch #(
     cfg_y_stride = 24'd32;
     cfg_c_stride = 24'd32;
     $display("tb_fetch: AXI_DATA_W %0d, MAX_SLICE_MB %0d, seed %0d", AXI_DATA_W, MAX_SLICE_MB,
-             SEED);
+             seed);
     repeat (4) @(posedge clk);
     rst <= 1'b0;
     @(posedge clk);
@@ -675,6 +606,10 @@ module tb_fetch #(
     run_frame(frame("narrow last slice", 200, 33, 0, 0, MAX_SLICE_MB >= 8 ? 3 : 0));
     run_frame(frame("slice 2 4:4:4", 150, 20, 1, 1, MAX_SLICE_MB >= 2 ? 1 : 0));
 
+    // Widest pictures
+    run_frame(frame("full width 4:2:2", 8192, 20, 0, 0, MAX_SLICE_MB >= 8 ? 3 : 0));
+    run_frame(frame("full width 4:4:4", 8191, 16, 1, 1, 0));
+
     // Lines crossing 4 KB pages
     f = frame("4 KB splits 4:2:2", 1000, 40, 0, 0, MAX_SLICE_MB >= 4 ? 2 : 0);
     f.stride_pad = 3;
@@ -684,6 +619,37 @@ module tb_fetch #(
     f.stride_pad = 5;
     f.base = 40'h7F_0000_0F20;
     run_frame(f);
+
+    // Random shapes, strides, addresses and throttling
+    for (int i = 0; i < 8; i++) begin
+      int slice_limit = $clog2(MAX_SLICE_MB);
+      f = frame(
+          $sformatf(
+              "random frame %0d", i
+          ),
+          16 + $urandom_range(
+              600
+          ),
+          16 + $urandom_range(
+              50
+          ),
+          1'($urandom_range(
+              1
+          )),
+          1'($urandom_range(
+              1
+          )),
+          $urandom_range(
+              slice_limit)
+      );
+      f.stride_pad = $urandom_range(6);
+      f.base = {8'h40 + 8'(i), 20'($urandom), 7'($urandom), 5'd0};
+      f.latency = 1 + $urandom_range(300);
+      f.ar_percent = 20 + $urandom_range(80);
+      f.r_percent = 20 + $urandom_range(80);
+      f.ready_percent = 20 + $urandom_range(80);
+      run_frame(f);
+    end
 
     // Heavy backpressure and short latency
     f = frame("slow sink", 270, 35, 0, 1, MAX_SLICE_MB >= 8 ? 3 : 0);
@@ -696,12 +662,17 @@ module tb_fetch #(
     run_frame(f);
 
     // Errors, abort and reset
-    run_read_error(frame("error", 400, 64, 0, 0, 0), 21, 2'b10);
-    run_frame(frame("after error", 48, 48, 0, 1, 0));
-    run_read_error(frame("decerr", 96, 40, 1, 1, 0), 5, 2'b11);
-    run_abort(frame("abort", 640, 48, 0, 0, 0), 150);
-    run_frame(frame("after abort", 40, 17, 1, 0, 0));
-    run_reset(frame("reset victim", 512, 64, 0, 0, 0), frame("reset", 72, 20, 0, 1, 0), 260);
+    run_read_error(frame("SLVERR mid-frame", 400, 64, 0, 0, 0), 21, 2'b10);
+    run_frame(frame("frame after read error", 48, 48, 0, 1, 0));
+    run_read_error(frame("DECERR early", 96, 40, 1, 1, 0), 5, 2'b11);
+    run_abort(frame("abort at start", 640, 48, 0, 0, 0), 150);
+    run_frame(frame("frame after abort", 40, 17, 1, 0, 0));
+    f = frame("abort with rows queued", 640, 48, 1, 0, 0);
+    f.ready_percent = 20;
+    run_abort(f, 1500);
+    run_frame(frame("frame after second abort", 64, 16, 0, 0, 0));
+    run_reset(frame("frame cut by reset", 512, 64, 0, 0, 0), frame(
+              "frame started after reset", 72, 20, 0, 1, 0), 260);
 
     // Throughput with no throttling
     f = frame("unthrottled 4:2:2", 1024, 64, 0, 0, MAX_SLICE_MB >= 8 ? 3 : 0);

@@ -1,0 +1,377 @@
+// Front-end throughput testbench
+
+module tb_front;
+
+  `include "rsl_defs.vh"
+
+  localparam int AXI_DATA_W = 256;
+  localparam int MAX_SLICE_MB = 8;
+  localparam int NUM_COUNTERS = 8;
+  localparam int SEED = 3;
+  localparam int LATENCY = 200;
+  localparam logic [39:0] PLANE_SPACING = 40'h01_0000_0000;
+
+  logic                  clk;
+  logic                  rst;
+  logic                  frame_start;
+
+  // Descriptor
+  logic [          13:0] cfg_width;
+  logic [          12:0] cfg_height;
+  logic                  cfg_chroma444;
+  logic                  cfg_depth12;
+  logic [           1:0] cfg_slice_log2;
+  logic [           9:0] cfg_mb_cols;
+  logic [           8:0] cfg_mb_rows;
+  logic [          39:0] cfg_y_addr;
+  logic [          39:0] cfg_cb_addr;
+  logic [          39:0] cfg_cr_addr;
+  logic [          23:0] cfg_y_stride;
+  logic [          23:0] cfg_c_stride;
+
+  // Fetch, DCT and buffer status
+  logic                  fetch_active;
+  logic                  fetch_idle;
+  logic                  read_error;
+  logic [           1:0] dct_active;
+  logic                  sbuf_active;
+  logic                  sbuf_idle;
+
+  // AXI read
+  logic                  arvalid;
+  logic                  arready;
+  logic [          39:0] araddr;
+  logic [           7:0] arlen;
+  logic [           2:0] arsize;
+  logic [           1:0] arburst;
+  logic [           3:0] arid;
+  logic [           3:0] arcache;
+  logic [           2:0] arprot;
+  logic                  rvalid;
+  logic                  rready;
+  logic [AXI_DATA_W-1:0] rdata;
+  logic [           1:0] rresp;
+  logic                  rlast;
+  logic [           3:0] rid;
+
+  // Rows, coefficients and reader streams
+  logic                  row_valid;
+  logic                  row_ready;
+  logic [     16*12-1:0] row_data;
+  logic [          31:0] row_tag;
+  logic                  coef_valid;
+  logic                  coef_ready;
+  logic [      8*32-1:0] coef_data;
+  logic [           2:0] coef_col;
+  logic [          31:0] coef_tag;
+  logic [           2:0] reader_valid;
+  logic [      8*32-1:0] reader_data     [3];
+  logic [SCAN_TAG_W-1:0] reader_tag      [3];
+
+  // Picture
+  int                    pic_height;
+  int                    plane_width     [3];
+  logic [          39:0] plane_base      [3];
+  int                    plane_stride    [3];
+  logic                  clear_counts;
+  int                    bursts_accepted;
+  int                    beats_delivered;
+  int                    memory_errors;
+  int                    outstanding;
+
+  rsl_fetch #(
+      .MAX_WIDTH   (8192),
+      .MAX_SLICE_MB(MAX_SLICE_MB),
+      .AXI_DATA_W  (AXI_DATA_W)
+  ) u_fetch (
+      .clk           (clk),
+      .rst           (rst),
+      .flush         (1'b0),
+      .gate_en       (1'b1),
+      .active        (fetch_active),
+      .idle          (fetch_idle),
+      .frame_start   (frame_start),
+      .cfg_width     (cfg_width),
+      .cfg_height    (cfg_height),
+      .cfg_chroma444 (cfg_chroma444),
+      .cfg_depth12   (cfg_depth12),
+      .cfg_slice_log2(cfg_slice_log2),
+      .cfg_mb_cols   (cfg_mb_cols),
+      .cfg_mb_rows   (cfg_mb_rows),
+      .cfg_y_addr    (cfg_y_addr),
+      .cfg_cb_addr   (cfg_cb_addr),
+      .cfg_cr_addr   (cfg_cr_addr),
+      .cfg_y_stride  (cfg_y_stride),
+      .cfg_c_stride  (cfg_c_stride),
+      .read_error    (read_error),
+      .m_axi_arvalid (arvalid),
+      .m_axi_arready (arready),
+      .m_axi_araddr  (araddr),
+      .m_axi_arlen   (arlen),
+      .m_axi_arsize  (arsize),
+      .m_axi_arburst (arburst),
+      .m_axi_arid    (arid),
+      .m_axi_arcache (arcache),
+      .m_axi_arprot  (arprot),
+      .m_axi_rvalid  (rvalid),
+      .m_axi_rready  (rready),
+      .m_axi_rdata   (rdata),
+      .m_axi_rresp   (rresp),
+      .m_axi_rlast   (rlast),
+      .m_axi_rid     (rid),
+      .m_row_valid   (row_valid),
+      .m_row_ready   (row_ready),
+      .m_row_data    (row_data),
+      .m_row_tag     (row_tag)
+  );
+
+  rsl_dct #(
+      .TAG_W(32)
+  ) u_dct (
+      .clk         (clk),
+      .rst         (rst),
+      .flush       (1'b0),
+      .gate_en     (2'b11),
+      .active      (dct_active),
+      .s_row_valid (row_valid),
+      .s_row_ready (row_ready),
+      .s_row_data  (row_data),
+      .s_row_tag   (row_tag),
+      .m_coef_valid(coef_valid),
+      .m_coef_ready(coef_ready),
+      .m_coef_data (coef_data),
+      .m_coef_col  (coef_col),
+      .m_coef_tag  (coef_tag)
+  );
+
+  rsl_sbuf #(
+      .MAX_SLICE_MB(MAX_SLICE_MB),
+      .NUM_COUNTERS(NUM_COUNTERS)
+  ) u_sbuf (
+      .clk           (clk),
+      .rst           (rst),
+      .flush         (1'b0),
+      .gate_en       (1'b1),
+      .active        (sbuf_active),
+      .idle          (sbuf_idle),
+      .frame_start   (frame_start),
+      .cfg_chroma444 (cfg_chroma444),
+      .cfg_slice_log2(cfg_slice_log2),
+      .s_coef_valid  (coef_valid),
+      .s_coef_ready  (coef_ready),
+      .s_coef_data   (coef_data),
+      .s_coef_col    (coef_col),
+      .s_coef_tag    (coef_tag),
+      .m_coarse_valid(reader_valid[0]),
+      .m_coarse_ready(1'b1),
+      .m_coarse_data (reader_data[0]),
+      .m_coarse_tag  (reader_tag[0]),
+      .m_fine_valid  (reader_valid[1]),
+      .m_fine_ready  (1'b1),
+      .m_fine_data   (reader_data[1]),
+      .m_fine_tag    (reader_tag[1]),
+      .m_code_valid  (reader_valid[2]),
+      .m_code_ready  (1'b1),
+      .m_code_data   (reader_data[2]),
+      .m_code_tag    (reader_tag[2])
+  );
+
+  tb_fetch_mem #(
+      .AXI_DATA_W(AXI_DATA_W),
+      .SEED      (SEED)
+  ) u_mem (
+      .clk             (clk),
+      .rst             (rst),
+      .pic_height      (pic_height),
+      .plane_width     (plane_width),
+      .plane_base      (plane_base),
+      .plane_stride    (plane_stride),
+      .latency         (LATENCY),
+      .ar_ready_percent(100),
+      .r_valid_percent (100),
+      .ar_block        (1'b0),
+      .inject_burst    (-1),
+      .inject_beat     (0),
+      .inject_resp     (2'b00),
+      .clear_counts    (clear_counts),
+      .bursts_accepted (bursts_accepted),
+      .beats_delivered (beats_delivered),
+      .errors          (memory_errors),
+      .outstanding     (outstanding),
+      .arvalid         (arvalid),
+      .arready         (arready),
+      .araddr          (araddr),
+      .arlen           (arlen),
+      .arsize          (arsize),
+      .arburst         (arburst),
+      .arid            (arid),
+      .arcache         (arcache),
+      .arprot          (arprot),
+      .rvalid          (rvalid),
+      .rready          (rready),
+      .rdata           (rdata),
+      .rresp           (rresp),
+      .rlast           (rlast),
+      .rid             (rid)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Count traffic at every interface
+  longint cycle;
+  int     row_beats;
+  int     coef_beats;
+  int     reader_beats      [3];
+  longint last_reader_cycle;
+  int     frame_beats;
+  int     mark_beat;
+  longint mark_cycle;
+  int     dct_stalls;
+  int     fetch_gaps;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst) begin
+      if (row_valid && row_ready) begin
+        if (row_beats == mark_beat) mark_cycle = cycle;
+        row_beats++;
+      end
+      if (row_beats > mark_beat && row_beats < frame_beats) begin
+        if (row_valid && !row_ready) dct_stalls++;
+        if (!row_valid) fetch_gaps++;
+      end
+      if (coef_valid && coef_ready) coef_beats++;
+      for (int port = 0; port < 3; port++) begin
+        if (reader_valid[port]) begin
+          reader_beats[port]++;
+          last_reader_cycle = cycle;
+        end
+      end
+    end
+  end
+
+  int passed;
+  int failed;
+
+  // Run one frame through fetch, DCT and buffers, all readers drained at full rate
+  task automatic run_frame(string name, int width, int height, bit chroma444, int slice_log2);
+    int     mb_cols = (width + 15) / 16;
+    int     mb_rows = (height + 15) / 16;
+    int     macroblocks = mb_cols * mb_rows;
+    int     beats_per_mb = chroma444 ? 48 : 32;
+    int     blocks = macroblocks * (chroma444 ? 12 : 8);
+    int     c_width = chroma444 ? width : (width + 1) / 2;
+    longint start_cycle;
+    longint row_end_cycle;
+    int     waited;
+    bit     ok;
+    real    row_rate;
+    real    steady_rate;
+    real    block_cycles;
+
+    pic_height = height;
+    plane_width[0] = width;
+    plane_width[1] = c_width;
+    plane_width[2] = c_width;
+    for (int p = 0; p < 3; p++) begin
+      plane_base[p]   = 40'h30_0000_0000 + PLANE_SPACING * p;
+      plane_stride[p] = ((2 * plane_width[p] + 31) / 32) * 32;
+    end
+    cfg_width <= 14'(width);
+    cfg_height <= 13'(height);
+    cfg_chroma444 <= chroma444;
+    cfg_depth12 <= 1'b0;
+    cfg_slice_log2 <= 2'(slice_log2);
+    cfg_mb_cols <= 10'(mb_cols);
+    cfg_mb_rows <= 9'(mb_rows);
+    cfg_y_addr <= plane_base[0];
+    cfg_cb_addr <= plane_base[1];
+    cfg_cr_addr <= plane_base[2];
+    cfg_y_stride <= 24'(plane_stride[0]);
+    cfg_c_stride <= 24'(plane_stride[1]);
+    clear_counts <= 1'b1;
+    row_beats = 0;
+    coef_beats = 0;
+    reader_beats = '{0, 0, 0};
+    mark_beat = mb_cols * beats_per_mb;
+    frame_beats = macroblocks * beats_per_mb;
+    dct_stalls = 0;
+    fetch_gaps = 0;
+    @(posedge clk);
+    clear_counts <= 1'b0;
+
+    // Start and wait for the coding reader to finish the frame
+    start_cycle = cycle;
+    frame_start <= 1'b1;
+    @(posedge clk);
+    frame_start <= 1'b0;
+    waited = 0;
+    while (waited < 200000 &&
+           !(reader_beats[2] >= macroblocks * beats_per_mb && fetch_idle && sbuf_idle)) begin
+      @(posedge clk);
+      waited++;
+      if (row_beats == macroblocks * beats_per_mb && row_end_cycle == 0) row_end_cycle = cycle;
+    end
+    repeat (50) @(posedge clk);
+
+    ok = waited < 200000 && memory_errors == 0 && !read_error &&
+        row_beats == macroblocks * beats_per_mb && coef_beats == macroblocks * beats_per_mb &&
+        reader_beats[0] == macroblocks * beats_per_mb &&
+        reader_beats[1] == macroblocks * beats_per_mb &&
+        reader_beats[2] == macroblocks * beats_per_mb;
+
+    row_rate = 16.0 * real'(row_beats) / real'(row_end_cycle - start_cycle);
+    steady_rate = 16.0 * real'(row_beats - mark_beat) / real'(row_end_cycle - mark_cycle);
+    block_cycles = real'(last_reader_cycle - start_cycle) / real'(blocks);
+    if (ok) begin
+      passed++;
+      $display("PASS %s (%0dx%0d, slice %0d, %0d macroblocks)", name, width, height,
+               1 << slice_log2, macroblocks);
+    end else begin
+      failed++;
+      $display(
+          "FAIL %s (%0dx%0d, slice %0d): rows %0d, coefficient beats %0d, readers %0d %0d %0d of %0d, memory errors %0d, waited %0d",
+          name, width, height, 1 << slice_log2, row_beats, coef_beats, reader_beats[0],
+          reader_beats[1], reader_beats[2], macroblocks * beats_per_mb, memory_errors, waited);
+    end
+    $display("  samples per clock into the DCT: %0.2f over the frame, %0.2f after the first row",
+             row_rate, steady_rate);
+    $display("  cycles per 8x8 block to the last coding beat: %0.2f (%0d cycles)", block_cycles,
+             last_reader_cycle - start_cycle);
+    $display("  after the first row: %0d cycles with a row held by the DCT, %0d without a row",
+             dct_stalls, fetch_gaps);
+  endtask
+
+  initial begin
+    void'($urandom(SEED));
+    rst = 1'b1;
+    frame_start = 1'b0;
+    clear_counts = 1'b0;
+    cycle = 0;
+    passed = 0;
+    failed = 0;
+    pic_height = 16;
+    for (int p = 0; p < 3; p++) begin
+      plane_width[p]  = 16;
+      plane_base[p]   = 40'd0;
+      plane_stride[p] = 32;
+    end
+    $display("tb_front: fetch, DCT and slice buffers, read latency %0d cycles", LATENCY);
+    repeat (4) @(posedge clk);
+    rst <= 1'b0;
+    repeat (2) @(posedge clk);
+
+    run_frame("4:2:2 slice 8", 1024, 64, 0, 3);
+    run_frame("4:2:2 slice 1", 1024, 64, 0, 0);
+    run_frame("4:4:4 slice 8", 512, 64, 1, 3);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_front: FAIL");
+    $display("tb_front: PASS");
+    $finish;
+  end
+
+endmodule
