@@ -90,7 +90,7 @@ elab:
 	$(YOSYS) -q -l $(ELAB_LOG)/clkgate.log -p "read_slang -U SYNTHESIS rtl/rsl_clkgate.v --top rsl_clkgate; \
 		proc; select -assert-count 1 t:\$$dlatch; select -assert-none t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 	@echo "elab: rsl_venc has no latch, initial value, loop, undriven or multiply driven net"
-	$(YOSYS) -q -l $(ELAB_LOG)/rsl_venc.log -p "read_slang $(INCLUDES) -f $(RTL_LIST) -f $(MACRO_LIST) \
+	$(YOSYS) -q -l $(ELAB_LOG)/rsl_venc.log -p "read_slang -U SYNTHESIS $(INCLUDES) -f $(RTL_LIST) -f $(MACRO_LIST) \
 		--top rsl_venc --blackboxed-module rsl_clkgate; hierarchy -check -top rsl_venc; proc; flatten; \
 		select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; select -assert-none a:init; \
 		check -assert"

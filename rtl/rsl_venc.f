@@ -10,25 +10,34 @@ rtl/rsl_qmul.v
 rtl/rsl_tokenize.v
 rtl/rsl_chain.v
 rtl/rsl_code.v
+rtl/rsl_scan_pos.v
+rtl/rsl_scan_rot.v
+rtl/rsl_scan.v
+rtl/rsl_csr_check.v
 rtl/rsl_csr.v
 rtl/rsl_fetch_walk.v
+rtl/rsl_fetch_seq.v
 rtl/rsl_fetch_rd.v
 rtl/rsl_fetch_ring.v
-rtl/rsl_fetch_seq.v
 rtl/rsl_fetch_fmt.v
 rtl/rsl_fetch.v
 rtl/rsl_dct_row.v
 rtl/rsl_dct_col.v
 rtl/rsl_dct_lane.v
 rtl/rsl_dct.v
+rtl/rsl_sbuf_bank.v
+rtl/rsl_sbuf_wr.v
+rtl/rsl_sbuf_rd.v
+rtl/rsl_sbuf_ahead.v
 rtl/rsl_sbuf.v
 rtl/rsl_rcount_counter.v
 rtl/rsl_rcount.v
 rtl/rsl_qsearch.v
 rtl/rsl_quant.v
-rtl/rsl_ent_pack.v
 rtl/rsl_ent_word.v
+rtl/rsl_ent_pack.v
 rtl/rsl_ent.v
+rtl/rsl_pack_wr.v
 rtl/rsl_pack.v
 rtl/rsl_pwr.v
 rtl/rsl_venc.v

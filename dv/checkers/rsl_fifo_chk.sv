@@ -24,15 +24,15 @@ module rsl_fifo_chk #(
 
   // Producer holds its offer
   a_s_hold :
-  assert property (@(posedge clk) disable iff (rst) s_valid && !s_ready |=> s_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst) s_valid && !s_ready |=> rst || (s_valid && $stable(
       s_data
-  ));
+  )));
 
   // FIFO holds its offer
   a_m_hold :
-  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> rst || (m_valid && $stable(
       m_data
-  ));
+  )));
 
   // No overflow or underflow
   a_level_max :
@@ -42,13 +42,13 @@ module rsl_fifo_chk #(
   a_valid_level :
   assert property (@(posedge clk) disable iff (rst) m_valid == (level != 0));
   a_level_step :
-  assert property (@(posedge clk) disable iff (rst) 1'b1 |=> int'(level) == int'($past(
+  assert property (@(posedge clk) disable iff (rst) 1'b1 |=> rst || (int'(level) == int'($past(
       level
   )) + int'($past(
       push
   )) - int'($past(
       pop
-  )));
+  ))));
 
   // Words leave in order, none lost or repeated
   always @(posedge clk) begin

@@ -24,15 +24,15 @@ module rsl_skid_chk #(
 
   // Producer holds its offer
   a_s_hold :
-  assert property (@(posedge clk) disable iff (rst) s_valid && !s_ready |=> s_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst) s_valid && !s_ready |=> rst || (s_valid && $stable(
       s_data
-  ));
+  )));
 
   // Slice holds its offer
   a_m_hold :
-  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> rst || (m_valid && $stable(
       m_data
-  ));
+  )));
 
   // Words leave in order, none lost or repeated
   always @(posedge clk) begin

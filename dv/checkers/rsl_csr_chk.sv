@@ -1,0 +1,192 @@
+// Register block checker
+
+module rsl_csr_chk (
+    input logic          clk,
+    input logic          rst,
+    input logic          s_axil_awvalid,
+    input logic          s_axil_awready,
+    input logic [  11:0] s_axil_awaddr,
+    input logic          s_axil_wvalid,
+    input logic          s_axil_wready,
+    input logic [  31:0] s_axil_wdata,
+    input logic [   3:0] s_axil_wstrb,
+    input logic          s_axil_bvalid,
+    input logic          s_axil_bready,
+    input logic          s_axil_arvalid,
+    input logic          s_axil_arready,
+    input logic [  11:0] s_axil_araddr,
+    input logic          s_axil_rvalid,
+    input logic          s_axil_rready,
+    input logic [  31:0] s_axil_rdata,
+    input logic          irq,
+    input logic          frame_start,
+    input logic          flush,
+    input logic          units_idle,
+    input logic [   3:0] count,
+    input logic [   2:0] head,
+    input logic [   2:0] tail,
+    input logic          copy_active,
+    input logic          load_issue,
+    input logic          active,
+    input logic          descriptor_start,
+    input logic          descriptor_reject,
+    input logic          frame_end,
+    input logic          result_push,
+    input logic          result_push_ready,
+    input logic [   2:0] irq_status,
+    input logic [   2:0] irq_enable,
+    input logic [1435:0] cfg_bits
+);
+
+  localparam int QUEUE_DEPTH = 8;
+
+  int unsigned started;
+  int unsigned ended;
+
+  // Nothing is accepted or offered during reset
+  a_reset_quiet :
+  assert property (@(posedge clk) rst |-> !s_axil_awready && !s_axil_wready && !s_axil_arready &&
+                                          !s_axil_bvalid && !s_axil_rvalid);
+
+  // Master holds its requests
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (rst) s_axil_awvalid && !s_axil_awready |=>
+                   rst || (s_axil_awvalid && $stable(
+      s_axil_awaddr
+  )));
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (rst) s_axil_wvalid && !s_axil_wready |=>
+                   rst || (s_axil_wvalid && $stable(
+      s_axil_wdata
+  ) && $stable(
+      s_axil_wstrb
+  )));
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (rst) s_axil_arvalid && !s_axil_arready |=>
+                   rst || (s_axil_arvalid && $stable(
+      s_axil_araddr
+  )));
+
+  // Slave holds its responses
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (rst) s_axil_bvalid && !s_axil_bready |=>
+                   rst || (s_axil_bvalid));
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (rst) s_axil_rvalid && !s_axil_rready |=>
+                   rst || (s_axil_rvalid && $stable(
+      s_axil_rdata
+  )));
+
+  // Queue bookkeeping
+  a_count_max :
+  assert property (@(posedge clk) disable iff (rst) count <= QUEUE_DEPTH);
+  a_pointers :
+  assert property (@(posedge clk) disable iff (rst)
+                   count[2:0] == 3'(tail - head + {2'b00, copy_active}));
+  a_one_ram_user :
+  assert property (@(posedge clk) disable iff (rst) !(copy_active && load_issue));
+  a_load_nonempty :
+  assert property (@(posedge clk) disable iff (rst) load_issue |-> count != 0);
+
+  // One frame at a time, flush only inside a frame
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (rst) descriptor_start |-> !active && !flush);
+  a_start_pulse :
+  assert property (@(posedge clk) disable iff (rst) frame_start |-> active);
+  a_flush_active :
+  assert property (@(posedge clk) disable iff (rst) flush |-> active);
+  a_end_alone :
+  assert property (@(posedge clk) disable iff (rst) !(frame_end && descriptor_reject));
+  a_flush_settled :
+  assert property (@(posedge clk) disable iff (rst) frame_end && flush |-> $past(
+      flush
+  ) && $past(
+      flush, 2
+  ));
+  a_end_idle :
+  assert property (@(posedge clk) disable iff (rst) frame_end |-> units_idle);
+
+  // Shadow holds while a frame runs
+  a_shadow_stable :
+  assert property (@(posedge clk) disable iff (rst) active && $past(active) |-> $stable(cfg_bits));
+
+  // Results are never dropped
+  a_result_room :
+  assert property (@(posedge clk) disable iff (rst) result_push |-> result_push_ready);
+
+  // Interrupt follows status and enable
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (rst) irq == |(irq_status & irq_enable));
+
+  // Every started or rejected descriptor posts exactly one result
+  always @(posedge clk) begin
+    if (rst) begin
+      started <= 0;
+      ended   <= 0;
+    end else begin
+      started <= started + int'(descriptor_start) + int'(descriptor_reject);
+      ended   <= ended + int'(result_push);
+      a_result_count : assert (started == ended + int'(active));
+    end
+  end
+
+endmodule
+
+bind rsl_csr rsl_csr_chk u_rsl_csr_chk (
+    .clk(clk),
+    .rst(rst),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_awaddr(s_axil_awaddr),
+    .s_axil_wvalid(s_axil_wvalid),
+    .s_axil_wready(s_axil_wready),
+    .s_axil_wdata(s_axil_wdata),
+    .s_axil_wstrb(s_axil_wstrb),
+    .s_axil_bvalid(s_axil_bvalid),
+    .s_axil_bready(s_axil_bready),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_araddr(s_axil_araddr),
+    .s_axil_rvalid(s_axil_rvalid),
+    .s_axil_rready(s_axil_rready),
+    .s_axil_rdata(s_axil_rdata),
+    .irq(irq),
+    .frame_start(frame_start),
+    .flush(flush),
+    .units_idle(units_idle_reg),
+    .count(count_reg),
+    .head(head_reg),
+    .tail(tail_reg),
+    .copy_active(copy_active_reg),
+    .load_issue(load_issue_reg),
+    .active(active_reg),
+    .descriptor_start(descriptor_start),
+    .descriptor_reject(descriptor_reject),
+    .frame_end(frame_end),
+    .result_push(result_push),
+    .result_push_ready(result_push_ready),
+    .irq_status(irq_status_reg),
+    .irq_enable(irq_enable_reg),
+    .cfg_bits({
+      cfg_width,
+      cfg_height,
+      cfg_chroma444,
+      cfg_depth12,
+      cfg_slice_log2,
+      cfg_mb_cols,
+      cfg_mb_rows,
+      cfg_num_slices,
+      cfg_data_offset,
+      cfg_y_addr,
+      cfg_cb_addr,
+      cfg_cr_addr,
+      cfg_y_stride,
+      cfg_c_stride,
+      cfg_out_addr,
+      cfg_out_size,
+      cfg_index_addr,
+      cfg_target,
+      cfg_matrix_y,
+      cfg_matrix_c
+    })
+);

@@ -1,0 +1,17 @@
+# Register block tests
+
+CSR_DIR := $(BUILD)/csr
+CSR_RTL := rtl/rsl_fifo.v rtl/rsl_spram_tile.v rtl/rsl_spram.v rtl/rsl_csr_check.v rtl/rsl_csr.v
+CSR_CHECKERS := dv/checkers/rsl_fifo_chk.sv dv/checkers/rsl_csr_chk.sv
+CSR_TB := dv/csr/tb_rsl_csr.sv
+
+.PHONY: test-csr
+
+$(CSR_DIR)/Vtb_rsl_csr: $(CSR_RTL) $(MACRO_FILES) $(CSR_CHECKERS) $(CSR_TB) rtl/rsl_defs.vh
+	@echo "build tb_rsl_csr"
+	@mkdir -p $(CSR_DIR)
+	$(VERILATOR) $(SIM_FLAGS) -Mdir $(CSR_DIR) --top-module tb_rsl_csr \
+		$(CSR_RTL) $(MACRO_FILES) $(CSR_CHECKERS) $(CSR_TB) > $(CSR_DIR)/build.log
+
+test-csr: $(CSR_DIR)/Vtb_rsl_csr
+	$(CSR_DIR)/Vtb_rsl_csr $(SIM_RUN_FLAGS)

@@ -1,0 +1,1165 @@
+// Register block testbench
+
+module tb_rsl_csr;
+
+  localparam int MAX_WIDTH = 8192;
+  localparam int MAX_SLICE_MB = 8;
+  localparam int NUM_REGIONS = 23;
+
+  // Register offsets and codes, from the interface document
+  localparam logic [11:0] ID = 12'h000;
+  localparam logic [11:0] STATUS = 12'h004;
+  localparam logic [11:0] CONTROL = 12'h008;
+  localparam logic [11:0] IRQ_STATUS = 12'h00C;
+  localparam logic [11:0] IRQ_ENABLE = 12'h010;
+  localparam logic [11:0] ERROR = 12'h014;
+  localparam logic [11:0] SUBMIT = 12'h018;
+  localparam logic [11:0] RESULT = 12'h020;
+  localparam logic [11:0] RESULT_BYTES = 12'h024;
+  localparam logic [11:0] RESULT_POP = 12'h028;
+  localparam logic [11:0] Y_ADDR = 12'h100;
+  localparam logic [11:0] CB_ADDR = 12'h108;
+  localparam logic [11:0] CR_ADDR = 12'h110;
+  localparam logic [11:0] Y_STRIDE = 12'h118;
+  localparam logic [11:0] C_STRIDE = 12'h11C;
+  localparam logic [11:0] OUT_ADDR = 12'h120;
+  localparam logic [11:0] OUT_SIZE = 12'h128;
+  localparam logic [11:0] INDEX_ADDR = 12'h12C;
+  localparam logic [11:0] SIZE = 12'h134;
+  localparam logic [11:0] FORMAT = 12'h138;
+  localparam logic [11:0] TARGET = 12'h13C;
+  localparam logic [11:0] TAG = 12'h140;
+  localparam logic [11:0] MATRIX_Y = 12'h200;
+  localparam logic [11:0] MATRIX_C = 12'h240;
+  localparam logic [11:0] ACTIVITY = 12'h400;
+  localparam logic [31:0] ID_VALUE = 32'h52560001;
+  localparam int CODE_OK = 0;
+  localparam int CODE_READ_ERROR = 1;
+  localparam int CODE_WRITE_ERROR = 2;
+  localparam int CODE_OVERFLOW = 3;
+  localparam int CODE_ABORTED = 4;
+  localparam int CODE_INVALID = 5;
+
+  typedef struct {
+    longint unsigned y_addr;
+    longint unsigned cb_addr;
+    longint unsigned cr_addr;
+    longint unsigned out_addr;
+    longint unsigned index_addr;
+    int unsigned y_stride;
+    int unsigned c_stride;
+    int unsigned out_size;
+    int unsigned target;
+    int unsigned width;
+    int unsigned height;
+    int unsigned chroma;
+    int unsigned depth;
+    int unsigned slice_mbs;
+    int unsigned tag;
+    logic [511:0] matrix_y;
+    logic [511:0] matrix_c;
+  } descriptor_t;
+
+  // DUT ports
+  logic clk;
+  logic rst;
+  logic awvalid;
+  logic awready;
+  logic [11:0] awaddr;
+  logic wvalid;
+  logic wready;
+  logic [31:0] wdata;
+  logic [3:0] wstrb;
+  logic bvalid;
+  logic bready;
+  logic [1:0] bresp;
+  logic arvalid;
+  logic arready;
+  logic [11:0] araddr;
+  logic rvalid;
+  logic rready;
+  logic [31:0] rdata;
+  logic [1:0] rresp;
+  logic irq;
+  logic frame_start;
+  logic [13:0] cfg_width;
+  logic [12:0] cfg_height;
+  logic cfg_chroma444;
+  logic cfg_depth12;
+  logic [1:0] cfg_slice_log2;
+  logic [9:0] cfg_mb_cols;
+  logic [8:0] cfg_mb_rows;
+  logic [17:0] cfg_num_slices;
+  logic [31:0] cfg_data_offset;
+  logic [39:0] cfg_y_addr;
+  logic [39:0] cfg_cb_addr;
+  logic [39:0] cfg_cr_addr;
+  logic [23:0] cfg_y_stride;
+  logic [23:0] cfg_c_stride;
+  logic [39:0] cfg_out_addr;
+  logic [31:0] cfg_out_size;
+  logic [39:0] cfg_index_addr;
+  logic [31:0] cfg_target;
+  logic [511:0] cfg_matrix_y;
+  logic [511:0] cfg_matrix_c;
+  logic units_idle;
+  logic frame_done;
+  logic [31:0] frame_bytes;
+  logic read_error;
+  logic write_error;
+  logic overflow;
+  logic flush;
+  logic [4:0] count_sel;
+  logic [31:0] count_value;
+
+  // Unit model controls
+  int frame_cycles;
+  int flush_cycles;
+  int idle_lag;
+  int inject_code;
+  int inject_at;
+  logic done_on_control;
+  logic idle_in_frame;
+  logic finish_now;
+  logic busy;
+  int countdown;
+  int flush_countdown;
+  int lag_countdown;
+  int frame_number;
+  int frame_starts;
+  int flushes;
+
+  // Scoring
+  int passed;
+  int failed;
+  int errors;
+  int unsigned rng;
+
+  rsl_csr #(
+      .MAX_WIDTH   (MAX_WIDTH),
+      .MAX_SLICE_MB(MAX_SLICE_MB)
+  ) u_dut (
+      .clk            (clk),
+      .rst            (rst),
+      .s_axil_awvalid (awvalid),
+      .s_axil_awready (awready),
+      .s_axil_awaddr  (awaddr),
+      .s_axil_awprot  (3'd0),
+      .s_axil_wvalid  (wvalid),
+      .s_axil_wready  (wready),
+      .s_axil_wdata   (wdata),
+      .s_axil_wstrb   (wstrb),
+      .s_axil_bvalid  (bvalid),
+      .s_axil_bready  (bready),
+      .s_axil_bresp   (bresp),
+      .s_axil_arvalid (arvalid),
+      .s_axil_arready (arready),
+      .s_axil_araddr  (araddr),
+      .s_axil_arprot  (3'd0),
+      .s_axil_rvalid  (rvalid),
+      .s_axil_rready  (rready),
+      .s_axil_rdata   (rdata),
+      .s_axil_rresp   (rresp),
+      .irq            (irq),
+      .frame_start    (frame_start),
+      .cfg_width      (cfg_width),
+      .cfg_height     (cfg_height),
+      .cfg_chroma444  (cfg_chroma444),
+      .cfg_depth12    (cfg_depth12),
+      .cfg_slice_log2 (cfg_slice_log2),
+      .cfg_mb_cols    (cfg_mb_cols),
+      .cfg_mb_rows    (cfg_mb_rows),
+      .cfg_num_slices (cfg_num_slices),
+      .cfg_data_offset(cfg_data_offset),
+      .cfg_y_addr     (cfg_y_addr),
+      .cfg_cb_addr    (cfg_cb_addr),
+      .cfg_cr_addr    (cfg_cr_addr),
+      .cfg_y_stride   (cfg_y_stride),
+      .cfg_c_stride   (cfg_c_stride),
+      .cfg_out_addr   (cfg_out_addr),
+      .cfg_out_size   (cfg_out_size),
+      .cfg_index_addr (cfg_index_addr),
+      .cfg_target     (cfg_target),
+      .cfg_matrix_y   (cfg_matrix_y),
+      .cfg_matrix_c   (cfg_matrix_c),
+      .units_idle     (units_idle),
+      .frame_done     (frame_done),
+      .frame_bytes    (frame_bytes),
+      .read_error     (read_error),
+      .write_error    (write_error),
+      .overflow       (overflow),
+      .flush          (flush),
+      .count_sel      (count_sel),
+      .count_value    (count_value)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  function automatic int unsigned next_random();
+    rng = rng ^ (rng << 13);
+    rng = rng ^ (rng >> 17);
+    rng = rng ^ (rng << 5);
+    return rng;
+  endfunction
+
+  // Activity counters answer one cycle after the select
+  always @(posedge clk) begin
+    count_value <= 32'hA500_0000 + 32'(count_sel) * 32'h101;
+  end
+
+  // Units: run a frame, inject errors, drain on flush
+  assign units_idle = (!busy || idle_in_frame) && (lag_countdown == 0);
+
+  always @(posedge clk) begin
+    frame_done  <= 1'b0;
+    read_error  <= 1'b0;
+    write_error <= 1'b0;
+    overflow    <= 1'b0;
+    if (rst) begin
+      busy <= 1'b0;
+      countdown <= 0;
+      flush_countdown <= 0;
+      lag_countdown <= 0;
+    end else begin
+      if (lag_countdown > 0) begin
+        lag_countdown <= lag_countdown - 1;
+      end
+      if (frame_start) begin
+        if (busy) begin
+          $display("FAIL: frame start while the units are busy");
+          errors++;
+        end
+        busy <= 1'b1;
+        countdown <= frame_cycles;
+        flush_countdown <= flush_cycles;
+        frame_number <= frame_number + 1;
+      end else if (busy && flush) begin
+        if (flush_countdown == 0) begin
+          busy <= 1'b0;
+        end else begin
+          flush_countdown <= flush_countdown - 1;
+        end
+      end else if (busy) begin
+        countdown <= countdown - 1;
+        if (inject_code != CODE_OK && (frame_cycles - countdown) == inject_at) begin
+          read_error  <= (inject_code == CODE_READ_ERROR);
+          write_error <= (inject_code == CODE_WRITE_ERROR);
+          overflow    <= (inject_code == CODE_OVERFLOW);
+        end
+        if (countdown == 1 && !done_on_control) begin
+          frame_done <= 1'b1;
+          frame_bytes <= 32'h1000 + 32'(frame_number);
+          busy <= 1'b0;
+          lag_countdown <= idle_lag;
+        end
+      end
+
+      // Finish the frame when told
+      if (busy && !flush && finish_now) begin
+        frame_done <= 1'b1;
+        frame_bytes <= 32'h3000 + 32'(frame_number);
+        busy <= 1'b0;
+      end
+
+      // Finish the frame in the cycle an abort write takes effect
+      if (busy && done_on_control && awvalid && awready && wvalid && wready &&
+          awaddr == CONTROL) begin
+        frame_done <= 1'b1;
+        frame_bytes <= 32'h2000 + 32'(frame_number);
+        busy <= 1'b0;
+      end
+    end
+  end
+
+  // Count frame starts and flushes
+  logic flush_previous;
+  always @(posedge clk) begin
+    flush_previous <= flush;
+    if (rst) begin
+      flush_previous <= 1'b0;
+    end else begin
+      if (frame_start) frame_starts++;
+      if (flush && !flush_previous) flushes++;
+    end
+  end
+
+  // AXI4-Lite master
+  task automatic wait_cycles(input int cycles);
+    repeat (cycles) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic axil_write(input logic [11:0] address, input logic [31:0] value,
+                            input logic [3:0] strobe = 4'hF);
+    int order;
+    bit aw_done;
+    bit w_done;
+    order   = next_random() % 3;
+    aw_done = 0;
+    w_done  = 0;
+    awaddr  = address;
+    wdata   = value;
+    wstrb   = strobe;
+    awvalid = (order != 2);
+    wvalid  = (order != 1);
+    while (!(aw_done && w_done)) begin
+      @(posedge clk);
+      if (awvalid && awready) aw_done = 1;
+      if (wvalid && wready) w_done = 1;
+      #1;
+      if (aw_done) awvalid = 1'b0;
+      if (w_done) wvalid = 1'b0;
+      if (!aw_done && !awvalid && (next_random() % 2 == 0 || w_done)) awvalid = 1'b1;
+      if (!w_done && !wvalid && (next_random() % 2 == 0 || aw_done)) wvalid = 1'b1;
+    end
+    bready = (next_random() % 4 != 0);
+    forever begin
+      @(posedge clk);
+      if (bvalid && bready) begin
+        if (bresp != 2'b00) begin
+          $display("FAIL: write %h answered %0d", address, bresp);
+          errors++;
+        end
+        #1;
+        bready = 1'b0;
+        break;
+      end
+      #1;
+      bready = (next_random() % 4 != 0);
+    end
+  endtask
+
+  task automatic axil_read(input logic [11:0] address, output logic [31:0] value);
+    araddr  = address;
+    arvalid = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (arready) break;
+    end
+    #1;
+    arvalid = 1'b0;
+    rready  = (next_random() % 4 != 0);
+    forever begin
+      @(posedge clk);
+      if (rvalid && rready) begin
+        value = rdata;
+        if (rresp != 2'b00) begin
+          $display("FAIL: read %h answered %0d", address, rresp);
+          errors++;
+        end
+        #1;
+        rready = 1'b0;
+        break;
+      end
+      #1;
+      rready = (next_random() % 4 != 0);
+    end
+  endtask
+
+  task automatic expect_read(input logic [11:0] address, input logic [31:0] expected,
+                             input string what);
+    logic [31:0] value;
+    axil_read(address, value);
+    if (value !== expected) begin
+      $display("FAIL: %s: read %h from %h, expected %h", what, value, address, expected);
+      errors++;
+    end
+  endtask
+
+  // Descriptors
+  function automatic descriptor_t make_descriptor(
+      input int unsigned width, input int unsigned height, input int unsigned chroma,
+      input int unsigned depth, input int unsigned slice_mbs, input int unsigned tag);
+    descriptor_t d;
+    d.width = width;
+    d.height = height;
+    d.chroma = chroma;
+    d.depth = depth;
+    d.slice_mbs = slice_mbs;
+    d.tag = tag;
+    d.y_stride = ((2 * width + 31) / 32) * 32 + 64 * (tag % 3);
+    d.c_stride = ((2 * (chroma == 1 ? width : (width + 1) / 2) + 31) / 32) * 32;
+    d.y_addr = 64'h12_3400_0000 + 64'(tag) * 64'h100_0000;
+    d.cb_addr = d.y_addr + 64'h40_0000;
+    d.cr_addr = d.y_addr + 64'h80_0000;
+    d.out_addr = 64'hAB_0000_0020 + 64'(tag) * 64'h100_0000;
+    d.index_addr = 64'hCD_0000_0040 + 64'(tag) * 64'h10_0000;
+    d.out_size = 32'h0100_0000 + tag;
+    d.target = 32'h0080_0000 + tag;
+    for (int i = 0; i < 64; i++) begin
+      d.matrix_y[i*8+:8] = 8'(1 + ((i * 7 + tag) % 255));
+      d.matrix_c[i*8+:8] = 8'(1 + ((i * 13 + 2 * tag) % 255));
+    end
+    return d;
+  endfunction
+
+  function automatic int unsigned ceil_div(input int unsigned a, input int unsigned b);
+    return (a + b - 1) / b;
+  endfunction
+
+  function automatic int unsigned expected_slices(input descriptor_t d);
+    return ceil_div(ceil_div(d.width, 16), d.slice_mbs) * ceil_div(d.height, 16);
+  endfunction
+
+  function automatic int unsigned expected_offset(input descriptor_t d);
+    return 160 + 32 * ceil_div(2 * expected_slices(d), 32);
+  endfunction
+
+  function automatic bit expected_valid(input descriptor_t d);
+    int unsigned chroma_width;
+    chroma_width = (d.chroma == 1) ? d.width : (d.width + 1) / 2;
+    if (d.width < 16 || d.width > MAX_WIDTH || d.height < 16 || d.height > 4320) return 0;
+    if (d.chroma > 1 || !(d.depth == 10 || d.depth == 12)) return 0;
+    if (!(d.slice_mbs inside {1, 2, 4, 8}) || d.slice_mbs > MAX_SLICE_MB) return 0;
+    for (int i = 0; i < 64; i++) begin
+      if (d.matrix_y[i*8+:8] == 0 || d.matrix_c[i*8+:8] == 0) return 0;
+    end
+    if ((d.y_addr | d.cb_addr | d.cr_addr | d.out_addr | d.index_addr) % 32 != 0) return 0;
+    if (d.y_stride % 32 != 0 || d.c_stride % 32 != 0) return 0;
+    if (d.y_stride < 2 * d.width || d.c_stride < 2 * chroma_width) return 0;
+    if (d.target < expected_offset(d) || d.out_size < expected_offset(d)) return 0;
+    return 1;
+  endfunction
+
+  task automatic program_descriptor(input descriptor_t d);
+    axil_write(Y_ADDR, d.y_addr[31:0]);
+    axil_write(Y_ADDR + 4, {24'd0, d.y_addr[39:32]});
+    axil_write(CB_ADDR, d.cb_addr[31:0]);
+    axil_write(CB_ADDR + 4, {24'd0, d.cb_addr[39:32]});
+    axil_write(CR_ADDR, d.cr_addr[31:0]);
+    axil_write(CR_ADDR + 4, {24'd0, d.cr_addr[39:32]});
+    axil_write(Y_STRIDE, d.y_stride);
+    axil_write(C_STRIDE, d.c_stride);
+    axil_write(OUT_ADDR, d.out_addr[31:0]);
+    axil_write(OUT_ADDR + 4, {24'd0, d.out_addr[39:32]});
+    axil_write(OUT_SIZE, d.out_size);
+    axil_write(INDEX_ADDR, d.index_addr[31:0]);
+    axil_write(INDEX_ADDR + 4, {24'd0, d.index_addr[39:32]});
+    axil_write(SIZE, {d.height[15:0], d.width[15:0]});
+    axil_write(FORMAT, {12'd0, d.slice_mbs[3:0], 4'd0, d.depth[3:0], 6'd0, d.chroma[1:0]});
+    axil_write(TARGET, d.target);
+    axil_write(TAG, d.tag);
+    for (int i = 0; i < 16; i++) begin
+      axil_write(MATRIX_Y + 12'(4 * i), d.matrix_y[i*32+:32]);
+      axil_write(MATRIX_C + 12'(4 * i), d.matrix_c[i*32+:32]);
+    end
+  endtask
+
+  task automatic submit(input descriptor_t d);
+    program_descriptor(d);
+    axil_write(SUBMIT, 32'd1);
+  endtask
+
+  task automatic check_shadow(input descriptor_t d);
+    if (cfg_width !== 14'(d.width) || cfg_height !== 13'(d.height) ||
+        cfg_chroma444 !== (d.chroma == 1) || cfg_depth12 !== (d.depth == 12) ||
+        (1 << cfg_slice_log2) != d.slice_mbs || cfg_mb_cols !== 10'(ceil_div(
+            d.width, 16
+        )) || cfg_mb_rows !== 9'(ceil_div(
+            d.height, 16
+        )) || cfg_num_slices !== 18'(expected_slices(
+            d
+        )) || cfg_data_offset !== expected_offset(
+            d
+        )) begin
+      $display("FAIL: shadow geometry for tag %0d: %0dx%0d mb %0dx%0d slices %0d offset %0d", d.tag,
+               cfg_width, cfg_height, cfg_mb_cols, cfg_mb_rows, cfg_num_slices, cfg_data_offset);
+      errors++;
+    end
+    if (cfg_y_addr !== d.y_addr[39:0] || cfg_cb_addr !== d.cb_addr[39:0] ||
+        cfg_cr_addr !== d.cr_addr[39:0] || cfg_out_addr !== d.out_addr[39:0] ||
+        cfg_index_addr !== d.index_addr[39:0] || cfg_y_stride !== 24'(d.y_stride) ||
+        cfg_c_stride !== 24'(d.c_stride) || cfg_out_size !== d.out_size ||
+        cfg_target !== d.target || cfg_matrix_y !== d.matrix_y || cfg_matrix_c !== d.matrix_c) begin
+      $display("FAIL: shadow fields for tag %0d", d.tag);
+      errors++;
+    end
+  endtask
+
+  task automatic wait_frame_start(input int limit, output bit seen);
+    seen = 0;
+    for (int i = 0; i < limit; i++) begin
+      @(posedge clk);
+      if (frame_start) begin
+        seen = 1;
+        break;
+      end
+    end
+    #1;
+  endtask
+
+  task automatic expect_result(input int unsigned tag, input int code, input bit check_bytes,
+                               input logic [31:0] bytes, input string what);
+    logic [31:0] value;
+    logic [31:0] size;
+    axil_read(RESULT, value);
+    axil_read(RESULT_BYTES, size);
+    if (value[3:0] != 4'(code) || value[4] != (code == CODE_OK) || value[31:16] != 16'(tag) ||
+        value[15:5] != 0) begin
+      $display("FAIL: %s: result %h, expected code %0d tag %0d", what, value, code, tag);
+      errors++;
+    end
+    if (code != CODE_OK && size != 0) begin
+      $display("FAIL: %s: result bytes %h for code %0d", what, size, code);
+      errors++;
+    end
+    if (check_bytes && size != bytes) begin
+      $display("FAIL: %s: result bytes %h, expected %h", what, size, bytes);
+      errors++;
+    end
+    axil_write(RESULT_POP, 32'd1);
+  endtask
+
+  task automatic finish_test(input string name);
+    if (errors == 0) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, errors);
+    end
+    errors = 0;
+  endtask
+
+  task automatic reset_block();
+    rst = 1'b1;
+    wait_cycles(3);
+    rst = 1'b0;
+    wait_cycles(1);
+  endtask
+
+  // Tests
+
+  task automatic test_reset_values();
+    logic [31:0] value;
+    $display("test reset values");
+    expect_read(ID, ID_VALUE, "id");
+    expect_read(STATUS, 32'h1, "status after reset");
+    expect_read(CONTROL, 0, "control");
+    expect_read(IRQ_STATUS, 0, "irq status");
+    expect_read(IRQ_ENABLE, 0, "irq enable");
+    expect_read(ERROR, 0, "error");
+    expect_read(RESULT, 0, "empty result");
+    expect_read(RESULT_BYTES, 0, "empty result bytes");
+    for (int offset = 'h100; offset <= 'h140; offset += 4) begin
+      expect_read(12'(offset), 0, "staging after reset");
+    end
+    expect_read(12'h0FC, 0, "unmapped");
+    axil_read(12'h7F0, value);
+    if (value != 0) begin
+      $display("FAIL: unmapped read %h", value);
+      errors++;
+    end
+    finish_test("reset values");
+  endtask
+
+  task automatic test_register_access();
+    $display("test register access");
+    axil_write(Y_ADDR, 32'hFFFF_FFFF);
+    axil_write(Y_ADDR + 4, 32'hFFFF_FFFF);
+    expect_read(Y_ADDR, 32'hFFFF_FFFF, "y addr low");
+    expect_read(Y_ADDR + 4, 32'h0000_00FF, "y addr high keeps bits 39:32");
+    axil_write(Y_ADDR, 32'h1234_5678, 4'b0101);
+    expect_read(Y_ADDR, 32'hFF34_FF78, "byte strobes");
+    axil_write(Y_STRIDE, 32'hFFFF_FFFF);
+    expect_read(Y_STRIDE, 32'h00FF_FFFF, "stride width");
+    axil_write(FORMAT, 32'hFFFF_FFFF);
+    expect_read(FORMAT, 32'h000F_0F03, "format fields");
+    axil_write(TAG, 32'hFFFF_FFFF);
+    expect_read(TAG, 32'h0000_FFFF, "tag width");
+    axil_write(SIZE, 32'h10E0_1F40);
+    expect_read(SIZE, 32'h10E0_1F40, "size");
+    axil_write(MATRIX_Y + 12'h3C, 32'hDEAD_BEEF);
+    axil_write(MATRIX_C, 32'h0102_0304);
+    expect_read(MATRIX_Y + 12'h3C, 32'hDEAD_BEEF, "matrix y word 15");
+    expect_read(MATRIX_C, 32'h0102_0304, "matrix c word 0");
+    axil_write(IRQ_ENABLE, 32'hFFFF_FFFF);
+    expect_read(IRQ_ENABLE, 32'h7, "irq enable width");
+    axil_write(IRQ_ENABLE, 32'h0);
+    axil_write(CONTROL, 32'h2);
+    expect_read(CONTROL, 32'h2, "stop reads back");
+    axil_write(CONTROL, 32'h1);
+    expect_read(CONTROL, 32'h0, "abort reads zero, stop cleared");
+    finish_test("register access");
+  endtask
+
+  task automatic test_frame(input descriptor_t d, input string name);
+    bit seen;
+    logic [31:0] bytes;
+    $display("test %s", name);
+    frame_cycles = 40;
+    axil_write(IRQ_ENABLE, 32'h1);
+    submit(d);
+    wait_frame_start(100, seen);
+    if (!seen) begin
+      $display("FAIL: no frame start");
+      errors++;
+    end
+    wait_cycles(2);
+    check_shadow(d);
+    bytes = 32'h1000 + 32'(frame_number);
+    for (int i = 0; i < 200 && !irq; i++) wait_cycles(1);
+    if (!irq) begin
+      $display("FAIL: no done interrupt");
+      errors++;
+    end
+    expect_read(STATUS, 32'h0000_1009, "status with one result");
+    expect_result(d.tag, CODE_OK, 1, bytes, name);
+    expect_read(IRQ_STATUS, 32'h1, "done interrupt status");
+    axil_write(IRQ_STATUS, 32'h1);
+    wait_cycles(2);
+    if (irq) begin
+      $display("FAIL: interrupt stays after clear");
+      errors++;
+    end
+    expect_read(STATUS, 32'h1, "status after pop");
+    axil_write(IRQ_ENABLE, 32'h0);
+    finish_test(name);
+  endtask
+
+  task automatic test_invalid();
+    descriptor_t d;
+    descriptor_t base;
+    int starts;
+    $display("test invalid descriptors");
+    base   = make_descriptor(1920, 1080, 0, 10, 8, 40);
+    starts = frame_starts;
+    for (int rule = 0; rule < 22; rule++) begin
+      d = base;
+      d.tag = 100 + rule;
+      case (rule)
+        0: d.width = 15;
+        1: d.width = MAX_WIDTH + 1;
+        2: d.height = 15;
+        3: d.height = 4321;
+        4: d.chroma = 2;
+        5: d.depth = 8;
+        6: d.depth = 11;
+        7: d.slice_mbs = 3;
+        8: d.slice_mbs = 16;
+        9: d.slice_mbs = 0;
+        10: d.matrix_y[37*8+:8] = 0;
+        11: d.matrix_c[0+:8] = 0;
+        12: d.y_addr = d.y_addr + 16;
+        13: d.cb_addr = d.cb_addr + 1;
+        14: d.cr_addr = d.cr_addr + 8;
+        15: d.out_addr = d.out_addr + 4;
+        16: d.index_addr = d.index_addr + 2;
+        17: d.y_stride = d.y_stride + 16;
+        18: d.y_stride = 2 * 1920 - 32;
+        19: d.c_stride = 1920 - 32;
+        20: d.target = expected_offset(d) - 1;
+        default: d.out_size = expected_offset(d) - 1;
+      endcase
+      if (expected_valid(d)) begin
+        $display("FAIL: rule %0d left the descriptor valid", rule);
+        errors++;
+      end
+      submit(d);
+      wait_cycles(30);
+      expect_result(d.tag, CODE_INVALID, 0, 0, $sformatf("invalid rule %0d", rule));
+    end
+    if (frame_starts != starts) begin
+      $display("FAIL: an invalid descriptor started a frame");
+      errors++;
+    end
+    expect_read(IRQ_STATUS, 32'h3, "invalid sets done and error");
+    axil_write(IRQ_STATUS, 32'h7);
+    finish_test("invalid descriptors");
+  endtask
+
+  task automatic test_limits();
+    descriptor_t d;
+    $display("test size limits");
+    d = make_descriptor(16, 16, 1, 12, 1, 60);
+    test_frame(d, "smallest picture");
+    d = make_descriptor(8192, 4320, 0, 12, 1, 61);
+    test_frame(d, "largest picture, single-macroblock slices");
+    d = make_descriptor(1000, 17, 1, 10, 4, 62);
+    d.target = expected_offset(d);
+    d.out_size = expected_offset(d);
+    test_frame(d, "target equal to the data offset");
+  endtask
+
+  task automatic test_queue_full();
+    descriptor_t d;
+    bit seen;
+    $display("test queue full");
+    axil_write(CONTROL, 32'h2);
+    for (int i = 0; i < 8; i++) begin
+      submit(make_descriptor(64 + 16 * i, 32, 0, 10, 2, 200 + i));
+    end
+    expect_read(STATUS, 32'h0000_0805, "eight queued, full, idle");
+    submit(make_descriptor(64, 32, 0, 10, 2, 299));
+    expect_read(ERROR, 32'h1, "submit while full");
+    expect_read(IRQ_STATUS, 32'h2, "error interrupt");
+    axil_write(ERROR, 32'h1);
+    axil_write(IRQ_STATUS, 32'h7);
+    expect_read(ERROR, 32'h0, "error cleared");
+    frame_cycles = 20;
+    axil_write(CONTROL, 32'h0);
+    wait_frame_start(200, seen);
+    wait_cycles(5);
+    expect_read(IRQ_STATUS, 32'h4, "queue space interrupt");
+    axil_write(IRQ_STATUS, 32'h4);
+
+    // Results fill up while no one pops
+    wait_cycles(800);
+    expect_read(STATUS, 32'h0000_8009, "eight results waiting");
+    for (int i = 0; i < 8; i++) begin
+      expect_result(200 + i, CODE_OK, 0, 0, "queued frame");
+    end
+    axil_write(IRQ_STATUS, 32'h7);
+    finish_test("queue full");
+  endtask
+
+  task automatic test_result_full();
+    int starts;
+    $display("test result FIFO full");
+    frame_cycles = 10;
+    for (int i = 0; i < 8; i++) begin
+      submit(make_descriptor(64, 64, 0, 10, 1, 300 + i));
+    end
+    submit(make_descriptor(64, 64, 0, 10, 1, 308));
+    submit(make_descriptor(64, 64, 0, 10, 1, 309));
+    wait_cycles(400);
+    starts = frame_starts;
+    expect_read(STATUS, 32'h0000_8209, "results full, two queued");
+    wait_cycles(200);
+    if (frame_starts != starts) begin
+      $display("FAIL: a frame started with the result FIFO full");
+      errors++;
+    end
+    for (int i = 0; i < 10; i++) begin
+      expect_result(300 + i, CODE_OK, 0, 0, "after result FIFO full");
+      wait_cycles(50);
+    end
+    expect_read(STATUS, 32'h1, "drained");
+    axil_write(IRQ_STATUS, 32'h7);
+    finish_test("result FIFO full");
+  endtask
+
+  task automatic test_flush(input int code, input string name);
+    bit seen;
+    int flushes_before;
+    $display("test %s", name);
+    frame_cycles = 400;
+    flush_cycles = 7;
+    inject_code = (code == CODE_ABORTED) ? CODE_OK : code;
+    inject_at = 50;
+    flushes_before = flushes;
+    submit(make_descriptor(256, 128, 0, 10, 4, 400 + code));
+    wait_frame_start(200, seen);
+    if (code == CODE_ABORTED) begin
+      wait_cycles(30);
+      axil_write(CONTROL, 32'h1);
+    end
+    wait_cycles(150);
+    if (flushes != flushes_before + 1) begin
+      $display("FAIL: expected one flush, saw %0d", flushes - flushes_before);
+      errors++;
+    end
+    expect_result(400 + code, code, 1, 0, name);
+    expect_read(IRQ_STATUS, 32'h3, "done and error");
+    axil_write(IRQ_STATUS, 32'h7);
+    inject_code = CODE_OK;
+    finish_test(name);
+  endtask
+
+  task automatic test_abort_idle();
+    $display("test abort with nothing active");
+    axil_write(CONTROL, 32'h2);
+    submit(make_descriptor(64, 64, 0, 10, 1, 500));
+    axil_write(CONTROL, 32'h3);
+    wait_cycles(20);
+    expect_read(STATUS, 32'h0000_0101, "queue untouched");
+    expect_read(ERROR, 0, "no error");
+    expect_read(IRQ_STATUS, 0, "no interrupt");
+    frame_cycles = 10;
+    axil_write(CONTROL, 32'h0);
+    wait_cycles(60);
+    expect_result(500, CODE_OK, 0, 0, "runs after stop clears");
+    axil_write(IRQ_STATUS, 32'h7);
+    finish_test("abort with nothing active");
+  endtask
+
+  task automatic test_abort_at_done();
+    bit seen;
+    $display("test abort in the cycle the frame completes");
+    frame_cycles = 1000;
+    done_on_control = 1'b1;
+    submit(make_descriptor(128, 64, 0, 10, 2, 600));
+    wait_frame_start(200, seen);
+    wait_cycles(20);
+    awaddr  = CONTROL;
+    wdata   = 32'h1;
+    wstrb   = 4'hF;
+    awvalid = 1'b1;
+    wvalid  = 1'b1;
+    @(posedge clk);
+    while (!(awready && wready)) @(posedge clk);
+    #1;
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    bready  = 1'b1;
+    @(posedge clk);
+    while (!bvalid) @(posedge clk);
+    #1;
+    bready = 1'b0;
+    done_on_control = 1'b0;
+    wait_cycles(20);
+    expect_result(600, CODE_OK, 0, 0, "abort meets completion");
+    axil_write(IRQ_STATUS, 32'h7);
+    finish_test("abort in the cycle the frame completes");
+  endtask
+
+  task automatic test_stop_active();
+    bit seen;
+    int starts;
+    $display("test stop while a frame runs");
+    frame_cycles = 500;
+    flush_cycles = 3;
+    submit(make_descriptor(128, 64, 0, 10, 2, 700));
+    submit(make_descriptor(128, 64, 0, 10, 2, 701));
+    wait_frame_start(200, seen);
+    axil_write(CONTROL, 32'h2);
+    wait_cycles(40);
+    starts = frame_starts;
+    expect_result(700, CODE_ABORTED, 0, 0, "stopped frame");
+    wait_cycles(100);
+    if (frame_starts != starts) begin
+      $display("FAIL: frame started while stopped");
+      errors++;
+    end
+    expect_read(STATUS, 32'h0000_0101, "stopped and idle with one queued");
+    frame_cycles = 20;
+    axil_write(CONTROL, 32'h0);
+    wait_cycles(80);
+    expect_result(701, CODE_OK, 0, 0, "after stop");
+    axil_write(IRQ_STATUS, 32'h7);
+    finish_test("stop while a frame runs");
+  endtask
+
+  task automatic test_pop_empty();
+    $display("test pop of an empty result FIFO");
+    axil_write(RESULT_POP, 32'h1);
+    expect_read(ERROR, 32'h2, "pop while empty");
+    expect_read(IRQ_STATUS, 32'h2, "error interrupt");
+    axil_write(IRQ_ENABLE, 32'h2);
+    wait_cycles(2);
+    if (!irq) begin
+      $display("FAIL: enabled error interrupt not raised");
+      errors++;
+    end
+    axil_write(ERROR, 32'h2);
+    axil_write(IRQ_STATUS, 32'h2);
+    wait_cycles(2);
+    if (irq) begin
+      $display("FAIL: interrupt stays after clear");
+      errors++;
+    end
+    axil_write(IRQ_ENABLE, 32'h0);
+    expect_read(ERROR, 32'h0, "error cleared");
+    finish_test("pop of an empty result FIFO");
+  endtask
+
+  task automatic test_activity();
+    $display("test activity counters");
+    for (int region = 0; region < NUM_REGIONS; region++) begin
+      expect_read(ACTIVITY + 12'(4 * region), 32'hA500_0000 + 32'(region) * 32'h101, $sformatf(
+                  "activity %0d", region));
+    end
+    finish_test("activity counters");
+  endtask
+
+  task automatic test_reset_mid_frame();
+    bit seen;
+    int starts;
+    $display("test reset in the middle of a frame");
+    frame_cycles = 2000;
+    submit(make_descriptor(128, 64, 0, 10, 2, 800));
+    submit(make_descriptor(128, 64, 0, 10, 2, 801));
+    wait_frame_start(200, seen);
+    wait_cycles(10);
+    starts = frame_starts;
+    rst = 1'b1;
+    wait_cycles(3);
+
+    // Present a read in the last reset cycle, so the first cycle after reset takes it
+    araddr  = ID;
+    arvalid = 1'b1;
+    rst     = 1'b0;
+    @(posedge clk);
+    if (!arready) begin
+      $display("FAIL: read not accepted in the first cycle after reset");
+      errors++;
+    end
+    while (!arready) @(posedge clk);
+    #1;
+    arvalid = 1'b0;
+    rready  = 1'b1;
+    @(posedge clk);
+    while (!rvalid) @(posedge clk);
+    if (rdata != ID_VALUE) begin
+      $display("FAIL: id after reset %h", rdata);
+      errors++;
+    end
+    #1;
+    rready = 1'b0;
+    expect_read(STATUS, 32'h1, "empty after reset");
+    expect_read(TAG, 0, "staging cleared");
+    wait_cycles(100);
+    if (frame_starts != starts) begin
+      $display("FAIL: a frame started after reset");
+      errors++;
+    end
+    finish_test("reset in the middle of a frame");
+  endtask
+
+  task automatic test_abort_units_idle();
+    bit seen;
+    $display("test abort while every unit reports idle");
+    frame_cycles  = 1000;
+    flush_cycles  = 0;
+    idle_in_frame = 1'b1;
+    submit(make_descriptor(128, 64, 0, 10, 2, 650));
+    wait_frame_start(200, seen);
+    wait_cycles(10);
+    axil_write(CONTROL, 32'h1);
+    wait_cycles(20);
+    idle_in_frame = 1'b0;
+    expect_result(650, CODE_ABORTED, 0, 0, "abort with idle units");
+    axil_write(IRQ_STATUS, 32'h7);
+    finish_test("abort while every unit reports idle");
+  endtask
+
+  task automatic test_stop_after_submit();
+    int starts;
+    $display("test stop written right after a submit");
+    frame_cycles = 20;
+    starts = frame_starts;
+    submit(make_descriptor(128, 64, 0, 10, 2, 660));
+    axil_write(CONTROL, 32'h2);
+    wait_cycles(100);
+    if (frame_starts != starts) begin
+      $display("FAIL: frame started after stop was written");
+      errors++;
+    end
+    expect_read(STATUS, 32'h0000_0101, "descriptor held by stop");
+    axil_write(CONTROL, 32'h0);
+    wait_cycles(80);
+    expect_result(660, CODE_OK, 0, 0, "after stop clears");
+    axil_write(IRQ_STATUS, 32'h7);
+    finish_test("stop written right after a submit");
+  endtask
+
+  // Line a held submit up with the start of the head of a full queue
+  task automatic test_submit_at_start();
+    bit seen;
+    bit met;
+    longint submit_cycle;
+    longint start_cycle;
+    logic [31:0] status;
+    logic [31:0] error_bits;
+    $display("test submit in the cycle a full queue starts its head");
+    met = 0;
+    for (int offset = 0; offset < 24; offset++) begin
+      reset_block();
+      frame_cycles = 1_000_000;
+      submit(make_descriptor(64, 32, 0, 10, 1, 900));
+      wait_frame_start(200, seen);
+      for (int i = 0; i < 8; i++) begin
+        submit(make_descriptor(64, 32, 0, 10, 1, 901 + i));
+      end
+      program_descriptor(make_descriptor(64, 32, 0, 10, 1, 909));
+
+      // Park the submit behind an unanswered write
+      awaddr  = TAG;
+      wdata   = 909;
+      wstrb   = 4'hF;
+      awvalid = 1'b1;
+      wvalid  = 1'b1;
+      bready  = 1'b0;
+      @(posedge clk);
+      while (!(awready && wready)) @(posedge clk);
+      #1;
+      awaddr = SUBMIT;
+      wdata  = 1;
+      @(posedge clk);
+      while (!(awready && wready)) @(posedge clk);
+      #1;
+      awvalid = 1'b0;
+      wvalid = 1'b0;
+
+      // Finish the frame, then release the response after the offset
+      submit_cycle = -1;
+      start_cycle = -1;
+      finish_now = 1'b1;
+      for (int cycle = 0; cycle < 60; cycle++) begin
+        @(negedge clk);
+        if (u_dut.submit_write && submit_cycle < 0) submit_cycle = cycle;
+        if (u_dut.descriptor_start && start_cycle < 0) start_cycle = cycle;
+        if (cycle == 1) finish_now = 1'b0;
+        if (cycle == offset) bready = 1'b1;
+      end
+      #1;
+      bready = 1'b0;
+      if (submit_cycle < 0 || start_cycle < 0) begin
+        $display("FAIL: offset %0d: submit at %0d, start at %0d", offset, submit_cycle,
+                 start_cycle);
+        errors++;
+      end
+      if (submit_cycle == start_cycle) met = 1;
+      axil_read(STATUS, status);
+      axil_read(ERROR, error_bits);
+      if (submit_cycle < start_cycle) begin
+        if (error_bits != 32'h1 || status[11:8] != 7) begin
+          $display("FAIL: offset %0d, early submit: error %h, %0d queued", offset, error_bits,
+                   status[11:8]);
+          errors++;
+        end
+      end else begin
+        if (error_bits != 32'h0 || status[11:8] != 8) begin
+          $display("FAIL: offset %0d, submit at start %0d/%0d: error %h, %0d queued", offset,
+                   submit_cycle, start_cycle, error_bits, status[11:8]);
+          errors++;
+        end
+      end
+    end
+    if (!met) begin
+      $display("FAIL: submit and start never met");
+      errors++;
+    end
+    reset_block();
+    finish_test("submit in the cycle a full queue starts its head");
+  endtask
+
+  task automatic test_random(input int descriptors);
+    descriptor_t d;
+    int unsigned expected_tags[$];
+    int expected_codes[$];
+    logic [31:0] value;
+    logic [31:0] status;
+    int submitted;
+    int checked;
+    $display("test random traffic, %0d descriptors", descriptors);
+    submitted = 0;
+    checked   = 0;
+    while (checked < descriptors) begin
+      if (submitted < descriptors && next_random() % 3 != 0) begin
+        d = make_descriptor(
+            16 + next_random() % 4000,
+            16 + next_random() % 2000,
+            next_random() % 2,
+            (next_random() % 2) ? 10 : 12,
+            1 << (next_random() % 4),
+            1000 + submitted
+        );
+        if (next_random() % 4 == 0) d.y_stride = 32;
+        frame_cycles = 5 + next_random() % 60;
+        idle_lag = next_random() % 4;
+        axil_read(STATUS, status);
+        program_descriptor(d);
+        axil_read(STATUS, status);
+        if (status[11:8] < 8) begin
+          axil_write(SUBMIT, 1);
+          expected_tags.push_back(d.tag);
+          expected_codes.push_back(expected_valid(d) ? CODE_OK : CODE_INVALID);
+          submitted++;
+        end
+      end else begin
+        axil_read(STATUS, status);
+        if (status[3]) begin
+          axil_read(RESULT, value);
+          if (value[31:16] != 16'(expected_tags[0]) || value[3:0] != 4'(expected_codes[0])) begin
+            $display("FAIL: random result %h, expected tag %0d code %0d", value, expected_tags[0],
+                     expected_codes[0]);
+            errors++;
+          end
+          void'(expected_tags.pop_front());
+          void'(expected_codes.pop_front());
+          axil_write(RESULT_POP, 1);
+          checked++;
+        end else if (submitted == descriptors) begin
+          wait_cycles(20);
+        end
+      end
+    end
+    idle_lag = 0;
+    expect_read(ERROR, 0, "no errors in random traffic");
+    axil_write(IRQ_STATUS, 32'h7);
+    finish_test("random traffic");
+  endtask
+
+  initial begin
+    rng = 32'h1234_5678;
+    passed = 0;
+    failed = 0;
+    errors = 0;
+    frame_cycles = 40;
+    flush_cycles = 5;
+    idle_lag = 0;
+    inject_code = CODE_OK;
+    inject_at = 0;
+    done_on_control = 1'b0;
+    idle_in_frame = 1'b0;
+    finish_now = 1'b0;
+    frame_number = 0;
+    frame_starts = 0;
+    flushes = 0;
+    frame_bytes = 0;
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    bready = 1'b0;
+    arvalid = 1'b0;
+    rready = 1'b0;
+    awaddr = 0;
+    wdata = 0;
+    wstrb = 0;
+    araddr = 0;
+    rst = 1'b1;
+    wait_cycles(5);
+    rst = 1'b0;
+    wait_cycles(1);
+
+    test_reset_values();
+    test_register_access();
+    test_frame(make_descriptor(1920, 1080, 0, 10, 8, 7), "one 1080p frame");
+    test_frame(make_descriptor(3840, 2160, 1, 12, 4, 8), "one 4K 4:4:4 frame");
+    test_frame(make_descriptor(1917, 1079, 0, 10, 2, 9), "odd size frame");
+    test_invalid();
+    test_limits();
+    test_queue_full();
+    test_result_full();
+    test_flush(CODE_READ_ERROR, "read error");
+    test_flush(CODE_WRITE_ERROR, "write error");
+    test_flush(CODE_OVERFLOW, "overflow");
+    test_flush(CODE_ABORTED, "abort");
+    test_abort_idle();
+    test_abort_at_done();
+    test_stop_active();
+    test_pop_empty();
+    test_activity();
+    test_abort_units_idle();
+    test_stop_after_submit();
+    test_random(60);
+    test_submit_at_start();
+    test_reset_mid_frame();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "FAIL");
+    end
+    $finish;
+  end
+
+  // Give up on a hang
+  initial begin
+    #50ms;
+    $fatal(1, "FAIL: timeout");
+  end
+
+endmodule

@@ -1,0 +1,85 @@
+/* Rossland-VENC register map */
+
+#ifndef RSL_VENC_REGS_H
+#define RSL_VENC_REGS_H
+
+/* Register offsets */
+#define RSL_ID               0x000u
+#define RSL_STATUS           0x004u
+#define RSL_CONTROL          0x008u
+#define RSL_IRQ_STATUS       0x00Cu
+#define RSL_IRQ_ENABLE       0x010u
+#define RSL_ERROR            0x014u
+#define RSL_SUBMIT           0x018u
+#define RSL_RESULT           0x020u
+#define RSL_RESULT_BYTES     0x024u
+#define RSL_RESULT_POP       0x028u
+#define RSL_Y_ADDR_LO        0x100u
+#define RSL_Y_ADDR_HI        0x104u
+#define RSL_CB_ADDR_LO       0x108u
+#define RSL_CB_ADDR_HI       0x10Cu
+#define RSL_CR_ADDR_LO       0x110u
+#define RSL_CR_ADDR_HI       0x114u
+#define RSL_Y_STRIDE         0x118u
+#define RSL_C_STRIDE         0x11Cu
+#define RSL_OUT_ADDR_LO      0x120u
+#define RSL_OUT_ADDR_HI      0x124u
+#define RSL_OUT_SIZE         0x128u
+#define RSL_INDEX_ADDR_LO    0x12Cu
+#define RSL_INDEX_ADDR_HI    0x130u
+#define RSL_SIZE             0x134u
+#define RSL_FORMAT           0x138u
+#define RSL_TARGET           0x13Cu
+#define RSL_TAG              0x140u
+#define RSL_MATRIX_Y(n)      (0x200u + 4u * (n))
+#define RSL_MATRIX_C(n)      (0x240u + 4u * (n))
+#define RSL_ACTIVITY(r)      (0x400u + 4u * (r))
+
+#define RSL_ID_VALUE         0x52560001u
+
+/* STATUS fields */
+#define RSL_STATUS_IDLE          (1u << 0)
+#define RSL_STATUS_BUSY          (1u << 1)
+#define RSL_STATUS_QUEUE_FULL    (1u << 2)
+#define RSL_STATUS_RESULT_VALID  (1u << 3)
+#define RSL_STATUS_QUEUED(s)     (((s) >> 8) & 0xFu)
+#define RSL_STATUS_RESULTS(s)    (((s) >> 12) & 0xFu)
+
+/* CONTROL fields */
+#define RSL_CONTROL_ABORT    (1u << 0)
+#define RSL_CONTROL_STOP     (1u << 1)
+
+/* IRQ_STATUS and IRQ_ENABLE bits */
+#define RSL_IRQ_DONE         (1u << 0)
+#define RSL_IRQ_ERROR        (1u << 1)
+#define RSL_IRQ_QUEUE_SPACE  (1u << 2)
+
+/* ERROR bits */
+#define RSL_ERROR_SUBMIT_FULL  (1u << 0)
+#define RSL_ERROR_POP_EMPTY    (1u << 1)
+
+/* SIZE and FORMAT fields */
+#define RSL_SIZE_VALUE(w, h)     (((unsigned)(h) << 16) | ((unsigned)(w) & 0xFFFFu))
+#define RSL_CHROMA_422           0u
+#define RSL_CHROMA_444           1u
+#define RSL_FORMAT_VALUE(chroma, depth, slice_mbs) \
+  (((unsigned)(chroma) & 0x3u) | (((unsigned)(depth) & 0xFu) << 8) | \
+   (((unsigned)(slice_mbs) & 0xFu) << 16))
+
+/* RESULT fields */
+#define RSL_RESULT_CODE(r)         ((r) & 0xFu)
+#define RSL_RESULT_INDEX_VALID     (1u << 4)
+#define RSL_RESULT_TAG(r)          (((r) >> 16) & 0xFFFFu)
+#define RSL_RESULT_OK              0u
+#define RSL_RESULT_READ_ERROR      1u
+#define RSL_RESULT_WRITE_ERROR     2u
+#define RSL_RESULT_OVERFLOW        3u
+#define RSL_RESULT_ABORTED         4u
+#define RSL_RESULT_INVALID         5u
+
+/* Sizes */
+#define RSL_QUEUE_DEPTH      8u
+#define RSL_RESULT_DEPTH     8u
+#define RSL_ALIGN            32u
+
+#endif
