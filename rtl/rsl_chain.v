@@ -50,22 +50,22 @@ module rsl_chain (
 
   // Map of one coded value: S to (S + b) >> 1
   /* verilator lint_off UNUSEDSIGNAL */
-  function [MAP_W-1:0] value_map;
+  function automatic [MAP_W-1:0] value_map;
     input [BITLEN_W-1:0] bits;
-    reg [STATE_W:0] total;
+    reg [STATE_W:0] shifted;
     integer entry;
     begin
       value_map = {MAP_W{1'b0}};
       for (entry = 0; entry < 8; entry = entry + 1) begin
-        total = entry[STATE_W:0] + bits;
-        value_map[STATE_W*entry+:STATE_W] = total[STATE_W:1];
+        shifted = entry[STATE_W:0] + bits;
+        value_map[STATE_W*entry+:STATE_W] = shifted[STATE_W:1];
       end
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Map of two steps, the earlier one applied first
-  function [MAP_W-1:0] compose;
+  function automatic [MAP_W-1:0] compose;
     input [MAP_W-1:0] earlier;
     input [MAP_W-1:0] later;
     reg [STATE_W-1:0] middle;
@@ -79,7 +79,7 @@ module rsl_chain (
     end
   endfunction
 
-  function [STATE_W-1:0] apply;
+  function automatic [STATE_W-1:0] apply;
     input [MAP_W-1:0] map;
     input [STATE_W-1:0] from;
     begin
@@ -88,7 +88,7 @@ module rsl_chain (
   endfunction
 
   // min(bitlen(v), 8)
-  function [BITLEN_W-1:0] capped_bitlen;
+  function automatic [BITLEN_W-1:0] capped_bitlen;
     input [VALUE_W-1:0] value;
     integer bit_index;
     begin
@@ -105,7 +105,7 @@ module rsl_chain (
   endfunction
 
   // Sklansky prefix levels from first_level to last_level
-  function [CHAIN_MAPS_W-1:0] prefix_levels;
+  function automatic [CHAIN_MAPS_W-1:0] prefix_levels;
     input [CHAIN_MAPS_W-1:0] maps;
     input integer first_level;
     input integer last_level;
@@ -143,10 +143,10 @@ module rsl_chain (
   /* verilator lint_on UNUSEDSIGNAL */
   reg [TOKEN_KIND_W-1:0] kind;
   reg [MAP_W-1:0] identity;
-  integer lane;
-  integer chain;
-  integer state;
-  always @(*) begin
+  always @(*) begin : block_maps
+    integer lane;
+    integer chain;
+    integer state;
     identity = {MAP_W{1'b0}};
     for (state = 0; state < 8; state = state + 1) begin
       identity[STATE_W*state+:STATE_W] = state[STATE_W-1:0];
@@ -181,7 +181,8 @@ module rsl_chain (
 
   // Resolve the whole beat
   reg [CHAIN_N*CHAIN_MAPS_W-1:0] prefix_map_next;
-  always @(*) begin
+  always @(*) begin : beat_maps
+    integer chain;
     for (chain = 0; chain < CHAIN_N; chain = chain + 1) begin
       prefix_map_next[CHAIN_MAPS_W*chain+:CHAIN_MAPS_W] =
           prefix_levels(block_map_reg[CHAIN_MAPS_W*chain+:CHAIN_MAPS_W], 2, 3);
@@ -205,7 +206,8 @@ module rsl_chain (
   reg [MAP_W-1:0] dc_map;
   reg [MAP_W-1:0] run_map;
   reg [MAP_W-1:0] level_map;
-  always @(*) begin
+  always @(*) begin : start_states
+    integer lane;
     state_next = {LANE_N * STATES_W{1'b0}};
     dc_map = {MAP_W{1'b0}};
     run_map = {MAP_W{1'b0}};

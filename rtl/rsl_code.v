@@ -71,7 +71,7 @@ module rsl_code (
   // H(v; k, R) as length, leading ones, tail length and tail. The code is the
   // leading ones, a zero and the low tail-length bits of the tail.
   /* verilator lint_off UNUSEDSIGNAL */
-  function [HYBRID_W-1:0] hybrid;
+  function automatic [HYBRID_W-1:0] hybrid;
     input [HYBRID_VALUE_W-1:0] value;
     input [STATE_W-1:0] param;
     input integer rice_limit;
@@ -113,7 +113,7 @@ module rsl_code (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Mask of the low count bits
-  function [CODE_BITS_W-1:0] low_mask;
+  function automatic [CODE_BITS_W-1:0] low_mask;
     input [LENGTH_W-1:0] count;
     integer bit_index;
     begin
@@ -125,7 +125,7 @@ module rsl_code (
   endfunction
 
   // Bits of a hybrid code from its parts
-  function [CODE_BITS_W-1:0] hybrid_bits;
+  function automatic [CODE_BITS_W-1:0] hybrid_bits;
     input [LENGTH_W-1:0] length;
     input [ONES_W-1:0] ones;
     input [CODE_BITS_W-1:0] tail;

@@ -48,8 +48,8 @@ module rsl_qmul (
   // Split the 19x17 multiply into two partial products
   reg [LANE_N*PART_LO_W-1:0] part_lo_next;
   reg [LANE_N*PART_HI_W-1:0] part_hi_next;
-  integer lane;
-  always @(*) begin
+  always @(*) begin : partial_products
+    integer lane;
     for (lane = 0; lane < LANE_N; lane = lane + 1) begin
       part_lo_next[PART_LO_W*lane+:PART_LO_W] = s_mag[MAG_W*lane+:MAG_W] * s_recip[RECIP_LO_W-1:0];
       part_hi_next[PART_HI_W*lane+:PART_HI_W] = s_mag[MAG_W*lane+:MAG_W] * s_recip[RECIP_W-1:RECIP_LO_W];
@@ -71,7 +71,8 @@ module rsl_qmul (
   reg [SUM_W-1:0] sum;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [LEVEL_W-1:0] magnitude;
-  always @(*) begin
+  always @(*) begin : round_clamp
+    integer lane;
     for (lane = 0; lane < LANE_N; lane = lane + 1) begin
       sum = {part_hi_reg[PART_HI_W*lane+:PART_HI_W], {RECIP_LO_W{1'b0}}} +
           {{(SUM_W - PART_LO_W) {1'b0}}, part_lo_reg[PART_LO_W*lane+:PART_LO_W]} + ROUNDING;

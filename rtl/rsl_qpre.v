@@ -44,7 +44,7 @@ module rsl_qpre (
   wire [ PAIR_N*RECIP_W-1:0] recip;
 
   // Raster index of a zigzag position
-  function [POS_W-1:0] zigzag_raster;
+  function automatic [POS_W-1:0] zigzag_raster;
     input [POS_W-1:0] pos;
     begin
       case (pos)
@@ -135,9 +135,9 @@ module rsl_qpre (
   /* verilator lint_off UNUSEDSIGNAL */
   reg [COEF_W-1:0] coef_abs;
   /* verilator lint_on UNUSEDSIGNAL */
-  integer pair;
-  integer lane;
-  always @(*) begin
+  always @(*) begin : select_weights
+    integer pair;
+    integer lane;
     for (pair = 0; pair < PAIR_N; pair = pair + 1) begin
       raster = zigzag_raster(s_pos[POS_W*pair+:POS_W]);
       if (s_chroma) begin
@@ -187,7 +187,8 @@ module rsl_qpre (
   /* verilator lint_off UNUSEDSIGNAL */
   reg [PRODUCT_W-1:0] product;
   /* verilator lint_on UNUSEDSIGNAL */
-  always @(*) begin
+  always @(*) begin : weigh
+    integer lane;
     for (lane = 0; lane < LANE_N; lane = lane + 1) begin
       product = abs2_reg[ABS_W*lane+:ABS_W] * recip_reg[RECIP_W*(lane/2)+:RECIP_W];
       mag_next[MAG_W*lane+:MAG_W] = product[WEIGHT_SHIFT+:MAG_W];

@@ -264,9 +264,12 @@ module rsl_qsearch #(
   end
 
   reg [SCALES_W-1:0] cscale_data;
-  integer counter;
-  integer entry;
-  always @(*) begin
+  always @(*) begin : coarse_scales
+    integer counter;
+    // Entries are 0 to 7, so only the low bits are kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    integer entry;
+    /* verilator lint_on UNUSEDSIGNAL */
     for (counter = 0; counter < NUM_COUNTERS; counter = counter + 1) begin
       entry = cscale_round_reg ? counter + NUM_COUNTERS : counter;
       cscale_data[SCALE_W*counter+:SCALE_W] = COARSE_STEP * (entry[SCALE_W-1:0] + 1'b1);
@@ -277,7 +280,7 @@ module rsl_qsearch #(
   assign m_cscale_data  = cscale_data;
 
   // Slice bytes of a size record
-  function [NUM_COUNTERS*BYTES_W-1:0] record_bytes;
+  function automatic [NUM_COUNTERS*BYTES_W-1:0] record_bytes;
     input [NUM_COUNTERS*SIZE_W-1:0] sizes;
     integer index;
     begin
@@ -331,7 +334,7 @@ module rsl_qsearch #(
   );
 
   // Smallest index whose bytes fit a budget, or the top one
-  function [INDEX_W:0] first_fit;
+  function automatic [INDEX_W:0] first_fit;
     input [BRACKET-1:0] fits;
     integer index;
     begin
@@ -344,7 +347,7 @@ module rsl_qsearch #(
     end
   endfunction
 
-  function fits_budget;
+  function automatic fits_budget;
     input [BYTES_W-1:0] bytes;
     input [BUDGET_W-1:0] budget;
     begin
@@ -368,7 +371,9 @@ module rsl_qsearch #(
   assign base = {{(BUDGET_W - DIVIDEND_W) {1'b0}}, quotient_reg};
   assign slice_last_issued = issue_slice_reg == num_slices_reg - 1'b1;
 
-  always @(*) begin
+  always @(*) begin : bracket_scales
+    integer counter;
+    integer entry;
     for (entry = 0; entry < BRACKET; entry = entry + 1) begin
       coarse_fits[entry] = fits_budget(coarse_bytes[BYTES_W*entry+:BYTES_W], budget_reg);
     end
@@ -510,7 +515,9 @@ module rsl_qsearch #(
   assign fine_take = s_fsize_valid && s_fsize_ready;
   assign s_fsize_ready = !frame_clear && !fine_full_reg && context_valid;
 
-  always @(*) begin
+  always @(*) begin : fine_gather
+    integer counter;
+    integer entry;
     fine_bytes_next  = fine_bytes_reg;
     fine_luma_next   = fine_luma_reg;
     fine_chroma_next = fine_chroma_reg;

@@ -200,9 +200,8 @@ module rsl_rcount #(
 
   // Carry the beat flags and the pass scales alongside
   reg [LANES-1:0] in_dc;
-  integer lane;
-  integer stage;
-  always @(*) begin
+  always @(*) begin : dc_lanes
+    integer lane;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       in_dc[lane] = ~|in_pos_reg[SCAN_POS_W*(lane/2)+:SCAN_POS_W];
     end
@@ -216,7 +215,8 @@ module rsl_rcount #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : side_stages
+    integer stage;
     if (in_valid_reg) begin
       side_dc_reg[0]          <= in_dc;
       side_chroma_reg[0]      <= in_chroma_reg;
@@ -256,8 +256,8 @@ module rsl_rcount #(
     end
   endgenerate
 
-  integer counter;
-  always @(posedge clk) begin
+  always @(posedge clk) begin : pass_recip
+    integer counter;
     if (side_valid_reg[QPRE_STAGES-2] && side_slice_first_reg[QPRE_STAGES-2]) begin
       recip_reg <= recip;
       for (counter = 0; counter < NUM_COUNTERS; counter = counter + 1) begin
@@ -271,7 +271,8 @@ module rsl_rcount #(
   reg [NUM_COUNTERS-1:0] active_next;
   reg head_used;
   reg pass_used;
-  always @(*) begin
+  always @(*) begin : gate_drain
+    integer counter;
     for (counter = 0; counter < NUM_COUNTERS; counter = counter + 1) begin
       head_used = record_valid && |record_data[SCALE_W*counter+:SCALE_W];
       pass_used = |pass_scale_reg[SCALE_W*counter+:SCALE_W];
@@ -336,7 +337,8 @@ module rsl_rcount #(
 
   // Keep each pass's slice information until its counts arrive
   reg [NUM_COUNTERS-1:0] pass_used_flags;
-  always @(*) begin
+  always @(*) begin : used_flags
+    integer counter;
     for (counter = 0; counter < NUM_COUNTERS; counter = counter + 1) begin
       pass_used_flags[counter] = |pass_scale_reg[SCALE_W*counter+:SCALE_W];
     end
@@ -371,7 +373,8 @@ module rsl_rcount #(
 
   // Assemble the size record, zero for unused counters
   reg [SIZES_W-1:0] sizes;
-  always @(*) begin
+  always @(*) begin : size_fields
+    integer counter;
     for (counter = 0; counter < NUM_COUNTERS; counter = counter + 1) begin
       if (meta_data[counter]) begin
         sizes[SIZE_W*counter+:SIZE_W] = {

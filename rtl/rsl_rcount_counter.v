@@ -160,8 +160,8 @@ module rsl_rcount_counter (
 
   // Sum the beat
   reg [BEAT_BITS_W-1:0] sum_next;
-  integer lane;
-  always @(*) begin
+  always @(*) begin : beat_sum
+    integer lane;
     sum_next = {BEAT_BITS_W{1'b0}};
     for (lane = 0; lane < LANE_N; lane = lane + 1) begin
       sum_next = sum_next + {{(BEAT_BITS_W - CODE_LEN_W) {1'b0}},

@@ -76,9 +76,9 @@ module rsl_tokenize (
   reg [VALUE_W-1:0] dc_value;
   reg [LANE_N-1:0] restart;
   reg [LANE_BITS-1:0] last_restart;
-  integer lane;
-  integer earlier;
-  always @(*) begin
+  always @(*) begin : classify
+    integer lane;
+    integer earlier;
     dc_next = s_dc;
     nonzero_next = {LANE_N{1'b0}};
     neg_next = {LANE_N{1'b0}};
@@ -178,7 +178,8 @@ module rsl_tokenize (
   /* verilator lint_off UNUSEDSIGNAL */
   reg [31:0] lane_index;
   /* verilator lint_on UNUSEDSIGNAL */
-  always @(*) begin
+  always @(*) begin : form_tokens
+    integer lane;
     token_next = {LANE_N * TOKEN_W{1'b0}};
     token = {TOKEN_W{1'b0}};
     run = {TOKEN_RUN_W{1'b0}};

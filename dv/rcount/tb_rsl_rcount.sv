@@ -86,6 +86,7 @@ module tb_rsl_rcount #(
   int                                flush_passes;
   longint                            cycle;
   bit                                drop_traffic;
+  int                                epoch;
   logic                              s_scale_ready_sampled;
   logic                              s_scan_ready_sampled;
   int unsigned                       rng;
@@ -210,6 +211,7 @@ module tb_rsl_rcount #(
     logic [79:0] tag;
     logic [8*32-1:0] data;
     int beats;
+    int pass_epoch;
     s_scan_valid = 1'b0;
     s_scan_data  = '0;
     s_scan_tag   = '0;
@@ -218,16 +220,18 @@ module tb_rsl_rcount #(
       #1;
       if (beat_queue.size() == 0 || drop_traffic) continue;
       pass = beat_queue[0];
-      for (int component = 0; component < 2 && !drop_traffic; component++) begin
+      pass_epoch = epoch;
+      for (int component = 0; component < 2 && epoch == pass_epoch; component++) begin
         beats = 4 * (component ? pass.n_c : pass.n_y);
-        for (int beat = 0; beat < beats && !drop_traffic; beat++) begin
+        for (int beat = 0; beat < beats && epoch == pass_epoch; beat++) begin
           while (chance(
               gap_percent
-          ) && !drop_traffic) begin
+          ) && epoch == pass_epoch) begin
             s_scan_valid = 1'b0;
             @(posedge clk);
             #1;
           end
+          if (epoch != pass_epoch) break;
           beat_tag(pass, component, beat, beats, tag, data);
           s_scan_tag   = tag;
           s_scan_data  = data;
@@ -235,11 +239,13 @@ module tb_rsl_rcount #(
           do begin
             @(posedge clk);
             #1;
-          end while (!s_scan_ready_sampled && !drop_traffic);
+          end while (!s_scan_ready_sampled && epoch == pass_epoch);
           s_scan_valid = 1'b0;
+          if (epoch != pass_epoch) break;
         end
       end
-      if (!drop_traffic) void'(beat_queue.pop_front());
+      if (epoch == pass_epoch) void'(beat_queue.pop_front());
+      else s_scan_valid = 1'b0;
     end
   end
 
@@ -383,6 +389,7 @@ module tb_rsl_rcount #(
     @(posedge clk);
     #1;
     drop_traffic = 1'b1;
+    epoch++;
     if (use_reset) rst = 1'b1;
     else flush = 1'b1;
     @(posedge clk);
@@ -415,6 +422,7 @@ module tb_rsl_rcount #(
     rst = 1'b1;
     flush = 1'b0;
     drop_traffic = 1'b0;
+    epoch = 0;
     gate_mode = 0;
     gap_percent = 0;
     stall_percent = 0;
