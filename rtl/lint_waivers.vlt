@@ -3,11 +3,27 @@
 // The enable latch is the clock gate itself, open while clk is low.
 lint_off -rule LATCH -file "*rtl/rsl_clkgate.v"
 
-// Shared constants are included whole, and each module uses only some of them.
-lint_off -rule UNUSEDPARAM -file "*rtl/rsl_defs.vh"
+// Shared constants are included whole into every module that needs some of them. A file
+// pattern on the header is not honoured once it is included more than once, so the rule is
+// off everywhere.
+lint_off -rule UNUSEDPARAM
 
 // AXI4-Lite protection is ignored because every access is allowed.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_csr.v" -match "*'s_axil_a?prot'*"
 
 // Registers are whole words, so the byte offset within a word is ignored.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_csr.v" -match "*'s_axil_a?addr'?1:0?*"
+
+// The pack's slice number and the coder's slice tag are compared by the bound checker only.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_pack.v" -match "*'s_word_slice'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_pack.v" -match "*'slice_reg'*"
+
+// Only bit 1 of BRESP tells an error apart, and the write master uses one ID.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_pack_wr.v" -match "*'m_axi_bresp'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_pack_wr.v" -match "*'m_axi_bid'*"
+
+// Room in the write master's FIFOs is reserved before the AW is loaded, so their own flags are unused.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_pack_wr.v" -match "*'bank_level'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_pack_wr.v" -match "*'single_level'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_pack_wr.v" -match "*'wsingle_s_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_pack_wr.v" -match "*'order_s_ready'*"

@@ -114,7 +114,7 @@ module rsl_pack #(
   wire                chunk_take;
   wire [  BEAT_W-1:0] chunk_masked;
   wire [2*BEAT_W-1:0] merged;
-  wire [         6:0] merged_fill;
+  wire [         5:0] merged_fill;
   wire                merged_full;
 
   // Writer interface
@@ -213,7 +213,7 @@ module rsl_pack #(
   assign chunk_take = chunk_valid && beat_ready;
   assign chunk_masked = chunk_data & ({BEAT_W{1'b1}} >> {(6'd32 - chunk_bytes), 3'b000});
   assign merged = {{BEAT_W{1'b0}}, window_reg} | ({{BEAT_W{1'b0}}, chunk_masked} << {fill_reg, 3'b000});
-  assign merged_fill = {2'd0, fill_reg} + {1'b0, chunk_bytes};
+  assign merged_fill = {1'b0, fill_reg} + chunk_bytes;
   assign merged_full = merged_fill[5];
 
   // Emit a full beat when the window overflows, or the partial last beat
