@@ -251,7 +251,7 @@ bound checkers assert the handshakes, exclusive ownership, the stage order,
 that every group passes every stage once and in order, eight RAMs per access,
 and the FIFO limits.
 
-.. list-table:: Beats per clock, every reader ready, 192 macroblocks
+.. list-table:: Beats per clock at every port, every reader ready, 192 macroblocks
    :header-rows: 1
 
    * - Build
@@ -262,3 +262,12 @@ and the FIFO limits.
      - 0.9919
      - 0.9946
      - 0.9697 and 0.9796
+
+With NUM_COUNTERS = 4 the coarse and fine ports run at 1.0000 beats per clock
+and the input at half that rate, because every slice is read twice.
+
+``make synth-unit UNIT=rsl_sbuf`` synthesizes the default build for ASAP7 and
+times it at the slow corner. It gives 66,304 cells with 8,543 flops, 48
+fakeram7_256x32 and 4 fakeram7_64x256 macros, and a worst slack of +868 ps
+(+1,933 ps from register to register). The unit has not been placed and
+routed.
