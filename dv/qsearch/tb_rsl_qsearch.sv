@@ -375,7 +375,8 @@ module tb_rsl_qsearch #(
   end
 
   // Run one frame, or drop it part way with a flush or reset
-  task automatic run_frame(int mode, int slices, int target_scale, int stop_after);
+  task automatic run_frame(int mode, int slices, int target_scale, int stop_after,
+                           bit at_once = 1'b0);
     int data_offset;
     int target;
     int waited;
@@ -384,8 +385,10 @@ module tb_rsl_qsearch #(
     if (target_scale == 0) target = data_offset + pick(0, slices);
     tb_rate_setup(mode, pick(1, 1 << 30), slices, target, data_offset);
     frame_slices = slices;
-    @(posedge clk);
-    #1;
+    if (!at_once) begin
+      @(posedge clk);
+      #1;
+    end
     cfg_target = target;
     cfg_data_offset = data_offset;
     cfg_num_slices = 18'(slices);
@@ -472,7 +475,8 @@ module tb_rsl_qsearch #(
     // Flush or reset part way, then a whole frame
     for (int frame = 0; frame < 8; frame++) begin
       run_frame(pick(0, 5), pick(10, 60), pick(8, 56), pick(0, 9));
-      run_frame(pick(0, 5), pick(2, 40), pick(8, 56), -1);
+      // Start the next frame in the first cycle after the reset or flush
+      run_frame(pick(0, 5), pick(2, 40), pick(8, 56), -1, 1'b1);
     end
     $display("interrupted frames: %0d checks, %0d failures", checks, failures);
 
