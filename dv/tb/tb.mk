@@ -1,0 +1,63 @@
+# Top-level testbench
+
+BUILD ?= build
+JOBS ?= 2
+VERILATOR ?= verilator
+RTL_LIST ?= rtl/rsl_venc.f
+MACRO_LIST ?= rtl/macros.f
+CHECKER_FILES ?= $(wildcard dv/checkers/*.sv)
+SIM_FLAGS ?= --binary --timing --assert -j $(JOBS) --x-initial unique --x-assign unique \
+	-Wno-fatal -Wno-lint -Wno-style -Irtl
+SIM_RUN_FLAGS ?= +verilator+rand+reset+2 +verilator+seed+1
+
+TB_DIR := $(BUILD)/tb
+TB_BIN := $(TB_DIR)/obj/Vtb_rsl_venc
+TB_CLIPS := $(BUILD)/clips
+TB_VROOT := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
+TB_CFLAGS := -O2 -std=c99 -fPIC -Wall -Idv/model -I$(TB_VROOT)/include/vltstd
+TB_MODEL_LIB = $(MODEL_LIB)
+TB_DPI_OBJ := $(TB_DIR)/tb_dpi.o
+TB_SV := dv/tb/tb_ctl_if.sv dv/tb/tb_axil_if.sv dv/tb/tb_pkg.sv dv/tb/tb_axi_rd_mem.sv \
+	dv/tb/tb_axi_wr_mem.sv dv/tb/tb_rsl_venc.sv
+TB_DEPS := $(TB_SV) $(wildcard dv/tb/*.svh) $(CHECKER_FILES) $(RTL_LIST) $(MACRO_LIST) \
+	$(shell cat $(RTL_LIST) $(MACRO_LIST) 2>/dev/null) rtl/rsl_defs.vh
+# The reference model library comes from the model's own fragment
+ifndef MODEL_LIB
+include dv/model/model.mk
+endif
+
+TB_CI_CLIPS := 128x64 256x48 66x32
+TB_LONG_CLIPS := 1920x1080:testsrc2,mandelbrot 8192x4320:testsrc2
+
+.PHONY: test-top test-top-long test-tb tb-build tb-clips tb-clips-long
+
+test-tb: test-top
+
+test-top: tb-build tb-clips
+	@echo "test-top: top-level tests"
+	dv/tb/run_tests.sh $(TB_BIN) ci $(TB_DIR)/logs $(SIM_RUN_FLAGS) +clipdir=$(TB_CLIPS)
+
+test-top-long: tb-build tb-clips tb-clips-long
+	@echo "test-top-long: top-level tests with large frames"
+	dv/tb/run_tests.sh $(TB_BIN) long $(TB_DIR)/logs-long $(SIM_RUN_FLAGS) +clipdir=$(TB_CLIPS)
+
+tb-build: $(TB_BIN)
+
+tb-clips:
+	tests/clips.sh $(TB_CLIPS) $(TB_CI_CLIPS)
+
+tb-clips-long:
+	tests/clips.sh $(TB_CLIPS) $(TB_LONG_CLIPS)
+
+$(TB_DPI_OBJ): dv/tb/tb_dpi.c dv/model/rsl_model.h
+	@mkdir -p $(dir $@)
+	$(CC) $(TB_CFLAGS) -c $< -o $@
+
+$(TB_BIN): $(TB_DEPS) $(TB_DPI_OBJ) $(TB_MODEL_LIB)
+	@mkdir -p $(TB_DIR)
+	$(VERILATOR) $(SIM_FLAGS) -Idv/tb --top-module tb_rsl_venc \
+		-f $(RTL_LIST) -f $(MACRO_LIST) $(CHECKER_FILES) $(TB_SV) \
+		$(abspath $(TB_DPI_OBJ)) $(abspath $(TB_MODEL_LIB)) -LDFLAGS -lm \
+		-Mdir $(TB_DIR)/obj -o Vtb_rsl_venc > $(TB_DIR)/build.log 2>&1 || \
+		{ tail -n 40 $(TB_DIR)/build.log; exit 1; }
+	@grep -c '%Warning' $(TB_DIR)/build.log | xargs echo "tb: build warnings:"

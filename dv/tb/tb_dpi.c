@@ -1,0 +1,667 @@
+/* Top-level testbench memory and model glue */
+
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "svdpi.h"
+#include "rsl_model.h"
+
+#define PAGE_BITS 16
+#define PAGE_BYTES (1u << PAGE_BITS)
+#define PAGE_BUCKETS 4096
+#define MAX_JOBS 64
+#define MAX_REPORTS 8
+
+/* Sparse byte memory */
+
+typedef struct page {
+  uint64_t number;
+  struct page *next;
+  uint8_t bytes[PAGE_BYTES];
+} page;
+
+static page *page_table[PAGE_BUCKETS];
+static page *page_last;
+
+/* Fill never-written memory with a pattern that depends on the address, so
+   a read outside the picture gives data that is unlikely to match. */
+static uint8_t unwritten_byte(uint64_t address) {
+  uint64_t h = address * 0x9E3779B97F4A7C15ull;
+  return (uint8_t)(h >> 56);
+}
+
+static page *page_get(uint64_t address, int create) {
+  uint64_t number = address >> PAGE_BITS;
+  page *p;
+  uint32_t bucket;
+  uint32_t i;
+
+  if (page_last && page_last->number == number) return page_last;
+  bucket = (uint32_t)(number * 2654435761u) % PAGE_BUCKETS;
+  for (p = page_table[bucket]; p; p = p->next) {
+    if (p->number == number) {
+      page_last = p;
+      return p;
+    }
+  }
+  if (!create) return NULL;
+  p = (page *)malloc(sizeof(page));
+  if (!p) {
+    fprintf(stderr, "tb: out of memory for page 0x%llx\n", (unsigned long long)number);
+    exit(2);
+  }
+  p->number = number;
+  for (i = 0; i < PAGE_BYTES; i++) p->bytes[i] = unwritten_byte((number << PAGE_BITS) + i);
+  p->next = page_table[bucket];
+  page_table[bucket] = p;
+  page_last = p;
+  return p;
+}
+
+static uint8_t mem_get(uint64_t address) {
+  page *p = page_get(address, 0);
+  if (!p) return unwritten_byte(address);
+  return p->bytes[address & (PAGE_BYTES - 1)];
+}
+
+static void mem_set(uint64_t address, uint8_t value) {
+  page_get(address, 1)->bytes[address & (PAGE_BYTES - 1)] = value;
+}
+
+/* Writable regions and the write log */
+
+typedef struct {
+  uint64_t low, high; /* [low, high) */
+  int job;
+} region;
+
+static region regions[2 * MAX_JOBS];
+static int region_count;
+static uint64_t bytes_written;
+static uint64_t outside_bytes;
+static int outside_reports;
+
+static int address_writable(uint64_t address) {
+  int i;
+  for (i = 0; i < region_count; i++) {
+    if (address >= regions[i].low && address < regions[i].high) return 1;
+  }
+  return 0;
+}
+
+static void region_add(uint64_t low, uint64_t bytes, int job) {
+  if (region_count >= 2 * MAX_JOBS) {
+    fprintf(stderr, "tb: too many writable regions\n");
+    exit(2);
+  }
+  regions[region_count].low = low;
+  regions[region_count].high = low + bytes;
+  regions[region_count].job = job;
+  region_count++;
+}
+
+static void region_remove_job(int job) {
+  int i, j = 0;
+  for (i = 0; i < region_count; i++) {
+    if (regions[i].job != job) regions[j++] = regions[i];
+  }
+  region_count = j;
+}
+
+/* Frame jobs */
+
+typedef struct {
+  int used;
+  rsl_params params;
+  rsl_geometry geometry;
+  uint64_t plane_addr[3];
+  uint32_t stride[3]; /* bytes */
+  int plane_width[3];
+  uint16_t *plane[3];
+  uint64_t out_addr;
+  uint64_t index_addr;
+  int have_buffers;
+  int submitted;
+} tb_job;
+
+static tb_job jobs[MAX_JOBS];
+static uint64_t next_address = 0x00FFFFC000ull;
+static uint32_t rng_state = 1;
+static int build_max_width = 8192;
+static int build_max_slice_mbs = 8;
+static int smaller_fit_stat = 1;
+
+/* Middle-rate fill, summed over the run */
+static double fill_sum;
+static uint32_t fill_slices;
+static uint32_t fill_left_out;
+
+static uint32_t rng_next(void) {
+  rng_state ^= rng_state << 13;
+  rng_state ^= rng_state >> 17;
+  rng_state ^= rng_state << 5;
+  return rng_state;
+}
+
+static uint64_t allocate(uint64_t bytes) {
+  uint64_t address;
+  next_address += 32u * (rng_next() % 128u);
+  address = next_address;
+  next_address = (address + bytes + 31u) & ~31ull;
+  return address;
+}
+
+static tb_job *job_get(int id) {
+  if (id < 0 || id >= MAX_JOBS || !jobs[id].used) {
+    fprintf(stderr, "tb: bad job %d\n", id);
+    exit(2);
+  }
+  return &jobs[id];
+}
+
+void tb_setup(int seed, int max_width, int max_slice_mbs, int stat) {
+  rng_state = 0x2545F491u ^ (uint32_t)seed * 0x9E3779B9u;
+  if (rng_state == 0) rng_state = 1;
+  build_max_width = max_width;
+  build_max_slice_mbs = max_slice_mbs;
+  smaller_fit_stat = stat;
+}
+
+int tb_job_create(int width, int height, int chroma444, int bit_depth, int slice_mbs) {
+  int id, c;
+  tb_job *job;
+
+  for (id = 0; id < MAX_JOBS; id++) {
+    if (!jobs[id].used) break;
+  }
+  if (id == MAX_JOBS) {
+    fprintf(stderr, "tb: too many jobs\n");
+    exit(2);
+  }
+  job = &jobs[id];
+  memset(job, 0, sizeof(*job));
+  job->used = 1;
+  job->params.width = width;
+  job->params.height = height;
+  job->params.chroma444 = chroma444;
+  job->params.bit_depth = bit_depth;
+  job->params.slice_mbs = slice_mbs;
+  for (c = 0; c < 64; c++) {
+    int u = c & 7, v = c >> 3;
+    job->params.matrix_y[c] = (uint8_t)(1 + ((u + v) >> 1));
+    job->params.matrix_c[c] = (uint8_t)(1 + ((u + v) >> 1));
+  }
+  rsl_frame_geometry(width, height, slice_mbs, &job->geometry);
+
+  /* Place planes with padded strides, some lines crossing 4 KB and 4 GB */
+  job->plane_width[0] = width;
+  job->plane_width[1] = chroma444 ? width : (width + 1) / 2;
+  job->plane_width[2] = job->plane_width[1];
+  for (c = 0; c < 3; c++) {
+    uint32_t line = (uint32_t)job->plane_width[c] * 2u;
+    uint32_t pad = 32u * (rng_next() % 3u);
+    uint64_t bytes;
+    if (c == 2) {
+      job->stride[2] = job->stride[1];
+    } else {
+      job->stride[c] = ((line + 31u) & ~31u) + pad;
+    }
+    bytes = (uint64_t)job->stride[c] * (uint64_t)height;
+    job->plane_addr[c] = allocate(bytes);
+    job->plane[c] = (uint16_t *)calloc((size_t)job->plane_width[c] * (size_t)height, 2);
+    if (!job->plane[c]) {
+      fprintf(stderr, "tb: out of memory for a plane\n");
+      exit(2);
+    }
+  }
+  return id;
+}
+
+/* Picture sources */
+
+static int load_clip(tb_job *job, const char *path) {
+  FILE *file = fopen(path, "rb");
+  int c;
+  if (!file) {
+    fprintf(stderr, "tb: clip %s is missing\n", path);
+    return -1;
+  }
+  for (c = 0; c < 3; c++) {
+    size_t count = (size_t)job->plane_width[c] * (size_t)job->params.height;
+    if (fread(job->plane[c], 2, count, file) != count) {
+      fprintf(stderr, "tb: clip %s is too short\n", path);
+      fclose(file);
+      return -1;
+    }
+  }
+  fclose(file);
+  return 0;
+}
+
+static void make_pattern(tb_job *job, const char *kind, uint32_t seed) {
+  int c, x, y;
+  int depth = job->params.bit_depth;
+  uint32_t top = (1u << depth) - 1u;
+  uint32_t saved = rng_state;
+
+  rng_state = seed * 0x2C1B3C6Du + 0x297A2D39u;
+  if (rng_state == 0) rng_state = 1;
+  for (c = 0; c < 3; c++) {
+    int pw = job->plane_width[c];
+    for (y = 0; y < job->params.height; y++) {
+      for (x = 0; x < pw; x++) {
+        uint32_t value;
+        if (!strcmp(kind, "gray")) {
+          value = 1u << (depth - 1);
+        } else if (!strcmp(kind, "noise")) {
+          value = rng_next() & top;
+        } else if (!strcmp(kind, "flatnoise")) {
+          value = (y < job->params.height / 2) ? (1u << (depth - 1)) + 37u : rng_next() & top;
+        } else if (!strcmp(kind, "checker")) {
+          value = ((x ^ y) & 1) ? top : 0;
+        } else if (!strcmp(kind, "ramp")) {
+          value = ((uint32_t)(x * 7 + y * 3 + c * 100)) & top;
+        } else {
+          value = (uint32_t)(((x >> 3) ^ (y >> 2)) * 97u + c * 31u) & top;
+        }
+        job->plane[c][(size_t)y * pw + x] = (uint16_t)value;
+      }
+    }
+  }
+  rng_state = saved;
+}
+
+/* Put the picture in memory with junk in the line padding and the unused
+   high bits of every container, which the format says are ignored. */
+static void store_picture(tb_job *job) {
+  int c, x, y;
+  uint16_t junk_mask = (uint16_t)~((1u << job->params.bit_depth) - 1u);
+  for (c = 0; c < 3; c++) {
+    int pw = job->plane_width[c];
+    for (y = 0; y < job->params.height; y++) {
+      uint64_t line = job->plane_addr[c] + (uint64_t)y * job->stride[c];
+      uint32_t b;
+      for (x = 0; x < pw; x++) {
+        uint16_t v = job->plane[c][(size_t)y * pw + x];
+        v = (uint16_t)(v | (rng_next() & junk_mask));
+        mem_set(line + 2u * x, (uint8_t)v);
+        mem_set(line + 2u * x + 1u, (uint8_t)(v >> 8));
+      }
+      for (b = 2u * pw; b < job->stride[c]; b++) mem_set(line + b, (uint8_t)rng_next());
+    }
+  }
+}
+
+int tb_job_picture(int id, const char *kind, const char *path, int seed) {
+  tb_job *job = job_get(id);
+  if (!strcmp(kind, "clip")) {
+    if (load_clip(job, path)) return -1;
+  } else {
+    make_pattern(job, kind, (uint32_t)seed);
+  }
+  store_picture(job);
+  return 0;
+}
+
+/* Output buffer and index table, poisoned so that unwritten bytes show */
+void tb_job_buffers(int id, int target, int out_size) {
+  tb_job *job = job_get(id);
+  uint64_t i;
+  uint64_t index_bytes = 4ull * job->geometry.num_slices;
+  job->params.target = (uint32_t)target;
+  job->params.out_size = (uint32_t)out_size;
+  job->out_addr = allocate((uint32_t)out_size);
+  job->index_addr = allocate(index_bytes);
+  for (i = 0; i < (uint32_t)out_size; i++) mem_set(job->out_addr + i, 0xA5);
+  for (i = 0; i < index_bytes; i++) mem_set(job->index_addr + i, 0x5A);
+  job->have_buffers = 1;
+}
+
+void tb_job_set_matrix(int id, int chroma, int entry, int value) {
+  tb_job *job = job_get(id);
+  if (chroma) {
+    job->params.matrix_c[entry & 63] = (uint8_t)value;
+  } else {
+    job->params.matrix_y[entry & 63] = (uint8_t)value;
+  }
+}
+
+int tb_job_matrix_word(int id, int chroma, int word) {
+  tb_job *job = job_get(id);
+  const uint8_t *m = chroma ? job->params.matrix_c : job->params.matrix_y;
+  int n = (word & 15) * 4;
+  return (int)((uint32_t)m[n] | (uint32_t)m[n + 1] << 8 | (uint32_t)m[n + 2] << 16 |
+               (uint32_t)m[n + 3] << 24);
+}
+
+long long tb_job_addr(int id, int which) {
+  tb_job *job = job_get(id);
+  switch (which) {
+    case 0:
+    case 1:
+    case 2:
+      return (long long)job->plane_addr[which];
+    case 3:
+      return (long long)job->out_addr;
+    default:
+      return (long long)job->index_addr;
+  }
+}
+
+int tb_job_param(int id, int which) {
+  tb_job *job = job_get(id);
+  switch (which) {
+    case 0:
+      return job->params.width;
+    case 1:
+      return job->params.height;
+    case 2:
+      return job->params.chroma444;
+    case 3:
+      return job->params.bit_depth;
+    case 4:
+      return job->params.slice_mbs;
+    case 5:
+      return (int)job->params.target;
+    default:
+      return (int)job->params.out_size;
+  }
+}
+
+int tb_job_stride(int id, int chroma) { return (int)job_get(id)->stride[chroma ? 1 : 0]; }
+int tb_data_offset(int width, int height, int slice_mbs) {
+  rsl_geometry g;
+  rsl_frame_geometry(width, height, slice_mbs, &g);
+  return (int)g.data_offset;
+}
+
+int tb_num_slices(int width, int height, int slice_mbs) {
+  rsl_geometry g;
+  rsl_frame_geometry(width, height, slice_mbs, &g);
+  return (int)g.num_slices;
+}
+
+int tb_job_data_offset(int id) { return (int)job_get(id)->geometry.data_offset; }
+int tb_job_num_slices(int id) { return (int)job_get(id)->geometry.num_slices; }
+
+int tb_job_blocks(int id) {
+  tb_job *job = job_get(id);
+  int mbs = job->geometry.mb_cols * job->geometry.mb_rows;
+  return mbs * (job->params.chroma444 ? 12 : 8);
+}
+
+/* Bytes the picture spans in memory, for choosing error points */
+int tb_job_read_beats(int id) {
+  tb_job *job = job_get(id);
+  uint64_t bytes = 0;
+  int c;
+  for (c = 0; c < 3; c++) {
+    bytes += (uint64_t)((job->plane_width[c] * 2 + 31) & ~31) * (uint64_t)job->params.height;
+  }
+  return (int)(bytes / 32u);
+}
+
+void tb_job_submitted(int id) {
+  tb_job *job = job_get(id);
+  if (job->have_buffers && !job->submitted) {
+    region_add(job->out_addr, job->params.out_size, id);
+    region_add(job->index_addr, 4ull * job->geometry.num_slices, id);
+  }
+  job->submitted = 1;
+}
+
+void tb_job_free(int id) {
+  tb_job *job = job_get(id);
+  int c;
+  region_remove_job(id);
+  for (c = 0; c < 3; c++) free(job->plane[c]);
+  memset(job, 0, sizeof(*job));
+}
+
+/* Memory ports of the AXI models */
+
+void tb_mem_read(long long address, int bytes, svBitVecVal *data) {
+  int i;
+  for (i = 0; i < bytes / 4; i++) data[i] = 0;
+  for (i = 0; i < bytes; i++) {
+    data[i / 4] |= (svBitVecVal)mem_get((uint64_t)address + (uint64_t)i) << (8 * (i % 4));
+  }
+}
+
+int tb_mem_write(long long address, int bytes, const svBitVecVal *data, const svBitVecVal *strobe) {
+  int i;
+  int outside = 0;
+  for (i = 0; i < bytes; i++) {
+    uint64_t a = (uint64_t)address + (uint64_t)i;
+    if (!((strobe[i / 32] >> (i % 32)) & 1u)) continue;
+    bytes_written++;
+    if (!address_writable(a)) {
+      outside++;
+      outside_bytes++;
+      if (outside_reports < MAX_REPORTS) {
+        outside_reports++;
+        printf("tb: write outside every output buffer and index table at 0x%010llx\n",
+               (unsigned long long)a);
+      }
+    }
+    mem_set(a, (uint8_t)(data[i / 4] >> (8 * (i % 4))));
+  }
+  return outside;
+}
+
+long long tb_mem_outside_bytes(void) { return (long long)outside_bytes; }
+long long tb_mem_bytes_written(void) { return (long long)bytes_written; }
+
+/* Comparison against the reference model */
+
+static void describe_offset(const tb_job *job, const rsl_result *r, uint32_t offset, char *text,
+                            size_t size) {
+  uint32_t j;
+  if (offset < RSL_FRAME_HDR_BYTES) {
+    snprintf(text, size, "frame header byte %u", offset);
+    return;
+  }
+  if (offset < r->data_offset) {
+    uint32_t entry = (offset - RSL_FRAME_HDR_BYTES) / 2;
+    if (entry < r->num_slices) {
+      snprintf(text, size, "slice table entry %u", entry);
+    } else {
+      snprintf(text, size, "slice table padding");
+    }
+    return;
+  }
+  for (j = 0; j < r->num_slices; j++) {
+    if (offset < r->index[j] + r->size[j]) {
+      uint32_t in_slice = offset - r->index[j];
+      const char *part = in_slice < RSL_SLICE_HDR_BYTES ? "header"
+                         : in_slice < RSL_SLICE_HDR_BYTES + r->luma_bytes[j] ? "luma"
+                                                                              : "chroma";
+      snprintf(text, size, "slice %u (scale %u) byte %u, %s", j, r->scale[j], in_slice, part);
+      return;
+    }
+  }
+  (void)job;
+  snprintf(text, size, "past the frame");
+}
+
+static void picture_view(const tb_job *job, rsl_picture *pic) {
+  int c;
+  for (c = 0; c < 3; c++) {
+    pic->plane[c] = job->plane[c];
+    pic->stride[c] = job->plane_width[c];
+  }
+}
+
+/* Expected result code from the model (0, 3 or 5) */
+int tb_job_model_code(int id) {
+  tb_job *job = job_get(id);
+  rsl_picture pic;
+  rsl_result r;
+  int code;
+  picture_view(job, &pic);
+  memset(&r, 0, sizeof(r));
+  code = rsl_encode_ex(&job->params, &pic, build_max_width, build_max_slice_mbs, 0, &r);
+  rsl_result_free(&r);
+  return code;
+}
+
+/* Model frame size with an unbounded buffer, for sizing overflow tests */
+int tb_job_model_bytes(int id) {
+  tb_job *job = job_get(id);
+  rsl_params params = job->params;
+  rsl_picture pic;
+  rsl_result r;
+  uint32_t bytes = 0;
+  picture_view(job, &pic);
+  memset(&r, 0, sizeof(r));
+  params.out_size = 0xFFFFFFFFu;
+  if (rsl_encode_ex(&params, &pic, build_max_width, build_max_slice_mbs, 0, &r) == RSL_OK) {
+    bytes = r.frame_bytes;
+  }
+  rsl_result_free(&r);
+  return (int)bytes;
+}
+
+static void report_fill(const tb_job *job, const rsl_result *r, int middle_rate) {
+  double sum = 0.0;
+  uint32_t counted = 0, left_out = 0, overruns = 0, j;
+  for (j = 0; j < r->num_slices; j++) {
+    if (r->size[j] > r->budget[j]) overruns++;
+    if (r->budget[j] > 0 && r->scale[j] > 1) {
+      double f = (double)r->size[j] / (double)r->budget[j];
+      sum += f < 1.0 ? f : 1.0;
+      counted++;
+    } else {
+      left_out++;
+    }
+  }
+  if (counted) {
+    printf("  model: mean slice fill %.2f%% over %u slices (%u left out), %u over budget\n",
+           100.0 * sum / counted, counted, left_out, overruns);
+  } else {
+    printf("  model: no slice counts towards the fill (%u left out), %u over budget\n", left_out,
+           overruns);
+  }
+  if (smaller_fit_stat && r->smaller_fit_valid) {
+    printf("  model: a smaller scale also fits in %u of %u slices\n", r->smaller_fit,
+           r->num_slices);
+  }
+  if (middle_rate) {
+    fill_sum += sum;
+    fill_slices += counted;
+    fill_left_out += left_out;
+  }
+  (void)job;
+}
+
+/* Slices above budget in the model's run, for the rate tests */
+static uint32_t last_overruns;
+static uint32_t last_frame_bytes;
+int tb_last_overruns(void) { return (int)last_overruns; }
+int tb_last_frame_bytes(void) { return (int)last_frame_bytes; }
+
+/*
+ * Check one descriptor's outcome. expect_code < 0 takes the code from the
+ * model and compares the frame and index table on code 0. Returns the
+ * number of failed checks.
+ */
+int tb_job_check(int id, int tag, int result, int result_bytes, int expect_code, int middle_rate) {
+  tb_job *job = job_get(id);
+  rsl_picture pic;
+  rsl_result r;
+  int failures = 0;
+  int code = result & 15;
+  int index_valid = (result >> 4) & 1;
+  int seen_tag = (result >> 16) & 0xFFFF;
+  int model_code;
+  uint32_t i;
+
+  picture_view(job, &pic);
+  memset(&r, 0, sizeof(r));
+  model_code = rsl_encode_ex(&job->params, &pic, build_max_width, build_max_slice_mbs,
+                             smaller_fit_stat && expect_code < 0, &r);
+  last_overruns = 0;
+  last_frame_bytes = r.frame_bytes;
+  if (model_code == RSL_OK || model_code == RSL_OVERFLOW) {
+    for (i = 0; i < r.num_slices; i++) {
+      if ((int64_t)r.size[i] > r.budget[i]) last_overruns++;
+    }
+  }
+  if (expect_code < 0) expect_code = model_code;
+
+  if (seen_tag != (tag & 0xFFFF)) {
+    printf("  FAIL result tag: expected 0x%04x, seen 0x%04x\n", tag & 0xFFFF, seen_tag);
+    failures++;
+  }
+  if (code != expect_code) {
+    printf("  FAIL result code: expected %d, seen %d (result word 0x%08x)\n", expect_code, code,
+           (uint32_t)result);
+    failures++;
+  }
+  if (index_valid != (expect_code == 0)) {
+    printf("  FAIL index-valid bit: expected %d, seen %d\n", expect_code == 0, index_valid);
+    failures++;
+  }
+  if (expect_code != 0 && result_bytes != 0) {
+    printf("  FAIL RESULT_BYTES: expected 0 for code %d, seen %u\n", expect_code,
+           (uint32_t)result_bytes);
+    failures++;
+  }
+
+  if (expect_code == 0 && model_code == RSL_OK && code == 0) {
+    uint32_t mismatches = 0, first = 0;
+    if ((uint32_t)result_bytes != r.frame_bytes) {
+      printf("  FAIL RESULT_BYTES: expected %u, seen %u\n", r.frame_bytes, (uint32_t)result_bytes);
+      failures++;
+    }
+    for (i = 0; i < r.frame_bytes; i++) {
+      if (mem_get(job->out_addr + i) != r.frame[i]) {
+        if (!mismatches) first = i;
+        mismatches++;
+      }
+    }
+    if (mismatches) {
+      char where[96];
+      describe_offset(job, &r, first, where, sizeof(where));
+      printf("  FAIL frame: %u of %u bytes differ, first at 0x%x (%s): expected 0x%02x, seen 0x%02x\n",
+             mismatches, r.frame_bytes, first, where, r.frame[first],
+             mem_get(job->out_addr + first));
+      failures++;
+    }
+    mismatches = 0;
+    for (i = 0; i < r.num_slices; i++) {
+      uint64_t a = job->index_addr + 4ull * i;
+      uint32_t seen = (uint32_t)mem_get(a) | (uint32_t)mem_get(a + 1) << 8 |
+                      (uint32_t)mem_get(a + 2) << 16 | (uint32_t)mem_get(a + 3) << 24;
+      if (seen != r.index[i]) {
+        if (!mismatches) {
+          printf("  FAIL index table entry %u: expected 0x%08x, seen 0x%08x\n", i, r.index[i], seen);
+        }
+        mismatches++;
+      }
+    }
+    if (mismatches) {
+      printf("  FAIL index table: %u of %u entries differ\n", mismatches, r.num_slices);
+      failures++;
+    }
+    printf("  frame: %u bytes for a target of %u (%.1f%%), %u slices\n", r.frame_bytes,
+           job->params.target, 100.0 * r.frame_bytes / (job->params.target ? job->params.target : 1),
+           r.num_slices);
+    report_fill(job, &r, middle_rate);
+  } else if (expect_code == 0 && model_code == RSL_OVERFLOW) {
+    printf("  model: overflow after %u of %u slices\n", r.slices_fit, r.num_slices);
+  }
+
+  rsl_result_free(&r);
+  return failures;
+}
+
+/* Summary of the middle-rate fill over the run */
+void tb_fill_summary(void) {
+  if (fill_slices) {
+    printf("mean slice fill at the middle rate: %.2f%% over %u slices (%u left out)\n",
+           100.0 * fill_sum / fill_slices, fill_slices, fill_left_out);
+  }
+}

@@ -1,0 +1,100 @@
+// Top-level testbench package
+
+package tb_pkg;
+
+  // Memory and model glue in C
+  import "DPI-C" function void tb_setup(
+    input int seed,
+    input int max_width,
+    input int max_slice_mbs,
+    input int stat
+  );
+  import "DPI-C" function int tb_job_create(
+    input int width,
+    input int height,
+    input int chroma444,
+    input int bit_depth,
+    input int slice_mbs
+  );
+  import "DPI-C" function int tb_job_picture(
+    input int id,
+    input string kind,
+    input string path,
+    input int seed
+  );
+  import "DPI-C" function void tb_job_buffers(
+    input int id,
+    input int target,
+    input int out_size
+  );
+  import "DPI-C" function void tb_job_set_matrix(
+    input int id,
+    input int chroma,
+    input int entry,
+    input int value
+  );
+  import "DPI-C" function int tb_job_matrix_word(
+    input int id,
+    input int chroma,
+    input int word
+  );
+  import "DPI-C" function longint tb_job_addr(
+    input int id,
+    input int which
+  );
+  import "DPI-C" function int tb_job_stride(
+    input int id,
+    input int chroma
+  );
+  import "DPI-C" function int tb_job_param(
+    input int id,
+    input int which
+  );
+  import "DPI-C" function int tb_data_offset(
+    input int width,
+    input int height,
+    input int slice_mbs
+  );
+  import "DPI-C" function int tb_num_slices(
+    input int width,
+    input int height,
+    input int slice_mbs
+  );
+  import "DPI-C" function int tb_job_data_offset(input int id);
+  import "DPI-C" function int tb_job_num_slices(input int id);
+  import "DPI-C" function int tb_job_blocks(input int id);
+  import "DPI-C" function int tb_job_read_beats(input int id);
+  import "DPI-C" function int tb_job_model_code(input int id);
+  import "DPI-C" function int tb_job_model_bytes(input int id);
+  import "DPI-C" function void tb_job_submitted(input int id);
+  import "DPI-C" function void tb_job_free(input int id);
+  import "DPI-C" function int tb_job_check(
+    input int id,
+    input int tag,
+    input int result,
+    input int result_bytes,
+    input int expect_code,
+    input int middle_rate
+  );
+  import "DPI-C" function int tb_last_overruns();
+  import "DPI-C" function int tb_last_frame_bytes();
+  import "DPI-C" function void tb_fill_summary();
+  import "DPI-C" function void tb_mem_read(
+    input longint addr,
+    input int bytes,
+    output bit [255:0] data
+  );
+  import "DPI-C" function int tb_mem_write(
+    input longint addr,
+    input int bytes,
+    input bit [255:0] data,
+    input bit [31:0] strobe
+  );
+  import "DPI-C" function longint tb_mem_outside_bytes();
+  import "DPI-C" function longint tb_mem_bytes_written();
+
+  `include "tb_axil_driver.svh"
+  `include "tb_env.svh"
+  `include "tb_tests.svh"
+
+endpackage
