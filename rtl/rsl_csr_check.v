@@ -40,10 +40,12 @@ module rsl_csr_check #(
   localparam COUNT_W = 2 * MB_W;
   localparam [31:0] HEADER_BYTES = 32'd160;
   localparam [15:0] WIDTH_MIN = MIN_SIZE;
-  localparam [15:0] WIDTH_MAX = MAX_WIDTH;
+  localparam integer MAX_WIDTH_VALUE = MAX_WIDTH;
+  localparam [15:0] WIDTH_MAX = MAX_WIDTH_VALUE[15:0];
   localparam [15:0] HEIGHT_MIN = MIN_SIZE;
   localparam [15:0] HEIGHT_MAX = MAX_HEIGHT;
-  localparam [3:0] SLICE_MAX = MAX_SLICE_MB;
+  localparam integer MAX_SLICE_VALUE = MAX_SLICE_MB;
+  localparam [3:0] SLICE_MAX = MAX_SLICE_VALUE[3:0];
   localparam [1:0] CHROMA_422_CODE = 2'd0;
   localparam [1:0] CHROMA_444_CODE = 2'd1;
   localparam [3:0] DEPTH_10 = 4'd10;

@@ -82,7 +82,7 @@ module rsl_csr_chk (
   assert property (@(posedge clk) disable iff (rst) count <= QUEUE_DEPTH);
   a_pointers :
   assert property (@(posedge clk) disable iff (rst)
-                   count[2:0] == 3'(tail - head + {2'b00, copy_active}));
+                   count[2:0] == tail - head + {2'b00, copy_active});
   a_one_ram_user :
   assert property (@(posedge clk) disable iff (rst) !(copy_active && load_issue));
   a_load_nonempty :
