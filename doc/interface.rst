@@ -9,6 +9,10 @@ write master, and leaves one result word per descriptor in a result FIFO,
 with an interrupt. The frame's bitstream is specified in the Rossland-VENC
 bitstream format document.
 
+Frames run one at a time. When a frame starts, its descriptor is copied
+into shadow registers that every unit reads until the frame's result is
+posted, so you can stage and submit the next descriptors while a frame runs.
+
 Clock, reset and parameters
 ---------------------------
 
@@ -59,23 +63,189 @@ Ports
 .. list-table:: Ports
    :header-rows: 1
 
-   * - Port group
+   * - Port
      - Direction
+     - Width
      - Description
-   * - ``clk``, ``rst``
+   * - ``clk``
      - in
-     - Clock and synchronous reset
-   * - ``s_axil_*``
-     - slave
-     - AXI4-Lite, 12-bit address, 32-bit data
-   * - ``m_axi_ar*``, ``m_axi_r*``
-     - master
-     - AXI4 read, 40-bit address, AXI_DATA_W data, 4-bit ID
-   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
-     - master
-     - AXI4 write, 40-bit address, AXI_DATA_W data, 4-bit ID
+     - 1
+     - Clock, 360 MHz
+   * - ``rst``
+     - in
+     - 1
+     - Synchronous reset, active high
+   * - ``s_axil_awvalid``, ``s_axil_awready``
+     - in, out
+     - 1
+     - AXI4-Lite write address handshake
+   * - ``s_axil_awaddr``
+     - in
+     - 12
+     - Write byte address
+   * - ``s_axil_awprot``
+     - in
+     - 3
+     - Ignored
+   * - ``s_axil_wvalid``, ``s_axil_wready``
+     - in, out
+     - 1
+     - Write data handshake
+   * - ``s_axil_wdata``
+     - in
+     - 32
+     - Write data
+   * - ``s_axil_wstrb``
+     - in
+     - 4
+     - Write byte strobes
+   * - ``s_axil_bvalid``, ``s_axil_bready``
+     - out, in
+     - 1
+     - Write response handshake
+   * - ``s_axil_bresp``
+     - out
+     - 2
+     - Always OKAY
+   * - ``s_axil_arvalid``, ``s_axil_arready``
+     - in, out
+     - 1
+     - Read address handshake
+   * - ``s_axil_araddr``
+     - in
+     - 12
+     - Read byte address
+   * - ``s_axil_arprot``
+     - in
+     - 3
+     - Ignored
+   * - ``s_axil_rvalid``, ``s_axil_rready``
+     - out, in
+     - 1
+     - Read data handshake
+   * - ``s_axil_rdata``
+     - out
+     - 32
+     - Read data
+   * - ``s_axil_rresp``
+     - out
+     - 2
+     - Always OKAY
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - out, in
+     - 1
+     - AXI4 read address handshake
+   * - ``m_axi_araddr``
+     - out
+     - 40
+     - Read byte address
+   * - ``m_axi_arlen``
+     - out
+     - 8
+     - Beats minus one, at most 15
+   * - ``m_axi_arsize``
+     - out
+     - 3
+     - log2(AXI_DATA_W/8)
+   * - ``m_axi_arburst``
+     - out
+     - 2
+     - INCR (01)
+   * - ``m_axi_arid``
+     - out
+     - 4
+     - Always 0
+   * - ``m_axi_arcache``
+     - out
+     - 4
+     - 0011
+   * - ``m_axi_arprot``
+     - out
+     - 3
+     - 000
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
+     - 1
+     - Read data handshake
+   * - ``m_axi_rdata``
+     - in
+     - AXI_DATA_W
+     - Read data
+   * - ``m_axi_rresp``
+     - in
+     - 2
+     - Read response
+   * - ``m_axi_rlast``
+     - in
+     - 1
+     - Last beat of a burst
+   * - ``m_axi_rid``
+     - in
+     - 4
+     - Ignored, responses return in order
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
+     - 1
+     - AXI4 write address handshake
+   * - ``m_axi_awaddr``
+     - out
+     - 40
+     - Write byte address
+   * - ``m_axi_awlen``
+     - out
+     - 8
+     - Beats minus one, at most 15
+   * - ``m_axi_awsize``
+     - out
+     - 3
+     - log2(AXI_DATA_W/8)
+   * - ``m_axi_awburst``
+     - out
+     - 2
+     - INCR (01)
+   * - ``m_axi_awid``
+     - out
+     - 4
+     - Always 0
+   * - ``m_axi_awcache``
+     - out
+     - 4
+     - 0011
+   * - ``m_axi_awprot``
+     - out
+     - 3
+     - 000
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - out, in
+     - 1
+     - Write data handshake
+   * - ``m_axi_wdata``
+     - out
+     - AXI_DATA_W
+     - Write data
+   * - ``m_axi_wstrb``
+     - out
+     - AXI_DATA_W/8
+     - Write byte strobes
+   * - ``m_axi_wlast``
+     - out
+     - 1
+     - Last beat of a burst
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - in, out
+     - 1
+     - Write response handshake
+   * - ``m_axi_bresp``
+     - in
+     - 2
+     - Write response
+   * - ``m_axi_bid``
+     - in
+     - 4
+     - Ignored, responses return in order
    * - ``irq``
      - out
+     - 1
      - Level interrupt, high while any enabled interrupt status bit is set
 
 AXI behaviour
@@ -97,12 +267,32 @@ write address is followed by all its W beats (beats whose data were dropped
 have WSTRB zero) and every B response is collected before the result word is
 posted.
 
-The AXI4-Lite slave accepts one write and one read at a time. It takes AW and
-W in the same cycle or in either order, and answers OKAY for every access,
-also for unmapped addresses, which read as zero.
+AXI4-Lite slave
+~~~~~~~~~~~~~~~
+
+The slave holds one write address and one write data beat. It takes AW and W
+in the same cycle or in either order, and the write takes effect once both
+are held and the previous write response has been accepted. BVALID rises in
+the next cycle. A submit copies the staging registers into the queue over six
+cycles, and the next write waits until the copy is done, so you can rewrite
+the staging registers as soon as the submit's response arrives.
+
+The slave takes one read at a time and answers it with RVALID three cycles
+after the AR handshake. Reads have no side effects. Every access is answered
+OKAY, also at an unmapped address, which reads as zero and ignores writes.
+The low two address bits and AxPROT are ignored.
+
+Byte strobes apply to every read-write register, so a write changes only the
+bytes whose WSTRB bit is set. CONTROL, IRQ_STATUS, IRQ_ENABLE and ERROR take
+their bits from byte 0 and ignore a write without WSTRB bit 0. SUBMIT and
+RESULT_POP act on a write with any strobe bit set. A write with WSTRB zero
+changes nothing.
 
 Register map
 ------------
+
+Every register is 32 bits wide. Bits not listed read as zero and ignore
+writes. Every register resets to zero, except ID and the idle bit of STATUS.
 
 .. list-table:: Registers
    :header-rows: 1
@@ -118,8 +308,7 @@ Register map
    * - 0x004
      - STATUS
      - RO
-     - Bit 0 idle, bit 1 busy, bit 2 queue full, bit 3 result valid, bits 11:8
-       queued descriptors, bits 15:12 results waiting
+     - Block state, see below
    * - 0x008
      - CONTROL
      - RW
@@ -147,7 +336,7 @@ Register map
    * - 0x024
      - RESULT_BYTES
      - RO
-     - Frame bytes of the head result
+     - Frame bytes of the head result (zero when empty)
    * - 0x028
      - RESULT_POP
      - WO
@@ -169,8 +358,66 @@ Register map
      - RO
      - Enabled cycles of clock region r since reset
 
+.. list-table:: STATUS
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - idle
+     - No frame is active and no descriptor is being started, so the block
+       issues no AXI traffic
+   * - 1
+     - busy
+     - A frame is active, from its start until its result is pushed
+   * - 2
+     - queue full
+     - Eight descriptors are queued
+   * - 3
+     - result valid
+     - The result FIFO holds at least one result
+   * - 11:8
+     - queued
+     - Descriptors in the queue, 0 to 8, not counting the active frame
+   * - 15:12
+     - results
+     - Results in the result FIFO, 0 to 8
+
+Entry ``w[v][u]`` of a matrix (entry ``8v + u`` in the order of the bitstream
+format's frame header) is byte ``(8v + u) mod 4`` of word ``(8v + u) / 4``.
+
+The ACTIVITY counters count the cycles in which each clock region's enable
+was high. They wrap at 2^32 and are cleared only by reset. Offsets past the
+last region read as zero.
+
+.. list-table:: Clock regions (N is NUM_COUNTERS)
+   :header-rows: 1
+
+   * - r
+     - Region
+   * - 0
+     - Fetch
+   * - 1, 2
+     - DCT lanes 0 and 1
+   * - 3
+     - Slice buffers
+   * - 4 to 3 + N
+     - Coarse counters 0 to N-1
+   * - 4 + N to 3 + 2N
+     - Fine counters 0 to N-1
+   * - 4 + 2N
+     - Quantizer
+   * - 5 + 2N
+     - Entropy coder
+   * - 6 + 2N
+     - Pack and write master
+
 Descriptor
 ----------
+
+The staging registers keep their values after a submit, so for the next
+descriptor you need to write only the fields that change.
 
 .. list-table:: Descriptor staging registers
    :header-rows: 1
@@ -180,28 +427,28 @@ Descriptor
      - Description
    * - 0x100, 0x104
      - Y_ADDR
-     - Luma plane address, low word then bits 39:32
+     - Luma plane address, bits 31:0 then bits 39:32 in bits 7:0
    * - 0x108, 0x10C
      - CB_ADDR
-     - Cb plane address
+     - Cb plane address, same layout
    * - 0x110, 0x114
      - CR_ADDR
-     - Cr plane address
+     - Cr plane address, same layout
    * - 0x118
      - Y_STRIDE
-     - Luma line pitch in bytes
+     - Luma line pitch in bytes, bits 23:0
    * - 0x11C
      - C_STRIDE
-     - Chroma line pitch in bytes
+     - Chroma line pitch in bytes, bits 23:0
    * - 0x120, 0x124
      - OUT_ADDR
-     - Output buffer address
+     - Output buffer address, same layout as Y_ADDR
    * - 0x128
      - OUT_SIZE
      - Output buffer size in bytes
    * - 0x12C, 0x130
      - INDEX_ADDR
-     - Slice index table address
+     - Slice index table address, same layout as Y_ADDR
    * - 0x134
      - SIZE
      - Width W in bits 15:0, height H in bits 31:16
@@ -230,9 +477,27 @@ traffic, when any of these holds:
 - The slice width is not 1, 2, 4 or 8, or is above MAX_SLICE_MB.
 - Any matrix entry is zero.
 - A plane address, stride, OUT_ADDR or INDEX_ADDR is not a multiple of 32.
-- A stride is smaller than twice the plane's width in samples.
-- TARGET or OUT_SIZE is smaller than the header and slice table
-  (``data_offset`` of the bitstream format).
+- Y_STRIDE is smaller than 2W, or C_STRIDE is smaller than twice the chroma
+  plane's width in samples (``ceil(W/2)`` in 4:2:2, W in 4:4:4).
+- TARGET or OUT_SIZE is smaller than ``data_offset`` of the bitstream
+  format, the size of the header and slice table.
+
+Queue and result FIFO
+---------------------
+
+A submitted descriptor waits in the queue. The head descriptor starts when no
+frame is active, stop is clear and the result FIFO has room for a result.
+The block then loads the head into the shadow registers and checks it, which
+takes about 15 cycles. A valid descriptor then leaves the queue and its frame
+starts. An invalid one leaves the queue and its result (code 5) is pushed at
+once. If stop is set while the head is being loaded, the head stays in the
+queue and does not start.
+
+A frame completes when the frame header, which is written last, has been
+written and its write response received. Its result is pushed when every
+unit is idle after that. The result FIFO holds eight results. A head
+descriptor never starts while the FIFO is full, so no result is lost. Read
+RESULT and RESULT_BYTES, then write RESULT_POP to remove the result.
 
 Result word
 -----------
@@ -247,28 +512,37 @@ Result word
        4 aborted, 5 invalid descriptor
    * - 4
      - Index valid: the frame completed and its slice index table is valid
+   * - 15:5
+     - Zero
    * - 31:16
      - Tag of the descriptor
 
 Only a frame with code 0 has the index-valid bit set. RESULT_BYTES is the
 frame size for code 0 and zero otherwise.
 
+Errors and abort
+----------------
+
+A read error, a write error, an output buffer overflow, an abort written to
+CONTROL and a stop bit that is set all flush the active frame. The first of
+these events decides the result code, and later ones are ignored. When two
+arrive in the same cycle, a read error comes before a write error, which
+comes before an overflow, which comes before an abort or stop. The units
+drain their AXI transactions as described above, and the result is pushed
+once every unit is idle, at the earliest two cycles after the flush starts.
+
+An abort or stop has effect only on an active frame (STATUS busy). Once the
+frame has completed, an abort or error no longer changes its result.
+
 Interrupts
 ----------
 
-IRQ_STATUS bit 0 is set when a result is pushed, bit 1 when a result with a
-nonzero code is pushed or an ERROR bit is set, and bit 2 when the queue goes
-from full to not full. ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is
-nonzero.
-
-Queue and result FIFO
----------------------
-
-A submitted descriptor waits in the queue. The head descriptor starts when
-no frame is active, stop is clear and the result FIFO has room for one more
-result than the frames already started need, so no result is ever lost. An
-invalid head descriptor is removed and its result pushed under the same
-condition. A frame ends, and its result is pushed, when every unit is idle.
+IRQ_STATUS bit 0 is set when a result is pushed. Bit 1 is set when a result
+with a nonzero code is pushed, and when an ERROR bit is set. Bit 2 is set
+when the queue goes from full to not full. ``irq`` is high exactly while
+``IRQ_STATUS & IRQ_ENABLE`` is nonzero. Writing 1 to an IRQ_STATUS or ERROR
+bit clears it, and an event that sets the bit in the same cycle wins over
+the clear.
 
 Requests that meet
 ------------------
@@ -279,17 +553,30 @@ Requests that meet
    * - Case
      - Outcome
    * - Submit with the queue full
-     - The submit is ignored and ERROR bit 0 is set
-   * - Submit in the cycle the queue head starts
-     - Both take effect; the count is unchanged
+     - The submit is ignored, ERROR bit 0 and IRQ_STATUS bit 1 are set
+   * - Submit in the cycle the queue head leaves the queue
+     - Both take effect and the count is unchanged. This holds also when the
+       queue was full, so that submit is accepted
+   * - Submit while the head is being loaded
+     - The write waits until the load is done, then takes effect
    * - Result pop in the cycle a result is pushed
-     - Both take effect; a pop of an empty FIFO in that cycle is an error
-       (ERROR bit 1) and removes nothing
-   * - Abort in the cycle a frame completes
-     - The frame completes with code 0; the abort has no effect
-   * - Abort with no frame active
-     - No effect; queued descriptors are not touched
+     - Both take effect. A pop of an empty FIFO in that cycle is an error
+       (ERROR bit 1) and removes nothing, so the pushed result stays
+   * - Result pop while the FIFO is empty
+     - Nothing is removed, ERROR bit 1 and IRQ_STATUS bit 1 are set
+   * - Abort in the cycle a frame completes, or later
+     - The frame completes with code 0 and the abort has no effect
+   * - Abort with no frame active, also while the head is being loaded
+     - No effect, and queued descriptors are not touched
+   * - Abort or stop together with a read error, write error or overflow
+     - The error decides the code
+   * - Error during a flush
+     - Ignored, the code of the first event stays
    * - Stop set while a frame is active
      - As abort, and no further descriptor starts until stop is cleared
+   * - Stop set while the head is being loaded
+     - The head stays in the queue and starts once stop is cleared
+   * - IRQ_STATUS or ERROR clear in the cycle the bit is set
+     - The bit stays set
    * - Reset in the middle of a frame
-     - Everything is dropped; no result word is pushed for that frame
+     - Everything is dropped and no result word is pushed for that frame
