@@ -47,8 +47,7 @@ module rsl_qsearch #(
     output wire [79:0] m_info_data
 );
 
-  // A slice's fine scales leave 7 cycles after the size of the slice two
-  // before it is decided, which is 3 cycles after that slice's fine record
+  // Latency 7 cycles from the last fine record of slice j-2 to the fine scales of slice j
 
   `include "rsl_defs.vh"
 
