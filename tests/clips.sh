@@ -2,16 +2,16 @@
 # Test clips from ffmpeg sources
 set -euo pipefail
 
-out=${1:?usage: clips.sh OUTDIR WxH[:SOURCES] ...}
+out=${1:?usage: clips.sh OUTDIR WxH[:SOURCES[:FORMATS]] ...}
 shift
 command -v ffmpeg >/dev/null || { echo "clips: ffmpeg is not installed" >&2; exit 1; }
 mkdir -p "$out"
 
 for item in "$@"; do
-  size=${item%%:*}
-  sources=testsrc2,mandelbrot,noise
-  [[ $item == *:* ]] && sources=${item#*:}
-  for fmt in 422p10 444p12; do
+  IFS=: read -r size sources formats <<<"$item"
+  sources=${sources:-testsrc2,mandelbrot,noise}
+  formats=${formats:-422p10,444p12}
+  for fmt in ${formats//,/ }; do
     case $fmt in
       422p10) pix=yuv422p10le top=1023 ;;
       444p12) pix=yuv444p12le top=4095 ;;

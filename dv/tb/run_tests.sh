@@ -23,6 +23,10 @@ while read -r name sets plusargs; do
   [[ -z $name || $name == \#* ]] && continue
   [[ ,$sets, == *,$set_name,* ]] || continue
   log=$logs/$name.log
+  # The test's seed also seeds the simulator's own random numbers
+  if [[ $plusargs =~ \+seed=([0-9]+) ]]; then
+    plusargs="$plusargs +verilator+seed+${BASH_REMATCH[1]}"
+  fi
   start=$SECONDS
   # Each test runs alone, bounded in wall time, from random initial state
   timeout "$limit" "$binary" "$@" $plusargs >"$log" 2>&1

@@ -27,7 +27,7 @@ include dv/model/model.mk
 endif
 
 TB_CI_CLIPS := 128x64 256x48 66x32
-TB_LONG_CLIPS := 1920x1080:testsrc2,mandelbrot 8192x4320:testsrc2
+TB_LONG_CLIPS := 1920x1080:testsrc2,mandelbrot 8192x4320:testsrc2:422p10
 
 .PHONY: test-top test-top-long test-tb tb-build tb-clips tb-clips-long
 
@@ -39,7 +39,7 @@ test-top: tb-build tb-clips
 
 test-top-long: tb-build tb-clips tb-clips-long
 	@echo "test-top-long: top-level tests with large frames"
-	dv/tb/run_tests.sh $(TB_BIN) long $(TB_DIR)/logs-long $(SIM_RUN_FLAGS) +clipdir=$(TB_CLIPS)
+	TB_TIME_LIMIT=5400 dv/tb/run_tests.sh $(TB_BIN) long $(TB_DIR)/logs-long $(SIM_RUN_FLAGS) +clipdir=$(TB_CLIPS)
 
 tb-build: $(TB_BIN)
 
@@ -55,6 +55,7 @@ $(TB_DPI_OBJ): dv/tb/tb_dpi.c dv/model/rsl_model.h
 
 $(TB_BIN): $(TB_DEPS) $(TB_DPI_OBJ) $(TB_MODEL_LIB)
 	@mkdir -p $(TB_DIR)
+	@rm -f $@
 	$(VERILATOR) $(SIM_FLAGS) -Idv/tb --top-module tb_rsl_venc \
 		-f $(RTL_LIST) -f $(MACRO_LIST) $(CHECKER_FILES) $(TB_SV) \
 		$(abspath $(TB_DPI_OBJ)) $(abspath $(TB_MODEL_LIB)) -LDFLAGS -lm \

@@ -89,6 +89,8 @@ module tb_axi_rd_mem #(
               (beat == ctl.rd_error_beat ||
                (beat + 1 == bursts[0].beats && ctl.rd_error_beat >= bursts[0].beats))) begin
             rresp <= ctl.rd_error_resp;
+            if (trace) $display("[%0d] R  error %0d on beat %0d of burst %0d", ctl.cycle,
+                                ctl.rd_error_resp, beat, bursts[0].number);
           end else begin
             rresp <= RESP_OKAY;
           end

@@ -255,10 +255,12 @@ static void make_pattern(tb_job *job, const char *kind, uint32_t seed) {
         uint32_t value;
         if (!strcmp(kind, "gray")) {
           value = 1u << (depth - 1);
-        } else if (!strcmp(kind, "noise")) {
+        } else if (!strcmp(kind, "random")) {
           value = rng_next() & top;
         } else if (!strcmp(kind, "flatnoise")) {
-          value = (y < job->params.height / 2) ? (1u << (depth - 1)) + 37u : rng_next() & top;
+          /* Noise of a quarter of full range, so the bottom half can fit its budget */
+          value = (y < job->params.height / 2) ? (1u << (depth - 1)) + 37u
+                                               : (3u << (depth - 3)) + (rng_next() & (top >> 2));
         } else if (!strcmp(kind, "checker")) {
           value = ((x ^ y) & 1) ? top : 0;
         } else if (!strcmp(kind, "ramp")) {

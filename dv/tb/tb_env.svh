@@ -358,7 +358,10 @@ class tb_env;
       end
       if (waited % 256 == 255) begin
         reg_read(REG_STATUS, status);
-        if (status[STATUS_RESULT_VALID]) break;
+        if (status[STATUS_RESULT_VALID]) begin
+          result.irq = ctl.irq;
+          break;
+        end
       end
       @(negedge ctl.clk);
       waited++;
@@ -438,8 +441,9 @@ class tb_env;
   function void report_speed(int id, longint unsigned frame_cycles);
     int blocks = tb_job_blocks(id);
     real per_block = real'(frame_cycles) / real'(blocks);
+    string remark = blocks < 20000 ? " (small frame, early figure)" : "";
     $display("  speed: %0d cycles for %0d blocks, %.2f cycles per 8x8 block%s", frame_cycles,
-             blocks, per_block, blocks < 20000 ? " (small frame, early figure)" : "");
+             blocks, per_block, remark);
     frame_count++;
     block_cycles_sum += real'(frame_cycles);
     blocks_sum += longint'(blocks);

@@ -732,6 +732,7 @@ class tb_tests extends tb_env;
 
   task wait_until_reads(int unsigned beats, int unsigned limit, output bit reached);
     int unsigned waited = 0;
+    beats += ctl.r_beats;
     while (ctl.r_beats < beats && waited < limit) begin
       @(negedge ctl.clk);
       waited++;
@@ -753,7 +754,7 @@ class tb_tests extends tb_env;
       int bursts;
       if (id < 0) continue;
       bursts = tb_job_read_beats(id) / 16;
-      ctl.rd_error_burst = bursts / 2;
+      ctl.rd_error_burst = ctl.ar_count + bursts / 2;
       ctl.rd_error_resp  = kind == 1 ? 2'b11 : 2'b10;
       ctl.rd_error_beat  = kind == 0 ? 0 : 7;
       run_checked(id, tag++, RESULT_READ_ERROR);
@@ -770,10 +771,10 @@ class tb_tests extends tb_env;
     bit reached;
     int unsigned waited;
     if (id < 0) return;
-    ctl.rd_error_burst = 6;
+    ctl.rd_error_burst = ctl.ar_count + 6;
     start_job(id, 16'h4100, start);
     waited = 0;
-    while (ctl.ar_count <= 6 && waited < 20000) begin
+    while (ctl.ar_count <= ctl.rd_error_burst && waited < 20000) begin
       @(negedge ctl.clk);
       waited++;
     end
@@ -790,7 +791,7 @@ class tb_tests extends tb_env;
     int tag = 16'h4200;
     for (int kind = 0; kind < 2; kind++) begin
       int id = new_job("mandelbrot", 128, 64, 1'b0, 8, RATE_HIGH);
-      ctl.wr_error_burst = kind;
+      ctl.wr_error_burst = ctl.aw_count + kind;
       ctl.wr_error_resp  = kind == 0 ? 2'b10 : 2'b11;
       run_checked(id, tag++, RESULT_WRITE_ERROR);
       mem_defaults();
@@ -832,7 +833,8 @@ class tb_tests extends tb_env;
       if (id < 0) continue;
       start_job(id, tag, start);
       if (kind == 0) begin
-        while (ctl.ar_count < 4 && waited < 20000) begin
+        int unsigned first = ctl.ar_count;
+        while (ctl.ar_count < first + 4 && waited < 20000) begin
           @(negedge ctl.clk);
           waited++;
         end
@@ -930,11 +932,12 @@ class tb_tests extends tb_env;
         check(ctl.rd_outstanding >= 8, $sformatf("%0d reads outstanding at reset",
                                                  ctl.rd_outstanding));
       end else begin
-        while (ctl.w_beats == 0 && waited < frame_limit(id)) begin
+        int unsigned first = ctl.w_beats;
+        while (ctl.w_beats == first && waited < frame_limit(id)) begin
           @(negedge ctl.clk);
           waited++;
         end
-        check(ctl.w_beats != 0, $sformatf("write beats in flight at reset (%0d reads done)",
+        check(ctl.w_beats != first, $sformatf("write beats in flight at reset (%0d reads done)",
                                           ctl.r_beats));
       end
 
@@ -1009,7 +1012,7 @@ class tb_tests extends tb_env;
   // Random pictures, sizes, formats, rates and memory behaviour
   task test_random();
     int frames = plus_int("frames", 8);
-    string kinds[5] = '{"noise", "ramp", "blocks", "flatnoise", "gray"};
+    string kinds[5] = '{"random", "ramp", "blocks", "flatnoise", "gray"};
     for (int f = 0; f < frames; f++) begin
       int width = $urandom_range(16, 200);
       int height = $urandom_range(16, 72);
