@@ -139,3 +139,22 @@ synth-unit:
 
 clean:
 	rm -rf $(BUILD)
+
+# Mutants
+#
+# Deliberate one-line faults from dv/mutants/mutants.csv, each planted in its own copy
+# of rtl/ under build/mutants/ and run against its test. A test target joins the list
+# below once its unit's tests pass, and rows of other targets are listed as waiting.
+# Every listed target first runs on the real RTL. Mutant builds compile their C++
+# without optimization because the builds take far longer than the runs.
+
+MUTANT_TARGETS := test-common test-csr test-dct test-fetch test-sbuf test-rcount test-qsearch \
+	test-ent test-pack
+MUTANT_PARALLEL ?= 4
+MUTANT_MAKE_ARGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
+.PHONY: mutants
+
+mutants:
+	python3 tools/mutants.py run --parallel $(MUTANT_PARALLEL) --make-jobs $(JOBS) \
+		--make-args "$(MUTANT_MAKE_ARGS)" --targets "$(MUTANT_TARGETS)"

@@ -8,6 +8,7 @@ import hashlib
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -24,16 +25,18 @@ TABLE_HEADER = """\
 # Rows are only ever added. A row leaves only if it does not build or its line is gone.
 """
 
-# Units, their files and their own tests. Generated ROMs, the RAM and clock-gate
-# wrappers and the top level's wiring are left out.
+# Units, their files and the tests their mutants run. Generated ROMs, the RAM and
+# clock-gate wrappers and the top level's wiring are left out. The sbuf and fetch
+# mutants run the default build of their testbench only, and the shared coding core
+# runs the quantizer and coder testbenches, which build in a fraction of the time.
 UNITS = [
     ("common", ["rsl_fifo.v", "rsl_skid.v"], "test-common"),
     ("csr", ["rsl_csr.v", "rsl_csr_check.v"], "test-csr"),
-    ("fetch", ["rsl_fetch*.v"], "test-fetch"),
+    ("fetch", ["rsl_fetch*.v"], "test-fetch FETCH_BUILDS=default"),
     ("dct", ["rsl_dct*.v"], "test-dct"),
-    ("sbuf", ["rsl_sbuf*.v", "rsl_scan*.v"], "test-sbuf"),
+    ("sbuf", ["rsl_sbuf*.v", "rsl_scan*.v"], "test-sbuf SBUF_BUILDS=default:8:8"),
     ("core", ["rsl_qpre.v", "rsl_qmul.v", "rsl_tokenize.v", "rsl_chain.v", "rsl_code.v"],
-     "test-rcount"),
+     "test-ent"),
     ("rcount", ["rsl_rcount*.v"], "test-rcount"),
     ("qsearch", ["rsl_qsearch*.v"], "test-qsearch"),
     ("quant", ["rsl_quant.v"], "test-ent"),
@@ -41,6 +44,10 @@ UNITS = [
     ("pack", ["rsl_pack*.v"], "test-pack"),
     ("pwr", ["rsl_pwr.v"], "test-top"),
 ]
+
+# Relative run times of the tests, to start the long ones first
+WEIGHT = {"test-sbuf": 5, "test-rcount": 4, "test-fetch": 3, "test-ent": 3, "test-qsearch": 2,
+          "test-pack": 2, "test-csr": 2}
 
 DECLARATION = re.compile(
     r"^(wire|reg|integer|genvar|localparam|parameter|input|output|inout|real|function|task|"
@@ -608,45 +615,48 @@ def prepare(name, row):
     return destination
 
 
-def run_target(name, row, target, jobs, limit):
-    """Run one test target on a copy. Returns (status, seconds, log path)."""
+def run_target(name, row, test, jobs, limit, make_args):
+    """Run one test target on a copy, or on the real RTL when row is None."""
     start = time.time()
-    destination = prepare(name, row)
-    if destination is None:
-        return "gone", 0.0, ""
-    log = os.path.join(destination, "run.log")
-    command = ["make", "--no-print-directory", "-C", destination, f"BUILD=build", f"JOBS={jobs}",
-               target]
+    if row is None:
+        directory = ROOT
+        build = "build"
+        make_args = []
+        log = os.path.join(WORK, f"{name}.log")
+    else:
+        directory = prepare(name, row)
+        if directory is None:
+            return "gone", 0.0, ""
+        build = "build"
+        log = os.path.join(directory, "run.log")
+    command = (["make", "--no-print-directory", "-C", directory, f"BUILD={build}", f"JOBS={jobs}"] +
+               make_args + test.split())
     with open(log, "w") as handle:
         handle.write(" ".join(command) + "\n")
         handle.flush()
+        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
         try:
-            process = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
-                                     timeout=limit)
-            code = process.returncode
+            code = process.wait(timeout=limit)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             return "timeout", time.time() - start, log
     with open(log, errors="replace") as handle:
         text = handle.read()
     if code == 0:
         status = "pass"
-    elif built(destination, text):
+    elif built(text):
         status = "fail"
     else:
         status = "no-build"
     return status, time.time() - start, log
 
 
-def built(destination, text):
-    """Whether a failed make got as far as running a testbench."""
-    if re.search(r"%Error(?!: .*Assertion)|Error \d+.*build|make: \*\*\*.*V\w+\] Error", text):
-        if not re.search(r"(?m)^(build/\S+/)?V\w+ \+|run tb_|^\S*/V\w+ ", text):
-            return False
-    for log in glob.glob(os.path.join(destination, "build", "**", "build.log"), recursive=True):
-        with open(log, errors="replace") as handle:
-            if re.search(r"^%Error", handle.read(), re.M):
-                return False
-    return True
+def built(text):
+    """Whether a failed make got as far as a test: make names the failed target."""
+    failed = re.findall(r"make(?:\[\d+\])?: \*\*\* \[(?:[^\]]*?: )?([^\]:]+)\] Error", text)
+    return any(target.startswith("test-") for target in failed)
 
 
 def command_run(args):
@@ -654,9 +664,10 @@ def command_run(args):
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     targets = set(args.targets.split()) if args.targets else None
-    waiting = [row for row in rows if targets is not None and row["test"] not in targets]
+    waiting = [row for row in rows if targets is not None and row["test"].split()[0] not in targets]
     rows = [row for row in rows if row not in waiting]
-    needed = sorted({row["test"] for row in rows})
+    tests = sorted({row["test"].split()[0] for row in rows})
+    make_args = args.make_args.split() if args.make_args else []
     started = time.time()
     os.makedirs(WORK, exist_ok=True)
 
@@ -666,43 +677,48 @@ def command_run(args):
                    check=True, stdout=subprocess.DEVNULL)
 
     for row in waiting:
-        print(f"{row['id']} waiting, {row['test']} has not joined the mutant run", flush=True)
+        print(f"{row['id']} waiting, {row['test'].split()[0]} has not joined the mutant run",
+              flush=True)
 
-    # Every test must pass on the real RTL first
+    # Every test must also pass on the real RTL, built as make test builds it
     jobs = []
     if not args.no_baseline:
-        jobs += [(f"base-{target}", None, target) for target in needed]
+        jobs += [(f"base-{test}", None, test) for test in tests]
     jobs += [(row["id"], row, row["test"]) for row in rows]
     results = {}
+    baseline = {}
 
     def work(job):
-        name, row, target = job
-        status, seconds, log = run_target(name, row, target, args.make_jobs, args.limit)
+        name, row, test = job
+        status, seconds, log = run_target(name, row, test, args.make_jobs, args.limit, make_args)
         results[name] = status
         if row is None:
-            verdict = "baseline passes" if status == "pass" else f"baseline {status}"
-            print(f"{name}: {verdict} ({seconds:.0f} s)", flush=True)
+            baseline[test] = status
+            verdict = "passes" if status == "pass" else status
+            print(f"baseline {test}: {verdict} ({seconds:.0f} s)", flush=True)
         else:
             verdict = {"fail": "killed", "pass": "survived"}.get(status, status)
-            print(f"{name}: {verdict} by {target} ({seconds:.0f} s) {row['unit']} "
-                  f"{row['file']}:{row['line']} {row['operator']}", flush=True)
+            print(f"{name}: {verdict} ({seconds:.0f} s) {row['unit']} {row['file']}:{row['line']} "
+                  f"{row['operator']}, {test}", flush=True)
             if verdict != "killed" and log:
                 print(f"    log {log}", flush=True)
         return name
 
+    # Longest tests first so that the pool drains evenly
+    jobs.sort(key=lambda job: WEIGHT.get(job[2].split()[0], 1), reverse=True)
     with ThreadPoolExecutor(max_workers=args.parallel) as pool:
         list(pool.map(work, jobs))
 
     # Count kills, waivers and failures
     passed = 0
     failed = 0
-    for target in needed:
-        if not args.no_baseline and results[f"base-{target}"] != "pass":
-            print(f"FAIL {target} does not pass on the real RTL, so its kills mean nothing")
+    for test in tests:
+        if not args.no_baseline and baseline[test] != "pass":
+            print(f"FAIL {test} does not pass on the real RTL, so its kills do not count")
             failed += 1
     for row in rows:
         status = results[row["id"]]
-        baseline_ok = args.no_baseline or results[f"base-{row['test']}"] == "pass"
+        baseline_ok = args.no_baseline or baseline[row["test"].split()[0]] == "pass"
         if status == "fail" and baseline_ok:
             passed += 1
         elif status == "pass" and row["result"] in ("waived", "equivalent"):
@@ -756,6 +772,7 @@ def main():
     run.add_argument("--targets", help="test targets that have joined the run")
     run.add_argument("--parallel", type=int, default=3)
     run.add_argument("--make-jobs", type=int, default=2)
+    run.add_argument("--make-args", help="extra make variables for every run")
     run.add_argument("--limit", type=int, default=3600, help="wall-clock limit per run in s")
     run.add_argument("--no-baseline", action="store_true")
     run.add_argument("--record", action="store_true", help="write results into the table")
