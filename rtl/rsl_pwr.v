@@ -15,6 +15,7 @@ module rsl_pwr #(
 );
 
   localparam HOLD_W = $clog2(HOLD_CYCLES + 1);
+  localparam SEL_W = $clog2(NUM_REGIONS);
   localparam [HOLD_W-1:0] HOLD_LOAD = HOLD_CYCLES;
 
   reg  [     HOLD_W-1:0] hold_reg  [0:NUM_REGIONS-1];
@@ -59,7 +60,7 @@ module rsl_pwr #(
     if (rst) begin
       value_reg <= 32'd0;
     end else if ({27'd0, count_sel} < NUM_REGIONS) begin
-      value_reg <= count_reg[count_sel];
+      value_reg <= count_reg[count_sel[SEL_W-1:0]];
     end else begin
       value_reg <= 32'd0;
     end

@@ -1,42 +1,48 @@
 // rsl_pack checker
 
 module rsl_pack_chk (
-    input logic         clk,
-    input logic         rst,
-    input logic         flush,
-    input logic         frame_start,
-    input logic [17:0]  cfg_num_slices,
-    input logic         s_info_valid,
-    input logic         s_info_ready,
-    input logic [79:0]  s_info_data,
-    input logic         s_word_valid,
-    input logic         s_word_ready,
-    input logic [5:0]   s_word_bytes,
-    input logic         s_word_last,
-    input logic [17:0]  s_word_slice,
-    input logic         m_axi_awvalid,
-    input logic         m_axi_awready,
-    input logic [39:0]  m_axi_awaddr,
-    input logic [7:0]   m_axi_awlen,
-    input logic         m_axi_wvalid,
-    input logic         m_axi_wready,
-    input logic         m_axi_wlast,
-    input logic         frame_done,
-    input logic         overflow
+    input logic        clk,
+    input logic        rst,
+    input logic        flush,
+    input logic        frame_start,
+    input logic [17:0] cfg_num_slices,
+    input logic        s_info_valid,
+    input logic        s_info_ready,
+    input logic [79:0] s_info_data,
+    input logic        s_word_valid,
+    input logic        s_word_ready,
+    input logic [ 5:0] s_word_bytes,
+    input logic        s_word_last,
+    input logic [17:0] s_word_slice,
+    input logic        m_axi_awvalid,
+    input logic        m_axi_awready,
+    input logic [39:0] m_axi_awaddr,
+    input logic [ 7:0] m_axi_awlen,
+    input logic        m_axi_wvalid,
+    input logic        m_axi_wready,
+    input logic        m_axi_wlast,
+    input logic        frame_done,
+    input logic        overflow
 );
 
-  int   info_count;
-  int   word_slice_expected;
-  int   coded_bytes;
-  int   counted_bytes[$];
+  int info_count;
+  int word_slice_expected;
+  int coded_bytes;
+  int counted_bytes[$];
 
   // AXI write requests hold until accepted
   a_aw_hold :
   assert property (@(posedge clk) disable iff (rst)
-      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(m_axi_awaddr) && $stable(m_axi_awlen));
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ));
   a_w_hold :
   assert property (@(posedge clk) disable iff (rst)
-      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(m_axi_wlast));
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wlast
+  ));
 
   // Bursts of at most 16 beats inside one 4 KB page
   a_aw_len :
@@ -55,22 +61,29 @@ module rsl_pack_chk (
       counted_bytes.delete();
     end else begin
       if (s_info_valid && s_info_ready) begin
-        a_info_order : assert (int'(s_info_data[17:0]) == info_count)
+        a_info_order :
+        assert (int'(s_info_data[17:0]) == info_count)
         else $error("slice information %0d arrived, expected %0d", s_info_data[17:0], info_count);
         a_info_count : assert (info_count < int'(cfg_num_slices));
         info_count <= info_count + 1;
-        counted_bytes.push_back(int'(s_info_data[40:25]) +
-                                int'(s_info_data[56:41]));
+        counted_bytes.push_back(int'(s_info_data[40:25]) + int'(s_info_data[56:41]));
       end
       if (s_word_valid && s_word_ready) begin
-        a_word_order : assert (int'(s_word_slice) == word_slice_expected)
+        a_word_order :
+        assert (int'(s_word_slice) == word_slice_expected)
         else $error("coder words of slice %0d, expected %0d", s_word_slice, word_slice_expected);
         if (s_word_last) begin
           if (counted_bytes.size() != 0) begin
-            a_coded_size : assert (coded_bytes + int'(s_word_bytes) == counted_bytes[0])
-            else $error("slice %0d coded to %0d bytes, counted %0d", s_word_slice,
-                        coded_bytes + int'(s_word_bytes), counted_bytes[0]);
-            counted_bytes.pop_front();
+            a_coded_size :
+            assert (coded_bytes + int'(s_word_bytes) == counted_bytes[0])
+            else
+              $error(
+                  "slice %0d coded to %0d bytes, counted %0d",
+                  s_word_slice,
+                  coded_bytes + int'(s_word_bytes),
+                  counted_bytes[0]
+              );
+            void'(counted_bytes.pop_front());
           end
           coded_bytes         <= 0;
           word_slice_expected <= word_slice_expected + 1;
