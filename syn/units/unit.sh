@@ -54,13 +54,14 @@ if ! "${flow[@]}" run RUN_SCRIPT="$unit_dir/report.tcl" RUN_LOG_NAME_STEM=unit_t
   exit 1
 fi
 
-# Collect latch and loop warnings from synthesis and timing
+# Collect latch, loop and driver warnings from synthesis and timing
 logs=$(find "$work/logs" -name '1_*.log')
 {
   echo
   echo "Warnings:"
-  grep -h -i -E "latch inferred|logic loop|combinational loop" $logs "$work/timing.log" |
-    sed 's/^/    /' | sort -u || echo "    none"
+  grep -h -i -E "latch inferred|logic loop|combinational loop|conflicting driver|no driver|undriven" \
+    $logs "$work/timing.log" |
+    sed -E 's/^ *//; s/ ?\[[0-9]+\]//g' | sort | uniq -c | sed 's/^ */    /' || echo "    none"
 } >>"$work/report.md"
 
 cat "$work/report.md"
