@@ -348,7 +348,8 @@ writes. Every register resets to zero, except ID and the idle bit of STATUS.
    * - 0x200 to 0x23C
      - MATRIX_Y
      - RW
-     - Luma matrix, four entries a word, entry 4n in bits 7:0 of word n
+     - Luma matrix, four entries a word, entry 4n in bits 7:0 of word n,
+       where entry ``8v + u`` is ``w[v][u]`` (raster order)
    * - 0x240 to 0x27C
      - MATRIX_C
      - RW
@@ -518,7 +519,9 @@ Result word
      - Tag of the descriptor
 
 Only a frame with code 0 has the index-valid bit set. RESULT_BYTES is the
-frame size for code 0 and zero otherwise.
+frame size for code 0 and zero otherwise. After any other code the contents
+of the output buffer and of the index table are undefined, but nothing has
+been written outside them.
 
 Errors and abort
 ----------------
