@@ -16,7 +16,8 @@ export VERILOG_TOP_PARAMS ?=
 
 # Front end and mapping
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
+# Resource sharing is skipped because its SAT search runs for hours on the flat design.
+export SYNTH_ARGS = -noabc -noshare
 export ADDER_MAP_FILE :=
 
 # Corners
