@@ -10,7 +10,11 @@ SIM_FLAGS ?= --binary --timing --assert -j $(JOBS) --x-initial unique --x-assign
 	-Wno-fatal -Wno-lint -Wno-style -Irtl
 SIM_RUN_FLAGS ?= +verilator+rand+reset+2 +verilator+seed+1
 
-TB_DIR := $(BUILD)/tb
+# A build variant takes top-level parameters, for example
+# make test-top TB_VARIANT=axi128 TB_PARAMS="AXI_DATA_W=128"
+TB_VARIANT ?=
+TB_PARAMS ?=
+TB_DIR := $(BUILD)/tb$(if $(TB_VARIANT),-$(TB_VARIANT))
 TB_BIN := $(TB_DIR)/obj/Vtb_rsl_venc
 TB_CLIPS := $(BUILD)/clips
 TB_VROOT := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
@@ -56,9 +60,9 @@ $(TB_DPI_OBJ): dv/tb/tb_dpi.c dv/model/rsl_model.h
 $(TB_BIN): $(TB_DEPS) $(TB_DPI_OBJ) $(TB_MODEL_LIB)
 	@mkdir -p $(TB_DIR)
 	@rm -f $@
-	$(VERILATOR) $(SIM_FLAGS) -Idv/tb --top-module tb_rsl_venc \
+	$(VERILATOR) $(SIM_FLAGS) -Idv/tb --top-module tb_rsl_venc $(addprefix -G,$(TB_PARAMS)) \
 		-f $(RTL_LIST) -f $(MACRO_LIST) $(CHECKER_FILES) $(TB_SV) \
 		$(abspath $(TB_DPI_OBJ)) $(abspath $(TB_MODEL_LIB)) -LDFLAGS -lm \
 		-Mdir $(TB_DIR)/obj -o Vtb_rsl_venc > $(TB_DIR)/build.log 2>&1 || \
 		{ tail -n 40 $(TB_DIR)/build.log; exit 1; }
-	@grep -c '%Warning' $(TB_DIR)/build.log | xargs echo "tb: build warnings:"
+	@echo "tb: $$(grep -c '%Warning' $(TB_DIR)/build.log || true) build warnings, see $(TB_DIR)/build.log"

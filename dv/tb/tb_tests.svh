@@ -34,6 +34,7 @@ class tb_tests extends tb_env;
       "read_error_held": test_read_error_held();
       "write_error": test_write_error();
       "abort": test_abort();
+      "abort_late": test_abort_late();
       "abort_held": test_abort_held();
       "stop_reset": test_stop_reset();
       "reset_mid": test_reset_mid();
@@ -149,7 +150,7 @@ class tb_tests extends tb_env;
         32'h0000FFFF
     };
 
-    // Reset values
+    // Check reset values
     reg_expect(REG_ID, 32'hFFFFFFFF, REG_ID_VALUE, "ID");
     reg_expect(REG_STATUS, 32'h0000FF0F, 32'h00000001, "STATUS after reset");
     reg_expect(REG_CONTROL, 32'h00000003, 32'h0, "CONTROL after reset");
@@ -159,7 +160,7 @@ class tb_tests extends tb_env;
     reg_expect(REG_RESULT, 32'hFFFFFFFF, 32'h0, "RESULT with no result");
     check(!ctl.irq, "irq low after reset");
 
-    // Staging registers hold every defined bit, in each write order
+    // Read back staging registers in each write order
     for (int pass = 0; pass < 3; pass++) begin
       driver.order = write_order_e'(ORDER_TOGETHER + pass);
       for (int i = 0; i < addr.size(); i++) begin
@@ -171,7 +172,7 @@ class tb_tests extends tb_env;
     end
     driver.order = ORDER_TOGETHER;
 
-    // Matrices, with slow response ready
+    // Read back matrices under response backpressure
     axil.ready_percent = 40;
     for (int i = 0; i < 32; i++) begin
       reg_write(REG_MATRIX_Y + 12'(4 * i), 32'h01020304 * (i + 1));
@@ -181,7 +182,7 @@ class tb_tests extends tb_env;
     end
     axil.ready_percent = 100;
 
-    // Control and enables
+    // Set and clear control and enables
     reg_write(REG_CONTROL, 32'h2);
     reg_expect(REG_CONTROL, 32'h3, 32'h2, "CONTROL stop set");
     reg_write(REG_CONTROL, 32'h3);
@@ -193,7 +194,7 @@ class tb_tests extends tb_env;
     check(!ctl.irq, "irq low with every enable and no status");
     reg_write(REG_IRQ_ENABLE, 32'h0);
 
-    // Read-only and unmapped addresses
+    // Write read-only and unmapped addresses
     reg_write(REG_ID, 32'h0);
     reg_expect(REG_ID, 32'hFFFFFFFF, REG_ID_VALUE, "ID after a write");
     reg_write(REG_STATUS, 32'hFFFFFFFF);
@@ -273,7 +274,7 @@ class tb_tests extends tb_env;
     reg_expect(REG_IRQ_STATUS, 32'h7, 32'h3, "done and error set by an invalid result");
     check(!ctl.irq, "irq low with no enable");
 
-    // Level follows status and enable
+    // Follow status and enable with the level
     reg_write(REG_IRQ_ENABLE, 32'h1);
     check(ctl.irq, "irq high with done enabled");
     reg_write(REG_IRQ_ENABLE, 32'h4);
@@ -287,7 +288,7 @@ class tb_tests extends tb_env;
     reg_expect(REG_IRQ_STATUS, 32'h7, 32'h0, "W1C of error");
     check(!ctl.irq, "irq low after W1C");
 
-    // Result word of an invalid descriptor
+    // Check the result word of an invalid descriptor
     reg_expect(REG_STATUS, 32'h0000F008, 32'h00001008, "one result waiting");
     pop_result(word, bytes);
     check(word[3:0] == RESULT_INVALID && !word[RESULT_INDEX_VALID] &&
@@ -296,7 +297,7 @@ class tb_tests extends tb_env;
     reg_expect(REG_STATUS, 32'h0000F008, 32'h0, "no result waiting after pop");
     reg_expect(REG_RESULT, 32'hFFFFFFFF, 32'h0, "RESULT zero when empty");
 
-    // Pop of an empty FIFO
+    // Pop an empty FIFO
     reg_write(REG_RESULT_POP, 1);
     reg_expect(REG_ERROR, 32'h3, 32'h2, "pop while empty sets ERROR bit 1");
     reg_expect(REG_IRQ_STATUS, 32'h7, 32'h2, "ERROR bit sets the error interrupt");
@@ -557,7 +558,7 @@ class tb_tests extends tb_env;
     reg_expect(REG_ERROR, 32'h3, 32'h1, "seventeenth submit refused");
     reg_write(REG_ERROR, 32'h3);
 
-    // Every result comes out once, in order
+    // Pop every result once, in order
     foreach (expected[i]) begin
       pop_result(word, bytes);
       check(word[31:16] == expected[i] && word[3:0] == RESULT_INVALID, $sformatf(
@@ -822,6 +823,34 @@ class tb_tests extends tb_env;
     end
   endtask
 
+  // Abort at points spread over the end of a frame; either outcome is legal
+  task test_abort_late();
+    int delays[6] = '{0, 10, 40, 120, 300, 600};
+    int tag = 16'h4380;
+    foreach (delays[k]) begin
+      int id = new_job("mandelbrot", 128, 64, 1'b0, 2, RATE_HIGH);
+      longint unsigned start;
+      tb_result_t result;
+      int unsigned first;
+      int unsigned waited = 0;
+      if (id < 0) continue;
+      start_job(id, tag, start);
+      first = ctl.w_beats;
+      while (ctl.w_beats == first && waited < frame_limit(id)) begin
+        @(negedge ctl.clk);
+        waited++;
+      end
+      cycles(delays[k]);
+      reg_write(REG_CONTROL, 32'h1);
+      wait_result(frame_limit(id), result);
+      $display("  abort %0d cycles after the first write beat gives code %0d", delays[k],
+               result.word[3:0]);
+      finish_job(id, tag++, result.seen && result.word[3:0] == RESULT_OK ? EXPECT_MODEL :
+                 RESULT_ABORTED, 1'b0, start, result, 1'b0);
+    end
+    recovery_frame(tag);
+  endtask
+
   // Abort while AR, then AW, is held by backpressure
   task test_abort_held();
     int tag = 16'h4400;
@@ -941,8 +970,8 @@ class tb_tests extends tb_env;
                                           ctl.r_beats));
       end
 
-      // New descriptor from the first cycle after reset
-      reset_then_write($urandom_range(1, 3), REG_IRQ_ENABLE, 32'h3, first_cycle, access);
+      // Reset for one cycle with writes in flight, for three with reads in flight
+      reset_then_write(kind == 1 ? 1 : 3, REG_IRQ_ENABLE, 32'h3, first_cycle, access);
       tb_job_free(id);
       id = new_job("mandelbrot", 128, 64, kind == 0, 8, RATE_MIDDLE);
       check(access == ACCESS_OK && first_cycle, "access in the first cycle after reset");
