@@ -158,3 +158,14 @@ MUTANT_MAKE_ARGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 mutants:
 	python3 tools/mutants.py run --parallel $(MUTANT_PARALLEL) --make-jobs $(JOBS) \
 		--make-args "$(MUTANT_MAKE_ARGS)" --targets "$(MUTANT_TARGETS)"
+
+# Formal proofs (SymbiYosys), one folder per proof under formal/
+# Example: make formal FORMAL_PROOFS="fifo skid"
+
+FORMAL_PROOFS ?=
+FORMAL_TIMEOUT ?= 600
+
+.PHONY: formal
+
+formal:
+	FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) formal/run.sh $(BUILD) $(FORMAL_PROOFS)

@@ -39,6 +39,8 @@ module rsl_fifo_chk #(
   assert property (@(posedge clk) disable iff (rst) int'(level) <= DEPTH);
   a_full_not_ready :
   assert property (@(posedge clk) disable iff (rst) int'(level) == DEPTH |-> !s_ready);
+  a_room_ready :
+  assert property (@(posedge clk) disable iff (rst) int'(level) != DEPTH |-> s_ready);
   a_valid_level :
   assert property (@(posedge clk) disable iff (rst) m_valid == (level != 0));
   a_level_step :

@@ -2,7 +2,7 @@
 
 PACK_DIR := $(BUILD)/pack
 PACK_RTL := rtl/rsl_pack.v rtl/rsl_pack_wr.v rtl/rsl_fifo.v rtl/rsl_clkgate.v
-PACK_TB := dv/checkers/rsl_pack_chk.sv dv/pack/tb_pack.sv
+PACK_TB := dv/checkers/rsl_pack_chk.sv dv/checkers/rsl_pack_wr_chk.sv dv/pack/tb_pack.sv
 
 .PHONY: test-pack
 
