@@ -133,6 +133,8 @@ module rsl_csr #(
   wire                      submit_blocked;
   wire                      write_go;
   wire [              31:0] byte_mask;
+  wire [              31:0] keep_mask;
+  wire [              31:0] write_bits;
   wire                      write_any;
 
   // AXI4-Lite read path
@@ -264,6 +266,8 @@ module rsl_csr #(
   assign byte_mask = {
     {8{w_strb_reg[3]}}, {8{w_strb_reg[2]}}, {8{w_strb_reg[1]}}, {8{w_strb_reg[0]}}
   };
+  assign keep_mask = ~byte_mask;
+  assign write_bits = w_data_reg & byte_mask;
   assign write_any = |w_strb_reg;
 
   // Take effect once address and data are held, the last response has gone and no copy runs
@@ -327,32 +331,28 @@ module rsl_csr #(
       stage_tag_reg        <= 16'd0;
     end else if (write_go) begin
       case (aw_word_reg)
-        WORD_Y_ADDR_LO:
-        stage_y_addr_reg[31:0] <= (stage_y_addr_reg[31:0] & ~byte_mask) | (w_data_reg & byte_mask);
+        WORD_Y_ADDR_LO: stage_y_addr_reg[31:0] <= (stage_y_addr_reg[31:0] & keep_mask) | write_bits;
         WORD_Y_ADDR_HI: if (w_strb_reg[0]) stage_y_addr_reg[39:32] <= w_data_reg[7:0];
         WORD_CB_ADDR_LO:
-        stage_cb_addr_reg[31:0] <= (stage_cb_addr_reg[31:0] & ~byte_mask) | (w_data_reg & byte_mask);
+        stage_cb_addr_reg[31:0] <= (stage_cb_addr_reg[31:0] & keep_mask) | write_bits;
         WORD_CB_ADDR_HI: if (w_strb_reg[0]) stage_cb_addr_reg[39:32] <= w_data_reg[7:0];
         WORD_CR_ADDR_LO:
-        stage_cr_addr_reg[31:0] <= (stage_cr_addr_reg[31:0] & ~byte_mask) | (w_data_reg & byte_mask);
+        stage_cr_addr_reg[31:0] <= (stage_cr_addr_reg[31:0] & keep_mask) | write_bits;
         WORD_CR_ADDR_HI: if (w_strb_reg[0]) stage_cr_addr_reg[39:32] <= w_data_reg[7:0];
         WORD_Y_STRIDE:
-        stage_y_stride_reg <= (stage_y_stride_reg & ~byte_mask[23:0]) | (w_data_reg[23:0] & byte_mask[23:0]);
+        stage_y_stride_reg <= (stage_y_stride_reg & keep_mask[23:0]) | write_bits[23:0];
         WORD_C_STRIDE:
-        stage_c_stride_reg <= (stage_c_stride_reg & ~byte_mask[23:0]) | (w_data_reg[23:0] & byte_mask[23:0]);
+        stage_c_stride_reg <= (stage_c_stride_reg & keep_mask[23:0]) | write_bits[23:0];
         WORD_OUT_ADDR_LO:
-        stage_out_addr_reg[31:0] <= (stage_out_addr_reg[31:0] & ~byte_mask) | (w_data_reg & byte_mask);
+        stage_out_addr_reg[31:0] <= (stage_out_addr_reg[31:0] & keep_mask) | write_bits;
         WORD_OUT_ADDR_HI: if (w_strb_reg[0]) stage_out_addr_reg[39:32] <= w_data_reg[7:0];
-        WORD_OUT_SIZE:
-        stage_out_size_reg <= (stage_out_size_reg & ~byte_mask) | (w_data_reg & byte_mask);
+        WORD_OUT_SIZE: stage_out_size_reg <= (stage_out_size_reg & keep_mask) | write_bits;
         WORD_INDEX_ADDR_LO:
-        stage_index_addr_reg[31:0] <= (stage_index_addr_reg[31:0] & ~byte_mask) |
-            (w_data_reg & byte_mask);
+        stage_index_addr_reg[31:0] <= (stage_index_addr_reg[31:0] & keep_mask) | write_bits;
         WORD_INDEX_ADDR_HI: if (w_strb_reg[0]) stage_index_addr_reg[39:32] <= w_data_reg[7:0];
         WORD_SIZE: begin
-          stage_width_reg  <= (stage_width_reg & ~byte_mask[15:0]) | (w_data_reg[15:0] & byte_mask[15:0]);
-          stage_height_reg <= (stage_height_reg & ~byte_mask[31:16]) |
-              (w_data_reg[31:16] & byte_mask[31:16]);
+          stage_width_reg  <= (stage_width_reg & keep_mask[15:0]) | write_bits[15:0];
+          stage_height_reg <= (stage_height_reg & keep_mask[31:16]) | write_bits[31:16];
         end
         WORD_FORMAT: begin
           if (w_strb_reg[0]) stage_chroma_reg <= w_data_reg[FORMAT_CHROMA_LSB+:FORMAT_CHROMA_W];
@@ -360,9 +360,8 @@ module rsl_csr #(
           if (w_strb_reg[2])
             stage_slice_mbs_reg <= w_data_reg[FORMAT_SLICE_MBS_LSB+:FORMAT_SLICE_MBS_W];
         end
-        WORD_TARGET: stage_target_reg <= (stage_target_reg & ~byte_mask) | (w_data_reg & byte_mask);
-        WORD_TAG:
-        stage_tag_reg <= (stage_tag_reg & ~byte_mask[15:0]) | (w_data_reg[15:0] & byte_mask[15:0]);
+        WORD_TARGET: stage_target_reg <= (stage_target_reg & keep_mask) | write_bits;
+        WORD_TAG: stage_tag_reg <= (stage_tag_reg & keep_mask[15:0]) | write_bits[15:0];
         default: begin
         end
       endcase
@@ -384,11 +383,11 @@ module rsl_csr #(
         end else if (write_go) begin
           if (aw_word_reg == Y_WORD) begin
             stage_matrix_y_reg[matrix_word*32+:32] <=
-                (stage_matrix_y_reg[matrix_word*32+:32] & ~byte_mask) | (w_data_reg & byte_mask);
+                (stage_matrix_y_reg[matrix_word*32+:32] & keep_mask) | write_bits;
           end
           if (aw_word_reg == C_WORD) begin
             stage_matrix_c_reg[matrix_word*32+:32] <=
-                (stage_matrix_c_reg[matrix_word*32+:32] & ~byte_mask) | (w_data_reg & byte_mask);
+                (stage_matrix_c_reg[matrix_word*32+:32] & keep_mask) | write_bits;
           end
         end
       end
@@ -758,7 +757,8 @@ module rsl_csr #(
     if (result_push) begin
       irq_status_next[IRQ_DONE] = 1'b1;
     end
-    if ((result_push && (result_code != RESULT_OK)) || (submit_write && submit_reject) || pop_empty) begin
+    if ((result_push && (result_code != RESULT_OK)) || (submit_write && submit_reject) ||
+        pop_empty) begin
       irq_status_next[IRQ_ERROR] = 1'b1;
     end
     if ((count_reg == QUEUE_FULL_COUNT) && (count_next != QUEUE_FULL_COUNT)) begin

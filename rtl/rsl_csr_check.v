@@ -78,7 +78,8 @@ module rsl_csr_check #(
   assign mb_cols_full = {1'b0, width[15:4]} + {12'd0, |width[3:0]};
   assign mb_rows_full = {1'b0, height[15:4]} + {12'd0, |height[3:0]};
   assign luma_bytes = {width, 1'b0};
-  assign chroma_samples = (chroma == CHROMA_444_CODE) ? width : {1'b0, width[15:1]} + {15'd0, width[0]};
+  assign chroma_samples = (chroma == CHROMA_444_CODE) ? width :
+      {1'b0, width[15:1]} + {15'd0, width[0]};
   assign slice_mask = {1'b0, slice_mbs} - 5'd1;
 
   // Round the slice table up to 32 bytes
