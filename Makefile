@@ -151,7 +151,10 @@ clean:
 MUTANT_TARGETS := test-common test-csr test-dct test-fetch test-sbuf test-rcount test-qsearch \
 	test-ent test-pack
 MUTANT_PARALLEL ?= 4
-MUTANT_MAKE_ARGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+MUTANT_MODEL_FLAGS := -CFLAGS -I$(CURDIR)/dv/model
+MUTANT_MAKE_ARGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+	'ENT_CFLAGS=$(MUTANT_MODEL_FLAGS)' 'RCOUNT_CFLAGS=$(MUTANT_MODEL_FLAGS)' \
+	'QSEARCH_CFLAGS=$(MUTANT_MODEL_FLAGS)'
 
 .PHONY: mutants
 

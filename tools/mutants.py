@@ -7,6 +7,7 @@ import glob
 import hashlib
 import os
 import re
+import shlex
 import shutil
 import signal
 import subprocess
@@ -653,6 +654,44 @@ def run_target(name, row, test, jobs, limit, make_args):
     return status, time.time() - start, log
 
 
+def run_proof(row, limit):
+    """Prove a mutant equivalent to the real module at its ports with SymbiYosys."""
+    start = time.time()
+    destination = prepare(row["id"], row)
+    if destination is None:
+        return "gone", 0.0, ""
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    miter = os.path.join(ROOT, "dv", "mutants", f"{module}_miter.sv")
+    if not os.path.exists(miter):
+        return "no-proof", 0.0, ""
+    rtl = os.path.join(ROOT, "rtl")
+    with open(os.path.join(destination, "proof.sby"), "w") as handle:
+        handle.write(f"""[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_verilog -I{rtl} {os.path.join(destination, row["file"])}
+rename {module} {module}_mutant
+read_verilog -I{rtl} {os.path.join(ROOT, row["file"])}
+read_verilog -formal {miter}
+prep -top {module}_miter
+""")
+    log = os.path.join(destination, "proof.log")
+    with open(log, "w") as handle:
+        process = subprocess.Popen(["sby", "-f", "proof.sby"], cwd=destination, stdout=handle,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            code = process.wait(timeout=limit)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout", time.time() - start, log
+    return ("proved" if code == 0 else "not-proved"), time.time() - start, log
+
+
 def built(text):
     """Whether a failed make got as far as a test: make names the failed target."""
     failed = re.findall(r"make(?:\[\d+\])?: \*\*\* \[(?:[^\]]*?: )?([^\]:]+)\] Error", text)
@@ -667,7 +706,7 @@ def command_run(args):
     waiting = [row for row in rows if targets is not None and row["test"].split()[0] not in targets]
     rows = [row for row in rows if row not in waiting]
     tests = sorted({row["test"].split()[0] for row in rows})
-    make_args = args.make_args.split() if args.make_args else []
+    make_args = shlex.split(args.make_args) if args.make_args else []
     started = time.time()
     os.makedirs(WORK, exist_ok=True)
 
@@ -690,6 +729,12 @@ def command_run(args):
 
     def work(job):
         name, row, test = job
+        if row is not None and row["result"] == "equivalent":
+            status, seconds, log = run_proof(row, args.limit)
+            results[name] = status
+            print(f"{name}: {status} equivalent ({seconds:.0f} s) {row['unit']} "
+                  f"{row['file']}:{row['line']} {row['operator']}", flush=True)
+            return name
         status, seconds, log = run_target(name, row, test, args.make_jobs, args.limit, make_args)
         results[name] = status
         if row is None:
@@ -721,7 +766,9 @@ def command_run(args):
         baseline_ok = args.no_baseline or baseline[row["test"].split()[0]] == "pass"
         if status == "fail" and baseline_ok:
             passed += 1
-        elif status == "pass" and row["result"] in ("waived", "equivalent"):
+        elif status == "proved":
+            passed += 1
+        elif status == "pass" and row["result"] == "waived":
             print(f"{row['id']} survives, {row['result']}: {row['note']}")
             passed += 1
         else:
@@ -730,13 +777,23 @@ def command_run(args):
     if args.record:
         table = read_table()
         for row in table:
-            if row["id"] in results and row["result"] not in ("waived", "equivalent"):
+            if row["id"] in results and row["result"] not in ("waived", "equivalent", "gone"):
                 row["result"] = {"fail": "killed", "pass": "survived"}.get(
                     results[row["id"]], results[row["id"]])
         write_table(table)
     print(f"mutants: {len(rows)} run, {len(waiting)} waiting, {time.time() - started:.0f} s")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
+
+
+def command_prove(args):
+    row = next((row for row in read_table() if row["id"] == args.id), None)
+    if row is None:
+        print(f"no mutant {args.id}")
+        return 1
+    status, seconds, log = run_proof(row, args.limit)
+    print(f"{args.id}: {status} ({seconds:.0f} s), log {log}")
+    return 0 if status == "proved" else 1
 
 
 def command_apply(args):
@@ -767,6 +824,10 @@ def main():
     planting = commands.add_parser("apply", help="plant one mutant in build/mutants/<id>")
     planting.add_argument("id")
 
+    proving = commands.add_parser("prove", help="prove one mutant equivalent at its ports")
+    proving.add_argument("id")
+    proving.add_argument("--limit", type=int, default=1800)
+
     run = commands.add_parser("run", help="run mutants against their tests")
     run.add_argument("ids", nargs="*")
     run.add_argument("--targets", help="test targets that have joined the run")
@@ -784,6 +845,8 @@ def main():
         return command_candidates(args)
     if args.command == "apply":
         return command_apply(args)
+    if args.command == "prove":
+        return command_prove(args)
     return command_run(args)
 
 

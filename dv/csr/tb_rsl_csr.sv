@@ -1156,9 +1156,10 @@ module tb_rsl_csr;
     $finish;
   end
 
-  // Give up on a hang
+  // Give up on a hang. Count cycles, as the testbench has no timescale and a
+  // delay in ms would run for billions of cycles.
   initial begin
-    #50ms;
+    repeat (2000000) @(posedge clk);
     $fatal(1, "FAIL: timeout");
   end
 

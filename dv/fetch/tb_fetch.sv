@@ -455,6 +455,14 @@ module tb_fetch
       $display("  first beat after %0d cycles, %0d cycles in all", first_beat_cycle - start_cycle,
                last_beat_cycle - start_cycle);
     end
+
+    // Hold the rate that 4.4 cycles per block leaves, scaled to the bus width
+    if (print_rate && ok) begin
+      real steady_rate = real'(beats_checked) / real'(last_beat_cycle - first_beat_cycle + 1);
+      real rate_floor = (4.0 / 4.4) * real'(AXI_DATA_W) / 256.0;
+      report({f.name, " rate"}, steady_rate >= rate_floor, $sformatf(
+             "(%0.3f beats per clock from the first beat, at least %0.3f)", steady_rate, rate_floor));
+    end
   endtask
 
   // Read error mid-frame: drain, hold the error until flush, then a clean frame
