@@ -4,78 +4,82 @@
 // Quantizer. Regenerate rather than edit.
 module rsl_rs_rom (
     input  wire [ 6:0] scale,
-    output reg  [16:0] recip
+    output wire [16:0] recip
 );
+
+  reg [16:0] recip_all;
 
   // Latency 0 (combinational)
   always @(*) begin
     case (scale)
-      7'd1: recip = 17'd65536;
-      7'd2: recip = 17'd58254;
-      7'd3: recip = 17'd52429;
-      7'd4: recip = 17'd47663;
-      7'd5: recip = 17'd43691;
-      7'd6: recip = 17'd40330;
-      7'd7: recip = 17'd36158;
-      7'd8: recip = 17'd32768;
-      7'd9: recip = 17'd29959;
-      7'd10: recip = 17'd26887;
-      7'd11: recip = 17'd24385;
-      7'd12: recip = 17'd21845;
-      7'd13: recip = 17'd19784;
-      7'd14: recip = 17'd18079;
-      7'd15: recip = 17'd16384;
-      7'd16: recip = 17'd14769;
-      7'd17: recip = 17'd13443;
-      7'd18: recip = 17'd12193;
-      7'd19: recip = 17'd11038;
-      7'd20: recip = 17'd9986;
-      7'd21: recip = 17'd9039;
-      7'd22: recip = 17'd8192;
-      7'd23: recip = 17'd7437;
-      7'd24: recip = 17'd6722;
-      7'd25: recip = 17'd6096;
-      7'd26: recip = 17'd5519;
-      7'd27: recip = 17'd4993;
-      7'd28: recip = 17'd4520;
-      7'd29: recip = 17'd4096;
-      7'd30: recip = 17'd3705;
-      7'd31: recip = 17'd3361;
-      7'd32: recip = 17'd3039;
-      7'd33: recip = 17'd2759;
-      7'd34: recip = 17'd2497;
-      7'd35: recip = 17'd2260;
-      7'd36: recip = 17'd2048;
-      7'd37: recip = 17'd1856;
-      7'd38: recip = 17'd1680;
-      7'd39: recip = 17'd1522;
-      7'd40: recip = 17'd1378;
-      7'd41: recip = 17'd1248;
-      7'd42: recip = 17'd1131;
-      7'd43: recip = 17'd1024;
-      7'd44: recip = 17'd927;
-      7'd45: recip = 17'd840;
-      7'd46: recip = 17'd761;
-      7'd47: recip = 17'd689;
-      7'd48: recip = 17'd624;
-      7'd49: recip = 17'd565;
-      7'd50: recip = 17'd512;
-      7'd51: recip = 17'd464;
-      7'd52: recip = 17'd420;
-      7'd53: recip = 17'd380;
-      7'd54: recip = 17'd345;
-      7'd55: recip = 17'd312;
-      7'd56: recip = 17'd283;
-      7'd57: recip = 17'd256;
-      7'd58: recip = 17'd232;
-      7'd59: recip = 17'd210;
-      7'd60: recip = 17'd190;
-      7'd61: recip = 17'd172;
-      7'd62: recip = 17'd156;
-      7'd63: recip = 17'd141;
-      7'd64: recip = 17'd128;
-      default: recip = 17'd0;
+      7'd1: recip_all = 17'd65536;
+      7'd2: recip_all = 17'd58254;
+      7'd3: recip_all = 17'd52429;
+      7'd4: recip_all = 17'd47663;
+      7'd5: recip_all = 17'd43691;
+      7'd6: recip_all = 17'd40330;
+      7'd7: recip_all = 17'd36158;
+      7'd8: recip_all = 17'd32768;
+      7'd9: recip_all = 17'd29959;
+      7'd10: recip_all = 17'd26887;
+      7'd11: recip_all = 17'd24385;
+      7'd12: recip_all = 17'd21845;
+      7'd13: recip_all = 17'd19784;
+      7'd14: recip_all = 17'd18079;
+      7'd15: recip_all = 17'd16384;
+      7'd16: recip_all = 17'd14769;
+      7'd17: recip_all = 17'd13443;
+      7'd18: recip_all = 17'd12193;
+      7'd19: recip_all = 17'd11038;
+      7'd20: recip_all = 17'd9986;
+      7'd21: recip_all = 17'd9039;
+      7'd22: recip_all = 17'd8192;
+      7'd23: recip_all = 17'd7437;
+      7'd24: recip_all = 17'd6722;
+      7'd25: recip_all = 17'd6096;
+      7'd26: recip_all = 17'd5519;
+      7'd27: recip_all = 17'd4993;
+      7'd28: recip_all = 17'd4520;
+      7'd29: recip_all = 17'd4096;
+      7'd30: recip_all = 17'd3705;
+      7'd31: recip_all = 17'd3361;
+      7'd32: recip_all = 17'd3039;
+      7'd33: recip_all = 17'd2759;
+      7'd34: recip_all = 17'd2497;
+      7'd35: recip_all = 17'd2260;
+      7'd36: recip_all = 17'd2048;
+      7'd37: recip_all = 17'd1856;
+      7'd38: recip_all = 17'd1680;
+      7'd39: recip_all = 17'd1522;
+      7'd40: recip_all = 17'd1378;
+      7'd41: recip_all = 17'd1248;
+      7'd42: recip_all = 17'd1131;
+      7'd43: recip_all = 17'd1024;
+      7'd44: recip_all = 17'd927;
+      7'd45: recip_all = 17'd840;
+      7'd46: recip_all = 17'd761;
+      7'd47: recip_all = 17'd689;
+      7'd48: recip_all = 17'd624;
+      7'd49: recip_all = 17'd565;
+      7'd50: recip_all = 17'd512;
+      7'd51: recip_all = 17'd464;
+      7'd52: recip_all = 17'd420;
+      7'd53: recip_all = 17'd380;
+      7'd54: recip_all = 17'd345;
+      7'd55: recip_all = 17'd312;
+      7'd56: recip_all = 17'd283;
+      7'd57: recip_all = 17'd256;
+      7'd58: recip_all = 17'd232;
+      7'd59: recip_all = 17'd210;
+      7'd60: recip_all = 17'd190;
+      7'd61: recip_all = 17'd172;
+      7'd62: recip_all = 17'd156;
+      7'd63: recip_all = 17'd141;
+      7'd64: recip_all = 17'd128;
+      default: recip_all = 17'd0;
     endcase
   end
+
+  assign recip = recip_all;
 
 endmodule

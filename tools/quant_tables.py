@@ -34,6 +34,14 @@ def scale_recip(s):
 
 
 def rom_module(name, title, in_name, in_width, entries):
+    # Tables over 4,096 bits are split in halves on the top input bit, because
+    # synthesis refuses a ROM that large and maps each half to gates.
+    width = 17
+    split = (1 << in_width) * width > 4096
+    halves = [entries] if not split else [
+        [(k, v) for k, v in entries if k < (1 << (in_width - 1))],
+        [(k, v) for k, v in entries if k >= (1 << (in_width - 1))],
+    ]
     lines = [
         f"// {title}",
         "//",
@@ -41,23 +49,33 @@ def rom_module(name, title, in_name, in_width, entries):
         "// Quantizer. Regenerate rather than edit.",
         f"module {name} (",
         f"    input  wire [{in_width - 1:2d}:0] {in_name},",
-        "    output reg  [16:0] recip",
+        "    output wire [16:0] recip",
         ");",
         "",
-        "  // Latency 0 (combinational)",
-        "  always @(*) begin",
-        f"    case ({in_name})",
     ]
-    for key, value in entries:
-        lines.append(f"      {in_width}'d{key}: recip = 17'd{value};")
-    lines += [
-        "      default: recip = 17'd0;",
-        "    endcase",
-        "  end",
-        "",
-        "endmodule",
-        "",
-    ]
+    names = ["recip_low", "recip_high"] if split else ["recip_all"]
+    for half_name in names:
+        lines.append(f"  reg [16:0] {half_name};")
+    lines.append("")
+    for half_name, half in zip(names, halves):
+        lines += [
+            "  // Latency 0 (combinational)",
+            "  always @(*) begin",
+            f"    case ({in_name})",
+        ]
+        for key, value in half:
+            lines.append(f"      {in_width}'d{key}: {half_name} = 17'd{value};")
+        lines += [
+            f"      default: {half_name} = 17'd0;",
+            "    endcase",
+            "  end",
+            "",
+        ]
+    if split:
+        lines.append(f"  assign recip = {in_name}[{in_width - 1}] ? recip_high : recip_low;")
+    else:
+        lines.append("  assign recip = recip_all;")
+    lines += ["", "endmodule", ""]
     return "\n".join(lines)
 
 
