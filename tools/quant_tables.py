@@ -58,13 +58,16 @@ def rom_module(name, title, in_name, in_width, entries):
         lines.append(f"  reg [16:0] {half_name};")
     lines.append("")
     for half_name, half in zip(names, halves):
+        select = f"{in_name}[{in_width - 2}:0]" if split else in_name
+        key_width = in_width - 1 if split else in_width
+        key_mask = (1 << key_width) - 1
         lines += [
             "  // Latency 0 (combinational)",
             "  always @(*) begin",
-            f"    case ({in_name})",
+            f"    case ({select})",
         ]
         for key, value in half:
-            lines.append(f"      {in_width}'d{key}: {half_name} = 17'd{value};")
+            lines.append(f"      {key_width}'d{key & key_mask}: {half_name} = 17'd{value};")
         lines += [
             f"      default: {half_name} = 17'd0;",
             "    endcase",
