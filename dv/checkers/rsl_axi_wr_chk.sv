@@ -146,11 +146,11 @@ module rsl_axi_wr_chk #(
   endtask
 
   // Pair write beats with their bursts
-  burst_t      bursts[$];
-  beat_t       beats [$];
-  int unsigned beat;
-  beat_t       next;
-  logic [39:0] base;
+  burst_t             bursts[$];
+  beat_t              beats [$];
+  int unsigned        beat;
+  beat_t              next;
+  logic        [39:0] base;
 
   always @(posedge clk) begin
     rst_seen <= rst;

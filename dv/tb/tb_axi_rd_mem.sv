@@ -3,22 +3,22 @@
 module tb_axi_rd_mem #(
     parameter int DATA_W = 256
 ) (
-    input  logic              clk,
-    input  logic              rst,
-    input  logic              arvalid,
-    output logic              arready,
-    input  logic [      39:0] araddr,
-    input  logic [       7:0] arlen,
-    input  logic [       2:0] arsize,
-    input  logic [       1:0] arburst,
-    input  logic [       3:0] arid,
-    output logic              rvalid,
-    input  logic              rready,
-    output logic [DATA_W-1:0] rdata,
-    output logic [       1:0] rresp,
-    output logic              rlast,
-    output logic [       3:0] rid,
-    tb_ctl_if                 ctl
+    input  logic                  clk,
+    input  logic                  rst,
+    input  logic                  arvalid,
+    output logic                  arready,
+    input  logic     [      39:0] araddr,
+    input  logic     [       7:0] arlen,
+    input  logic     [       2:0] arsize,
+    input  logic     [       1:0] arburst,
+    input  logic     [       3:0] arid,
+    output logic                  rvalid,
+    input  logic                  rready,
+    output logic     [DATA_W-1:0] rdata,
+    output logic     [       1:0] rresp,
+    output logic                  rlast,
+    output logic     [       3:0] rid,
+           tb_ctl_if              ctl
 );
 
   import tb_pkg::*;
@@ -34,13 +34,13 @@ module tb_axi_rd_mem #(
     int unsigned     number;
   } burst_t;
 
-  burst_t          bursts        [$];
-  int unsigned     beat;
-  int unsigned     accepted;
-  int unsigned     completed;
-  logic     [255:0] line;
-  logic     [39:0] beat_addr;
-  bit              trace;
+  burst_t              bursts    [$];
+  int unsigned         beat;
+  int unsigned         accepted;
+  int unsigned         completed;
+  logic        [255:0] line;
+  logic        [ 39:0] beat_addr;
+  bit                  trace;
 
   initial trace = $test$plusargs("trace_axi");
 
@@ -89,8 +89,14 @@ module tb_axi_rd_mem #(
               (beat == ctl.rd_error_beat ||
                (beat + 1 == bursts[0].beats && ctl.rd_error_beat >= bursts[0].beats))) begin
             rresp <= ctl.rd_error_resp;
-            if (trace) $display("[%0d] R  error %0d on beat %0d of burst %0d", ctl.cycle,
-                                ctl.rd_error_resp, beat, bursts[0].number);
+            if (trace)
+              $display(
+                  "[%0d] R  error %0d on beat %0d of burst %0d",
+                  ctl.cycle,
+                  ctl.rd_error_resp,
+                  beat,
+                  bursts[0].number
+              );
           end else begin
             rresp <= RESP_OKAY;
           end

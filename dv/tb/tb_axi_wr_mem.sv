@@ -3,25 +3,25 @@
 module tb_axi_wr_mem #(
     parameter int DATA_W = 256
 ) (
-    input  logic                clk,
-    input  logic                rst,
-    input  logic                awvalid,
-    output logic                awready,
-    input  logic [        39:0] awaddr,
-    input  logic [         7:0] awlen,
-    input  logic [         2:0] awsize,
-    input  logic [         1:0] awburst,
-    input  logic [         3:0] awid,
-    input  logic                wvalid,
-    output logic                wready,
-    input  logic [  DATA_W-1:0] wdata,
-    input  logic [DATA_W/8-1:0] wstrb,
-    input  logic                wlast,
-    output logic                bvalid,
-    input  logic                bready,
-    output logic [         1:0] bresp,
-    output logic [         3:0] bid,
-    tb_ctl_if                   ctl
+    input  logic                    clk,
+    input  logic                    rst,
+    input  logic                    awvalid,
+    output logic                    awready,
+    input  logic     [        39:0] awaddr,
+    input  logic     [         7:0] awlen,
+    input  logic     [         2:0] awsize,
+    input  logic     [         1:0] awburst,
+    input  logic     [         3:0] awid,
+    input  logic                    wvalid,
+    output logic                    wready,
+    input  logic     [  DATA_W-1:0] wdata,
+    input  logic     [DATA_W/8-1:0] wstrb,
+    input  logic                    wlast,
+    output logic                    bvalid,
+    input  logic                    bready,
+    output logic     [         1:0] bresp,
+    output logic     [         3:0] bid,
+           tb_ctl_if                ctl
 );
 
   import tb_pkg::*;
@@ -49,20 +49,20 @@ module tb_axi_wr_mem #(
     logic [3:0]      id;
   } response_t;
 
-  burst_t          bursts     [$];
-  beat_t           beats      [$];
-  response_t       responses  [$];
-  int unsigned     beat;
-  int unsigned     accepted;
-  int unsigned     written;
-  int unsigned     answered;
-  int unsigned     outside;
-  int unsigned     errors;
-  logic     [255:0] line;
-  logic     [ 31:0] strobes;
-  logic     [ 39:0] beat_addr;
-  beat_t           next_beat;
-  bit              trace;
+  burst_t              bursts    [$];
+  beat_t               beats     [$];
+  response_t           responses [$];
+  int unsigned         beat;
+  int unsigned         accepted;
+  int unsigned         written;
+  int unsigned         answered;
+  int unsigned         outside;
+  int unsigned         errors;
+  logic        [255:0] line;
+  logic        [ 31:0] strobes;
+  logic        [ 39:0] beat_addr;
+  beat_t               next_beat;
+  bit                  trace;
 
   initial trace = $test$plusargs("trace_axi");
 
@@ -122,10 +122,10 @@ module tb_axi_wr_mem #(
                    beat, bursts[0].beats, bursts[0].addr);
         end
         if (beat + 1 == bursts[0].beats) begin
-          responses.push_back('{ctl.cycle + ctl.b_latency,
-                                int'(bursts[0].number) == ctl.wr_error_burst ?
-                                ctl.wr_error_resp : RESP_OKAY,
-                                bursts[0].id});
+          responses.push_back(
+              '{ctl.cycle + ctl.b_latency,
+              int'(bursts[0].number) == ctl.wr_error_burst ? ctl.wr_error_resp : RESP_OKAY,
+              bursts[0].id});
           void'(bursts.pop_front());
           beat = 0;
         end else begin
@@ -147,8 +147,7 @@ module tb_axi_wr_mem #(
 
       // Draw backpressure
       awready <= !ctl.aw_hold && ($urandom % 100) < ctl.aw_ready_percent;
-      wready <= !ctl.w_hold && beats.size() < W_QUEUE_MAX &&
-          ($urandom % 100) < ctl.w_ready_percent;
+      wready <= !ctl.w_hold && beats.size() < W_QUEUE_MAX && ($urandom % 100) < ctl.w_ready_percent;
 
       ctl.aw_count <= accepted;
       ctl.w_beats <= written;

@@ -21,18 +21,18 @@ class tb_axil_driver;
   write_order_e      order;
 
   function new(virtual tb_axil_if vif);
-    this.vif           = vif;
-    timeout_cycles     = 1000;
-    order              = ORDER_TOGETHER;
-    vif.write_posted   = 0;
-    vif.read_posted    = 0;
-    vif.write_addr     = '0;
-    vif.write_data     = '0;
-    vif.write_strb     = 4'hF;
-    vif.read_addr      = '0;
-    vif.aw_delay       = 0;
-    vif.w_delay        = 0;
-    vif.ready_percent  = 100;
+    this.vif          = vif;
+    timeout_cycles    = 1000;
+    order             = ORDER_TOGETHER;
+    vif.write_posted  = 0;
+    vif.read_posted   = 0;
+    vif.write_addr    = '0;
+    vif.write_data    = '0;
+    vif.write_strb    = 4'hF;
+    vif.read_addr     = '0;
+    vif.aw_delay      = 0;
+    vif.w_delay       = 0;
+    vif.ready_percent = 100;
   endfunction
 
   // Post a write between clock edges; it shows on the port at once

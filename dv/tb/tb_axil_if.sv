@@ -5,51 +5,51 @@ interface tb_axil_if (
     input logic rst
 );
 
-  logic        awvalid;
-  logic        awready;
-  logic [11:0] awaddr;
-  logic [ 2:0] awprot;
-  logic        wvalid;
-  logic        wready;
-  logic [31:0] wdata;
-  logic [ 3:0] wstrb;
-  logic        bvalid;
-  logic        bready;
-  logic [ 1:0] bresp;
-  logic        arvalid;
-  logic        arready;
-  logic [11:0] araddr;
-  logic [ 2:0] arprot;
-  logic        rvalid;
-  logic        rready;
-  logic [31:0] rdata;
-  logic [ 1:0] rresp;
+  logic               awvalid;
+  logic               awready;
+  logic        [11:0] awaddr;
+  logic        [ 2:0] awprot;
+  logic               wvalid;
+  logic               wready;
+  logic        [31:0] wdata;
+  logic        [ 3:0] wstrb;
+  logic               bvalid;
+  logic               bready;
+  logic        [ 1:0] bresp;
+  logic               arvalid;
+  logic               arready;
+  logic        [11:0] araddr;
+  logic        [ 2:0] arprot;
+  logic               rvalid;
+  logic               rready;
+  logic        [31:0] rdata;
+  logic        [ 1:0] rresp;
 
   // Requests, posted by the driver between clock edges
-  int unsigned write_posted;
-  int unsigned read_posted;
-  logic [11:0] write_addr;
-  logic [31:0] write_data;
-  logic [ 3:0] write_strb;
-  int unsigned aw_delay;
-  int unsigned w_delay;
-  logic [11:0] read_addr;
-  int unsigned ready_percent;
+  int unsigned        write_posted;
+  int unsigned        read_posted;
+  logic        [11:0] write_addr;
+  logic        [31:0] write_data;
+  logic        [ 3:0] write_strb;
+  int unsigned        aw_delay;
+  int unsigned        w_delay;
+  logic        [11:0] read_addr;
+  int unsigned        ready_percent;
 
   // Progress, kept on the clock
-  int unsigned aw_done;
-  int unsigned w_done;
-  int unsigned b_done;
-  int unsigned ar_done;
-  int unsigned r_done;
-  int unsigned aw_age;
-  int unsigned w_age;
-  int unsigned dropped;
-  logic [ 1:0] last_bresp;
-  logic [31:0] last_rdata;
-  logic [ 1:0] last_rresp;
-  logic        bready_reg;
-  logic        rready_reg;
+  int unsigned        aw_done;
+  int unsigned        w_done;
+  int unsigned        b_done;
+  int unsigned        ar_done;
+  int unsigned        r_done;
+  int unsigned        aw_age;
+  int unsigned        w_age;
+  int unsigned        dropped;
+  logic        [ 1:0] last_bresp;
+  logic        [31:0] last_rdata;
+  logic        [ 1:0] last_rresp;
+  logic               bready_reg;
+  logic               rready_reg;
 
   // Valid follows a posted request at once, so a request posted as reset
   // falls is presented in the first cycle after reset.

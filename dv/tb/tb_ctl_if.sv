@@ -5,44 +5,42 @@ interface tb_ctl_if (
 );
 
   // Block reset and interrupt
-  logic        rst;
-  logic        irq;
+  logic                  rst;
+  logic                  irq;
 
   // Read memory knobs
-  int unsigned rd_latency;
-  int unsigned rd_gap_percent;
-  int unsigned ar_ready_percent;
-  logic        ar_hold;
-  int          rd_error_burst;
-  int unsigned rd_error_beat;
-  logic [ 1:0] rd_error_resp;
+  int unsigned           rd_latency;
+  int unsigned           rd_gap_percent;
+  int unsigned           ar_ready_percent;
+  logic                  ar_hold;
+  int                    rd_error_burst;
+  int unsigned           rd_error_beat;
+  logic            [1:0] rd_error_resp;
 
   // Write memory knobs
-  int unsigned aw_ready_percent;
-  int unsigned w_ready_percent;
-  logic        aw_hold;
-  logic        w_hold;
-  int          wr_error_burst;
-  logic [ 1:0] wr_error_resp;
-  int unsigned b_latency;
+  int unsigned           aw_ready_percent;
+  int unsigned           w_ready_percent;
+  logic                  aw_hold;
+  logic                  w_hold;
+  int                    wr_error_burst;
+  logic            [1:0] wr_error_resp;
+  int unsigned           b_latency;
 
   // Traffic counts since reset, from the memories
-  longint unsigned cycle = 0;
-  int unsigned     ar_count;
-  int unsigned     r_beats;
-  int unsigned     r_bursts;
-  int unsigned     rd_outstanding;
-  int unsigned     aw_count;
-  int unsigned     w_beats;
-  int unsigned     b_count;
-  int unsigned     wr_outside;
-  int unsigned     protocol_errors;
+  longint unsigned       cycle = 0;
+  int unsigned           ar_count;
+  int unsigned           r_beats;
+  int unsigned           r_bursts;
+  int unsigned           rd_outstanding;
+  int unsigned           aw_count;
+  int unsigned           w_beats;
+  int unsigned           b_count;
+  int unsigned           wr_outside;
+  int unsigned           protocol_errors;
 
   // Signals the tests wait on
-  logic            arvalid;
-  logic            arready;
-  logic            awvalid;
-  logic            awready;
+  logic                  arvalid;
+  logic                  awvalid;
 
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;

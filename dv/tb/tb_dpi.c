@@ -79,8 +79,6 @@ typedef struct {
 
 static region regions[2 * MAX_JOBS];
 static int region_count;
-static uint64_t bytes_written;
-static uint64_t outside_bytes;
 static int outside_reports;
 
 static int address_writable(uint64_t address) {
@@ -438,10 +436,8 @@ int tb_mem_write(long long address, int bytes, const svBitVecVal *data, const sv
   for (i = 0; i < bytes; i++) {
     uint64_t a = (uint64_t)address + (uint64_t)i;
     if (!((strobe[i / 32] >> (i % 32)) & 1u)) continue;
-    bytes_written++;
     if (!address_writable(a)) {
       outside++;
-      outside_bytes++;
       if (outside_reports < MAX_REPORTS) {
         outside_reports++;
         printf("tb: write outside every output buffer and index table at 0x%010llx\n",
@@ -453,13 +449,9 @@ int tb_mem_write(long long address, int bytes, const svBitVecVal *data, const sv
   return outside;
 }
 
-long long tb_mem_outside_bytes(void) { return (long long)outside_bytes; }
-long long tb_mem_bytes_written(void) { return (long long)bytes_written; }
-
 /* Comparison against the reference model */
 
-static void describe_offset(const tb_job *job, const rsl_result *r, uint32_t offset, char *text,
-                            size_t size) {
+static void describe_offset(const rsl_result *r, uint32_t offset, char *text, size_t size) {
   uint32_t j;
   if (offset < RSL_FRAME_HDR_BYTES) {
     snprintf(text, size, "frame header byte %u", offset);
@@ -484,7 +476,6 @@ static void describe_offset(const tb_job *job, const rsl_result *r, uint32_t off
       return;
     }
   }
-  (void)job;
   snprintf(text, size, "past the frame");
 }
 
@@ -494,19 +485,6 @@ static void picture_view(const tb_job *job, rsl_picture *pic) {
     pic->plane[c] = job->plane[c];
     pic->stride[c] = job->plane_width[c];
   }
-}
-
-/* Expected result code from the model (0, 3 or 5) */
-int tb_job_model_code(int id) {
-  tb_job *job = job_get(id);
-  rsl_picture pic;
-  rsl_result r;
-  int code;
-  picture_view(job, &pic);
-  memset(&r, 0, sizeof(r));
-  code = rsl_encode_ex(&job->params, &pic, build_max_width, build_max_slice_mbs, 0, &r);
-  rsl_result_free(&r);
-  return code;
 }
 
 /* Model frame size with an unbounded buffer, for sizing overflow tests */
@@ -526,7 +504,7 @@ int tb_job_model_bytes(int id) {
   return (int)bytes;
 }
 
-static void report_fill(const tb_job *job, const rsl_result *r, int middle_rate) {
+static void report_fill(const rsl_result *r, int middle_rate) {
   double sum = 0.0;
   uint32_t counted = 0, left_out = 0, overruns = 0, j;
   for (j = 0; j < r->num_slices; j++) {
@@ -555,7 +533,6 @@ static void report_fill(const tb_job *job, const rsl_result *r, int middle_rate)
     fill_slices += counted;
     fill_left_out += left_out;
   }
-  (void)job;
 }
 
 /* Slices above budget in the model's run, for the rate tests */
@@ -626,7 +603,7 @@ int tb_job_check(int id, int tag, int result, int result_bytes, int expect_code,
     }
     if (mismatches) {
       char where[96];
-      describe_offset(job, &r, first, where, sizeof(where));
+      describe_offset(&r, first, where, sizeof(where));
       printf("  FAIL frame: %u of %u bytes differ, first at 0x%x (%s): expected 0x%02x, seen 0x%02x\n",
              mismatches, r.frame_bytes, first, where, r.frame[first],
              mem_get(job->out_addr + first));
@@ -651,7 +628,7 @@ int tb_job_check(int id, int tag, int result, int result_bytes, int expect_code,
     printf("  frame: %u bytes for a target of %u (%.1f%%), %u slices\n", r.frame_bytes,
            job->params.target, 100.0 * r.frame_bytes / (job->params.target ? job->params.target : 1),
            r.num_slices);
-    report_fill(job, &r, middle_rate);
+    report_fill(&r, middle_rate);
   } else if (expect_code == 0 && model_code == RSL_OVERFLOW) {
     printf("  model: overflow after %u of %u slices\n", r.slices_fit, r.num_slices);
   }

@@ -9,20 +9,20 @@ localparam int EXPECT_MODEL = -1;
 
 // One descriptor as software writes it
 class tb_desc;
-  longint unsigned y_addr;
-  longint unsigned cb_addr;
-  longint unsigned cr_addr;
-  longint unsigned out_addr;
-  longint unsigned index_addr;
-  bit [31:0]       y_stride;
-  bit [31:0]       c_stride;
-  bit [31:0]       out_size;
-  bit [31:0]       size;
-  bit [31:0]       format;
-  bit [31:0]       target;
-  bit [31:0]       tag;
-  bit [31:0]       matrix_y [16];
-  bit [31:0]       matrix_c [16];
+  longint unsigned        y_addr;
+  longint unsigned        cb_addr;
+  longint unsigned        cr_addr;
+  longint unsigned        out_addr;
+  longint unsigned        index_addr;
+  bit              [31:0] y_stride;
+  bit              [31:0] c_stride;
+  bit              [31:0] out_size;
+  bit              [31:0] size;
+  bit              [31:0] format;
+  bit              [31:0] target;
+  bit              [31:0] tag;
+  bit              [31:0] matrix_y   [16];
+  bit              [31:0] matrix_c   [16];
 
   function string describe();
     string chroma = format[1:0] == 0 ? "4:2:2" : format[1:0] == 1 ? "4:4:4" : "bad-chroma";
@@ -171,8 +171,8 @@ class tb_env;
     access_status_e status;
     driver.write(addr, data, status);
     if (status == ACCESS_TIMEOUT) begin
-      fail($sformatf("AXI4-Lite write 0x%03h got no response in %0d cycles", addr,
-                     driver.timeout_cycles));
+      fail($sformatf(
+           "AXI4-Lite write 0x%03h got no response in %0d cycles", addr, driver.timeout_cycles));
       reset_block();
     end else if (status == ACCESS_SLAVE_ERROR) begin
       fail($sformatf("AXI4-Lite write 0x%03h answered %0d, expected OKAY", addr, axil.last_bresp));
@@ -183,8 +183,8 @@ class tb_env;
     access_status_e status;
     driver.read(addr, data, status);
     if (status == ACCESS_TIMEOUT) begin
-      fail($sformatf("AXI4-Lite read 0x%03h got no response in %0d cycles", addr,
-                     driver.timeout_cycles));
+      fail($sformatf(
+           "AXI4-Lite read 0x%03h got no response in %0d cycles", addr, driver.timeout_cycles));
       reset_block();
     end else if (status == ACCESS_SLAVE_ERROR) begin
       fail($sformatf("AXI4-Lite read 0x%03h answered %0d, expected OKAY", addr, axil.last_rresp));
@@ -227,8 +227,11 @@ class tb_env;
   // Largest frame the format allows, used for buffers that must never overflow
   function longint unsigned max_frame_bytes(int id, int width, int height, bit chroma444);
     longint unsigned mbs = longint'((width + 15) / 16) * longint'((height + 15) / 16);
-    return longint'(tb_job_data_offset(id)) + 4 * longint'(tb_job_num_slices(id)) +
-        mbs * (chroma444 ? 3072 : 2048);
+    return longint'(tb_job_data_offset(
+        id
+    )) + 4 * longint'(tb_job_num_slices(
+        id
+    )) + mbs * (chroma444 ? 3072 : 2048);
   endfunction
 
   function string clip_path(string source, int width, int height, bit chroma444);
@@ -410,7 +413,9 @@ class tb_env;
       fail($sformatf(
            "tag 0x%04h: no result within %0d cycles (hang), %0d read bursts, %0d R beats, %0d write bursts, %0d W beats, %0d B",
            tag,
-           frame_limit(id),
+           frame_limit(
+               id
+           ),
            ctl.ar_count,
            ctl.r_beats,
            ctl.aw_count,
@@ -432,9 +437,10 @@ class tb_env;
                ctl.wr_outside);
       failures++;
     end
-    if ((result.word & 32'hF) == 0 && failures == 0 && timed) report_speed(id, result.cycle - start);
-    check(failures == 0, $sformatf("tag 0x%04h: result 0x%08h, %0d bytes", tag, result.word,
-                                   result.bytes));
+    if ((result.word & 32'hF) == 0 && failures == 0 && timed)
+      report_speed(id, result.cycle - start);
+    check(failures == 0, $sformatf(
+          "tag 0x%04h: result 0x%08h, %0d bytes", tag, result.word, result.bytes));
     tb_job_free(id);
   endtask
 

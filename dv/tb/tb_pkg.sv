@@ -64,7 +64,6 @@ package tb_pkg;
   import "DPI-C" function int tb_job_num_slices(input int id);
   import "DPI-C" function int tb_job_blocks(input int id);
   import "DPI-C" function int tb_job_read_beats(input int id);
-  import "DPI-C" function int tb_job_model_code(input int id);
   import "DPI-C" function int tb_job_model_bytes(input int id);
   import "DPI-C" function void tb_job_submitted(input int id);
   import "DPI-C" function void tb_job_free(input int id);
@@ -90,8 +89,6 @@ package tb_pkg;
     input bit [255:0] data,
     input bit [31:0] strobe
   );
-  import "DPI-C" function longint tb_mem_outside_bytes();
-  import "DPI-C" function longint tb_mem_bytes_written();
 
   `include "tb_axil_driver.svh"
   `include "tb_env.svh"

@@ -169,9 +169,7 @@ module tb_rsl_venc;
   // Signals the tests watch
   assign ctl.irq     = irq;
   assign ctl.arvalid = arvalid;
-  assign ctl.arready = arready;
   assign ctl.awvalid = awvalid;
-  assign ctl.awready = awready;
 
   // Overall cycle limit, a backstop behind each test's own watchdog
   longint unsigned max_cycles;

@@ -107,8 +107,8 @@ class tb_tests extends tb_env;
   // Registers
 
   task test_csr_regs();
-    bit [11:0] addr[$];
-    bit [31:0] mask[$];
+    bit [11:0] addr [$];
+    bit [31:0] mask [$];
     bit [31:0] data;
     addr = '{
         REG_Y_ADDR_LO,
@@ -291,8 +291,8 @@ class tb_tests extends tb_env;
     // Check the result word of an invalid descriptor
     reg_expect(REG_STATUS, 32'h0000F008, 32'h00001008, "one result waiting");
     pop_result(word, bytes);
-    check(word[3:0] == RESULT_INVALID && !word[RESULT_INDEX_VALID] &&
-              word[31:16] == 16'h0011, $sformatf("invalid result word 0x%08h", word));
+    check(word[3:0] == RESULT_INVALID && !word[RESULT_INDEX_VALID] && word[31:16] == 16'h0011,
+          $sformatf("invalid result word 0x%08h", word));
     check(bytes == 0, "RESULT_BYTES zero for an invalid descriptor");
     reg_expect(REG_STATUS, 32'h0000F008, 32'h0, "no result waiting after pop");
     reg_expect(REG_RESULT, 32'hFFFFFFFF, 32'h0, "RESULT zero when empty");
@@ -407,9 +407,10 @@ class tb_tests extends tb_env;
         continue;
       end
       pop_result(word, bytes);
-      check(word[3:0] == RESULT_INVALID && !word[RESULT_INDEX_VALID] &&
-                word[31:16] == d.tag[15:0] && bytes == 0, $sformatf(
-            "%s: result 0x%08h, bytes %0d", names[i], word, bytes));
+      check(
+          word[3:0] == RESULT_INVALID && !word[RESULT_INDEX_VALID] &&
+                word[31:16] == d.tag[15:0] && bytes == 0,
+          $sformatf("%s: result 0x%08h, bytes %0d", names[i], word, bytes));
       check(ctl.ar_count == ar_before && ctl.aw_count == aw_before, $sformatf(
             "%s: no memory traffic", names[i]));
       reg_expect(REG_IRQ_STATUS, 32'h3, 32'h3, $sformatf("%s: done and error interrupt", names[i]));
@@ -468,8 +469,8 @@ class tb_tests extends tb_env;
       wait_results(1, 500, reached);
       if (reached) begin
         pop_result(word, bytes);
-        check(word[3:0] != RESULT_INVALID, $sformatf("%s: not rejected, result 0x%08h", names[i],
-                                                     word));
+        check(word[3:0] != RESULT_INVALID, $sformatf(
+              "%s: not rejected, result 0x%08h", names[i], word));
       end else begin
         pass($sformatf("%s: accepted, frame started", names[i]));
       end
@@ -601,8 +602,9 @@ class tb_tests extends tb_env;
     int rate = rate_of(plus_string("rate", "middle"));
     int frames = plus_int("frames", 1);
     for (int f = 0; f < frames; f++) begin
-      int id = new_job(source, plus_int("w", 128), plus_int("h", 64), chroma444, plus_int("sw", 8),
-                       rate);
+      int id = new_job(
+          source, plus_int("w", 128), plus_int("h", 64), chroma444, plus_int("sw", 8), rate
+      );
       run_checked(id, 16'h1000 + f, EXPECT_MODEL, rate == RATE_MIDDLE);
     end
   endtask
@@ -681,12 +683,14 @@ class tb_tests extends tb_env;
   // Every slice coded at 64 and over its budget
   task test_overrun_all();
     int slices = tb_num_slices(128, 64, 8);
-    int id = new_job("noise", 128, 64, 1'b0, 8, RATE_MIDDLE, tb_data_offset(128, 64, 8) + 8 * slices);
+    int id = new_job(
+        "noise", 128, 64, 1'b0, 8, RATE_MIDDLE, tb_data_offset(128, 64, 8) + 8 * slices
+    );
     int failed_before = failed;
     run_checked(id, 16'h3200);
     if (id >= 0 && failed == failed_before) begin
-      check(tb_last_overruns() == slices, $sformatf("%0d of %0d slices over budget",
-                                                    tb_last_overruns(), slices));
+      check(tb_last_overruns() == slices, $sformatf(
+            "%0d of %0d slices over budget", tb_last_overruns(), slices));
     end
   endtask
 
@@ -712,9 +716,10 @@ class tb_tests extends tb_env;
   task test_checker_s1();
     int tag = 16'h3500;
     for (int f = 0; f < 2; f++) begin
-      longint unsigned huge = tb_data_offset(64, 32, 8) + 4 * tb_num_slices(64, 32, 8) +
-          8 * (f == 1 ? 3072 : 2048);
-      int id = new_job("checker", 64, 32, f == 1, 8, RATE_HIGH, huge, huge);
+      longint unsigned huge = tb_data_offset(64, 32, 8);
+      int id;
+      huge += 4 * tb_num_slices(64, 32, 8) + 8 * (f == 1 ? 3072 : 2048);
+      id = new_job("checker", 64, 32, f == 1, 8, RATE_HIGH, huge, huge);
       run_checked(id, tag++);
     end
   endtask
@@ -756,8 +761,8 @@ class tb_tests extends tb_env;
       if (id < 0) continue;
       bursts = tb_job_read_beats(id) / 16;
       ctl.rd_error_burst = ctl.ar_count + bursts / 2;
-      ctl.rd_error_resp  = kind == 1 ? 2'b11 : 2'b10;
-      ctl.rd_error_beat  = kind == 0 ? 0 : 7;
+      ctl.rd_error_resp = kind == 1 ? 2'b11 : 2'b10;
+      ctl.rd_error_beat = kind == 0 ? 0 : 7;
       run_checked(id, tag++, RESULT_READ_ERROR);
       mem_defaults();
       recovery_frame(tag++);
@@ -836,7 +841,9 @@ class tb_tests extends tb_env;
       if (id < 0) continue;
       start_job(id, tag, start);
       first = ctl.w_beats;
-      while (ctl.w_beats == first && waited < frame_limit(id)) begin
+      while (ctl.w_beats == first && waited < frame_limit(
+          id
+      )) begin
         @(negedge ctl.clk);
         waited++;
       end
@@ -845,8 +852,9 @@ class tb_tests extends tb_env;
       wait_result(frame_limit(id), result);
       $display("  abort %0d cycles after the first write beat gives code %0d", delays[k],
                result.word[3:0]);
-      finish_job(id, tag++, result.seen && result.word[3:0] == RESULT_OK ? EXPECT_MODEL :
-                 RESULT_ABORTED, 1'b0, start, result, 1'b0);
+      finish_job(id, tag++,
+                 result.seen && result.word[3:0] == RESULT_OK ? EXPECT_MODEL : RESULT_ABORTED, 1'b0,
+                 start, result, 1'b0);
     end
     recovery_frame(tag);
   endtask
@@ -874,13 +882,15 @@ class tb_tests extends tb_env;
         end
       end else begin
         ctl.aw_hold = 1'b1;
-        while (!ctl.awvalid && waited < frame_limit(id)) begin
+        while (!ctl.awvalid && waited < frame_limit(
+            id
+        )) begin
           @(negedge ctl.clk);
           waited++;
         end
       end
-      check(ctl.arvalid || ctl.awvalid, $sformatf("%s held by backpressure before the abort",
-                                                  kind == 0 ? "AR" : "AW"));
+      check(ctl.arvalid || ctl.awvalid, $sformatf(
+            "%s held by backpressure before the abort", kind == 0 ? "AR" : "AW"));
       cycles(5);
       reg_write(REG_CONTROL, 32'h1);
       cycles(100);
@@ -958,16 +968,18 @@ class tb_tests extends tb_env;
           @(negedge ctl.clk);
           waited++;
         end
-        check(ctl.rd_outstanding >= 8, $sformatf("%0d reads outstanding at reset",
-                                                 ctl.rd_outstanding));
+        check(ctl.rd_outstanding >= 8, $sformatf(
+              "%0d reads outstanding at reset", ctl.rd_outstanding));
       end else begin
         int unsigned first = ctl.w_beats;
-        while (ctl.w_beats == first && waited < frame_limit(id)) begin
+        while (ctl.w_beats == first && waited < frame_limit(
+            id
+        )) begin
           @(negedge ctl.clk);
           waited++;
         end
-        check(ctl.w_beats != first, $sformatf("write beats in flight at reset (%0d reads done)",
-                                          ctl.r_beats));
+        check(ctl.w_beats != first, $sformatf(
+              "write beats in flight at reset (%0d reads done)", ctl.r_beats));
       end
 
       // Reset for one cycle with writes in flight, for three with reads in flight
@@ -991,7 +1003,7 @@ class tb_tests extends tb_env;
       offset = tb_job_data_offset(id);
       tb_job_free(id);
       size = kind == 0 ? offset + (bytes - offset) / 2 : kind == 1 ? bytes - 1 : bytes;
-      id = new_job("mandelbrot", 128, 64, kind == 2, 4, RATE_HIGH, 0, size);
+      id   = new_job("mandelbrot", 128, 64, kind == 2, 4, RATE_HIGH, 0, size);
       run_checked(id, tag++, kind == 2 ? RESULT_OK : RESULT_OVERFLOW);
       if (kind != 2) recovery_frame(tag++);
     end
@@ -1005,9 +1017,14 @@ class tb_tests extends tb_env;
     string sources[4] = '{"testsrc2", "mandelbrot", "noise", "testsrc2"};
     mem_defaults();
     for (int i = 0; i < 4; i++) begin
-      int id = new_job(sources[i], i == 2 ? 66 : i == 1 ? 256 : 128, i == 2 ? 32 : i == 1 ? 48 : 64,
-                       i % 2 == 1, 1 << i,
-                       i == 3 ? RATE_LOW : RATE_MIDDLE);
+      int id = new_job(
+          sources[i],
+          i == 2 ? 66 : i == 1 ? 256 : 128,
+          i == 2 ? 32 : i == 1 ? 48 : 64,
+          i % 2 == 1,
+          1 << i,
+          i == 3 ? RATE_LOW : RATE_MIDDLE
+      );
       tb_desc d;
       longint unsigned start;
       if (id < 0) continue;
@@ -1030,8 +1047,8 @@ class tb_tests extends tb_env;
         for (int k = i; k < ids.size(); k++) tb_job_free(ids[k]);
         return;
       end
-      result.seen = 1'b1;
-      result.irq = 1'b1;
+      result.seen  = 1'b1;
+      result.irq   = 1'b1;
       result.cycle = ctl.cycle;
       pop_result(result.word, result.bytes);
       finish_job(ids[i], tags[i], EXPECT_MODEL, 1'b0, starts[i], result, 1'b0);
@@ -1049,12 +1066,12 @@ class tb_tests extends tb_env;
       int slice_mbs = 1 << $urandom_range(0, $clog2(max_slice_mb));
       int rate = $urandom_range(RATE_LOW, RATE_HIGH);
       int id;
-      ctl.rd_latency       = $urandom_range(20, 300);
-      ctl.rd_gap_percent   = $urandom_range(0, 30);
+      ctl.rd_latency = $urandom_range(20, 300);
+      ctl.rd_gap_percent = $urandom_range(0, 30);
       ctl.ar_ready_percent = $urandom_range(50, 100);
       ctl.aw_ready_percent = $urandom_range(50, 100);
-      ctl.w_ready_percent  = $urandom_range(50, 100);
-      ctl.b_latency        = $urandom_range(1, 40);
+      ctl.w_ready_percent = $urandom_range(50, 100);
+      ctl.b_latency = $urandom_range(1, 40);
       id = new_job(kinds[$urandom_range(0, 4)], width, height, chroma444, slice_mbs, rate, 0, 0,
                    $urandom);
       if (id >= 0 && tb_job_data_offset(id) > tb_job_param(id, 5)) begin
