@@ -6,9 +6,8 @@ part in it and who read only the requirements and the plan. They worked
 concrete cases through the plan and reported the faults they could show. A
 second review of the plan added three more cases. Each fault below gives the
 failing case, its severity, the fix now in the design, and the test or run
-that covers it. "Not yet run" marks a covering test that is planned but has
-not passed at the top level; the known-issues list in the README names each
-of them.
+that covers it. A covering test that is not built yet is named as such and
+is also in the known-issues list.
 
 .. list-table:: Findings
    :header-rows: 1
@@ -28,8 +27,8 @@ of them.
        after the sizes up to j-2 and the budget granted to j-1, in signed
        40-bit arithmetic (bitstream format, section Rate control).
      - Model self-test (every slice overrunning, budgets checked against a
-       second implementation); top-level flat/noise frame with the frame size
-       checked against the target (not yet run)
+       second implementation); top-level tests flat_noise (frame size checked
+       against the target) and overrun_all
    * - 2
      - With adaptive codes the size can rise with the scale, so a slice can fit
        at 7, miss at 8 and fit at 16. The bracket 9 to 16 never tries 7.
@@ -38,15 +37,15 @@ of them.
        when it equals the smallest fitting scale. The model reports how often
        a smaller scale would also have fit.
      - Model self-test with a directed slice whose size rises with scale (47
-       fits, 49 chosen); the top-level directed case (not yet run)
+       fits, 49 chosen); the same case at the top level is not built yet
    * - 3
      - A byte target below header plus slice table gave a negative dividend,
        which an unsigned divider turns into a huge base budget.
      - Serious
      - Such a descriptor, or an output buffer of that size, is invalid and is
        rejected before any memory traffic.
-     - Model self-test of every invalid rule; top-level invalid descriptors and
-       a target just above the minimum (not yet run)
+     - Model self-test of every invalid rule; top-level tests csr_invalid and
+       target_min
    * - 4
      - A clock gate closed at power-up or after 64 idle cycles gives its region
        no edge, so reset cannot clear it and an abort cannot clear a stalled
@@ -63,8 +62,8 @@ of them.
      - Serious
      - The block's reset is also the reset of its AXI peers, and the
        testbench memories drop their transactions on it.
-     - Top-level reset in mid-traffic followed by an access and a descriptor in
-       the first cycle after reset (not yet run)
+     - Top-level tests reset_mid and csr_reset (an access and a descriptor in
+       the first cycle after reset)
    * - 6
      - A flush in a cycle with ARVALID high and ARREADY low could withdraw the
        request or miss its 16 beats.
@@ -73,23 +72,23 @@ of them.
        W beats go out with WSTRB zero, and a unit is idle only when issued
        equals completed.
      - VALID stability assertions in the pack checker and the AXI checkers;
-       pack testbench overflow and flush; top-level abort and read error
-       under backpressure (not yet run)
+       pack testbench overflow and flush; top-level tests abort_held and
+       read_error_held; formal proof of the pack write master
    * - 7
      - Software that submits and never reads results would lose results once
        the result FIFO filled.
      - Moderate
      - A descriptor leaves the queue only when the result FIFO has room for
        its result.
-     - Top-level CSR test with more descriptors than the FIFO holds (not yet
-       run)
+     - Top-level test csr_result_full
    * - 8
      - At slice width 8 the waits for the bracket and the scale went round the
        ring of four buffers, stretching the period to about 274 cycles.
      - Moderate
      - Read-ahead FIFOs on the fine (32 beats) and coding (64 beats) ports, so
        a buffer is released when its reading ends.
-     - Cycles-per-block runs at slice widths 8 and 1 (not yet run)
+     - Top-level runs perf_1080_sw8 and perf_1080_sw1 (4.29 cycles per block
+       each, make test-top-long)
    * - 9
      - When no bracket scale below s_c fits, or nothing fits at 64, the plan
        coded a scale the fine bank never counted.
@@ -102,8 +101,7 @@ of them.
        of slice j would depend on a scale not yet chosen.
      - Moderate
      - Every chain and the DC predictor restart at each slice and component.
-     - Counter checker at every slice start; top-level runs at slice width 1
-       (not yet run)
+     - Counter checker at every slice start; top-level test clips_sw1
    * - 11
      - No fakeram is 16 bits wide or 384 words deep, and a 32-bit word of two
        coefficients works only if both are always written and read together.
@@ -111,13 +109,14 @@ of them.
      - A word is a pair at one scan position (luma blocks 2i and 2i+1, or Cb
        and Cr), the chroma scan interleaves Cb and Cr, and each buffer is
        built from 256 x 32 macros.
-     - sbuf testbench; make synth macro report (not yet run)
+     - sbuf testbench; unit synthesis reports 48 macros of 256 x 32
    * - 12
      - A 128-bit bus gives at least 8 cycles a block, and a build with
        single-macroblock groups about 5.4.
      - Moderate
      - The throughput target is stated for the default build only.
-     - Cycles-per-block run on the default build (not yet run)
+     - Top-level run perf_8k_sw8 on the default build (4.29 cycles per
+       block)
    * - 13
      - Frame A is active with B and C queued. Software aborts, waits for idle
        and resets, but the queue starts B at once, so the reset lands with
@@ -126,7 +125,7 @@ of them.
      - A stop bit in CONTROL aborts the active frame and keeps the queue from
        starting another until it is cleared. Software sets stop, waits for
        idle, then resets.
-     - Top-level stop-then-reset test with descriptors queued (not yet run)
+     - Top-level test stop_reset
    * - 14
      - In 4:4:4 each chroma beat fed the left then the right block of a lane,
        so both halves of the transpose buffer filled at once and chroma took
@@ -134,7 +133,8 @@ of them.
      - Serious
      - The fetch reads each 4:4:4 chroma beat twice: the left halves of eight
        lines, then the right halves of the same lines.
-     - Front-end throughput run in 4:4:4 (not yet run)
+     - Front-end throughput test in 4:4:4 (15.9 samples per clock after the
+       first row); top-level run perf_1080_444 (4.29 cycles per block)
    * - 15
      - While budgets are positive, budget(j) = budget(j-2) + b - size(j-2), so
        unspent bytes reach only every second slice and detailed slices
@@ -143,4 +143,6 @@ of them.
      - The remaining amount A(j) is granted in full up to the base b, and
        above it only b plus half the excess. The rest stays in the sums and
        reaches the next slice.
-     - Model test with alternating flat and detailed slices (not yet run)
+     - Model rate test: flat and detailed stripes and halves, where the
+       unused share the detailed slices could have taken falls from 25% to
+       below 0.4%

@@ -1,8 +1,9 @@
 Known issues
 ============
 
-This list holds every test that fails, every target that is missed and every
-feature that is not built yet, with its reason. Work may land with entries
+This list holds every test that fails, every target that is missed or not
+yet measured, every feature that is not built yet and every weakness found
+by a probe or by reasoning, each with its reason. Work may land with entries
 here. A release has none of the feature or corruption entries.
 
 .. list-table::
@@ -11,7 +12,40 @@ here. A release has none of the feature or corruption entries.
 
    * - Item
      - Reason
-   * - Coverage, formal and mutant targets
-     - Not built yet. They join CI once every unit runs at the top level.
-   * - make pnr and power with VCD activity
-     - Not run yet.
+   * - Clock-enable duty at 4K60 4:2:2 (target at most 35%)
+     - Not measured. The activity counters exist and are read by the register
+       test, but no run at a quarter of capacity with per-region flop counts
+       has been made.
+   * - make pnr, make synth of the whole design and OpenSTA power with VCD
+       activity
+     - Not run. Only per-unit synthesis with timing before placement was run
+       (``make synth-unit``). The two counter banks come to about 1.5 million
+       cells, so a layout must be taken at reduced sizes or unit by unit.
+   * - High-fanout enables in the counter
+     - A quick synthesis of one counter showed -81 ps before placement, all on
+       unbuffered enable nets with up to 1,176 loads. Buffer repair at
+       placement is expected to fix it; this has not been run.
+   * - Coverage target (90% of lines and branches)
+     - Not built yet.
+   * - Formal proofs in CI
+     - ``make formal`` runs its proofs but is not part of the CI command yet;
+       the proofs that exist are listed in the verification document.
+   * - Noise clips at the middle rate
+     - Frames of the noise clips overrun their byte target by 13% to 23% even
+       at scale 64. The scale table does not reach steps that coarse with the
+       test matrix.
+   * - Mean slice fill
+     - The 93% target is met over the slices that the format's definition
+       counts, which on the clip set is 20% of all slices (see the README).
+   * - Builds with NUM_COUNTERS = 4 and MAX_SLICE_MB = 1 at the top level
+     - Linted and covered by the unit testbenches of rsl_sbuf, rsl_rcount and
+       rsl_qsearch, but no top-level test runs them.
+   * - Top-level test of a slice whose size rises with scale
+     - The reference model's self-test has the directed case (scale 47 fits,
+       49 is chosen), but no top-level test runs it through the RTL yet.
+   * - Reads beyond the picture planes
+     - The top-level testbench does not report a read outside the picture
+       planes. The fetch unit testbench does check it.
+   * - CI time
+     - ``.ci/run`` took about 39 minutes on a loaded machine, against an aim
+       of ten. The top-level testbench build alone takes about seven minutes.

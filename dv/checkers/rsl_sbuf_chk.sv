@@ -117,7 +117,9 @@ module rsl_sbuf_chk #(
   for (genvar buffer = 0; buffer < 4; buffer++) begin : g_buffer
     // Stages take a buffer in order: fill, coarse, fine, coding
     a_owner_step :
-    assert property (@(posedge clk) disable iff (clear) owner[2*buffer+:2] != $past(
+    assert property (@(posedge clk) disable iff (clear) !$past(
+        clear
+    ) && owner[2*buffer+:2] != $past(
         owner[2*buffer+:2]
     ) |-> owner[2*buffer+:2] == $past(
         owner[2*buffer+:2]

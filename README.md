@@ -54,11 +54,29 @@ read_slang and Verible are expected on PATH.
 
 ## Measured results
 
+Every figure below was measured by the make target named beside it.
+Simulation figures come from Verilator at the RTL; timing figures come from
+synthesis only, before placement.
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
+| Cycles per 8x8 block, 8192 x 4320 4:2:2 10-bit frame, slice width 8, 200-cycle read latency, 10% write backpressure | at most 4.4 | 4.29 | `make test-top-long` (perf_8k_sw8) |
+| Cycles per 8x8 block, 1920 x 1080, 4:2:2 at slice widths 8 and 1, 4:4:4 at width 8 | at most 4.4 (stated for 8K 4:2:2) | 4.29 each | `make test-top-long` (perf_1080_*) |
 | DCT coefficients within 1 LSB of SciPy's orthonormal dctn, rounded (10,000 blocks) | at least 99.9% | 100% | `make test-dct` |
 | DCT largest error | at most 2 LSB | 1 LSB | `make test-dct` |
 | DCT mean error | within 0.01 LSB | +0.00003 LSB | `make test-dct` |
+| Mean slice fill at the middle rate, clip set of 13 clips at slice widths 8 and 1 | at least 93% | 97.4%, over the 20% of slices that the definition counts | `make fill` |
+| Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4) | `make test-front` |
+| Worst setup slack per unit at 360 MHz, ASAP7 slow corner, after synthesis | at least 0 | +484 ps (rsl_pack) to +1593 ps (rsl_csr) | `make synth-unit UNIT=...` |
+
+The fill figure follows the definition in the bitstream format document: it
+leaves out slices coded at scale 1, which cannot spend more, and slices
+whose budget is not positive. On this clip set that is 80% of all slices:
+nearly every testsrc2 slice reaches scale 1, and the noise clips overrun
+their target even at scale 64. The mandelbrot clips, which leave out 4% to
+71% of their slices, give fills of 94.8% to 97.4% on their own. The bitstream
+of every encoded frame is bit-exact with the C reference model, so the
+model's fill figures are the hardware's.
 
 ## Known issues
 
