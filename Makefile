@@ -145,8 +145,8 @@ clean:
 # Deliberate one-line faults from dv/mutants/mutants.csv, each planted in its own copy
 # of rtl/ under build/mutants/ and run against its test. A test target joins the list
 # below once its unit's tests pass, and rows of other targets are listed as waiting.
-# Every listed target first runs on the real RTL. Mutant builds compile their C++
-# without optimization because the builds take far longer than the runs.
+# Every test also runs on an unchanged copy and must pass there. Mutant builds compile
+# their C++ without optimization because the builds take far longer than the runs.
 
 MUTANT_TARGETS := test-common test-csr test-dct test-fetch test-sbuf test-rcount test-qsearch \
 	test-ent test-pack

@@ -23,7 +23,9 @@ TABLE_HEADER = """\
 # Deliberate test bugs. Each row is a one-line fault that tools/mutants.py
 # applies to a copy of rtl/ under build/mutants/<id>/, never to rtl/ itself.
 # The copy is run against the row's test target, and the test must fail.
-# Rows are only ever added. A row leaves only if it does not build or its line is gone.
+# Results: killed (the test fails), equivalent (proved at the ports, see the note)
+# or waived (with the reason in the note). Rows are only ever added, and a row
+# leaves only if it does not build or its line is gone.
 """
 
 # Units, their files and the tests their mutants run. Generated ROMs, the RAM and
@@ -616,21 +618,14 @@ def prepare(name, row):
     return destination
 
 
-def run_target(name, row, test, jobs, limit, make_args):
-    """Run one test target on a copy, or on the real RTL when row is None."""
+def run_target(name, row, test, jobs, limit, make_args, keep=False):
+    """Run one test on a copy of rtl/, with the row's fault or with none."""
     start = time.time()
-    if row is None:
-        directory = ROOT
-        build = "build"
-        make_args = []
-        log = os.path.join(WORK, f"{name}.log")
-    else:
-        directory = prepare(name, row)
-        if directory is None:
-            return "gone", 0.0, ""
-        build = "build"
-        log = os.path.join(directory, "run.log")
-    command = (["make", "--no-print-directory", "-C", directory, f"BUILD={build}", f"JOBS={jobs}"] +
+    directory = prepare(name, row)
+    if directory is None:
+        return "gone", 0.0, ""
+    log = os.path.join(directory, "run.log")
+    command = (["make", "--no-print-directory", "-C", directory, "BUILD=build", f"JOBS={jobs}"] +
                make_args + test.split())
     with open(log, "w") as handle:
         handle.write(" ".join(command) + "\n")
@@ -651,6 +646,11 @@ def run_target(name, row, test, jobs, limit, make_args):
         status = "fail"
     else:
         status = "no-build"
+
+    # Drop the copy and its build to save space, keeping the log
+    if status in ("pass", "fail") and not keep:
+        shutil.rmtree(os.path.join(directory, "build"), ignore_errors=True)
+        shutil.rmtree(os.path.join(directory, "rtl"), ignore_errors=True)
     return status, time.time() - start, log
 
 
@@ -705,7 +705,7 @@ def command_run(args):
     targets = set(args.targets.split()) if args.targets else None
     waiting = [row for row in rows if targets is not None and row["test"].split()[0] not in targets]
     rows = [row for row in rows if row not in waiting]
-    tests = sorted({row["test"].split()[0] for row in rows})
+    tests = sorted({row["test"] for row in rows})
     make_args = shlex.split(args.make_args) if args.make_args else []
     started = time.time()
     os.makedirs(WORK, exist_ok=True)
@@ -719,10 +719,10 @@ def command_run(args):
         print(f"{row['id']} waiting, {row['test'].split()[0]} has not joined the mutant run",
               flush=True)
 
-    # Every test must also pass on the real RTL, built as make test builds it
+    # Every test must also pass on an unchanged copy, built the same way
     jobs = []
     if not args.no_baseline:
-        jobs += [(f"base-{test}", None, test) for test in tests]
+        jobs += [("base-" + re.sub(r"[^\w]+", "-", test).strip("-"), None, test) for test in tests]
     jobs += [(row["id"], row, row["test"]) for row in rows]
     results = {}
     baseline = {}
@@ -735,7 +735,8 @@ def command_run(args):
             print(f"{name}: {status} equivalent ({seconds:.0f} s) {row['unit']} "
                   f"{row['file']}:{row['line']} {row['operator']}", flush=True)
             return name
-        status, seconds, log = run_target(name, row, test, args.make_jobs, args.limit, make_args)
+        status, seconds, log = run_target(name, row, test, args.make_jobs, args.limit, make_args,
+                                          args.keep)
         results[name] = status
         if row is None:
             baseline[test] = status
@@ -759,11 +760,11 @@ def command_run(args):
     failed = 0
     for test in tests:
         if not args.no_baseline and baseline[test] != "pass":
-            print(f"FAIL {test} does not pass on the real RTL, so its kills do not count")
+            print(f"FAIL {test} does not pass without a fault, so its kills do not count")
             failed += 1
     for row in rows:
         status = results[row["id"]]
-        baseline_ok = args.no_baseline or baseline[row["test"].split()[0]] == "pass"
+        baseline_ok = args.no_baseline or baseline[row["test"]] == "pass"
         if status == "fail" and baseline_ok:
             passed += 1
         elif status == "proved":
@@ -837,6 +838,7 @@ def main():
     run.add_argument("--limit", type=int, default=3600, help="wall-clock limit per run in s")
     run.add_argument("--no-baseline", action="store_true")
     run.add_argument("--record", action="store_true", help="write results into the table")
+    run.add_argument("--keep", action="store_true", help="keep every copy and its build")
 
     args = parser.parse_args()
     if args.command == "draw":

@@ -461,7 +461,8 @@ module tb_fetch
       real steady_rate = real'(beats_checked) / real'(last_beat_cycle - first_beat_cycle + 1);
       real rate_floor = (4.0 / 4.4) * real'(AXI_DATA_W) / 256.0;
       report({f.name, " rate"}, steady_rate >= rate_floor, $sformatf(
-             "(%0.3f beats per clock from the first beat, at least %0.3f)", steady_rate, rate_floor));
+             "(%0.3f beats per clock from the first beat, at least %0.3f)", steady_rate, rate_floor
+             ));
     end
   endtask
 
