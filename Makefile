@@ -103,17 +103,28 @@ TEST_TARGETS := $(foreach fragment,$(TEST_FRAGMENTS),test-$(basename $(notdir $(
 
 include $(TEST_FRAGMENTS)
 
+# Run every test target in one make, so shared prerequisites are built once. TEST_JOBS sets
+# how many run at a time, and each target's output is printed whole when it ends.
+TEST_JOBS ?= 1
+TEST_SYNC := $(if $(filter 1,$(TEST_JOBS)),none,target)
+
 test:
 	@mkdir -p $(BUILD)/logs
+	@echo "test: $(words $(TEST_TARGETS)) targets, $(TEST_JOBS) at a time"
+	@set +e; $(MAKE) --no-print-directory -k -j $(TEST_JOBS) --output-sync=$(TEST_SYNC) \
+		$(TEST_TARGETS) 2>&1 | tee $(BUILD)/logs/test.log; echo $${PIPESTATUS[0]} > $(BUILD)/logs/test.rc
 	@passed=0; failed=0; failures=""; \
 	for target in $(TEST_TARGETS); do \
-	  echo "== $$target"; \
-	  if $(MAKE) --no-print-directory $$target 2>&1 | tee $(BUILD)/logs/$$target.log; then \
-	    passed=$$((passed + 1)); \
-	  else \
+	  if grep -q -e "\[[^]]*: $$target\] Error" -e "Target '$$target' not remade" \
+	      -e "target '$$target'" $(BUILD)/logs/test.log; then \
 	    failed=$$((failed + 1)); failures="$$failures $$target"; \
+	  else \
+	    passed=$$((passed + 1)); \
 	  fi; \
 	done; \
+	if [ "$$(cat $(BUILD)/logs/test.rc)" != 0 ] && [ $$failed -eq 0 ]; then \
+	  failed=1; failures=" make"; \
+	fi; \
 	if [ -n "$$failures" ]; then echo "failed:$$failures"; fi; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0 && test $$passed -gt 0

@@ -16,7 +16,9 @@ export VERILOG_TOP_PARAMS ?=
 
 # Front end and mapping
 export SYNTH_HDL_FRONTEND = slang
-# Resource sharing is skipped because its SAT search runs for hours on the flat design.
+# Keep the hierarchy so that repeated units are optimized once. Flat synthesis of the full
+# design did not finish within 50 minutes, and resource sharing alone ran for over 20.
+export SYNTH_HIERARCHICAL = 1
 export SYNTH_ARGS = -noabc -noshare
 export ADDER_MAP_FILE :=
 
