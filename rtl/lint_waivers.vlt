@@ -3,9 +3,7 @@
 // The enable latch is the clock gate itself, open while clk is low.
 lint_off -rule LATCH -file "*rtl/rsl_clkgate.v"
 
-// Shared constants are included whole into every module that needs some of them. A file
-// pattern on the header is not honoured once it is included more than once, so the rule is
-// off everywhere.
+// Shared constants are included whole, and Verilator drops a file pattern on a header included twice.
 lint_off -rule UNUSEDPARAM
 
 // AXI4-Lite protection is ignored because every access is allowed.
