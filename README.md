@@ -45,8 +45,11 @@ header is [sw/rsl_venc_regs.h](sw/rsl_venc_regs.h).
 The test command is
 
 ```
-make lint elab test
+make lint elab test mutants
 ```
+
+`make mutants` plants each deliberate one-line fault of the mutant table in
+a copy of the RTL and runs the unit test named in its row, which must fail.
 
 `.ci/run` installs the Debian packages it needs (ffmpeg, NumPy, SciPy, a C
 compiler) and runs that command. Verilator 5.052, slang, Yosys with
