@@ -47,5 +47,11 @@ here. A release has none of the feature or corruption entries.
      - The top-level testbench does not report a read outside the picture
        planes. The fetch unit testbench does check it.
    * - CI time
-     - ``.ci/run`` took about 39 minutes on a loaded machine, against an aim
-       of ten. The top-level testbench build alone takes about seven minutes.
+     - ``make lint elab test`` took 24 minutes in ``.ci/run`` on a clean clone
+       with 8 cores, and ``make mutants`` about 12 more, against an aim of ten
+       and then thirty. The top-level testbench build alone takes about seven
+       minutes.
+   * - Mutant m30 (rsl_pwr)
+     - Waits for a short top-level test set. Its only test is the top-level
+       testbench, which takes about nine minutes a run, so it is not run by
+       ``make mutants`` yet.
