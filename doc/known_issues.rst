@@ -28,8 +28,9 @@ here. A release has none of the feature or corruption entries.
    * - Coverage target (90% of lines and branches)
      - Not built yet.
    * - Formal proofs in CI
-     - ``make formal`` runs its proofs but is not part of the CI command yet;
-       the proofs that exist are listed in the verification document.
+     - ``make formal`` runs the proofs under formal/ (FIFO, skid buffer and
+       the pack write master) but is not part of the CI command yet, and no
+       document lists the proofs with their depths yet.
    * - Noise clips at the middle rate
      - Frames of the noise clips overrun their byte target by 13% to 23% even
        at scale 64. The scale table does not reach steps that coarse with the
