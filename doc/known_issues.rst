@@ -18,8 +18,9 @@ here. A release has none of the feature or corruption entries.
        has been made.
    * - make pnr, make synth of the whole design and OpenSTA power with VCD
        activity
-     - Not run. Only per-unit synthesis with timing before placement was run
-       (``make synth-unit``). The two counter banks come to about 1.5 million
+     - Not run to the end. ``make synth`` of the whole design was stopped
+       after 60 minutes without finishing; only per-unit synthesis with
+       timing before placement has results (``make synth-unit``). The two counter banks come to about 1.5 million
        cells, so a layout must be taken at reduced sizes or unit by unit.
    * - High-fanout enables in the counter
      - A quick synthesis of one counter showed -81 ps before placement, all on
@@ -44,6 +45,10 @@ here. A release has none of the feature or corruption entries.
    * - Top-level test of a slice whose size rises with scale
      - The reference model's self-test has the directed case (scale 47 fits,
        49 is chosen), but no top-level test runs it through the RTL yet.
+   * - Register header in the testbench
+     - sw/rsl_venc_regs.h compiles on its own, but the top-level testbench's
+       C side does not include it yet; the testbench uses its own copy of
+       the offsets.
    * - Reads beyond the picture planes
      - The top-level testbench does not report a read outside the picture
        planes. The fetch unit testbench does check it.
