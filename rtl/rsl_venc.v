@@ -5,68 +5,68 @@ module rsl_venc #(
     parameter AXI_DATA_W = 256,
     parameter MAX_WIDTH = 8192
 ) (
-    input  wire                      clk,
-    input  wire                      rst,
+    input wire clk,
+    input wire rst,
 
     // AXI4-Lite slave
-    input  wire                      s_axil_awvalid,
-    output wire                      s_axil_awready,
-    input  wire [11:0]               s_axil_awaddr,
-    input  wire [2:0]                s_axil_awprot,
-    input  wire                      s_axil_wvalid,
-    output wire                      s_axil_wready,
-    input  wire [31:0]               s_axil_wdata,
-    input  wire [3:0]                s_axil_wstrb,
-    output wire                      s_axil_bvalid,
-    input  wire                      s_axil_bready,
-    output wire [1:0]                s_axil_bresp,
-    input  wire                      s_axil_arvalid,
-    output wire                      s_axil_arready,
-    input  wire [11:0]               s_axil_araddr,
-    input  wire [2:0]                s_axil_arprot,
-    output wire                      s_axil_rvalid,
-    input  wire                      s_axil_rready,
-    output wire [31:0]               s_axil_rdata,
-    output wire [1:0]                s_axil_rresp,
+    input  wire        s_axil_awvalid,
+    output wire        s_axil_awready,
+    input  wire [11:0] s_axil_awaddr,
+    input  wire [ 2:0] s_axil_awprot,
+    input  wire        s_axil_wvalid,
+    output wire        s_axil_wready,
+    input  wire [31:0] s_axil_wdata,
+    input  wire [ 3:0] s_axil_wstrb,
+    output wire        s_axil_bvalid,
+    input  wire        s_axil_bready,
+    output wire [ 1:0] s_axil_bresp,
+    input  wire        s_axil_arvalid,
+    output wire        s_axil_arready,
+    input  wire [11:0] s_axil_araddr,
+    input  wire [ 2:0] s_axil_arprot,
+    output wire        s_axil_rvalid,
+    input  wire        s_axil_rready,
+    output wire [31:0] s_axil_rdata,
+    output wire [ 1:0] s_axil_rresp,
 
     // AXI4 read master
-    output wire                      m_axi_arvalid,
-    input  wire                      m_axi_arready,
-    output wire [39:0]               m_axi_araddr,
-    output wire [7:0]                m_axi_arlen,
-    output wire [2:0]                m_axi_arsize,
-    output wire [1:0]                m_axi_arburst,
-    output wire [3:0]                m_axi_arid,
-    output wire [3:0]                m_axi_arcache,
-    output wire [2:0]                m_axi_arprot,
-    input  wire                      m_axi_rvalid,
-    output wire                      m_axi_rready,
-    input  wire [AXI_DATA_W-1:0]     m_axi_rdata,
-    input  wire [1:0]                m_axi_rresp,
-    input  wire                      m_axi_rlast,
-    input  wire [3:0]                m_axi_rid,
+    output wire                  m_axi_arvalid,
+    input  wire                  m_axi_arready,
+    output wire [          39:0] m_axi_araddr,
+    output wire [           7:0] m_axi_arlen,
+    output wire [           2:0] m_axi_arsize,
+    output wire [           1:0] m_axi_arburst,
+    output wire [           3:0] m_axi_arid,
+    output wire [           3:0] m_axi_arcache,
+    output wire [           2:0] m_axi_arprot,
+    input  wire                  m_axi_rvalid,
+    output wire                  m_axi_rready,
+    input  wire [AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [           1:0] m_axi_rresp,
+    input  wire                  m_axi_rlast,
+    input  wire [           3:0] m_axi_rid,
 
     // AXI4 write master
-    output wire                      m_axi_awvalid,
-    input  wire                      m_axi_awready,
-    output wire [39:0]               m_axi_awaddr,
-    output wire [7:0]                m_axi_awlen,
-    output wire [2:0]                m_axi_awsize,
-    output wire [1:0]                m_axi_awburst,
-    output wire [3:0]                m_axi_awid,
-    output wire [3:0]                m_axi_awcache,
-    output wire [2:0]                m_axi_awprot,
-    output wire                      m_axi_wvalid,
-    input  wire                      m_axi_wready,
-    output wire [AXI_DATA_W-1:0]     m_axi_wdata,
-    output wire [AXI_DATA_W/8-1:0]   m_axi_wstrb,
-    output wire                      m_axi_wlast,
-    input  wire                      m_axi_bvalid,
-    output wire                      m_axi_bready,
-    input  wire [1:0]                m_axi_bresp,
-    input  wire [3:0]                m_axi_bid,
+    output wire                    m_axi_awvalid,
+    input  wire                    m_axi_awready,
+    output wire [            39:0] m_axi_awaddr,
+    output wire [             7:0] m_axi_awlen,
+    output wire [             2:0] m_axi_awsize,
+    output wire [             1:0] m_axi_awburst,
+    output wire [             3:0] m_axi_awid,
+    output wire [             3:0] m_axi_awcache,
+    output wire [             2:0] m_axi_awprot,
+    output wire                    m_axi_wvalid,
+    input  wire                    m_axi_wready,
+    output wire [  AXI_DATA_W-1:0] m_axi_wdata,
+    output wire [AXI_DATA_W/8-1:0] m_axi_wstrb,
+    output wire                    m_axi_wlast,
+    input  wire                    m_axi_bvalid,
+    output wire                    m_axi_bready,
+    input  wire [             1:0] m_axi_bresp,
+    input  wire [             3:0] m_axi_bid,
 
-    output wire                      irq
+    output wire irq
 );
 
   localparam NUM_REGIONS = 7 + 2 * NUM_COUNTERS;
@@ -80,116 +80,116 @@ module rsl_venc #(
   localparam REGION_PACK = 6 + 2 * NUM_COUNTERS;
 
   // Active descriptor
-  wire                      frame_start;
-  wire [13:0]               cfg_width;
-  wire [12:0]               cfg_height;
-  wire                      cfg_chroma444;
-  wire                      cfg_depth12;
-  wire [1:0]                cfg_slice_log2;
-  wire [9:0]                cfg_mb_cols;
-  wire [8:0]                cfg_mb_rows;
-  wire [17:0]               cfg_num_slices;
-  wire [31:0]               cfg_data_offset;
-  wire [39:0]               cfg_y_addr;
-  wire [39:0]               cfg_cb_addr;
-  wire [39:0]               cfg_cr_addr;
-  wire [23:0]               cfg_y_stride;
-  wire [23:0]               cfg_c_stride;
-  wire [39:0]               cfg_out_addr;
-  wire [31:0]               cfg_out_size;
-  wire [39:0]               cfg_index_addr;
-  wire [31:0]               cfg_target;
-  wire [511:0]              cfg_matrix_y;
-  wire [511:0]              cfg_matrix_c;
+  wire                       frame_start;
+  wire [               13:0] cfg_width;
+  wire [               12:0] cfg_height;
+  wire                       cfg_chroma444;
+  wire                       cfg_depth12;
+  wire [                1:0] cfg_slice_log2;
+  wire [                9:0] cfg_mb_cols;
+  wire [                8:0] cfg_mb_rows;
+  wire [               17:0] cfg_num_slices;
+  wire [               31:0] cfg_data_offset;
+  wire [               39:0] cfg_y_addr;
+  wire [               39:0] cfg_cb_addr;
+  wire [               39:0] cfg_cr_addr;
+  wire [               23:0] cfg_y_stride;
+  wire [               23:0] cfg_c_stride;
+  wire [               39:0] cfg_out_addr;
+  wire [               31:0] cfg_out_size;
+  wire [               39:0] cfg_index_addr;
+  wire [               31:0] cfg_target;
+  wire [              511:0] cfg_matrix_y;
+  wire [              511:0] cfg_matrix_c;
 
   // Frame control
-  wire                      flush;
-  wire                      frame_done;
-  wire [31:0]               frame_bytes;
-  wire                      read_error;
-  wire                      write_error;
-  wire                      overflow;
-  wire                      units_idle;
-  wire                      fetch_idle;
-  wire                      sbuf_idle;
-  wire                      coarse_idle;
-  wire                      fine_idle;
-  wire                      qsearch_idle;
-  wire                      quant_idle;
-  wire                      ent_idle;
-  wire                      pack_idle;
+  wire                       flush;
+  wire                       frame_done;
+  wire [               31:0] frame_bytes;
+  wire                       read_error;
+  wire                       write_error;
+  wire                       overflow;
+  wire                       units_idle;
+  wire                       fetch_idle;
+  wire                       sbuf_idle;
+  wire                       coarse_idle;
+  wire                       fine_idle;
+  wire                       qsearch_idle;
+  wire                       quant_idle;
+  wire                       ent_idle;
+  wire                       pack_idle;
 
   // Power control
-  wire [NUM_REGIONS-1:0]    region_active;
-  wire [NUM_REGIONS-1:0]    gate_en;
-  wire [4:0]                count_sel;
-  wire [31:0]               count_value;
+  wire [    NUM_REGIONS-1:0] region_active;
+  wire [    NUM_REGIONS-1:0] gate_en;
+  wire [                4:0] count_sel;
+  wire [               31:0] count_value;
 
   // Fetch to DCT
-  wire                      row_valid;
-  wire                      row_ready;
-  wire [16*12-1:0]          row_data;
-  wire [31:0]               row_tag;
+  wire                       row_valid;
+  wire                       row_ready;
+  wire [          16*12-1:0] row_data;
+  wire [               31:0] row_tag;
 
   // DCT to sbuf
-  wire                      coef_valid;
-  wire                      coef_ready;
-  wire [8*32-1:0]           coef_data;
-  wire [2:0]                coef_col;
-  wire [31:0]               coef_tag;
+  wire                       coef_valid;
+  wire                       coef_ready;
+  wire [           8*32-1:0] coef_data;
+  wire [                2:0] coef_col;
+  wire [               31:0] coef_tag;
 
   // sbuf readers
-  wire                      coarse_valid;
-  wire                      coarse_ready;
-  wire [8*32-1:0]           coarse_data;
-  wire [79:0]               coarse_tag;
-  wire                      fine_valid;
-  wire                      fine_ready;
-  wire [8*32-1:0]           fine_data;
-  wire [79:0]               fine_tag;
-  wire                      code_valid;
-  wire                      code_ready;
-  wire [8*32-1:0]           code_data;
-  wire [79:0]               code_tag;
+  wire                       coarse_valid;
+  wire                       coarse_ready;
+  wire [           8*32-1:0] coarse_data;
+  wire [               79:0] coarse_tag;
+  wire                       fine_valid;
+  wire                       fine_ready;
+  wire [           8*32-1:0] fine_data;
+  wire [               79:0] fine_tag;
+  wire                       code_valid;
+  wire                       code_ready;
+  wire [           8*32-1:0] code_data;
+  wire [               79:0] code_tag;
 
   // Counter banks and search
-  wire                      cscale_valid;
-  wire                      cscale_ready;
-  wire [NUM_COUNTERS*7-1:0] cscale_data;
-  wire                      csize_valid;
-  wire                      csize_ready;
+  wire                       cscale_valid;
+  wire                       cscale_ready;
+  wire [ NUM_COUNTERS*7-1:0] cscale_data;
+  wire                       csize_valid;
+  wire                       csize_ready;
   wire [NUM_COUNTERS*32-1:0] csize_data;
-  wire [17:0]               csize_slice;
-  wire                      csize_round;
-  wire                      csize_frame_last;
-  wire                      fscale_valid;
-  wire                      fscale_ready;
-  wire [NUM_COUNTERS*7-1:0] fscale_data;
-  wire                      fsize_valid;
-  wire                      fsize_ready;
+  wire [               17:0] csize_slice;
+  wire                       csize_round;
+  wire                       csize_frame_last;
+  wire                       fscale_valid;
+  wire                       fscale_ready;
+  wire [ NUM_COUNTERS*7-1:0] fscale_data;
+  wire                       fsize_valid;
+  wire                       fsize_ready;
   wire [NUM_COUNTERS*32-1:0] fsize_data;
-  wire [17:0]               fsize_slice;
-  wire                      fsize_round;
-  wire                      fsize_frame_last;
-  wire                      qscale_valid;
-  wire                      qscale_ready;
-  wire [6:0]                qscale_data;
-  wire [17:0]               qscale_slice;
-  wire                      info_valid;
-  wire                      info_ready;
-  wire [79:0]               info_data;
+  wire [               17:0] fsize_slice;
+  wire                       fsize_round;
+  wire                       fsize_frame_last;
+  wire                       qscale_valid;
+  wire                       qscale_ready;
+  wire [                6:0] qscale_data;
+  wire [               17:0] qscale_slice;
+  wire                       info_valid;
+  wire                       info_ready;
+  wire [               79:0] info_data;
 
   // Quantizer to coder to pack
-  wire                      level_valid;
-  wire                      level_ready;
-  wire [16*15-1:0]          level_data;
-  wire [79:0]               level_tag;
-  wire                      word_valid;
-  wire                      word_ready;
-  wire [255:0]              word_data;
-  wire [5:0]                word_bytes;
-  wire                      word_last;
-  wire [17:0]               word_slice;
+  wire                       level_valid;
+  wire                       level_ready;
+  wire [          16*15-1:0] level_data;
+  wire [               79:0] level_tag;
+  wire                       word_valid;
+  wire                       word_ready;
+  wire [              255:0] word_data;
+  wire [                5:0] word_bytes;
+  wire                       word_last;
+  wire [               17:0] word_slice;
 
   // Every unit idle
   assign units_idle = fetch_idle & ~|region_active[REGION_DCT+:2] & sbuf_idle & coarse_idle &
