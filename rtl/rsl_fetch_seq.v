@@ -54,7 +54,7 @@ module rsl_fetch_seq #(
   localparam [4:0] Y_MB_LAST = Y_TILE_MBS - 1;
   localparam [4:0] C422_MB_LAST = 2 * Y_TILE_MBS - 1;
   localparam [4:0] LUMA_STEP_LAST = (AXI_DATA_W == 256) ? 5'd15 : 5'd31;
-  localparam [9:0] GROUP_MBS_MAX = MAX_SLICE_MB;
+  localparam [9:0] GROUP_MBS_MAX = MAX_SLICE_MB[9:0];
 
   reg                running_reg;
   reg                running_next;
