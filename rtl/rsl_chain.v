@@ -170,12 +170,19 @@ module rsl_chain (
     end
   end
 
+  // Load the maps and tokens on every advance because valid_reg marks the beats, so
+  // the valid drives no wide enable
   always @(posedge clk) begin
-    if (ce && s_valid) begin
+    if (ce) begin
       block_map_reg <= block_map_next;
       token1_reg    <= s_token;
-      first_reg[0]  <= s_first;
-      last_reg[0]   <= s_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ce && s_valid) begin
+      first_reg[0] <= s_first;
+      last_reg[0]  <= s_last;
     end
   end
 
@@ -190,11 +197,16 @@ module rsl_chain (
   end
 
   always @(posedge clk) begin
-    if (ce && valid_reg[0]) begin
+    if (ce) begin
       prefix_map_reg <= prefix_map_next;
       token2_reg     <= token1_reg;
-      first_reg[1]   <= first_reg[0];
-      last_reg[1]    <= last_reg[0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ce && valid_reg[0]) begin
+      first_reg[1] <= first_reg[0];
+      last_reg[1]  <= last_reg[0];
     end
   end
 
@@ -252,9 +264,14 @@ module rsl_chain (
   end
 
   always @(posedge clk) begin
+    if (ce) begin
+      state_reg  <= state_next;
+      token3_reg <= token2_reg;
+    end
+  end
+
+  always @(posedge clk) begin
     if (ce && valid_reg[1]) begin
-      state_reg    <= state_next;
-      token3_reg   <= token2_reg;
       first_reg[2] <= first_reg[1];
       last_reg[2]  <= last_reg[1];
     end

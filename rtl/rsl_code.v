@@ -165,8 +165,10 @@ module rsl_code (
   assign run_tail = run_tail_wide[TOKEN_RUN_W-1:0];
   assign level_tail = level_tail_wide[TOKEN_LEVEL_W-1:0];
 
+  // Load the code fields on every advance because valid_reg marks the beats. Every
+  // lane shares one valid, which would otherwise enable all sixteen lanes' fields.
   always @(posedge clk) begin
-    if (ce && s_valid) begin
+    if (ce) begin
       token_reg             <= s_token;
       dc_length_reg         <= dc_length;
       dc_ones_reg           <= dc_ones;
@@ -267,7 +269,7 @@ module rsl_code (
   end
 
   always @(posedge clk) begin
-    if (ce && valid_reg[0]) begin
+    if (ce) begin
       length_reg <= length_next;
       bits_reg   <= bits_next;
     end

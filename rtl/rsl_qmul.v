@@ -56,8 +56,10 @@ module rsl_qmul (
     end
   end
 
+  // Load the data stages on every advance because valid_reg marks the beats. This
+  // keeps the valid off the wide enables, and the products change only with the operands.
   always @(posedge clk) begin
-    if (ce && s_valid) begin
+    if (ce) begin
       part_lo_reg <= part_lo_next;
       part_hi_reg <= part_hi_next;
       neg_reg     <= s_neg;
@@ -86,7 +88,7 @@ module rsl_qmul (
   end
 
   always @(posedge clk) begin
-    if (ce && valid_reg[0]) begin
+    if (ce) begin
       level_reg <= level_next;
     end
   end

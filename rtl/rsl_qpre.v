@@ -154,8 +154,9 @@ module rsl_qpre (
     end
   end
 
+  // Load the first two stages on every advance because valid_reg marks the beats
   always @(posedge clk) begin
-    if (ce && s_valid) begin
+    if (ce) begin
       weight_reg <= weight_next;
       abs1_reg   <= abs_next;
       neg1_reg   <= neg_next;
@@ -174,7 +175,7 @@ module rsl_qpre (
   endgenerate
 
   always @(posedge clk) begin
-    if (ce && valid_reg[0]) begin
+    if (ce) begin
       recip_reg <= recip;
       abs2_reg  <= abs1_reg;
       neg2_reg  <= neg1_reg;
@@ -195,6 +196,7 @@ module rsl_qpre (
     end
   end
 
+  // Hold the output between beats, because every multiplier behind it sees it
   always @(posedge clk) begin
     if (ce && valid_reg[1]) begin
       mag_reg  <= mag_next;

@@ -156,8 +156,10 @@ module rsl_tokenize (
     end
   end
 
+  // Load the lane data on every advance because valid_reg marks the beats, so the
+  // valid drives no wide enable
   always @(posedge clk) begin
-    if (ce && s_valid) begin
+    if (ce) begin
       dc_reg      <= dc_next;
       nonzero_reg <= nonzero_next;
       neg_reg     <= neg_next;
@@ -165,8 +167,13 @@ module rsl_tokenize (
       found_reg   <= found_next;
       local_reg   <= local_next;
       carry_reg   <= run_carry_reg;
-      first1_reg  <= s_first;
-      last1_reg   <= s_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ce && s_valid) begin
+      first1_reg <= s_first;
+      last1_reg  <= s_last;
     end
   end
 
@@ -211,8 +218,13 @@ module rsl_tokenize (
   end
 
   always @(posedge clk) begin
+    if (ce) begin
+      token_reg <= token_next;
+    end
+  end
+
+  always @(posedge clk) begin
     if (ce && valid_reg[0]) begin
-      token_reg  <= token_next;
       first2_reg <= first1_reg;
       last2_reg  <= last1_reg;
     end
