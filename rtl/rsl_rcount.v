@@ -56,6 +56,8 @@ module rsl_rcount #(
   localparam SIZE_LEVEL_W = 2;
   localparam META_W = SLICE_W + 2 + NUM_COUNTERS;
   localparam SIZE_RECORD_W = SIZES_W + SLICE_W + 2;
+  localparam OPERAND_GROUPS = 4;
+  localparam OPERAND_ENS_W = NUM_COUNTERS * OPERAND_GROUPS;
 
   // Seen only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -116,6 +118,7 @@ module rsl_rcount #(
   reg  [            SCALES_W-1:0] side_scale_reg       [0:QPRE_STAGES-2];
   reg  [NUM_COUNTERS*RECIP_W-1:0] recip_reg;
   reg  [        NUM_COUNTERS-1:0] used_reg;
+  reg  [       OPERAND_ENS_W-1:0] operand_en_reg;
   reg  [          END_STAGES-1:0] end_reg;
   reg  [NUM_COUNTERS*DRAIN_W-1:0] drain_reg;
   reg  [                     1:0] clear_hold_reg;
@@ -256,12 +259,33 @@ module rsl_rcount #(
     end
   endgenerate
 
+  wire pass_start;
+  assign pass_start = side_valid_reg[QPRE_STAGES-2] && side_slice_first_reg[QPRE_STAGES-2];
+
+  // Keep the reciprocal of a counter that the pass leaves out, so its multipliers stay still
   always @(posedge clk) begin : pass_recip
     integer counter;
-    if (side_valid_reg[QPRE_STAGES-2] && side_slice_first_reg[QPRE_STAGES-2]) begin
-      recip_reg <= recip;
-      for (counter = 0; counter < NUM_COUNTERS; counter = counter + 1) begin
+    for (counter = 0; counter < NUM_COUNTERS; counter = counter + 1) begin
+      if (pass_start) begin
         used_reg[counter] <= |side_scale_reg[QPRE_STAGES-2][SCALE_W*counter+:SCALE_W];
+      end
+      if (pass_start && |side_scale_reg[QPRE_STAGES-2][SCALE_W*counter+:SCALE_W]) begin
+        recip_reg[RECIP_W*counter+:RECIP_W] <= recip[RECIP_W*counter+:RECIP_W];
+      end
+    end
+  end
+
+  // Enable each counter's magnitudes, one copy for every group of four lanes so that
+  // each copy drives 80 gates
+  always @(posedge clk) begin : pass_operands
+    integer counter;
+    if (rst || flush) begin
+      operand_en_reg <= {OPERAND_ENS_W{1'b0}};
+    end else if (pass_start) begin
+      for (counter = 0; counter < NUM_COUNTERS; counter = counter + 1) begin
+        operand_en_reg[OPERAND_GROUPS*counter+:OPERAND_GROUPS] <= {OPERAND_GROUPS{
+          |side_scale_reg[QPRE_STAGES-2][SCALE_W*counter+:SCALE_W]
+        }};
       end
     end
   end
@@ -318,6 +342,7 @@ module rsl_rcount #(
           .rst           (counter_clear),
           .flush         (1'b0),
           .s_valid       (counter_valid[gcounter]),
+          .s_operand_en  (operand_en_reg[OPERAND_GROUPS*gcounter+:OPERAND_GROUPS]),
           .s_mag         (qpre_mag),
           .s_neg         (qpre_neg),
           .s_recip       (recip_reg[RECIP_W*gcounter+:RECIP_W]),

@@ -6,6 +6,7 @@ module rsl_rcount_counter (
 
     // Weighted beat from the bank's rsl_qpre, with this counter's RS(s)
     input wire             s_valid,
+    input wire [      3:0] s_operand_en,
     input wire [16*19-1:0] s_mag,
     input wire [     15:0] s_neg,
     input wire [     16:0] s_recip,
@@ -26,6 +27,7 @@ module rsl_rcount_counter (
   `include "rsl_token.vh"
 
   localparam LANE_N = 16;
+  localparam LANE_GROUP_N = 4;
   localparam LEVEL_W = 15;
   localparam SIDE_STAGES = 9;
   localparam BEAT_BITS_W = 10;
@@ -69,6 +71,18 @@ module rsl_rcount_counter (
   reg  [          BYTES_W-1:0] chroma_bytes_reg;
   reg                          done_reg;
 
+  // Zero the bank's magnitudes while a pass leaves this counter out
+  reg  [     LANE_N*MAG_W-1:0] mag;
+  reg  [           LANE_N-1:0] neg;
+  always @(*) begin : operand_isolation
+    integer lane;
+    for (lane = 0; lane < LANE_N; lane = lane + 1) begin
+      mag[MAG_W*lane+:MAG_W] = s_mag[MAG_W*lane+:MAG_W] &
+          {MAG_W{s_operand_en[lane/(LANE_N/LANE_GROUP_N)]}};
+      neg[lane] = s_neg[lane] && s_operand_en[lane/(LANE_N/LANE_GROUP_N)];
+    end
+  end
+
   // Quantize at this counter's scale
   rsl_qmul u_qmul (
       .clk    (clk),
@@ -76,8 +90,8 @@ module rsl_rcount_counter (
       .flush  (flush),
       .ce     (1'b1),
       .s_valid(s_valid),
-      .s_mag  (s_mag),
-      .s_neg  (s_neg),
+      .s_mag  (mag),
+      .s_neg  (neg),
       .s_recip(s_recip),
       .m_valid(level_valid),
       .m_level(level)

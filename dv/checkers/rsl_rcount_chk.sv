@@ -7,6 +7,7 @@ module rsl_rcount_chk #(
     input logic                       rst,
     input logic                       flush,
     input logic [   NUM_COUNTERS-1:0] gate_en,
+    input logic [   NUM_COUNTERS-1:0] active,
     input logic                       idle,
     input logic                       s_scale_valid,
     input logic                       s_scale_ready,
@@ -25,6 +26,7 @@ module rsl_rcount_chk #(
     input logic [   NUM_COUNTERS-1:0] counter_valid,
     input logic [   NUM_COUNTERS-1:0] counter_done,
     input logic [   NUM_COUNTERS-1:0] used_reg,
+    input logic [ NUM_COUNTERS*4-1:0] operand_en_reg,
     input logic                       size_push,
     input logic                       size_s_ready,
     input logic                       meta_push,
@@ -111,6 +113,14 @@ module rsl_rcount_chk #(
       a_unused_quiet :
       assert property (@(posedge clk) disable iff (rst || flush)
           counter_valid[counter] |-> used_reg[counter]);
+
+      // Operands reach the multipliers of used counters only
+      a_operands_open :
+      assert property (@(posedge clk) disable iff (rst || flush)
+          counter_valid[counter] |-> &operand_en_reg[4*counter+:4]);
+      a_operands_zeroed :
+      assert property (@(posedge clk) disable iff (rst || flush)
+          !used_reg[counter] |-> operand_en_reg[4*counter+:4] == '0);
     end
   endgenerate
 
@@ -128,6 +138,7 @@ bind rsl_rcount rsl_rcount_chk #(
     .rst              (rst),
     .flush            (flush),
     .gate_en          (gate_en),
+    .active           (active),
     .idle             (idle),
     .s_scale_valid    (s_scale_valid),
     .s_scale_ready    (s_scale_ready),
@@ -146,6 +157,7 @@ bind rsl_rcount rsl_rcount_chk #(
     .counter_valid    (counter_valid),
     .counter_done     (counter_done),
     .used_reg         (used_reg),
+    .operand_en_reg   (operand_en_reg),
     .size_push        (size_push),
     .size_s_ready     (size_s_ready),
     .meta_push        (meta_push),
