@@ -290,15 +290,14 @@ module rsl_rcount #(
     end
   end
 
-  // Open each counter's clock gate from its record until its pass drains
+  // Open each counter's clock gate from a beat of its pass until that beat drains. A
+  // counter that waits inside a pass keeps its state with the gate closed.
   reg [NUM_COUNTERS*DRAIN_W-1:0] drain_next;
   reg [NUM_COUNTERS-1:0] active_next;
-  reg head_used;
   reg pass_used;
   always @(*) begin : gate_drain
     integer counter;
     for (counter = 0; counter < NUM_COUNTERS; counter = counter + 1) begin
-      head_used = record_valid && |record_data[SCALE_W*counter+:SCALE_W];
       pass_used = |pass_scale_reg[SCALE_W*counter+:SCALE_W];
       if (in_valid_reg && pass_used) begin
         drain_next[DRAIN_W*counter+:DRAIN_W] = DRAIN_START;
@@ -307,8 +306,7 @@ module rsl_rcount #(
       end else begin
         drain_next[DRAIN_W*counter+:DRAIN_W] = {DRAIN_W{1'b0}};
       end
-      active_next[counter] = head_used || (pass_open_reg && pass_used) ||
-          |drain_reg[DRAIN_W*counter+:DRAIN_W] || counter_clear;
+      active_next[counter] = |drain_reg[DRAIN_W*counter+:DRAIN_W] || counter_clear;
     end
   end
 

@@ -39,6 +39,8 @@ module rsl_rcount_chk #(
   localparam int SCAN_SLICE_FIRST = 67;
   localparam int SCAN_SLICE_LAST = 68;
   localparam int SCAN_COMP_FIRST = 69;
+  // A beat leaves the last counter stage 19 cycles after it is taken
+  localparam int WORK_CYCLES = 24;
 
   logic accept;
 
@@ -123,6 +125,11 @@ module rsl_rcount_chk #(
           !used_reg[counter] |-> operand_en_reg[4*counter+:4] == '0);
     end
   endgenerate
+
+  // Counters report activity only while a beat is on its way through them
+  a_active_work :
+  assert property (@(posedge clk) disable iff (rst || flush)
+      (!accept) [* WORK_CYCLES] |-> active == '0);
 
   // Idle only with no pass in flight
   a_idle :

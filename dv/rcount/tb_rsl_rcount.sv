@@ -9,6 +9,8 @@ module tb_rsl_rcount #(
   localparam int SLOTS = 16;
   localparam int KINDS = 8;
   localparam int LATENCY_LIMIT = 24;
+  // Longer than the bank's drain plus a late enable, so the gates close in the pause
+  localparam int PAUSE_CYCLES = 60;
 
   import "DPI-C" function void tb_matrix_set(
     input int kind,
@@ -77,6 +79,8 @@ module tb_rsl_rcount #(
   int                                gap_percent;
   int                                stall_percent;
   int                                scale_gap_percent;
+  int                                pause_percent;
+  int                                paused_gated_cycles;
   int                                passes_checked;
   int                                values_checked;
   int                                failures;
@@ -224,6 +228,13 @@ module tb_rsl_rcount #(
       for (int component = 0; component < 2 && epoch == pass_epoch; component++) begin
         beats = 4 * (component ? pass.n_c : pass.n_y);
         for (int beat = 0; beat < beats && epoch == pass_epoch; beat++) begin
+          if (chance(pause_percent)) begin
+            s_scan_valid = 1'b0;
+            repeat (PAUSE_CYCLES) begin
+              @(posedge clk);
+              #1;
+            end
+          end
           while (chance(
               gap_percent
           ) && epoch == pass_epoch) begin
@@ -261,6 +272,9 @@ module tb_rsl_rcount #(
       if (s_scan_valid && !s_scan_ready && gap_percent == 0 && stall_percent == 0 &&
           scale_gap_percent == 0 && (u_dut.record_valid || u_dut.pass_open_reg)) begin
         stall_cycles++;
+      end
+      if (u_dut.pass_open_reg && active == '0) begin
+        paused_gated_cycles++;
       end
       if (s_scan_valid && s_scan_ready && s_scan_tag[SCAN_SLICE_LAST]) begin
         last_beat_cycles.push_back(cycle);
@@ -427,6 +441,8 @@ module tb_rsl_rcount #(
     gap_percent = 0;
     stall_percent = 0;
     scale_gap_percent = 0;
+    pause_percent = 0;
+    paused_gated_cycles = 0;
     failures = 0;
     passes_checked = 0;
     values_checked = 0;
@@ -473,6 +489,26 @@ module tb_rsl_rcount #(
       if (slice % 40 == 39) report("random");
     end
     wait_drained(200000);
+
+    // Long pauses inside passes, in which every counter must close its gate and keep its state
+    pause_percent = 2;
+    paused_gated_cycles = 0;
+    for (int slice = 0; slice < 24; slice++) begin
+      gate_mode = slice % 2;
+      gap_percent = 0;
+      stall_percent = 0;
+      scale_gap_percent = 0;
+      queue_slice(pick(0, KINDS - 1), pick(1, 8), pick(0, 1), pick(1, 2), 1, slice == 23);
+      if (slice % 4 == 3) wait_drained(200000);
+    end
+    wait_drained(200000);
+    pause_percent = 0;
+    report("pauses inside passes");
+    $display("%0d cycles inside a pass with every counter inactive", paused_gated_cycles);
+    if (paused_gated_cycles == 0) begin
+      $display("no pass paused with its counters inactive");
+      failures++;
+    end
 
     // Flush and reset in mid-pass, then carry on
     for (int attempt = 0; attempt < 8; attempt++) begin
