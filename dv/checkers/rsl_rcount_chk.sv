@@ -39,7 +39,7 @@ module rsl_rcount_chk #(
   localparam int SCAN_SLICE_FIRST = 67;
   localparam int SCAN_SLICE_LAST = 68;
   localparam int SCAN_COMP_FIRST = 69;
-  // A beat leaves the last counter stage 19 cycles after it is taken
+  // Every counter closes 19 cycles after the last beat is taken
   localparam int WORK_CYCLES = 24;
 
   logic accept;
