@@ -7,6 +7,7 @@ module rsl_rcount_chk #(
     input logic                       rst,
     input logic                       flush,
     input logic [   NUM_COUNTERS-1:0] gate_en,
+    input logic [   NUM_COUNTERS-1:0] active,
     input logic                       idle,
     input logic                       s_scale_valid,
     input logic                       s_scale_ready,
@@ -25,6 +26,7 @@ module rsl_rcount_chk #(
     input logic [   NUM_COUNTERS-1:0] counter_valid,
     input logic [   NUM_COUNTERS-1:0] counter_done,
     input logic [   NUM_COUNTERS-1:0] used_reg,
+    input logic [ NUM_COUNTERS*4-1:0] operand_en_reg,
     input logic                       size_push,
     input logic                       size_s_ready,
     input logic                       meta_push,
@@ -37,6 +39,8 @@ module rsl_rcount_chk #(
   localparam int SCAN_SLICE_FIRST = 67;
   localparam int SCAN_SLICE_LAST = 68;
   localparam int SCAN_COMP_FIRST = 69;
+  // Every counter closes 19 cycles after the last beat is taken
+  localparam int WORK_CYCLES = 24;
 
   logic accept;
 
@@ -111,8 +115,21 @@ module rsl_rcount_chk #(
       a_unused_quiet :
       assert property (@(posedge clk) disable iff (rst || flush)
           counter_valid[counter] |-> used_reg[counter]);
+
+      // Operands reach the multipliers of used counters only
+      a_operands_open :
+      assert property (@(posedge clk) disable iff (rst || flush)
+          counter_valid[counter] |-> &operand_en_reg[4*counter+:4]);
+      a_operands_zeroed :
+      assert property (@(posedge clk) disable iff (rst || flush)
+          !used_reg[counter] |-> operand_en_reg[4*counter+:4] == '0);
     end
   endgenerate
+
+  // Counters report activity only while a beat is on its way through them
+  a_active_work :
+  assert property (@(posedge clk) disable iff (rst || flush)
+      (!accept) [* WORK_CYCLES] |-> active == '0);
 
   // Idle only with no pass in flight
   a_idle :
@@ -128,6 +145,7 @@ bind rsl_rcount rsl_rcount_chk #(
     .rst              (rst),
     .flush            (flush),
     .gate_en          (gate_en),
+    .active           (active),
     .idle             (idle),
     .s_scale_valid    (s_scale_valid),
     .s_scale_ready    (s_scale_ready),
@@ -146,6 +164,7 @@ bind rsl_rcount rsl_rcount_chk #(
     .counter_valid    (counter_valid),
     .counter_done     (counter_done),
     .used_reg         (used_reg),
+    .operand_en_reg   (operand_en_reg),
     .size_push        (size_push),
     .size_s_ready     (size_s_ready),
     .meta_push        (meta_push),
