@@ -180,12 +180,14 @@ module rsl_dct #(
           .clk      (clk),
           .gate_en  (gate_en[lane]),
           .row_hold (row_hold),
+          .row_valid(s_row_valid),
           .samples  (s_row_data[LANE_IN_W*lane+:LANE_IN_W]),
           .land_en  (land),
           .land_bank(land_bank_reg),
           .land_row (land_row_reg),
           .read_bank(read_bank_reg),
           .read_col (read_col_reg),
+          .read_en  (issue),
           .coefs    (lane_coefs[lane])
       );
     end

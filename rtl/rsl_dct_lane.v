@@ -4,16 +4,19 @@ module rsl_dct_lane (
     input  wire            clk,
     input  wire            gate_en,
     input  wire            row_hold,
+    input  wire            row_valid,
     input  wire [8*12-1:0] samples,
     input  wire            land_en,
     input  wire            land_bank,
     input  wire [     2:0] land_row,
     input  wire            read_bank,
     input  wire [     2:0] read_col,
+    input  wire            read_en,
     output wire [8*16-1:0] coefs
 );
 
   localparam POINTS = 8;
+  localparam IN_W = POINTS * 12;
   localparam ROW_W = 18;
   localparam LINE_W = POINTS * ROW_W;
   localparam LINES = 2 * POINTS;
@@ -34,12 +37,16 @@ module rsl_dct_lane (
       .gclk(lane_clk)
   );
 
+  // Zero the samples while no row is offered. The fetch FIFO shows a stale entry once its last
+  // beat has left, and the row pass registers take a value on every enabled cycle.
+  wire [  IN_W-1:0] row_samples = samples & {IN_W{row_valid}};
+
   // Row pass
   wire [LINE_W-1:0] row_sums;
 
   rsl_dct_row u_row (
       .clk    (row_clk),
-      .samples(samples),
+      .samples(row_samples),
       .sums   (row_sums)
   );
 
@@ -67,10 +74,13 @@ module rsl_dct_lane (
     end
   endgenerate
 
+  // Zero the column while none is read, as rows land in the bank it points at
+  wire [LINE_W-1:0] col_rows = column & {LINE_W{read_en}};
+
   // Column pass
   rsl_dct_col u_col (
       .clk  (lane_clk),
-      .rows (column),
+      .rows (col_rows),
       .coefs(coefs)
   );
 

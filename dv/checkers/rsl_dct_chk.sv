@@ -150,3 +150,53 @@ bind rsl_dct rsl_dct_chk #(
     .tag_ready   (tag_ready),
     .tag_valid   (tag_valid)
 );
+
+// DCT lane isolation checker
+
+module rsl_dct_lane_chk (
+    input logic            clk,
+    input logic            gate_en,
+    input logic            row_hold,
+    input logic            row_valid,
+    input logic            read_en,
+    input logic [8*18-1:0] row_sums,
+    input logic [8*16-1:0] coefs
+);
+
+  // Three pipeline stages, plus the cycle that $stable looks back on
+  localparam int SETTLE = 4;
+
+  int row_quiet = 0;
+  int col_quiet = 0;
+
+  // Count enabled edges that clock zeros into each pass
+  always_ff @(posedge clk) begin
+    if (row_valid) begin
+      row_quiet <= 0;
+    end else if (gate_en && !row_hold && row_quiet < SETTLE) begin
+      row_quiet <= row_quiet + 1;
+    end
+    if (read_en) begin
+      col_quiet <= 0;
+    end else if (gate_en && col_quiet < SETTLE) begin
+      col_quiet <= col_quiet + 1;
+    end
+  end
+
+  // Both passes settle once their operands are isolated
+  a_row_quiet :
+  assert property (@(posedge clk) row_quiet == SETTLE |-> $stable(row_sums));
+  a_col_quiet :
+  assert property (@(posedge clk) col_quiet == SETTLE |-> $stable(coefs));
+
+endmodule
+
+bind rsl_dct_lane rsl_dct_lane_chk u_rsl_dct_lane_chk (
+    .clk      (clk),
+    .gate_en  (gate_en),
+    .row_hold (row_hold),
+    .row_valid(row_valid),
+    .read_en  (read_en),
+    .row_sums (row_sums),
+    .coefs    (coefs)
+);
