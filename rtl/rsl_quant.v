@@ -40,6 +40,7 @@ module rsl_quant (
   localparam PRE_STAGES = 3;
   localparam MUL_STAGES = 2;
   localparam TAG_STAGES = PRE_STAGES + MUL_STAGES;
+  localparam POS_FIELD_W = PAIRS * SCAN_POS_W;
   localparam OUT_W = LANES * LEVEL_W + SCAN_TAG_W;
   localparam OUT_DEPTH = 2;
   localparam OUT_LEVEL_W = 2;
@@ -59,6 +60,9 @@ module rsl_quant (
   wire                        slice_first;
   wire    [      SCALE_W-1:0] beat_scale;
   wire    [      RECIP_W-1:0] beat_recip;
+  wire    [ PAIRS*PAIR_W-1:0] scan_data;
+  wire    [  POS_FIELD_W-1:0] scan_pos;
+  wire                        scan_chroma;
   wire                        pre_valid;
   wire    [  LANES*MAG_W-1:0] pre_mag;
   wire    [        LANES-1:0] pre_neg;
@@ -72,8 +76,9 @@ module rsl_quant (
   wire    [  OUT_LEVEL_W-1:0] out_level;
 
   reg     [      SCALE_W-1:0] scale_reg;
-  reg     [      RECIP_W-1:0] recip_reg      [0:PRE_STAGES-1];
-  reg     [   SCAN_TAG_W-1:0] tag_reg        [0:TAG_STAGES-1];
+  reg     [      RECIP_W-1:0] recip_reg       [0:PRE_STAGES-1];
+  reg     [   SCAN_TAG_W-1:0] tag_reg         [0:TAG_STAGES-1];
+  reg     [   TAG_STAGES-1:0] stage_valid_reg;
   reg     [    CE_COPIES-1:0] ce_reg;
   reg                         ce_next;
   reg     [     FLIGHT_W-1:0] flight_reg;
@@ -104,6 +109,12 @@ module rsl_quant (
       .recip(beat_recip)
   );
 
+  // Zero the weighting inputs while no beat is offered. The coding port shows a stale entry once
+  // its read-ahead queue runs empty, and its tag moves on to the next group before the data.
+  assign scan_data = s_scan_data & {PAIRS * PAIR_W{s_scan_valid}};
+  assign scan_pos = s_scan_tag[SCAN_POS_LSB+:POS_FIELD_W] & {POS_FIELD_W{s_scan_valid}};
+  assign scan_chroma = s_scan_tag[SCAN_COMP] && s_scan_valid;
+
   // Weight each coefficient by its matrix entry
   rsl_qpre u_qpre (
       .clk         (gclk),
@@ -113,24 +124,41 @@ module rsl_quant (
       .cfg_matrix_y(cfg_matrix_y),
       .cfg_matrix_c(cfg_matrix_c),
       .s_valid     (take),
-      .s_data      (s_scan_data),
-      .s_pos       (s_scan_tag[SCAN_POS_LSB+:PAIRS*SCAN_POS_W]),
-      .s_chroma    (s_scan_tag[SCAN_COMP]),
+      .s_data      (scan_data),
+      .s_pos       (scan_pos),
+      .s_chroma    (scan_chroma),
       .m_valid     (pre_valid),
       .m_mag       (pre_mag),
       .m_neg       (pre_neg)
   );
 
+  // Track beats beside the lanes
+  always @(posedge gclk) begin
+    if (rst || flush) begin
+      stage_valid_reg <= {TAG_STAGES{1'b0}};
+    end else if (ce_reg[CE_FRONT]) begin
+      stage_valid_reg <= {stage_valid_reg[TAG_STAGES-2:0], take};
+    end
+  end
+
   // Carry each beat's reciprocal and tag beside the lanes
+  // A stage loads only with a beat, so the scale multipliers keep their reciprocal operand while
+  // the scale record or the tag moves between beats.
   always @(posedge gclk) begin
     if (ce_reg[CE_FRONT]) begin
-      recip_reg[0] <= beat_recip;
-      tag_reg[0]   <= s_scan_tag;
+      if (take) begin
+        recip_reg[0] <= beat_recip;
+        tag_reg[0]   <= s_scan_tag;
+      end
       for (i = 1; i < PRE_STAGES; i = i + 1) begin
-        recip_reg[i] <= recip_reg[i-1];
+        if (stage_valid_reg[i-1]) begin
+          recip_reg[i] <= recip_reg[i-1];
+        end
       end
       for (i = 1; i < TAG_STAGES; i = i + 1) begin
-        tag_reg[i] <= tag_reg[i-1];
+        if (stage_valid_reg[i-1]) begin
+          tag_reg[i] <= tag_reg[i-1];
+        end
       end
     end
   end

@@ -18,7 +18,12 @@ module rsl_quant_chk (
     input logic         m_level_ready,
     input logic [239:0] m_level_data,
     input logic [ 79:0] m_level_tag,
-    input logic [  3:0] flight
+    input logic [  3:0] flight,
+    input logic [255:0] qpre_data,
+    input logic [ 47:0] qpre_pos,
+    input logic         qpre_chroma,
+    input logic         recip_load,
+    input logic [ 16:0] recip_last
 );
 
   localparam int SCAN_SLICE_LSB = 48;
@@ -70,6 +75,15 @@ module rsl_quant_chk (
   a_gate_reset :
   assert property (@(posedge clk) (rst || flush) |-> gate_en);
 
+  // Weighting inputs are isolated while no beat is offered
+  a_qpre_isolated :
+  assert property (@(posedge clk) !s_scan_valid |->
+      qpre_data == '0 && qpre_pos == '0 && !qpre_chroma);
+
+  // The multipliers' reciprocal moves only with a beat
+  a_recip_held :
+  assert property (@(posedge clk) disable iff (rst) !recip_load |=> $stable(recip_last));
+
   // Occupancy and flush
   a_flight :
   assert property (@(posedge clk) disable iff (rst) int'(flight) <= FLIGHT_MAX);
@@ -96,5 +110,10 @@ bind rsl_quant rsl_quant_chk u_rsl_quant_chk (
     .m_level_ready(m_level_ready),
     .m_level_data (m_level_data),
     .m_level_tag  (m_level_tag),
-    .flight       (flight_reg)
+    .flight       (flight_reg),
+    .qpre_data    (scan_data),
+    .qpre_pos     (scan_pos),
+    .qpre_chroma  (scan_chroma),
+    .recip_load   (ce_reg[CE_FRONT] && stage_valid_reg[PRE_STAGES-2]),
+    .recip_last   (recip_reg[PRE_STAGES-1])
 );
