@@ -52,6 +52,10 @@ module rsl_ent (
   wire                            take;
   wire    [            LANES-1:0] dc_lane;
   wire    [           SIDE_W-1:0] side_in;
+  wire    [    LANES*LEVEL_W-1:0] level_data;
+  wire    [            LANES-1:0] level_dc;
+  wire                            level_first;
+  wire                            level_last;
 
   wire                            token_valid;
   wire    [    LANES*TOKEN_W-1:0] token;
@@ -82,6 +86,8 @@ module rsl_ent (
   wire    [           FIFO_W-1:0] fifo_data;
   wire    [     FIFO_LEVEL_W-1:0] fifo_level;
   wire    [           SIDE_W-1:0] fifo_side;
+  wire    [          CHUNK_W-1:0] word_chunk;
+  wire    [      CHUNK_LEN_W-1:0] word_length;
   wire                            word_busy;
 
   reg     [           SIDE_W-1:0] side_reg        [0:CORE_STAGES-1];
@@ -113,6 +119,13 @@ module rsl_ent (
     s_level_tag[SCAN_COMP_LAST] || s_level_tag[SCAN_SLICE_LAST]
   };
 
+  // Zero the tokenizer inputs while no beat is offered, because the quantizer's output FIFO
+  // shows a stale entry once it runs empty
+  assign level_data = s_level_data & {LANES * LEVEL_W{s_level_valid}};
+  assign level_dc = dc_lane & {LANES{s_level_valid}};
+  assign level_first = s_level_tag[SCAN_COMP_FIRST] && s_level_valid;
+  assign level_last = s_level_tag[SCAN_COMP_LAST] && s_level_valid;
+
   // Tokens and chain states
   rsl_tokenize u_tokenize (
       .clk    (gclk),
@@ -120,10 +133,10 @@ module rsl_ent (
       .flush  (flush),
       .ce     (ce_reg[CE_FRONT]),
       .s_valid(take),
-      .s_level(s_level_data),
-      .s_dc   (dc_lane),
-      .s_first(s_level_tag[SCAN_COMP_FIRST]),
-      .s_last (s_level_tag[SCAN_COMP_LAST]),
+      .s_level(level_data),
+      .s_dc   (level_dc),
+      .s_first(level_first),
+      .s_last (level_last),
       .m_valid(token_valid),
       .m_token(token),
       .m_first(token_first),
@@ -210,7 +223,11 @@ module rsl_ent (
       .level  (fifo_level)
   );
 
-  assign fifo_side = fifo_data[CHUNK_W+CHUNK_LEN_W+:SIDE_W];
+  assign fifo_side   = fifo_data[CHUNK_W+CHUNK_LEN_W+:SIDE_W];
+
+  // Zero the chunk into the word shifter while the chunk FIFO is empty
+  assign word_chunk  = fifo_data[0+:CHUNK_W] & {CHUNK_W{fifo_valid}};
+  assign word_length = fifo_data[CHUNK_W+:CHUNK_LEN_W] & {CHUNK_LEN_W{fifo_valid}};
 
   rsl_ent_word u_word (
       .clk         (gclk),
@@ -218,8 +235,8 @@ module rsl_ent (
       .flush       (flush),
       .s_valid     (fifo_valid),
       .s_ready     (pop),
-      .s_chunk     (fifo_data[0+:CHUNK_W]),
-      .s_length    (fifo_data[CHUNK_W+:CHUNK_LEN_W]),
+      .s_chunk     (word_chunk),
+      .s_length    (word_length),
       .s_comp_last (fifo_side[SIDE_COMP_LAST]),
       .s_slice_last(fifo_side[SIDE_SLICE_LAST]),
       .s_slice     (fifo_side[SIDE_SLICE_LSB+:SLICE_W]),

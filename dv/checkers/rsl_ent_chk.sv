@@ -20,7 +20,14 @@ module rsl_ent_chk (
     input logic         push,
     input logic [  1:0] chunk_level,
     input logic [  9:0] fill,
-    input logic         drain
+    input logic         drain,
+    input logic [239:0] token_level,
+    input logic [ 15:0] token_dc,
+    input logic         token_first,
+    input logic         token_last,
+    input logic         chunk_valid,
+    input logic [511:0] word_chunk,
+    input logic [  9:0] word_length
 );
 
   localparam int FLIGHT_MAX = 10;
@@ -29,6 +36,13 @@ module rsl_ent_chk (
 
   logic        in_slice;
   logic [17:0] slice_seen;
+
+  // Tokenizer and word shifter inputs are isolated while they carry nothing
+  a_token_isolated :
+  assert property (@(posedge clk) !s_level_valid |->
+      token_level == '0 && token_dc == '0 && !token_first && !token_last);
+  a_chunk_isolated :
+  assert property (@(posedge clk) !chunk_valid |-> word_chunk == '0 && word_length == '0);
 
   // Producer holds its offer
   a_level_hold :
@@ -114,5 +128,12 @@ bind rsl_ent rsl_ent_chk u_rsl_ent_chk (
     .push         (push),
     .chunk_level  (fifo_level),
     .fill         (u_word.fill_reg),
-    .drain        (u_word.drain_reg)
+    .drain        (u_word.drain_reg),
+    .token_level  (level_data),
+    .token_dc     (level_dc),
+    .token_first  (level_first),
+    .token_last   (level_last),
+    .chunk_valid  (fifo_valid),
+    .word_chunk   (word_chunk),
+    .word_length  (word_length)
 );
