@@ -209,7 +209,8 @@ module rsl_pack #(
   // Select the next byte chunk: the slice header, then the coder's words
   assign chunk_valid = (state_reg == ST_SLICE_HDR) || ((state_reg == ST_DATA) && s_word_valid);
   assign chunk_data = (state_reg == ST_SLICE_HDR) ? {224'd0, slice_header} : s_word_data;
-  assign chunk_bytes = (state_reg == ST_SLICE_HDR) ? 6'd4 : s_word_bytes;
+  // A chunk of no bytes while none is offered keeps the merge shifter still
+  assign chunk_bytes = (state_reg == ST_SLICE_HDR) ? 6'd4 : (chunk_valid ? s_word_bytes : 6'd0);
   assign chunk_take = chunk_valid && beat_ready;
   assign chunk_masked = chunk_data & ({BEAT_W{1'b1}} >> {(6'd32 - chunk_bytes), 3'b000});
   assign merged = {{BEAT_W{1'b0}}, window_reg} | ({{BEAT_W{1'b0}}, chunk_masked} << {fill_reg, 3'b000});

@@ -1,34 +1,40 @@
 // rsl_pack checker
 
 module rsl_pack_chk (
-    input logic        clk,
-    input logic        rst,
-    input logic        flush,
-    input logic        frame_start,
-    input logic [17:0] cfg_num_slices,
-    input logic        s_info_valid,
-    input logic        s_info_ready,
-    input logic [79:0] s_info_data,
-    input logic        s_word_valid,
-    input logic        s_word_ready,
-    input logic [ 5:0] s_word_bytes,
-    input logic        s_word_last,
-    input logic [17:0] s_word_slice,
-    input logic        m_axi_awvalid,
-    input logic        m_axi_awready,
-    input logic [39:0] m_axi_awaddr,
-    input logic [ 7:0] m_axi_awlen,
-    input logic        m_axi_wvalid,
-    input logic        m_axi_wready,
-    input logic        m_axi_wlast,
-    input logic        frame_done,
-    input logic        overflow
+    input logic         clk,
+    input logic         rst,
+    input logic         flush,
+    input logic         frame_start,
+    input logic [ 17:0] cfg_num_slices,
+    input logic         s_info_valid,
+    input logic         s_info_ready,
+    input logic [ 79:0] s_info_data,
+    input logic         s_word_valid,
+    input logic         s_word_ready,
+    input logic [  5:0] s_word_bytes,
+    input logic         s_word_last,
+    input logic [ 17:0] s_word_slice,
+    input logic         m_axi_awvalid,
+    input logic         m_axi_awready,
+    input logic [ 39:0] m_axi_awaddr,
+    input logic [  7:0] m_axi_awlen,
+    input logic         m_axi_wvalid,
+    input logic         m_axi_wready,
+    input logic         m_axi_wlast,
+    input logic         frame_done,
+    input logic         overflow,
+    input logic         chunk_valid,
+    input logic [255:0] chunk_masked
 );
 
   int info_count;
   int word_slice_expected;
   int coded_bytes;
   int counted_bytes[$];
+
+  // The merge shifter is isolated while no chunk is offered
+  a_chunk_isolated :
+  assert property (@(posedge clk) !chunk_valid |-> chunk_masked == '0);
 
   // AXI write requests hold until accepted
   a_aw_hold :
