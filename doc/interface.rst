@@ -357,7 +357,7 @@ writes. Every register resets to zero, except ID and the idle bit of STATUS.
    * - 0x400 + 4r
      - ACTIVITY
      - RO
-     - Enabled cycles of clock region r since reset
+     - Enabled cycles of clock region r since reset, see Power
 
 .. list-table:: STATUS
    :header-rows: 1
@@ -387,32 +387,6 @@ writes. Every register resets to zero, except ID and the idle bit of STATUS.
 
 Entry ``w[v][u]`` of a matrix (entry ``8v + u`` in the order of the bitstream
 format's frame header) is byte ``(8v + u) mod 4`` of word ``(8v + u) / 4``.
-
-The ACTIVITY counters count the cycles in which each clock region's enable
-was high. They wrap at 2^32 and are cleared only by reset. Offsets past the
-last region read as zero.
-
-.. list-table:: Clock regions (N is NUM_COUNTERS)
-   :header-rows: 1
-
-   * - r
-     - Region
-   * - 0
-     - Fetch
-   * - 1, 2
-     - DCT lanes 0 and 1
-   * - 3
-     - Slice buffers
-   * - 4 to 3 + N
-     - Coarse counters 0 to N-1
-   * - 4 + N to 3 + 2N
-     - Fine counters 0 to N-1
-   * - 4 + 2N
-     - Quantizer
-   * - 5 + 2N
-     - Entropy coder
-   * - 6 + 2N
-     - Pack and write master
 
 Descriptor
 ----------
@@ -583,3 +557,155 @@ Requests that meet
      - The bit stays set
    * - Reset in the middle of a frame
      - Everything is dropped and no result word is pushed for that frame
+
+Power
+-----
+
+The datapath is divided into clock regions, listed below. The flops of each
+region are clocked through the region's own clock gate, whose enable comes
+from the power controller. The register block, the scale search and the
+power controller itself run on the ungated clock.
+
+.. list-table:: Clock regions (N is NUM_COUNTERS)
+   :header-rows: 1
+
+   * - r
+     - Region
+   * - 0
+     - Fetch
+   * - 1, 2
+     - DCT lanes 0 and 1
+   * - 3
+     - Slice buffers
+   * - 4 to 3 + N
+     - Coarse counters 0 to N-1
+   * - 4 + N to 3 + 2N
+     - Fine counters 0 to N-1
+   * - 4 + 2N
+     - Quantizer
+   * - 5 + 2N
+     - Entropy coder
+   * - 6 + 2N
+     - Pack and write master
+
+Clock enables
+~~~~~~~~~~~~~
+
+A region is active while it holds data, has work in flight or is offered
+data at its input. Its enable is high while it is active and for 16 cycles
+after its activity ends, so it falls 16 cycles after the region goes idle.
+The specification requires that no datapath flop stays enabled after 64 idle
+cycles, and the power controller's checker asserts that limit for every
+region. Every enable is also high while ``rst`` or a frame flush is
+asserted, because a synchronous reset and a flush need clock edges. A region
+reports itself flushed only after a clocked cycle with the flush asserted.
+
+The bitstream, the index table and the result word do not depend on which
+regions were gated.
+
+Activity counters
+~~~~~~~~~~~~~~~~~
+
+ACTIVITY register r (offset 0x400 + 4r) counts the cycles in which the
+enable of region r was high, flush cycles included. The counters start at
+zero when ``rst`` falls, wrap at 2^32 and are cleared only by reset. A read
+returns the count as it stood in the cycle after the read address was
+accepted. Offsets past the last region read as zero.
+
+To measure a region's enable duty over a run, read its counter before and
+after the run and divide the difference by the run's length in cycles. The
+datapath duty is the sum over regions of the region's flops times its
+enabled cycles, divided by all datapath flops times the cycles of the run.
+The flop counts of the regions come from synthesis.
+
+Operand isolation
+~~~~~~~~~~~~~~~~~
+
+A closed gate stops a region's flops, but its combinational logic still
+follows its inputs. Many inputs keep moving while the region carries no
+data: a RAM macro output, a FIFO head that shows a stale entry once the FIFO
+runs empty, or a register of another region. Each such point is isolated in
+one of two ways. Either the operands are held in a register of the consuming
+region that loads only with valid data, or they are forced to zero by the
+valid signal of the consuming stage. The isolated logic feeds only registers
+that load with valid data, so isolation changes no output. The bound
+checkers assert that every operand forced to zero is zero while its stage
+carries no data, that both DCT passes settle four cycles after their last
+data, and that the quantizer's reciprocal operand moves only with a beat.
+
+.. The rows of the coarse and fine counter banks (regions 4 to 3 + 2N) go
+   between the slice buffer rows and the quantizer rows of the table below.
+
+.. list-table:: Isolation points
+   :header-rows: 1
+   :widths: 14 30 28 28
+
+   * - Region
+     - Logic
+     - Source that moves
+     - Method
+   * - Fetch
+     - Lane and half select, edge replication and scaling of each beat
+     - Tile slot macro outputs
+     - Held. The slot output register loads only after a slot read, and the
+       operation register only with a valid operation.
+   * - Fetch
+     - Tile slot write data
+     - AXI read data
+     - Held. The beat register loads only on an R handshake.
+   * - DCT lanes
+     - Row pass butterfly and adder tree
+     - Fetch output FIFO, stale once empty
+     - Forced to zero while ``s_row_valid`` is low
+   * - DCT lanes
+     - Column pass butterfly and adder tree
+     - Transpose buffer, whose rows land in the bank being pointed at
+     - Forced to zero in every cycle that reads no column
+   * - Slice buffers
+     - Lane-to-macro routing and macro write data of the fill port
+     - DCT output FIFO, stale once empty
+     - Held. Every fill stage register loads only with a valid beat.
+   * - Slice buffers
+     - Pair select of each reader and the write data of its read-ahead FIFO
+     - Outputs of all four buffers, moved by the reads of the other readers
+     - Forced to zero. The buffer select is one-hot and selects nothing
+       while the reader's bank stage holds no beat.
+   * - Quantizer
+     - Coefficient magnitudes and matrix entry selection
+     - Coding reader port, whose read-ahead queue is stale once empty and
+       whose tag moves to the next group ahead of the data
+     - Forced to zero while ``s_scan_valid`` is low
+   * - Quantizer
+     - Entry reciprocal multipliers
+     - Matrix entry and magnitude stage registers
+     - Held. Both stages load only with a valid beat.
+   * - Quantizer
+     - Scale multipliers
+     - Scale record from the scale search (ungated) and the beat tag
+     - Held. The reciprocal and tag stages load only with a valid beat.
+   * - Entropy coder
+     - Tokenizer (level differences, magnitudes, run positions)
+     - Quantizer output FIFO, stale once empty
+     - Forced to zero while ``s_level_valid`` is low
+   * - Entropy coder
+     - Parameter chain, code values and merge tree
+     - Tokenizer, chain and code stage registers
+     - Held. Every stage register loads only with a valid beat.
+   * - Entropy coder
+     - Word shifter
+     - Chunk FIFO, stale once empty
+     - Forced to zero while the chunk FIFO is empty
+   * - Pack and write master
+     - Byte merge shifter
+     - Coder word register and slice header
+     - Forced to zero. The chunk length is zero while no chunk is offered,
+       which masks every byte.
+   * - Pack and write master
+     - AXI write data and strobes
+     - Write FIFOs
+     - Held. The W register loads only when a beat is sent.
+
+Two small blocks are left to follow their inputs. The quantizer's scale
+reciprocal table follows the scale record, and its output is held by the
+reciprocal stage. The pack's slice end adder follows the scale search's
+slice record, which changes once a slice.
