@@ -42,6 +42,7 @@ module rsl_sbuf_rd #(
 
   localparam RAM_ADDR_W = $clog2(32 * MAX_SLICE_MB);
   localparam MACROS = 12;
+  localparam BUFFERS = 4;
   localparam integer HALF_DEPTH = 16 * MAX_SLICE_MB;
   localparam [RAM_ADDR_W-1:0] HALF = HALF_DEPTH[RAM_ADDR_W-1:0];
   localparam SHORT_DEPTH = 6;
@@ -60,6 +61,7 @@ module rsl_sbuf_rd #(
 
   integer                              request_pair;
   integer                              beat_pair;
+  integer                              select_buf;
 
   // Address side
   reg     [                       1:0] read_buf_reg;
@@ -225,8 +227,15 @@ module rsl_sbuf_rd #(
   end
 
   // Put the pairs of the beat in scan order
+  // Every reader sees the outputs of all four buffers, which the other readers keep moving, so
+  // the buffer select is one-hot and selects nothing between beats.
   always @(*) begin
-    bank_words = bank_rdata[bank_buf_reg*MACROS*32+:MACROS*32];
+    bank_words = {MACROS * 32{1'b0}};
+    for (select_buf = 0; select_buf < BUFFERS; select_buf = select_buf + 1) begin
+      if (bank_valid_reg && (bank_buf_reg == select_buf[1:0])) begin
+        bank_words = bank_words | bank_rdata[select_buf*MACROS*32+:MACROS*32];
+      end
+    end
     for (beat_pair = 0; beat_pair < PAIRS; beat_pair = beat_pair + 1) begin
       select = bank_select_reg[beat_pair*SELECT_W+:SELECT_W];
       beat_data[beat_pair*32+:32] = bank_words[select*32+:32];

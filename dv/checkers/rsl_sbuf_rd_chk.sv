@@ -16,7 +16,8 @@ module rsl_sbuf_rd_chk #(
     input logic [LEVEL_W-1:0] fifo_level,
     input logic               fifo_valid,
     input logic               out_valid,
-    input logic               push
+    input logic               push,
+    input logic [  12*32-1:0] bank_words
 );
 
   logic clear;
@@ -34,6 +35,10 @@ module rsl_sbuf_rd_chk #(
   assert property (@(posedge clk) disable iff (clear) issue |-> scan_valid);
   a_push_room :
   assert property (@(posedge clk) disable iff (clear) push |-> int'(fifo_level) < CAPACITY);
+
+  // The pair select is isolated from the buffer outputs between beats
+  a_words_isolated :
+  assert property (@(posedge clk) !push |-> bank_words == '0);
 
   // Every stored beat has its tag
   a_tag_ready :
@@ -57,5 +62,6 @@ bind rsl_sbuf_rd rsl_sbuf_rd_chk #(
     .fifo_level  (fifo_level),
     .fifo_valid  (fifo_valid),
     .out_valid   (out_valid),
-    .push        (bank_valid_reg)
+    .push        (bank_valid_reg),
+    .bank_words  (bank_words)
 );
