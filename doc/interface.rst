@@ -666,7 +666,7 @@ data, and that the quantizer's reciprocal operand moves only with a beat.
      - DCT output FIFO, stale once empty
      - Held. Every fill stage register loads only with a valid beat.
    * - Slice buffers
-     - Pair select of each reader and the write data of its read-ahead FIFO
+     - Pair select of each reader and the write data of its output FIFO
      - Outputs of all four buffers, moved by the reads of the other readers
      - Forced to zero. The buffer select is one-hot and selects nothing
        while the reader's bank stage holds no beat.
