@@ -1,0 +1,36 @@
+[tasks]
+queue8 proof
+progress
+queue8_cover reach
+
+[options]
+proof: mode prove
+proof: depth 2
+progress: mode prove
+reach: mode cover
+reach: depth 60
+
+[engines]
+proof: smtbmc yices
+progress: abc pdr
+reach: smtbmc yices
+
+[script]
+proof: read_slang -I. rsl_spram_tag.sv rsl_csr_check_free.sv rsl_csr.v rsl_fifo.v rsl_fifo_lemma.sv rsl_csr_formal.sv --top rsl_csr_formal
+reach: read_slang -I. rsl_spram_tag.sv rsl_csr_check_free.sv rsl_csr.v rsl_fifo.v rsl_fifo_lemma.sv rsl_csr_formal.sv --top rsl_csr_formal
+progress: read_slang -I. -D WRITE_PROGRESS rsl_spram_tag.sv rsl_csr_check_free.sv rsl_csr.v rsl_fifo.v rsl_fifo_lemma.sv rsl_csr_formal.sv --top rsl_csr_formal
+prep -flatten -top rsl_csr_formal
+memory_map
+opt_clean
+splitcells
+opt_clean
+setundef -undriven -anyseq
+
+[files]
+rtl/rsl_defs.vh
+formal/csr/rsl_csr_check_free.sv
+rtl/rsl_csr.v
+rtl/rsl_fifo.v
+formal/common/rsl_fifo_lemma.sv
+formal/csr/rsl_spram_tag.sv
+formal/csr/rsl_csr_formal.sv

@@ -1,0 +1,310 @@
+// Descriptor queue and result formal wrapper
+
+module rsl_csr_formal #(
+    parameter int RESPONSE_WAIT = 2,
+    parameter int WRITE_LIMIT = 24,
+    parameter int READ_LIMIT = 8
+) (
+    input logic        clk,
+    input logic        rst,
+    input logic        s_axil_awvalid,
+    input logic [11:0] s_axil_awaddr,
+    input logic [ 2:0] s_axil_awprot,
+    input logic        s_axil_wvalid,
+    input logic [31:0] s_axil_wdata,
+    input logic [ 3:0] s_axil_wstrb,
+    input logic        s_axil_bready,
+    input logic        s_axil_arvalid,
+    input logic [11:0] s_axil_araddr,
+    input logic [ 2:0] s_axil_arprot,
+    input logic        s_axil_rready,
+    input logic        units_idle,
+    input logic        frame_done,
+    input logic [31:0] frame_bytes,
+    input logic        read_error,
+    input logic        write_error,
+    input logic        overflow,
+    input logic [31:0] count_value
+);
+
+  localparam int QUEUE_DEPTH = 8;
+  localparam int RESULT_DEPTH = 8;
+  localparam int TAG_LSB = 16;
+  localparam logic [1:0] START_IDLE = 2'd0;
+  localparam logic [1:0] START_LOAD = 2'd1;
+  localparam logic [1:0] START_CHECK = 2'd2;
+
+  logic        s_axil_awready;
+  logic        s_axil_wready;
+  logic        s_axil_bvalid;
+  logic [ 1:0] s_axil_bresp;
+  logic        s_axil_arready;
+  logic        s_axil_rvalid;
+  logic [31:0] s_axil_rdata;
+  logic [ 1:0] s_axil_rresp;
+  logic        irq;
+  logic        flush;
+
+  logic        started_reg = 1'b0;
+  logic        aw_stalled_reg;
+  logic [11:0] aw_addr_reg;
+  logic        w_stalled_reg;
+  logic [31:0] w_data_reg;
+  logic [ 3:0] w_strb_reg;
+  logic        ar_stalled_reg;
+  logic [11:0] ar_addr_reg;
+  logic [ 7:0] b_wait_reg;
+  logic [ 7:0] r_wait_reg;
+  logic [ 7:0] write_wait_reg;
+  logic [ 7:0] read_wait_reg;
+  logic [15:0] accepted_reg;
+  logic [15:0] posted_reg;
+  logic [15:0] popped_reg;
+  logic [ 1:0] start_state;
+  logic [15:0] result_tag;
+  logic [15:0] head_tag;
+
+  rsl_csr u_dut (
+      .clk            (clk),
+      .rst            (rst),
+      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_awaddr  (s_axil_awaddr),
+      .s_axil_awprot  (s_axil_awprot),
+      .s_axil_wvalid  (s_axil_wvalid),
+      .s_axil_wready  (s_axil_wready),
+      .s_axil_wdata   (s_axil_wdata),
+      .s_axil_wstrb   (s_axil_wstrb),
+      .s_axil_bvalid  (s_axil_bvalid),
+      .s_axil_bready  (s_axil_bready),
+      .s_axil_bresp   (s_axil_bresp),
+      .s_axil_arvalid (s_axil_arvalid),
+      .s_axil_arready (s_axil_arready),
+      .s_axil_araddr  (s_axil_araddr),
+      .s_axil_arprot  (s_axil_arprot),
+      .s_axil_rvalid  (s_axil_rvalid),
+      .s_axil_rready  (s_axil_rready),
+      .s_axil_rdata   (s_axil_rdata),
+      .s_axil_rresp   (s_axil_rresp),
+      .irq            (irq),
+      .frame_start    (),
+      .cfg_width      (),
+      .cfg_height     (),
+      .cfg_chroma444  (),
+      .cfg_depth12    (),
+      .cfg_slice_log2 (),
+      .cfg_mb_cols    (),
+      .cfg_mb_rows    (),
+      .cfg_num_slices (),
+      .cfg_data_offset(),
+      .cfg_y_addr     (),
+      .cfg_cb_addr    (),
+      .cfg_cr_addr    (),
+      .cfg_y_stride   (),
+      .cfg_c_stride   (),
+      .cfg_out_addr   (),
+      .cfg_out_size   (),
+      .cfg_index_addr (),
+      .cfg_target     (),
+      .cfg_matrix_y   (),
+      .cfg_matrix_c   (),
+      .units_idle     (units_idle),
+      .frame_done     (frame_done),
+      .frame_bytes    (frame_bytes),
+      .read_error     (read_error),
+      .write_error    (write_error),
+      .overflow       (overflow),
+      .flush          (flush),
+      .count_sel      (),
+      .count_value    (count_value)
+  );
+
+  assign start_state = u_dut.start_state_reg;
+  assign result_tag  = u_dut.result_push_data[TAG_LSB+:16];
+  assign head_tag    = u_dut.result_head[TAG_LSB+:16];
+
+  // Start in reset
+  always_ff @(posedge clk) begin
+    started_reg <= 1'b1;
+  end
+
+  // Remember stalled requests and count waits for a response to be taken
+  always_ff @(posedge clk) begin
+    aw_stalled_reg <= !rst && s_axil_awvalid && !s_axil_awready;
+    aw_addr_reg    <= s_axil_awaddr;
+    w_stalled_reg  <= !rst && s_axil_wvalid && !s_axil_wready;
+    w_data_reg     <= s_axil_wdata;
+    w_strb_reg     <= s_axil_wstrb;
+    ar_stalled_reg <= !rst && s_axil_arvalid && !s_axil_arready;
+    ar_addr_reg    <= s_axil_araddr;
+    b_wait_reg     <= (!rst && s_axil_bvalid && !s_axil_bready) ? b_wait_reg + 8'd1 : 8'd0;
+    r_wait_reg     <= (!rst && s_axil_rvalid && !s_axil_rready) ? r_wait_reg + 8'd1 : 8'd0;
+  end
+
+  // Software holds its requests, takes every response within RESPONSE_WAIT cycles
+  // and tags every descriptor with its submit number
+  always_comb begin
+    if (!started_reg) begin
+      assume (rst);
+    end
+    if (aw_stalled_reg && !rst) begin
+      assume (s_axil_awvalid && s_axil_awaddr == aw_addr_reg);
+    end
+    if (w_stalled_reg && !rst) begin
+      assume (s_axil_wvalid && s_axil_wdata == w_data_reg && s_axil_wstrb == w_strb_reg);
+    end
+    if (ar_stalled_reg && !rst) begin
+      assume (s_axil_arvalid && s_axil_araddr == ar_addr_reg);
+    end
+    if (s_axil_bvalid && 32'(b_wait_reg) >= RESPONSE_WAIT) begin
+      assume (s_axil_bready);
+    end
+    if (s_axil_rvalid && 32'(r_wait_reg) >= RESPONSE_WAIT) begin
+      assume (s_axil_rready);
+    end
+    if (u_dut.copy_begin) begin
+      assume (u_dut.stage_tag_reg == accepted_reg);
+    end
+  end
+
+  // Count descriptors taken into the queue, results posted and results popped
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      accepted_reg <= '0;
+      posted_reg   <= '0;
+      popped_reg   <= '0;
+    end else begin
+      accepted_reg <= accepted_reg + 16'(u_dut.copy_begin);
+      posted_reg   <= posted_reg + 16'(u_dut.result_push);
+      popped_reg   <= popped_reg + 16'(u_dut.result_pop);
+    end
+  end
+
+  // Count cycles that a held write or an offered read waits
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      write_wait_reg <= '0;
+      read_wait_reg  <= '0;
+    end else begin
+      write_wait_reg <= (u_dut.aw_held_reg && u_dut.w_held_reg && !u_dut.write_go) ?
+          write_wait_reg + 8'd1 : 8'd0;
+      read_wait_reg <= (s_axil_arvalid && !s_axil_arready) ? read_wait_reg + 8'd1 : 8'd0;
+    end
+  end
+
+  // Results are posted and popped in submit order, one per descriptor, never dropped
+  a_result_order :
+  assert property (@(posedge clk) rst || !started_reg || !u_dut.result_push || result_tag == posted_reg);
+  a_result_room :
+  assert property (@(posedge clk) rst || !started_reg || !u_dut.result_push || u_dut.result_push_ready);
+  a_pop_order :
+  assert property (@(posedge clk) rst || !started_reg || !u_dut.result_pop || head_tag == popped_reg);
+  a_in_flight :
+  assert property (@(posedge clk) rst || !started_reg ||
+      accepted_reg - posted_reg == 16'(u_dut.count_reg) + 16'(u_dut.active_reg));
+  a_results_held :
+  assert property (@(posedge clk) rst || !started_reg ||
+      posted_reg - popped_reg == 16'(u_dut.result_level));
+
+  // A held write takes effect within WRITE_LIMIT cycles, a read is accepted within READ_LIMIT
+`ifdef WRITE_PROGRESS
+  a_write_progress :
+  assert property (@(posedge clk) rst || !started_reg || 32'(write_wait_reg) < WRITE_LIMIT);
+`endif
+  a_read_progress :
+  assert property (@(posedge clk) rst || !started_reg || 32'(read_wait_reg) < READ_LIMIT);
+
+  // Reach a full queue, a rejected descriptor and a popped result
+  c_queue_full :
+  cover property (@(posedge clk) !rst && u_dut.count_reg == 4'(QUEUE_DEPTH) && u_dut.active_reg);
+  c_reject :
+  cover property (@(posedge clk) !rst && u_dut.descriptor_reject && posted_reg == 16'd1);
+  c_pop :
+  cover property (@(posedge clk) !rst && u_dut.result_pop && popped_reg == 16'd1);
+
+  // Lemmas on the queue and the start sequencer so that induction closes
+  logic [2:0] tail_expected;
+  logic       load_phase_ok;
+  logic       shadow_due;
+
+  assign tail_expected = 3'(u_dut.head_reg + 3'(u_dut.count_reg) - 3'(u_dut.copy_active_reg));
+  assign load_phase_ok = u_dut.load_issue_reg ?
+      (u_dut.load_word_reg <= 3'd5 && u_dut.capture_valid_reg == (u_dut.load_word_reg != 3'd0) &&
+       (u_dut.load_word_reg == 3'd0 || u_dut.capture_word_reg == u_dut.load_word_reg - 3'd1)) :
+      (u_dut.capture_valid_reg && u_dut.capture_word_reg == 3'd5);
+  assign shadow_due = (start_state == START_LOAD && (!u_dut.load_issue_reg || u_dut.load_word_reg >= 3'd3)) ||
+      start_state == START_CHECK || u_dut.active_reg;
+
+  l_state :
+  assert property (@(posedge clk) rst || !started_reg || start_state != 2'd3);
+  l_count :
+  assert property (@(posedge clk) rst || !started_reg || (u_dut.count_reg <= 4'(QUEUE_DEPTH) &&
+      u_dut.count_reg >= 4'(u_dut.copy_active_reg) + 4'(start_state != START_IDLE)));
+  l_tail :
+  assert property (@(posedge clk) rst || !started_reg || u_dut.tail_reg == tail_expected);
+  l_copy :
+  assert property (@(posedge clk) rst || !started_reg || !u_dut.copy_active_reg ||
+      (u_dut.copy_word_reg <= 3'd5 && u_dut.count_reg != '0 && u_dut.stage_tag_reg == accepted_reg - 16'd1));
+  l_starting :
+  assert property (@(posedge clk) rst || !started_reg || start_state == START_IDLE ||
+      (u_dut.count_reg != '0 && !u_dut.active_reg && u_dut.result_level < 4'(RESULT_DEPTH)));
+  l_active_room :
+  assert property (@(posedge clk) rst || !started_reg || !u_dut.active_reg ||
+      u_dut.result_level < 4'(RESULT_DEPTH));
+  l_load :
+  assert property (@(posedge clk) rst || !started_reg || start_state != START_LOAD ||
+      (!u_dut.copy_active_reg && load_phase_ok));
+  l_load_idle :
+  assert property (@(posedge clk) rst || !started_reg || start_state == START_LOAD ||
+      (!u_dut.load_issue_reg && !u_dut.capture_valid_reg));
+  l_check_count :
+  assert property (@(posedge clk) rst || !started_reg ||
+      (start_state == START_CHECK ? u_dut.check_count_reg <= 3'd5 :
+       start_state == START_LOAD ? u_dut.check_count_reg == '0 :
+       (u_dut.check_count_reg == '0 || u_dut.check_count_reg == 3'd6)));
+  l_capture_tag :
+  assert property (@(posedge clk) rst || !started_reg || start_state != START_LOAD ||
+      !u_dut.capture_valid_reg || u_dut.capture_word_reg != 3'd1 ||
+      (u_dut.u_queue_ram.tag_read_reg && u_dut.u_queue_ram.tag_rdata_reg == posted_reg));
+  l_shadow_tag :
+  assert property (@(posedge clk) rst || !started_reg || !shadow_due || u_dut.shadow_tag_reg == posted_reg);
+
+  l_read_wait :
+  assert property (@(posedge clk) rst || !started_reg ||
+      (!u_dut.read_busy_reg ? (32'(read_wait_reg) <= RESPONSE_WAIT + 3 && !u_dut.r_valid_reg) :
+       !u_dut.r_valid_reg ? (u_dut.read_step_reg <= 2'd1 && read_wait_reg <= 8'(u_dut.read_step_reg)) :
+       (read_wait_reg <= r_wait_reg + 8'd2 && 32'(r_wait_reg) <= RESPONSE_WAIT)));
+  l_b_wait :
+  assert property (@(posedge clk) rst || !started_reg || 32'(b_wait_reg) <= RESPONSE_WAIT);
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin : g_entry
+      logic        written;
+      logic [15:0] stored_tag;
+
+      assign written = 32'(entry) + 1 < 32'(u_dut.count_reg) ||
+          (32'(entry) + 1 == 32'(u_dut.count_reg) &&
+           (!u_dut.copy_active_reg || u_dut.copy_word_reg >= 3'd2));
+
+      assign stored_tag = u_dut.u_queue_ram.tag_mem[3'(u_dut.head_reg + 3'(entry))];
+
+      l_entry_tag :
+      assert property (@(posedge clk) rst || !started_reg || !written ||
+          stored_tag ==
+          posted_reg + 16'(u_dut.active_reg) + 16'(entry));
+    end
+
+    for (entry = 0; entry < RESULT_DEPTH; entry = entry + 1) begin : g_result
+      logic [63:0] stored_result;
+
+      assign stored_result = u_dut.u_results.mem[3'(u_dut.u_results.rd_ptr_reg + 3'(entry))];
+
+      l_result_tag :
+      assert property (@(posedge clk) rst || !started_reg || 32'(entry) >= 32'(u_dut.result_level) ||
+          stored_result[TAG_LSB+:16] ==
+          popped_reg + 16'(entry));
+    end
+  endgenerate
+
+endmodule
