@@ -11,7 +11,7 @@ reach: mode cover
 reach: depth 60
 
 [engines]
-proof: smtbmc yices
+proof: smtbmc bitwuzla
 progress: abc pdr
 reach: smtbmc yices
 
