@@ -11,6 +11,9 @@ module rsl_skid_formal #(
     input logic             pick
 );
 
+  localparam int READY_WAIT = 3;
+  localparam int WAIT_W = 4;
+
   localparam int DEPTH = 2;
   localparam int LEVEL_W = $clog2(DEPTH + 1);
 
@@ -28,6 +31,8 @@ module rsl_skid_formal #(
   logic               tracked_out;
   logic               stalled_reg;
   logic [  WIDTH-1:0] stalled_data_reg;
+  logic [ WAIT_W-1:0] m_wait_reg;
+  logic [ WAIT_W-1:0] s_wait_reg;
 
   rsl_skid #(
       .WIDTH(WIDTH)
@@ -53,6 +58,20 @@ module rsl_skid_formal #(
   always_comb begin
     if (!started_reg) begin
       assume (rst);
+    end
+    if (m_valid && 32'(m_wait_reg) >= READY_WAIT) begin
+      assume (m_ready);
+    end
+  end
+
+  // Count cycles that each side waits
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      m_wait_reg <= '0;
+      s_wait_reg <= '0;
+    end else begin
+      m_wait_reg <= (m_valid && !m_ready) ? m_wait_reg + 1'b1 : '0;
+      s_wait_reg <= (s_valid && !s_ready) ? s_wait_reg + 1'b1 : '0;
     end
   end
 
@@ -105,6 +124,12 @@ module rsl_skid_formal #(
   assert property (@(posedge clk) rst || !started_reg || m_valid == (count_reg != '0));
   a_ready_room :
   assert property (@(posedge clk) rst || !started_reg || s_ready == (count_reg != LEVEL_W'(DEPTH)));
+
+  // With the consumer ready within READY_WAIT cycles, every offer is taken within one more
+  a_progress :
+  assert property (@(posedge clk) rst || !started_reg || 32'(s_wait_reg) <= READY_WAIT + 1);
+  a_stall_held :
+  assert property (@(posedge clk) rst || !started_reg || !s_valid || s_ready || m_valid);
 
   // Output held while stalled
   a_m_hold :
