@@ -48,6 +48,8 @@ help:
 	@echo "make lint     Verilator -Wall and slang on every shipped build"
 	@echo "make elab     Yosys elaboration checks (latches, loops, drivers)"
 	@echo "make test     every unit and top-level test"
+	@echo "make formal   SymbiYosys proofs under formal/"
+	@echo "make mutants  deliberate faults from dv/mutants/mutants.csv against their tests"
 	@echo "make synth    ASAP7 synthesis of the default build (not in CI)"
 	@echo "make synth-unit UNIT=name   ASAP7 synthesis and timing of one unit (not in CI)"
 
@@ -158,10 +160,11 @@ clean:
 # below once its unit's tests pass, and rows of other targets are listed as waiting.
 # Every test also runs on an unchanged copy and must pass there. Mutant builds compile
 # their C++ without optimization because the builds take far longer than the runs.
+# One copy runs per CPU, each with a single build job.
 
 MUTANT_TARGETS := test-common test-csr test-dct test-fetch test-sbuf test-rcount test-qsearch \
 	test-ent test-pack
-MUTANT_PARALLEL ?= 4
+MUTANT_PARALLEL ?= $(shell nproc)
 MUTANT_MODEL_FLAGS := -CFLAGS -I$(CURDIR)/dv/model
 MUTANT_MAKE_ARGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
 	'ENT_CFLAGS=$(MUTANT_MODEL_FLAGS)' 'RCOUNT_CFLAGS=$(MUTANT_MODEL_FLAGS)' \
@@ -170,16 +173,18 @@ MUTANT_MAKE_ARGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
 .PHONY: mutants
 
 mutants:
-	python3 tools/mutants.py run --parallel $(MUTANT_PARALLEL) --make-jobs $(JOBS) \
+	python3 tools/mutants.py run --parallel $(MUTANT_PARALLEL) --make-jobs 1 \
 		--make-args "$(MUTANT_MAKE_ARGS)" --targets "$(MUTANT_TARGETS)"
 
-# Formal proofs (SymbiYosys), one folder per proof under formal/
+# Formal proofs (SymbiYosys), one folder per proof under formal/, each task under a
+# wall-clock limit, FORMAL_JOBS at a time
 # Example: make formal FORMAL_PROOFS="fifo skid"
 
 FORMAL_PROOFS ?=
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 300
+FORMAL_JOBS ?= $(shell nproc)
 
 .PHONY: formal
 
 formal:
-	FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) formal/run.sh $(BUILD) $(FORMAL_PROOFS)
+	FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) FORMAL_JOBS=$(FORMAL_JOBS) formal/run.sh $(BUILD) $(FORMAL_PROOFS)
