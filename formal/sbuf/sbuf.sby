@@ -1,0 +1,40 @@
+[tasks]
+mb1 proof
+mb1_cover reach
+
+[options]
+proof: mode prove
+proof: depth 3
+reach: mode cover
+reach: depth 16
+
+[engines]
+proof: smtbmc bitwuzla
+reach: smtbmc bitwuzla
+
+[script]
+read_slang --unroll-limit=20000 -I. -G MAX_SLICE_MB=1 rsl_fifo.v rsl_clkgate.sv rsl_spram_tile.v rsl_spram.v fakeram7_256x32.v fakeram7_64x256.v rsl_scan_pos.v rsl_scan_rot.v rsl_scan.v rsl_sbuf_bank.v rsl_sbuf_ahead.v rsl_sbuf_rd.v rsl_sbuf_wr.v rsl_sbuf.v rsl_sbuf_formal.sv --top rsl_sbuf_formal
+prep -flatten -top rsl_sbuf_formal
+memory_map
+opt_clean
+splitcells
+opt_clean
+setundef -undriven -anyseq
+
+[files]
+rtl/rsl_defs.vh
+rtl/rsl_fifo.v
+formal/common/rsl_clkgate.sv
+rtl/rsl_spram_tile.v
+rtl/rsl_spram.v
+rtl/macros/fakeram7_256x32.v
+rtl/macros/fakeram7_64x256.v
+rtl/rsl_scan_pos.v
+rtl/rsl_scan_rot.v
+rtl/rsl_scan.v
+rtl/rsl_sbuf_bank.v
+rtl/rsl_sbuf_ahead.v
+rtl/rsl_sbuf_rd.v
+rtl/rsl_sbuf_wr.v
+rtl/rsl_sbuf.v
+formal/sbuf/rsl_sbuf_formal.sv
