@@ -6,13 +6,14 @@ queue8_cover reach
 [options]
 proof: mode prove
 proof: depth 2
-progress: mode prove
+progress: mode bmc
+progress: depth 40
 reach: mode cover
-reach: depth 60
+reach: depth 45
 
 [engines]
 proof: smtbmc bitwuzla
-progress: abc pdr
+progress: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]

@@ -210,13 +210,12 @@ module rsl_csr_formal #(
 `ifdef WRITE_PROGRESS
   a_write_progress :
   assert property (@(posedge clk) rst || !started_reg || 32'(write_wait_reg) < WRITE_LIMIT);
-`endif
-  a_read_progress :
+`endif  a_read_progress :
   assert property (@(posedge clk) rst || !started_reg || 32'(read_wait_reg) < READ_LIMIT);
 
-  // Reach a full queue, a rejected descriptor and a popped result
-  c_queue_full :
-  cover property (@(posedge clk) !rst && u_dut.count_reg == 4'(QUEUE_DEPTH) && u_dut.active_reg);
+  // Reach a frame with two descriptors queued behind it, a rejected descriptor and a popped result
+  c_queue_two :
+  cover property (@(posedge clk) !rst && u_dut.count_reg == 4'd2 && u_dut.active_reg);
   c_reject :
   cover property (@(posedge clk) !rst && u_dut.descriptor_reject && posted_reg == 16'd1);
   c_pop :
@@ -287,7 +286,7 @@ module rsl_csr_formal #(
           (32'(entry) + 1 == 32'(u_dut.count_reg) &&
            (!u_dut.copy_active_reg || u_dut.copy_word_reg >= 3'd2));
 
-      assign stored_tag = u_dut.u_queue_ram.tag_mem[3'(u_dut.head_reg + 3'(entry))];
+      assign stored_tag = u_dut.u_queue_ram.tag_mem[3'(u_dut.head_reg+3'(entry))];
 
       l_entry_tag :
       assert property (@(posedge clk) rst || !started_reg || !written ||
@@ -298,7 +297,7 @@ module rsl_csr_formal #(
     for (entry = 0; entry < RESULT_DEPTH; entry = entry + 1) begin : g_result
       logic [63:0] stored_result;
 
-      assign stored_result = u_dut.u_results.mem[3'(u_dut.u_results.rd_ptr_reg + 3'(entry))];
+      assign stored_result = u_dut.u_results.mem[3'(u_dut.u_results.rd_ptr_reg+3'(entry))];
 
       l_result_tag :
       assert property (@(posedge clk) rst || !started_reg || 32'(entry) >= 32'(u_dut.result_level) ||

@@ -20,7 +20,7 @@ module rsl_spram #(
   localparam int ENTRY_W = $clog2(ENTRIES);
   localparam logic [2:0] TAG_WORD = 3'd1;
 
-  logic [TAG_W-1:0] tag_mem      [ENTRIES];
+  logic [TAG_W-1:0] tag_mem       [ENTRIES];
   logic [TAG_W-1:0] tag_rdata_reg;
   logic             tag_read_reg;
   logic [WIDTH-1:0] free_rdata;

@@ -1,21 +1,21 @@
 // Fetch burst tracking formal wrapper
 
 module rsl_fetch_rd_formal #(
-    parameter int AXI_DATA_W = 8,
+    parameter int AXI_DATA_W  = 8,
     parameter int OUTSTANDING = 4
 ) (
     input logic                  clk,
     input logic                  rst,
     input logic                  issue_en,
     input logic [           2:0] s_req_valid,
-    input logic [    3*40-1:0]   s_req_addr,
-    input logic [     3*4-1:0]   s_req_len,
-    input logic [     3*2-1:0]   s_req_slot,
-    input logic [     3*4-1:0]   s_req_line,
-    input logic [     3*4-1:0]   s_req_beat,
+    input logic [      3*40-1:0] s_req_addr,
+    input logic [       3*4-1:0] s_req_len,
+    input logic [       3*2-1:0] s_req_slot,
+    input logic [       3*4-1:0] s_req_line,
+    input logic [       3*4-1:0] s_req_beat,
     input logic [           2:0] s_req_tile_last,
-    input logic [     3*9-1:0]   s_req_row,
-    input logic [    3*10-1:0]   s_req_mb,
+    input logic [       3*9-1:0] s_req_row,
+    input logic [      3*10-1:0] s_req_mb,
     input logic                  m_axi_arready,
     input logic                  m_axi_rvalid,
     input logic [AXI_DATA_W-1:0] m_axi_rdata,
@@ -43,16 +43,16 @@ module rsl_fetch_rd_formal #(
   logic                  started_reg = 1'b0;
   logic                  load;
   logic [           1:0] load_comp;
-  logic [ ENTRY_W-1:0]   load_entry;
+  logic [   ENTRY_W-1:0] load_entry;
   logic                  ar_take;
   logic                  r_take;
   logic                  beat_write;
-  logic [ COUNT_W-1:0]   owed_reg;
-  logic [ COUNT_W-1:0]   slave_owed_reg;
+  logic [   COUNT_W-1:0] owed_reg;
+  logic [   COUNT_W-1:0] slave_owed_reg;
   logic [AXI_DATA_W-1:0] r_data_reg;
   logic                  tracking_reg;
-  logic [ ENTRY_W-1:0]   tracked_reg;
-  logic [ COUNT_W-1:0]   ahead_reg;
+  logic [   ENTRY_W-1:0] tracked_reg;
+  logic [   COUNT_W-1:0] ahead_reg;
   logic [           3:0] index_reg;
   logic [           4:0] position_reg;
   logic                  tracked_beat;
@@ -100,8 +100,8 @@ module rsl_fetch_rd_formal #(
       .busy           (busy)
   );
 
-  assign load       = |s_req_ready;
-  assign load_comp  = s_req_ready[2] ? 2'd2 : (s_req_ready[1] ? 2'd1 : 2'd0);
+  assign load = |s_req_ready;
+  assign load_comp = s_req_ready[2] ? 2'd2 : (s_req_ready[1] ? 2'd1 : 2'd0);
   assign load_entry = {
     load_comp,
     s_req_slot[load_comp*2+:2],
@@ -110,8 +110,8 @@ module rsl_fetch_rd_formal #(
     s_req_len[load_comp*4+:4],
     s_req_tile_last[load_comp]
   };
-  assign ar_take    = m_axi_arvalid && m_axi_arready;
-  assign r_take     = m_axi_rvalid && m_axi_rready;
+  assign ar_take = m_axi_arvalid && m_axi_arready;
+  assign r_take = m_axi_rvalid && m_axi_rready;
   assign beat_write = |wr_en;
 
   assign {tracked_comp, tracked_slot, tracked_line, tracked_first, tracked_len, tracked_tile_last} =
@@ -225,15 +225,15 @@ module rsl_fetch_rd_formal #(
   // Lemmas on the tracker so that induction closes
   logic [OUTSTANDING-1:0][COUNT_W-1:0] preceding;
   logic [OUTSTANDING-1:0][ENTRY_W-1:0] entry;
-  logic [COUNT_W-1:0]              total;
-  logic                            comp_ok;
+  logic [    COUNT_W-1:0]              total;
+  logic                                comp_ok;
 
   always_comb begin
     logic [COUNT_W-1:0] sum;
     sum = '0;
     comp_ok = 1'b1;
     for (int slot = 0; slot < OUTSTANDING; slot++) begin
-      entry[slot]  = u_dut.u_bursts.mem[4'(u_dut.u_bursts.rd_ptr_reg + slot)];
+      entry[slot] = u_dut.u_bursts.mem[4'(u_dut.u_bursts.rd_ptr_reg+slot)];
       preceding[slot] = sum;
       if (slot < 32'(u_dut.burst_level)) begin
         sum = sum + COUNT_W'(entry[slot][4:1]) + 1'b1;
