@@ -33,6 +33,11 @@ module rsl_csr_chk (
     input logic          frame_end,
     input logic          result_push,
     input logic          result_push_ready,
+    input logic          copy_begin,
+    input logic [  15:0] stage_tag,
+    input logic [  15:0] result_tag,
+    input logic          result_pop,
+    input logic [  15:0] head_tag,
     input logic [   2:0] irq_status,
     input logic [   2:0] irq_enable,
     input logic [1435:0] cfg_bits
@@ -42,6 +47,8 @@ module rsl_csr_chk (
 
   int unsigned started;
   int unsigned ended;
+  logic [15:0] queued_tags[$];
+  logic [15:0] posted_tags[$];
 
   // Nothing is accepted or offered during reset
   a_reset_quiet :
@@ -130,6 +137,41 @@ module rsl_csr_chk (
     end
   end
 
+  // Results are posted and popped in submit order, one per accepted descriptor
+  always @(posedge clk) begin
+    if (rst) begin
+      queued_tags.delete();
+      posted_tags.delete();
+    end else begin
+      a_in_flight : assert (queued_tags.size() == int'(count) + int'(active));
+      if (result_pop) begin
+        a_pop_known : assert (posted_tags.size() != 0);
+        if (posted_tags.size() != 0) begin
+          a_pop_order : assert (head_tag == posted_tags.pop_front());
+        end
+      end
+      if (result_push) begin
+        a_result_known : assert (queued_tags.size() != 0);
+        if (queued_tags.size() != 0) begin
+          a_result_order : assert (result_tag == queued_tags[0]);
+          posted_tags.push_back(queued_tags.pop_front());
+        end
+      end
+      if (copy_begin) begin
+        queued_tags.push_back(stage_tag);
+      end
+    end
+  end
+
+  // A read is answered three cycles after it is accepted, and the next one is taken once
+  // the answer is taken
+  a_read_latency :
+  assert property (@(posedge clk) disable iff (rst) s_axil_arvalid && s_axil_arready |->
+      ##3 s_axil_rvalid);
+  a_read_free :
+  assert property (@(posedge clk) disable iff (rst) s_axil_rvalid && s_axil_rready |=>
+      s_axil_arready);
+
 endmodule
 
 bind rsl_csr rsl_csr_chk u_rsl_csr_chk (
@@ -165,6 +207,11 @@ bind rsl_csr rsl_csr_chk u_rsl_csr_chk (
     .frame_end(frame_end),
     .result_push(result_push),
     .result_push_ready(result_push_ready),
+    .copy_begin(copy_begin),
+    .stage_tag(stage_tag_reg),
+    .result_tag(result_push_data[RESULT_TAG_LSB+:16]),
+    .result_pop(result_pop),
+    .head_tag(result_head[RESULT_TAG_LSB+:16]),
     .irq_status(irq_status_reg),
     .irq_enable(irq_enable_reg),
     .cfg_bits({

@@ -163,6 +163,95 @@ module rsl_fetch_ring_chk (
 
 endmodule
 
+module rsl_fetch_rd_chk #(
+    parameter int AXI_DATA_W = 256
+) (
+    input logic                  clk,
+    input logic                  rst,
+    input logic [           2:0] s_req_ready,
+    input logic [       3*4-1:0] s_req_len,
+    input logic [       3*2-1:0] s_req_slot,
+    input logic [       3*4-1:0] s_req_line,
+    input logic [       3*4-1:0] s_req_beat,
+    input logic [           2:0] s_req_tile_last,
+    input logic                  m_axi_rvalid,
+    input logic                  m_axi_rready,
+    input logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input logic [           2:0] wr_en,
+    input logic [           1:0] wr_slot,
+    input logic [           7:0] wr_addr,
+    input logic [AXI_DATA_W-1:0] wr_data,
+    input logic [           2:0] filled
+);
+
+  typedef struct {
+    int         comp;
+    logic [1:0] slot;
+    logic [3:0] line;
+    logic [3:0] beat;
+    logic [3:0] len;
+    logic       tile_last;
+  } burst_t;
+
+  logic   r_take;
+  burst_t bursts     [$];
+  int     beat_index;
+
+  assign r_take = m_axi_rvalid && m_axi_rready;
+
+  // Every beat taken is written once, with its own data, one cycle later
+  a_beat_data :
+  assert property (@(posedge clk) disable iff (rst) r_take |=> $onehot(
+      wr_en
+  ) && wr_data == $past(
+      m_axi_rdata
+  ));
+  a_write_one :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(wr_en));
+
+  // Each beat lands on its burst's line and beat, bursts in issue order
+  always @(posedge clk) begin
+    if (rst) begin
+      bursts.delete();
+      beat_index = 0;
+    end else begin
+      if (wr_en != 3'b000) begin
+        a_burst_known : assert (bursts.size() != 0);
+        if (bursts.size() != 0) begin
+          a_route :
+          assert (wr_en == (3'b001 << bursts[0].comp) && wr_slot == bursts[0].slot &&
+                  wr_addr == {bursts[0].line, bursts[0].beat + 4'(beat_index)});
+          a_filled :
+          assert (filled == ((beat_index == int'(bursts[0].len) && bursts[0].tile_last) ?
+                             (3'b001 << bursts[0].comp) : 3'b000));
+          if (beat_index == int'(bursts[0].len)) begin
+            void'(bursts.pop_front());
+            beat_index = 0;
+          end else begin
+            beat_index++;
+          end
+        end
+      end else begin
+        a_filled_idle : assert (filled == 3'b000);
+      end
+      for (int comp = 0; comp < 3; comp++) begin
+        if (s_req_ready[comp]) begin
+          burst_t burst;
+          burst.comp = comp;
+          burst.slot = s_req_slot[comp*2+:2];
+          burst.line = s_req_line[comp*4+:4];
+          burst.beat = s_req_beat[comp*4+:4];
+          burst.len = s_req_len[comp*4+:4];
+          burst.tile_last = s_req_tile_last[comp];
+          bursts.push_back(burst);
+        end
+      end
+      a_one_grant : assert ($onehot0(s_req_ready));
+    end
+  end
+
+endmodule
+
 bind rsl_fetch rsl_fetch_chk #(
     .AXI_DATA_W(AXI_DATA_W)
 ) u_rsl_fetch_chk (
@@ -205,4 +294,25 @@ bind rsl_fetch_ring rsl_fetch_ring_chk u_rsl_fetch_ring_chk (
     .wr_slot       (wr_slot),
     .rd_en         (rd_en),
     .rd_slot_reg   (rd_slot_reg)
+);
+
+bind rsl_fetch_rd rsl_fetch_rd_chk #(
+    .AXI_DATA_W(AXI_DATA_W)
+) u_rsl_fetch_rd_chk (
+    .clk            (clk),
+    .rst            (rst),
+    .s_req_ready    (s_req_ready),
+    .s_req_len      (s_req_len),
+    .s_req_slot     (s_req_slot),
+    .s_req_line     (s_req_line),
+    .s_req_beat     (s_req_beat),
+    .s_req_tile_last(s_req_tile_last),
+    .m_axi_rvalid   (m_axi_rvalid),
+    .m_axi_rready   (m_axi_rready),
+    .m_axi_rdata    (m_axi_rdata),
+    .wr_en          (wr_en),
+    .wr_slot        (wr_slot),
+    .wr_addr        (wr_addr),
+    .wr_data        (wr_data),
+    .filled         (filled)
 );

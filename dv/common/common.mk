@@ -3,7 +3,7 @@
 COMMON_DIR := $(BUILD)/common
 COMMON_TB := dv/common/tb_stream_case.sv dv/common/tb_spram_case.sv dv/common/tb_clkgate_case.sv \
 	dv/common/tb_rsl_common.sv
-COMMON_CHECKERS := dv/checkers/rsl_fifo_chk.sv dv/checkers/rsl_skid_chk.sv
+COMMON_CHECKERS := dv/checkers/rsl_fifo_chk.sv dv/checkers/rsl_skid_chk.sv dv/checkers/rsl_stream_chk.sv
 
 .PHONY: test-common
 
