@@ -1,0 +1,142 @@
+Formal proofs and mutants
+=========================
+
+Formal proofs
+-------------
+
+The proofs cover what simulation misses most easily: ordering, exclusive
+ownership, beats or results lost or duplicated, and progress within a
+stated bound. Each proof is a SymbiYosys task under ``formal/<proof>/``. Its
+wrapper instantiates the unit at a small size, constrains the unit's
+neighbours with assumptions and states every property as an immediate
+assertion or as a clocked ``assert property`` of one expression, which is
+what SymbiYosys accepts. The same properties are written as concurrent SVA
+in the unit's bound checker under ``dv/checkers/``, so they also run in
+Verilator in the unit tests and at the top level.
+
+You run every proof with ``make formal``, or a few with
+``make formal FORMAL_PROOFS="fifo csr"``. ``FORMAL_JOBS`` tasks run at a
+time (the number of CPUs by default), and each task has a wall-clock limit
+of ``FORMAL_TIMEOUT`` seconds (300 by default). A task that fails, hits its
+limit, ends undecided or gives no result fails ``make formal``. Each result
+line names the engine, the depth of a bounded task and the run time.
+
+An unbounded proof (k-induction with smtbmc, or abc pdr) holds in every
+reachable state. A k-induction proof needs lemmas on the unit's internal
+state, which the wrapper asserts as well, so they are proved too. A bounded
+(bmc) task only shows that no failure occurs within its depth after reset.
+Every proof has a cover task that reaches the named events, to show that
+the assumptions leave the interesting cases reachable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 38 14 12 24
+
+   * - Task
+     - Proves
+     - Engine, depth
+     - Time
+     - Left out
+   * - ``fifo_depth2``, ``fifo_depth3``
+     - rsl_fifo keeps order, loses and duplicates no word, reports its level
+       and flags, and holds a stalled output. With the consumer ready within
+       3 cycles of a word being offered, a producer's offer is taken within
+       4 cycles.
+     - abc pdr, unbounded
+     - 2 s, 5 s
+     - Depths 2 and 3, 4-bit words
+   * - ``skid_width4``
+     - rsl_skid, the same properties as the FIFO at its capacity of two.
+     - abc pdr, unbounded
+     - 3 s
+     - 4-bit words
+   * - ``pack_wr_axi256``, ``pack_wr_axi128``
+     - The pack write master: W beats follow their AW in order with WLAST
+       on the last, bursts stay within 16 beats and one 4 KB page, AW and W
+       are held until accepted, a flush sends the remaining beats with
+       WSTRB zero and starts no burst, a waiting burst gets a W beat by the
+       second cycle, and quiet means nothing outstanding.
+     - smtbmc boolector, k-induction depth 2
+     - 12 s, 12 s
+     - A write slave with at most 16 bursts outstanding
+   * - ``pwr_regions23``
+     - Every clock enable of rsl_pwr is on during reset, flush and activity
+       and off after 64 idle cycles.
+     - abc pdr, unbounded
+     - 56 s
+     -
+   * - ``chain_lanes16``
+     - The adaptation chain of 16 lanes gives every token the state of the
+       rule applied in order, and restarts at each component.
+     - smtbmc bitwuzla, k-induction depth 2
+     - Not finished in 600 s
+     -
+   * - ``fetch_rd_outstanding4``
+     - The fetch read path writes every R beat into the tile ring exactly
+       once, one cycle after it is taken and with its own data. The beats of
+       each burst land on the burst's slot, line and beats in order, bursts
+       in issue order, the tile's filled flag comes with the last beat of
+       its last burst, and ARADDR and ARLEN are held until accepted.
+     - smtbmc bitwuzla, k-induction depth 2
+     - 34 s
+     - The walker issues at most 4 bursts at a time (the tracker holds 16),
+       8-bit beats, and the slave returns beats of accepted bursts only
+   * - ``sbuf_mb1``
+     - Only a buffer's owner writes, reads or releases it. Owners step fill,
+       coarse, fine, coding and back. Every stage releases the buffers in
+       ring order, and a group keeps its record from its fill until its
+       coding ends.
+     - smtbmc bitwuzla, k-induction depth 3
+     - 23 s
+     - MAX_SLICE_MB = 1, slice width 1, clock gate open, one chroma format
+       per run, free coefficient data and tags
+   * - ``csr_queue8``
+     - Results are posted and popped in submit order, exactly one per
+       accepted descriptor, and never while the result FIFO is full. With
+       every response taken within 2 cycles, a read is accepted within 8
+       cycles.
+     - smtbmc bitwuzla, k-induction depth 2
+     - 55 s
+     - The queue RAM keeps only the tag of each entry and the descriptor
+       check gives a free verdict, so both outcomes are covered
+   * - ``csr_progress``
+     - With every response taken within 2 cycles, a held AXI4-Lite write
+       takes effect within 24 cycles.
+     - smtbmc bitwuzla, bmc depth 40
+     - 67 sP
+     - Bounded: only the first 40 cycles after reset are checked
+
+Each time is one task's wall-clock time on a shared 8-core machine under a
+load average of 20 to 30, with two tasks at a time. Every task except
+``chain_lanes16`` finishes within 90 s there, and the tasks of
+``csr``, ``fifo`` and ``pack_wr`` together took 108 s. ``chain_lanes16``
+did not finish within 300 s or 600 s, so ``make formal`` fails on it.
+A full ``make formal`` at a load average above 40, with memory nearly
+exhausted, took 1,970 s, and three more tasks hit the 300 s limit there
+while using almost no CPU. The run time of ``make formal`` on an idle
+2-core machine has not been measured.
+
+The cover tasks (``*_cover``) reach, within their depths: a full FIFO and
+skid buffer with a tracked word leaving, a flush with bursts in flight in
+the write master, a gate closing, a carried chain state, a full fetch
+tracker with the last beat of a tracked burst, the first handover of a slice
+buffer from fill to the coarse pass, and in rsl_csr a rejected descriptor, a
+popped result and a frame with two descriptors queued behind it.
+
+Mutants
+-------
+
+``make mutants`` plants each deliberate one-line fault of
+``dv/mutants/mutants.csv`` in a copy of rtl/ and runs the unit test named in
+its row, which must fail. A row marked equivalent is instead proved equal
+to the unchanged module at its ports by SymbiYosys with the miter in
+``dv/mutants/``. Every test also runs once on an unchanged copy and must
+pass there. ``MUTANT_PARALLEL`` copies run at a time (the number of CPUs by
+default), each with a single build job.
+
+One run of the 29 rows and the 9 unchanged baselines took 34 minutes with
+two copies at a time on the shared machine, 53 CPU-minutes in all, nearly
+all of it Verilator and C++ builds. Every row was killed or proved
+equivalent. At one copy per CPU that is an estimated 27 minutes on a
+2-core machine, which has not been measured. Row m30 is not run yet,
+because its only test is the full top-level testbench.
