@@ -103,7 +103,7 @@ the assumptions leave the interesting cases reachable.
      - With every response taken within 2 cycles, a held AXI4-Lite write
        takes effect within 24 cycles.
      - smtbmc bitwuzla, bmc depth 40
-     - 67 sP
+     - 86 s
      - Bounded: only the first 40 cycles after reset are checked
 
 Each time is one task's wall-clock time on a shared 8-core machine under a
