@@ -5,8 +5,17 @@ SHELL := /bin/bash
 .DEFAULT_GOAL := help
 
 BUILD ?= build
-JOBS ?= 2
 export TMPDIR := /tmp
+
+# Parallel work scales with the core count. CI_NPROC stands in for nproc, for
+# example to time a smaller machine. With JOBS empty, every Verilator build
+# compiles its C++ under the job server of a make started with -j.
+NPROC := $(or $(CI_NPROC),$(shell nproc))
+JOBS ?=
+
+# C++ optimization of every Verilator build. -O1 compiles in about half the
+# time of Verilator's own -Os and runs the tests at much the same speed.
+SIM_OPT ?= -O1
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -21,14 +30,17 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 INCLUDES := -Irtl
 
 # Testbench build and run options shared by every fragment
-SIM_FLAGS := --binary --timing --assert -j $(JOBS) --x-initial unique --x-assign unique \
-	-Wno-fatal -Wno-lint -Wno-style $(INCLUDES) $(LINT_WAIVERS)
+SIM_FLAGS := --binary --timing --assert $(if $(JOBS),-j $(JOBS)) --x-initial unique \
+	--x-assign unique -Wno-fatal -Wno-lint -Wno-style $(INCLUDES) $(LINT_WAIVERS) \
+	-MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_SLOW=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT)"
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 
 # Shipped builds of the top level
-LINT_BUILDS := default slice1 counters4 axi128 narrow
+LINT_BUILDS := default slice1 slice2 slice4 counters4 axi128 narrow
 PARAMS_default :=
 PARAMS_slice1 := MAX_SLICE_MB=1
+PARAMS_slice2 := MAX_SLICE_MB=2
+PARAMS_slice4 := MAX_SLICE_MB=4
 PARAMS_counters4 := NUM_COUNTERS=4
 PARAMS_axi128 := AXI_DATA_W=128
 PARAMS_narrow := MAX_WIDTH=512
@@ -42,19 +54,38 @@ LIB_LINT_CASES := \
 	rsl_spram:WIDTH=40,DEPTH=600 rsl_clkgate:
 LIB_FILES := rtl/rsl_fifo.v rtl/rsl_skid.v rtl/rsl_spram_tile.v rtl/rsl_spram.v rtl/rsl_clkgate.v
 
-.PHONY: help lint lint-lists lint-lib elab test synth clean $(addprefix lint-,$(LINT_BUILDS))
+.PHONY: help ci lint lint-lists lint-lib lint-format elab test synth clean \
+	$(addprefix lint-,$(LINT_BUILDS))
 
 help:
-	@echo "make lint     Verilator -Wall and slang on every shipped build"
+	@echo "make -j\$$(nproc) ci   every check that CI runs"
+	@echo "make lint     Verilator -Wall and slang on every shipped build, Verible format of rtl/"
 	@echo "make elab     Yosys elaboration checks (latches, loops, drivers)"
 	@echo "make test     every unit and top-level test"
 	@echo "make synth    ASAP7 synthesis of the default build (not in CI)"
 	@echo "make synth-unit UNIT=name   ASAP7 synthesis and timing of one unit (not in CI)"
 
+# Continuous integration, every target at once under one job server. Start the
+# longest chains first: the top-level testbench builds and the mutant builds.
+
+CI_TARGETS := test mutants lint elab
+
+ci: $(CI_TARGETS)
+	@echo "ci: $(CI_TARGETS) passed"
+
 # Lint
 
-lint: lint-lists lint-lib $(addprefix lint-,$(LINT_BUILDS))
+lint: lint-lists lint-format lint-lib $(addprefix lint-,$(LINT_BUILDS))
 	@echo "lint: every build clean"
+
+lint-format:
+	@echo "lint Verible format of rtl/*.v"
+	@command -v verible-verilog-format >/dev/null || { echo "lint: verible-verilog-format is not on PATH"; exit 1; }
+	@status=0; \
+	for file in rtl/*.v; do \
+	  verible-verilog-format --verify "$$file" >/dev/null 2>&1 || { echo "lint: $$file is not Verible-formatted"; status=1; }; \
+	done; \
+	exit $$status
 
 # Check that the file lists name every RTL file once
 lint-lists:
@@ -103,16 +134,18 @@ TEST_TARGETS := $(foreach fragment,$(TEST_FRAGMENTS),test-$(basename $(notdir $(
 
 include $(TEST_FRAGMENTS)
 
-# Run every test target in one make, so shared prerequisites are built once. TEST_JOBS sets
-# how many run at a time, and each target's output is printed whole when it ends.
-TEST_JOBS ?= 1
+# Run every test target in one make, so shared prerequisites are built once. Under a
+# make started with -j the targets share its job server; TEST_JOBS sets a count of
+# its own. Each target's output is printed whole when it ends.
+TEST_JOBS ?=
 TEST_SYNC := $(if $(filter 1,$(TEST_JOBS)),none,target)
 
-test:
+test: $(MODEL_LIB)
 	@mkdir -p $(BUILD)/logs
-	@echo "test: $(words $(TEST_TARGETS)) targets, $(TEST_JOBS) at a time"
-	@set +e; $(MAKE) --no-print-directory -k -j $(TEST_JOBS) --output-sync=$(TEST_SYNC) \
-		$(TEST_TARGETS) 2>&1 | tee $(BUILD)/logs/test.log; echo $${PIPESTATUS[0]} > $(BUILD)/logs/test.rc
+	@echo "test: $(words $(TEST_TARGETS)) targets"
+	@set +e; $(MAKE) --no-print-directory -k $(if $(TEST_JOBS),-j $(TEST_JOBS)) \
+		--output-sync=$(TEST_SYNC) $(TEST_TARGETS) 2>&1 | tee $(BUILD)/logs/test.log; \
+		echo $${PIPESTATUS[0]} > $(BUILD)/logs/test.rc
 	@passed=0; failed=0; failures=""; \
 	for target in $(TEST_TARGETS); do \
 	  if grep -q -e "\[[^]]*: $$target\] Error" -e "Target '$$target' not remade" \
@@ -161,16 +194,16 @@ clean:
 
 MUTANT_TARGETS := test-common test-csr test-dct test-fetch test-sbuf test-rcount test-qsearch \
 	test-ent test-pack
-MUTANT_PARALLEL ?= 4
+MUTANT_PARALLEL ?= $(NPROC)
 MUTANT_MODEL_FLAGS := -CFLAGS -I$(CURDIR)/dv/model
-MUTANT_MAKE_ARGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+MUTANT_MAKE_ARGS := JOBS= SIM_OPT=-O0 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
 	'ENT_CFLAGS=$(MUTANT_MODEL_FLAGS)' 'RCOUNT_CFLAGS=$(MUTANT_MODEL_FLAGS)' \
 	'QSEARCH_CFLAGS=$(MUTANT_MODEL_FLAGS)'
 
 .PHONY: mutants
 
-mutants:
-	python3 tools/mutants.py run --parallel $(MUTANT_PARALLEL) --make-jobs $(JOBS) \
+mutants: $(MODEL_LIB)
+	python3 tools/mutants.py run --parallel $(MUTANT_PARALLEL) --make-jobs 1 \
 		--make-args "$(MUTANT_MAKE_ARGS)" --targets "$(MUTANT_TARGETS)"
 
 # Formal proofs (SymbiYosys), one folder per proof under formal/
