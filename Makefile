@@ -13,8 +13,8 @@ export TMPDIR := /tmp
 NPROC := $(or $(CI_NPROC),$(shell nproc))
 JOBS ?=
 
-# C++ optimization of every Verilator build. -O1 compiles in about half the
-# time of Verilator's own -Os and runs the tests at much the same speed.
+# C++ optimization of every Verilator build, below Verilator's own -Os because
+# most test builds take longer to compile than their tests take to run.
 SIM_OPT ?= -O1
 
 VERILATOR ?= verilator

@@ -1,26 +1,47 @@
 # Top-level testbench
 
 BUILD ?= build
-JOBS ?= 2
+NPROC ?= $(shell nproc)
 VERILATOR ?= verilator
 RTL_LIST ?= rtl/rsl_venc.f
 MACRO_LIST ?= rtl/macros.f
 CHECKER_FILES ?= $(wildcard dv/checkers/*.sv)
-SIM_FLAGS ?= --binary --timing --assert -j $(JOBS) --x-initial unique --x-assign unique \
-	-Wno-fatal -Wno-lint -Wno-style -Irtl
+SIM_OPT ?= -O1
+SIM_FLAGS ?= --binary --timing --assert --x-initial unique --x-assign unique \
+	-Wno-fatal -Wno-lint -Wno-style -Irtl \
+	-MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_SLOW=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT)"
 SIM_RUN_FLAGS ?= +verilator+rand+reset+2 +verilator+seed+1
 
-# A build variant takes top-level parameters, for example
-# make test-top TB_VARIANT=axi128 TB_PARAMS="AXI_DATA_W=128"
-TB_VARIANT ?=
-TB_PARAMS ?=
-TB_DIR := $(BUILD)/tb$(if $(TB_VARIANT),-$(TB_VARIANT))
-TB_BIN := $(TB_DIR)/obj/Vtb_rsl_venc
+# Shipped builds, named as in lint. Each has its own binary under $(BUILD)/tb-NAME,
+# and the default build's is under $(BUILD)/tb.
+TB_BUILDS := default counters4 slice1 slice2 slice4 axi128 narrow
+PARAMS_default ?=
+PARAMS_counters4 ?= NUM_COUNTERS=4
+PARAMS_slice1 ?= MAX_SLICE_MB=1
+PARAMS_slice2 ?= MAX_SLICE_MB=2
+PARAMS_slice4 ?= MAX_SLICE_MB=4
+PARAMS_axi128 ?= AXI_DATA_W=128
+PARAMS_narrow ?= MAX_WIDTH=512
+
+# Builds whose short set runs in make test. The others take a build each, about seven
+# minutes of two cores, which CI on two cores cannot afford, so they run in
+# make test-top-builds.
+TB_CI_BUILDS ?= default counters4 slice1
+
+# make test-top runs one set of the test list on one build, for example
+# make test-top TB_VARIANT=axi128 TB_SET=builds
+TB_VARIANT ?= default
+TB_SET ?= ci
+TB_TEST_JOBS ?= $(NPROC)
+
+tb_dir = $(BUILD)/tb$(if $(filter-out default,$(1)),-$(1))
+tb_bin = $(call tb_dir,$(1))/obj/Vtb_rsl_venc
+
 TB_CLIPS := $(BUILD)/clips
 TB_VROOT := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
-TB_CFLAGS := -O2 -std=c99 -fPIC -Wall -Idv/model -I$(TB_VROOT)/include/vltstd
+TB_CFLAGS := -O2 -std=c99 -fPIC -Wall -Idv/model -Isw -I$(TB_VROOT)/include/vltstd
 TB_MODEL_LIB = $(MODEL_LIB)
-TB_DPI_OBJ := $(TB_DIR)/tb_dpi.o
+TB_DPI_OBJ := $(BUILD)/tb/tb_dpi.o
 TB_SV := dv/tb/tb_ctl_if.sv dv/tb/tb_axil_if.sv dv/tb/tb_pkg.sv dv/tb/tb_axi_rd_mem.sv \
 	dv/tb/tb_axi_wr_mem.sv dv/tb/tb_rsl_venc.sv
 TB_DEPS := $(TB_SV) $(wildcard dv/tb/*.svh) $(CHECKER_FILES) $(RTL_LIST) $(MACRO_LIST) \
@@ -30,39 +51,64 @@ ifndef MODEL_LIB
 include dv/model/model.mk
 endif
 
-TB_CI_CLIPS := 128x64 256x48 66x32
+TB_CI_CLIPS := 128x64 256x48 66x32 512x128:testsrc2:422p10
 TB_LONG_CLIPS := 1920x1080:testsrc2,mandelbrot 8192x4320:testsrc2:422p10
 
-.PHONY: test-top test-top-long test-tb tb-build tb-clips tb-clips-long
+TB_CI_SETS := $(foreach build,$(filter-out default,$(TB_CI_BUILDS)),test-top-$(build))
+TB_OTHER_SETS := $(foreach build,$(filter-out default $(TB_CI_BUILDS),$(TB_BUILDS)),test-top-$(build))
 
-test-tb: test-top
+.PHONY: test-top test-top-long test-top-builds test-tb tb-build tb-clips tb-clips-long \
+	$(foreach build,$(filter-out default,$(TB_BUILDS)),test-top-$(build))
 
-test-top: tb-build tb-clips
-	@echo "test-top: top-level tests"
-	dv/tb/run_tests.sh $(TB_BIN) ci $(TB_DIR)/logs $(SIM_RUN_FLAGS) +clipdir=$(TB_CLIPS)
+test-tb: test-top $(TB_CI_SETS)
 
-test-top-long: tb-build tb-clips tb-clips-long
+test-top: $(call tb_bin,$(TB_VARIANT)) tb-clips
+	@echo "test-top: set $(TB_SET) on the $(TB_VARIANT) build"
+	TB_TEST_JOBS=$(TB_TEST_JOBS) dv/tb/run_tests.sh $(call tb_bin,$(TB_VARIANT)) $(TB_SET) \
+		$(call tb_dir,$(TB_VARIANT))/logs-$(TB_SET) $(SIM_RUN_FLAGS) +clipdir=$(TB_CLIPS)
+
+test-top-long: $(call tb_bin,default) tb-clips tb-clips-long
 	@echo "test-top-long: top-level tests with large frames"
-	TB_TIME_LIMIT=5400 dv/tb/run_tests.sh $(TB_BIN) long $(TB_DIR)/logs-long $(SIM_RUN_FLAGS) +clipdir=$(TB_CLIPS)
+	TB_TIME_LIMIT=5400 TB_TEST_JOBS=$(TB_TEST_JOBS) dv/tb/run_tests.sh $(call tb_bin,default) long $(call tb_dir,default)/logs-long \
+		$(SIM_RUN_FLAGS) +clipdir=$(TB_CLIPS)
 
-tb-build: $(TB_BIN)
+# Short sets of the builds that make test leaves out
+test-top-builds: $(TB_OTHER_SETS)
+	@echo "test-top-builds: $(words $(TB_OTHER_SETS)) builds outside make test"
 
-tb-clips:
+$(foreach build,$(filter-out default,$(TB_BUILDS)),test-top-$(build)): test-top-%: \
+		$(BUILD)/tb-%/obj/Vtb_rsl_venc tb-clips
+	@echo "test-top-$*: short set on the $* build ($(PARAMS_$*))"
+	TB_TEST_JOBS=$(TB_TEST_JOBS) dv/tb/run_tests.sh $< builds $(BUILD)/tb-$*/logs-builds $(SIM_RUN_FLAGS) +clipdir=$(TB_CLIPS)
+
+tb-build: $(call tb_bin,$(TB_VARIANT))
+
+# Clips are made once by one make, because several test sets share them
+tb-clips: $(TB_CLIPS)/.ci-clips
+
+$(TB_CLIPS)/.ci-clips: tests/clips.sh dv/tb/tb.mk
 	tests/clips.sh $(TB_CLIPS) $(TB_CI_CLIPS)
+	@touch $@
 
-tb-clips-long:
+tb-clips-long: tb-clips
 	tests/clips.sh $(TB_CLIPS) $(TB_LONG_CLIPS)
 
-$(TB_DPI_OBJ): dv/tb/tb_dpi.c dv/model/rsl_model.h
+$(TB_DPI_OBJ): dv/tb/tb_dpi.c dv/model/rsl_model.h sw/rsl_venc_regs.h
 	@mkdir -p $(dir $@)
 	$(CC) $(TB_CFLAGS) -c $< -o $@
 
-$(TB_BIN): $(TB_DEPS) $(TB_DPI_OBJ) $(TB_MODEL_LIB)
-	@mkdir -p $(TB_DIR)
-	@rm -f $@
-	$(VERILATOR) $(SIM_FLAGS) -Idv/tb --top-module tb_rsl_venc $(addprefix -G,$(TB_PARAMS)) \
+# One Verilator build per shipped build
+define TB_BUILD_RULE
+$(call tb_bin,$(1)): $(TB_DEPS) $(TB_DPI_OBJ) $(TB_MODEL_LIB)
+	@echo "build tb_rsl_venc $(1) ($(or $(PARAMS_$(1)),default parameters))"
+	@mkdir -p $(call tb_dir,$(1))
+	@rm -f $$@
+	$(VERILATOR) $(SIM_FLAGS) -Idv/tb --top-module tb_rsl_venc $(addprefix -G,$(PARAMS_$(1))) \
 		-f $(RTL_LIST) -f $(MACRO_LIST) $(CHECKER_FILES) $(TB_SV) \
 		$(abspath $(TB_DPI_OBJ)) $(abspath $(TB_MODEL_LIB)) -LDFLAGS -lm \
-		-Mdir $(TB_DIR)/obj -o Vtb_rsl_venc > $(TB_DIR)/build.log 2>&1 || \
-		{ tail -n 40 $(TB_DIR)/build.log; exit 1; }
-	@echo "tb: $$(grep -c '%Warning' $(TB_DIR)/build.log || true) build warnings, see $(TB_DIR)/build.log"
+		-Mdir $(call tb_dir,$(1))/obj -o Vtb_rsl_venc > $(call tb_dir,$(1))/build.log 2>&1 || \
+		{ tail -n 40 $(call tb_dir,$(1))/build.log; exit 1; }
+	@echo "tb $(1): $$$$(grep -c '%Warning' $(call tb_dir,$(1))/build.log || true) build warnings, see $(call tb_dir,$(1))/build.log"
+endef
+
+$(foreach build,$(TB_BUILDS),$(eval $(call TB_BUILD_RULE,$(build))))

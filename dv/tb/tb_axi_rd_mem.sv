@@ -3,28 +3,32 @@
 module tb_axi_rd_mem #(
     parameter int DATA_W = 256
 ) (
-    input  logic                  clk,
-    input  logic                  rst,
-    input  logic                  arvalid,
-    output logic                  arready,
-    input  logic     [      39:0] araddr,
-    input  logic     [       7:0] arlen,
-    input  logic     [       2:0] arsize,
-    input  logic     [       1:0] arburst,
-    input  logic     [       3:0] arid,
-    output logic                  rvalid,
-    input  logic                  rready,
-    output logic     [DATA_W-1:0] rdata,
-    output logic     [       1:0] rresp,
-    output logic                  rlast,
-    output logic     [       3:0] rid,
-           tb_ctl_if              ctl
+    input  logic                   clk,
+    input  logic                   rst,
+    input  logic                   arvalid,
+    output logic                   arready,
+    input  logic      [      39:0] araddr,
+    input  logic      [       7:0] arlen,
+    input  logic      [       2:0] arsize,
+    input  logic      [       1:0] arburst,
+    input  logic      [       3:0] arid,
+    output logic                   rvalid,
+    input  logic                   rready,
+    output logic      [DATA_W-1:0] rdata,
+    output logic      [       1:0] rresp,
+    output logic                   rlast,
+    output logic      [       3:0] rid,
+           tb_ctl_if               ctl,
+           tb_axil_if              axil
 );
 
   import tb_pkg::*;
 
   localparam int BYTES = DATA_W / 8;
   localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam int STAGE_FIRST = REG_Y_ADDR_LO;
+  localparam int STAGE_WORDS = (REG_TAG - REG_Y_ADDR_LO) / 4 + 1;
+  localparam int MAX_REPORTS = 8;
 
   typedef struct {
     logic [39:0]     addr;
@@ -42,7 +46,123 @@ module tb_axi_rd_mem #(
   logic        [ 39:0] beat_addr;
   bit                  trace;
 
+  // Picture planes of every descriptor submitted since reset, taken from the
+  // register writes on the AXI4-Lite port
+  typedef struct {
+    longint unsigned low[3];
+    longint unsigned high[3];
+  } planes_t;
+
+  logic        [11:0] lite_addr       [          $];
+  logic        [35:0] lite_data       [          $];
+  logic        [35:0] lite_beat;
+  logic        [31:0] staging         [STAGE_WORDS];
+  planes_t            submitted       [          $];
+  int unsigned        active;
+  int unsigned        outside_reads;
+  int unsigned        outside_reports;
+
   initial trace = $test$plusargs("trace_axi");
+  initial outside_reads = 0;
+  initial outside_reports = 0;
+
+  function automatic longint unsigned beat_round(longint unsigned bytes);
+    return (bytes + BYTES - 1) / BYTES * BYTES;
+  endfunction
+
+  function automatic longint unsigned stage_addr(int lo);
+    return {staging[lo/4+1][7:0], staging[lo/4]};
+  endfunction
+
+  // A plane spans its stride for every line but the last, which ends at the
+  // beat that holds its last sample.
+  function automatic planes_t staged_planes();
+    planes_t         planes;
+    longint unsigned width = staging[(REG_SIZE-STAGE_FIRST)/4][15:0];
+    longint unsigned height = staging[(REG_SIZE-STAGE_FIRST)/4][31:16];
+    bit              chroma444 = staging[(REG_FORMAT-STAGE_FIRST)/4][1:0] == 2'd1;
+    longint unsigned chroma_width = chroma444 ? width : (width + 1) / 2;
+    longint unsigned y_stride = staging[(REG_Y_STRIDE-STAGE_FIRST)/4][23:0];
+    longint unsigned c_stride = staging[(REG_C_STRIDE-STAGE_FIRST)/4][23:0];
+    planes.low[0] = stage_addr(REG_Y_ADDR_LO - STAGE_FIRST);
+    planes.low[1] = stage_addr(REG_CB_ADDR_LO - STAGE_FIRST);
+    planes.low[2] = stage_addr(REG_CR_ADDR_LO - STAGE_FIRST);
+    for (int c = 0; c < 3; c++) planes.high[c] = planes.low[c];
+    if (height != 0 && width != 0) begin
+      planes.high[0] += y_stride * (height - 1) + beat_round(2 * width);
+      planes.high[1] += c_stride * (height - 1) + beat_round(2 * chroma_width);
+      planes.high[2] += c_stride * (height - 1) + beat_round(2 * chroma_width);
+    end
+    return planes;
+  endfunction
+
+  // Apply one register write; a submit records the staged planes
+  function automatic void lite_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strobe);
+    int word = (int'({addr[11:2], 2'b00}) - STAGE_FIRST) / 4;
+    if (strobe == 4'h0) return;
+    if ({addr[11:2], 2'b00} == REG_SUBMIT) begin
+      submitted.push_back(staged_planes());
+      if (trace) begin
+        for (int c = 0; c < 3; c++) begin
+          $display("[%0d] submit %0d plane %0d 0x%010h to 0x%010h", ctl.cycle,
+                   submitted.size() - 1, c, submitted[$].low[c], submitted[$].high[c]);
+        end
+      end
+    end else if (addr >= 12'(STAGE_FIRST) && word < STAGE_WORDS) begin
+      for (int b = 0; b < 4; b++) begin
+        if (strobe[b]) staging[word][8*b+:8] = data[8*b+:8];
+      end
+    end
+  endfunction
+
+  function automatic bit inside_planes(planes_t planes, longint unsigned low,
+                                       longint unsigned high);
+    for (int c = 0; c < 3; c++) begin
+      if (low >= planes.low[c] && high <= planes.high[c]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Check a read burst against the active frame's planes. Frames run in
+  // submission order, so a burst may move on to a later descriptor but never
+  // back to an earlier one.
+  function automatic void check_burst(logic [39:0] addr, int unsigned beats);
+    longint unsigned low = longint'(addr) & ~longint'(BYTES - 1);
+    longint unsigned high = low + longint'(beats) * BYTES;
+    string           where = "outside the planes of every submitted descriptor";
+    for (int i = active; i < submitted.size(); i++) begin
+      if (inside_planes(submitted[i], low, high)) begin
+        active = i;
+        return;
+      end
+    end
+    for (int i = 0; i < active && i < submitted.size(); i++) begin
+      if (inside_planes(submitted[i], low, high)) where = "in the planes of a finished frame";
+    end
+    outside_reads++;
+    if (outside_reports < MAX_REPORTS) begin
+      outside_reports++;
+      $display("[%0d] FAIL read burst 0x%010h of %0d beats %s", ctl.cycle, addr, beats, where);
+    end
+  endfunction
+
+  // Follow the register writes; AW and W pair up in order
+  always @(posedge clk) begin
+    if (rst) begin
+      lite_addr.delete();
+      lite_data.delete();
+      submitted.delete();
+      active = 0;
+      foreach (staging[i]) staging[i] = '0;
+    end else begin
+      if (axil.awvalid && axil.awready) lite_addr.push_back(axil.awaddr);
+      if (axil.wvalid && axil.wready) lite_data.push_back({axil.wstrb, axil.wdata});
+      while (lite_addr.size() != 0 && lite_data.size() != 0) begin
+        lite_beat = lite_data.pop_front();
+        lite_write(lite_addr.pop_front(), lite_beat[31:0], lite_beat[35:32]);
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -67,6 +187,7 @@ module tb_axi_rd_mem #(
         $display("[%0d] AR 0x%010h len %0d", ctl.cycle, araddr, arlen);
       end
       if (arvalid && arready) begin
+        check_burst(araddr, int'(arlen) + 1);
         bursts.push_back('{araddr, int'(arlen) + 1, arid, ctl.cycle + ctl.rd_latency, accepted});
         accepted = accepted + 1;
       end

@@ -7,6 +7,7 @@
 
 #include "svdpi.h"
 #include "rsl_model.h"
+#include "rsl_venc_regs.h"
 
 #define PAGE_BITS 16
 #define PAGE_BYTES (1u << PAGE_BITS)
@@ -145,9 +146,9 @@ static uint32_t rng_next(void) {
 
 static uint64_t allocate(uint64_t bytes) {
   uint64_t address;
-  next_address += 32u * (rng_next() % 128u);
+  next_address += RSL_ALIGN * (rng_next() % 128u);
   address = next_address;
-  next_address = (address + bytes + 31u) & ~31ull;
+  next_address = (address + bytes + RSL_ALIGN - 1u) & ~(uint64_t)(RSL_ALIGN - 1u);
   return address;
 }
 
@@ -199,12 +200,12 @@ int tb_job_create(int width, int height, int chroma444, int bit_depth, int slice
   job->plane_width[2] = job->plane_width[1];
   for (c = 0; c < 3; c++) {
     uint32_t line = (uint32_t)job->plane_width[c] * 2u;
-    uint32_t pad = 32u * (rng_next() % 3u);
+    uint32_t pad = RSL_ALIGN * (rng_next() % 3u);
     uint64_t bytes;
     if (c == 2) {
       job->stride[2] = job->stride[1];
     } else {
-      job->stride[c] = ((line + 31u) & ~31u) + pad;
+      job->stride[c] = ((line + RSL_ALIGN - 1u) & ~(RSL_ALIGN - 1u)) + pad;
     }
     bytes = (uint64_t)job->stride[c] * (uint64_t)height;
     job->plane_addr[c] = allocate(bytes);
@@ -551,9 +552,9 @@ int tb_job_check(int id, int tag, int result, int result_bytes, int expect_code,
   rsl_picture pic;
   rsl_result r;
   int failures = 0;
-  int code = result & 15;
-  int index_valid = (result >> 4) & 1;
-  int seen_tag = (result >> 16) & 0xFFFF;
+  int code = (int)RSL_RESULT_CODE((uint32_t)result);
+  int index_valid = ((uint32_t)result & RSL_RESULT_INDEX_VALID) != 0;
+  int seen_tag = (int)RSL_RESULT_TAG((uint32_t)result);
   int model_code;
   uint32_t i;
 
@@ -643,4 +644,135 @@ void tb_fill_summary(void) {
     printf("mean slice fill at the middle rate: %.2f%% over %u slices (%u left out)\n",
            100.0 * fill_sum / fill_slices, fill_slices, fill_left_out);
   }
+}
+
+/* Register header values by name, for the testbench's start-up check */
+
+static long long bit_of(uint32_t mask) {
+  long long bit = 0;
+  if (!mask || (mask & (mask - 1u))) return -1;
+  while (!(mask & 1u)) {
+    mask >>= 1;
+    bit++;
+  }
+  return bit;
+}
+
+static long long bits_in(uint32_t mask) {
+  long long count = 0;
+  for (; mask; mask >>= 1) count += mask & 1u;
+  return count;
+}
+
+static long long status_queued_lsb(void) {
+  long long k;
+  for (k = 0; k < 32; k++) {
+    if (RSL_STATUS_QUEUED(1u << k) == 1u) return k;
+  }
+  return -1;
+}
+
+static long long status_results_lsb(void) {
+  long long k;
+  for (k = 0; k < 32; k++) {
+    if (RSL_STATUS_RESULTS(1u << k) == 1u) return k;
+  }
+  return -1;
+}
+
+static long long result_tag_lsb(void) {
+  long long k;
+  for (k = 0; k < 32; k++) {
+    if (RSL_RESULT_TAG(1u << k) == 1u) return k;
+  }
+  return -1;
+}
+
+long long tb_reg_header(const char *name) {
+  static const struct {
+    const char *name;
+    long long value;
+  } offsets[] = {
+      {"ID", RSL_ID},
+      {"STATUS", RSL_STATUS},
+      {"CONTROL", RSL_CONTROL},
+      {"IRQ_STATUS", RSL_IRQ_STATUS},
+      {"IRQ_ENABLE", RSL_IRQ_ENABLE},
+      {"ERROR", RSL_ERROR},
+      {"SUBMIT", RSL_SUBMIT},
+      {"RESULT", RSL_RESULT},
+      {"RESULT_BYTES", RSL_RESULT_BYTES},
+      {"RESULT_POP", RSL_RESULT_POP},
+      {"Y_ADDR_LO", RSL_Y_ADDR_LO},
+      {"Y_ADDR_HI", RSL_Y_ADDR_HI},
+      {"CB_ADDR_LO", RSL_CB_ADDR_LO},
+      {"CB_ADDR_HI", RSL_CB_ADDR_HI},
+      {"CR_ADDR_LO", RSL_CR_ADDR_LO},
+      {"CR_ADDR_HI", RSL_CR_ADDR_HI},
+      {"Y_STRIDE", RSL_Y_STRIDE},
+      {"C_STRIDE", RSL_C_STRIDE},
+      {"OUT_ADDR_LO", RSL_OUT_ADDR_LO},
+      {"OUT_ADDR_HI", RSL_OUT_ADDR_HI},
+      {"OUT_SIZE", RSL_OUT_SIZE},
+      {"INDEX_ADDR_LO", RSL_INDEX_ADDR_LO},
+      {"INDEX_ADDR_HI", RSL_INDEX_ADDR_HI},
+      {"SIZE", RSL_SIZE},
+      {"FORMAT", RSL_FORMAT},
+      {"TARGET", RSL_TARGET},
+      {"TAG", RSL_TAG},
+      {"MATRIX_Y", RSL_MATRIX_Y(0)},
+      {"MATRIX_C", RSL_MATRIX_C(0)},
+      {"ACTIVITY", RSL_ACTIVITY(0)},
+      {"ID_VALUE", RSL_ID_VALUE},
+      {"CHROMA_422", RSL_CHROMA_422},
+      {"CHROMA_444", RSL_CHROMA_444},
+      {"RESULT_OK", RSL_RESULT_OK},
+      {"RESULT_READ_ERROR", RSL_RESULT_READ_ERROR},
+      {"RESULT_WRITE_ERROR", RSL_RESULT_WRITE_ERROR},
+      {"RESULT_OVERFLOW", RSL_RESULT_OVERFLOW},
+      {"RESULT_ABORTED", RSL_RESULT_ABORTED},
+      {"RESULT_INVALID", RSL_RESULT_INVALID},
+      {"QUEUE_DEPTH", RSL_QUEUE_DEPTH},
+      {"RESULT_DEPTH", RSL_RESULT_DEPTH},
+  };
+  static const struct {
+    const char *name;
+    uint32_t mask;
+  } bits[] = {
+      {"STATUS_IDLE", RSL_STATUS_IDLE},
+      {"STATUS_BUSY", RSL_STATUS_BUSY},
+      {"STATUS_QUEUE_FULL", RSL_STATUS_QUEUE_FULL},
+      {"STATUS_RESULT_VALID", RSL_STATUS_RESULT_VALID},
+      {"CONTROL_ABORT", RSL_CONTROL_ABORT},
+      {"CONTROL_STOP", RSL_CONTROL_STOP},
+      {"IRQ_DONE", RSL_IRQ_DONE},
+      {"IRQ_ERROR", RSL_IRQ_ERROR},
+      {"IRQ_QUEUE_SPACE", RSL_IRQ_QUEUE_SPACE},
+      {"ERROR_SUBMIT_FULL", RSL_ERROR_SUBMIT_FULL},
+      {"ERROR_POP_EMPTY", RSL_ERROR_POP_EMPTY},
+      {"RESULT_INDEX_VALID", RSL_RESULT_INDEX_VALID},
+  };
+  size_t i;
+
+  for (i = 0; i < sizeof(offsets) / sizeof(offsets[0]); i++) {
+    if (!strcmp(name, offsets[i].name)) return offsets[i].value;
+  }
+  for (i = 0; i < sizeof(bits) / sizeof(bits[0]); i++) {
+    if (!strcmp(name, bits[i].name)) return bit_of(bits[i].mask);
+  }
+
+  /* Field positions and widths from the packing macros */
+  if (!strcmp(name, "STATUS_QUEUE_LSB")) return status_queued_lsb();
+  if (!strcmp(name, "STATUS_RESULTS_LSB")) return status_results_lsb();
+  if (!strcmp(name, "RESULT_TAG_LSB")) return result_tag_lsb();
+  if (!strcmp(name, "FORMAT_CHROMA_LSB")) return bit_of(RSL_FORMAT_VALUE(1u, 0u, 0u));
+  if (!strcmp(name, "FORMAT_CHROMA_W")) return bits_in(RSL_FORMAT_VALUE(~0u, 0u, 0u));
+  if (!strcmp(name, "FORMAT_DEPTH_LSB")) return bit_of(RSL_FORMAT_VALUE(0u, 1u, 0u));
+  if (!strcmp(name, "FORMAT_DEPTH_W")) return bits_in(RSL_FORMAT_VALUE(0u, ~0u, 0u));
+  if (!strcmp(name, "FORMAT_SLICE_MBS_LSB")) return bit_of(RSL_FORMAT_VALUE(0u, 0u, 1u));
+  if (!strcmp(name, "FORMAT_SLICE_MBS_W")) return bits_in(RSL_FORMAT_VALUE(0u, 0u, ~0u));
+  if (!strcmp(name, "SIZE_HEIGHT_LSB")) return bit_of(RSL_SIZE_VALUE(0u, 1u));
+
+  printf("tb: the register header has no value for %s\n", name);
+  return -1;
 }

@@ -139,7 +139,8 @@ module tb_rsl_venc;
       .rresp  (rresp),
       .rlast  (rlast),
       .rid    (rid),
-      .ctl    (ctl)
+      .ctl    (ctl),
+      .axil   (axil)
   );
 
   tb_axi_wr_mem #(
@@ -184,13 +185,169 @@ module tb_rsl_venc;
     end
   end
 
+  // Register header values by name, from the C side
+  import "DPI-C" function longint tb_reg_header(input string name);
+
+  // Compare the register constants of the testbench with the register header
+  function automatic int check_register_header();
+    string  names          [$];
+    longint values         [$];
+    int     mismatches = 0;
+    names = '{
+        "ID",
+        "STATUS",
+        "CONTROL",
+        "IRQ_STATUS",
+        "IRQ_ENABLE",
+        "ERROR",
+        "SUBMIT",
+        "RESULT",
+        "RESULT_BYTES",
+        "RESULT_POP",
+        "Y_ADDR_LO",
+        "Y_ADDR_HI",
+        "CB_ADDR_LO",
+        "CB_ADDR_HI",
+        "CR_ADDR_LO",
+        "CR_ADDR_HI",
+        "Y_STRIDE",
+        "C_STRIDE",
+        "OUT_ADDR_LO",
+        "OUT_ADDR_HI",
+        "OUT_SIZE",
+        "INDEX_ADDR_LO",
+        "INDEX_ADDR_HI",
+        "SIZE",
+        "FORMAT",
+        "TARGET",
+        "TAG",
+        "MATRIX_Y",
+        "MATRIX_C",
+        "ACTIVITY",
+        "ID_VALUE",
+        "STATUS_IDLE",
+        "STATUS_BUSY",
+        "STATUS_QUEUE_FULL",
+        "STATUS_RESULT_VALID",
+        "STATUS_QUEUE_LSB",
+        "STATUS_RESULTS_LSB",
+        "CONTROL_ABORT",
+        "CONTROL_STOP",
+        "IRQ_DONE",
+        "IRQ_ERROR",
+        "IRQ_QUEUE_SPACE",
+        "ERROR_SUBMIT_FULL",
+        "ERROR_POP_EMPTY",
+        "FORMAT_CHROMA_LSB",
+        "FORMAT_CHROMA_W",
+        "FORMAT_DEPTH_LSB",
+        "FORMAT_DEPTH_W",
+        "FORMAT_SLICE_MBS_LSB",
+        "FORMAT_SLICE_MBS_W",
+        "CHROMA_422",
+        "CHROMA_444",
+        "SIZE_HEIGHT_LSB",
+        "RESULT_OK",
+        "RESULT_READ_ERROR",
+        "RESULT_WRITE_ERROR",
+        "RESULT_OVERFLOW",
+        "RESULT_ABORTED",
+        "RESULT_INVALID",
+        "RESULT_INDEX_VALID",
+        "RESULT_TAG_LSB",
+        "QUEUE_DEPTH",
+        "RESULT_DEPTH"
+    };
+    values = '{
+        REG_ID,
+        REG_STATUS,
+        REG_CONTROL,
+        REG_IRQ_STATUS,
+        REG_IRQ_ENABLE,
+        REG_ERROR,
+        REG_SUBMIT,
+        REG_RESULT,
+        REG_RESULT_BYTES,
+        REG_RESULT_POP,
+        REG_Y_ADDR_LO,
+        REG_Y_ADDR_HI,
+        REG_CB_ADDR_LO,
+        REG_CB_ADDR_HI,
+        REG_CR_ADDR_LO,
+        REG_CR_ADDR_HI,
+        REG_Y_STRIDE,
+        REG_C_STRIDE,
+        REG_OUT_ADDR_LO,
+        REG_OUT_ADDR_HI,
+        REG_OUT_SIZE,
+        REG_INDEX_ADDR_LO,
+        REG_INDEX_ADDR_HI,
+        REG_SIZE,
+        REG_FORMAT,
+        REG_TARGET,
+        REG_TAG,
+        REG_MATRIX_Y,
+        REG_MATRIX_C,
+        REG_ACTIVITY,
+        REG_ID_VALUE,
+        STATUS_IDLE,
+        STATUS_BUSY,
+        STATUS_QUEUE_FULL,
+        STATUS_RESULT_VALID,
+        STATUS_QUEUE_LSB,
+        STATUS_RESULTS_LSB,
+        CONTROL_ABORT,
+        CONTROL_STOP,
+        IRQ_DONE,
+        IRQ_ERROR,
+        IRQ_QUEUE_SPACE,
+        ERROR_SUBMIT_FULL,
+        ERROR_POP_EMPTY,
+        FORMAT_CHROMA_LSB,
+        FORMAT_CHROMA_W,
+        FORMAT_DEPTH_LSB,
+        FORMAT_DEPTH_W,
+        FORMAT_SLICE_MBS_LSB,
+        FORMAT_SLICE_MBS_W,
+        CHROMA_422,
+        CHROMA_444,
+        16,
+        RESULT_OK,
+        RESULT_READ_ERROR,
+        RESULT_WRITE_ERROR,
+        RESULT_OVERFLOW,
+        RESULT_ABORTED,
+        RESULT_INVALID,
+        RESULT_INDEX_VALID,
+        RESULT_TAG_LSB,
+        QUEUE_DEPTH,
+        RESULT_DEPTH
+    };
+    foreach (names[i]) begin
+      longint header = tb_reg_header(names[i]);
+      if (header != values[i]) begin
+        mismatches++;
+        $display("FAIL register header: %s is %0d (0x%0h) in the header, %0d (0x%0h) here",
+                 names[i], header, header, values[i], values[i]);
+      end
+    end
+    $display("register header: %0d of %0d names agree", names.size() - mismatches, names.size());
+    return mismatches;
+  endfunction
+
   // Run the tests named on the command line, comma separated
   initial begin
     tb_tests tests;
     string   names;
     string   name;
     int      failures;
+    int      header_mismatches;
+    header_mismatches = check_register_header();
     tests = new(axil, ctl, MAX_WIDTH, MAX_SLICE_MB, AXI_DATA_W);
+    $display("build: MAX_SLICE_MB=%0d NUM_COUNTERS=%0d AXI_DATA_W=%0d MAX_WIDTH=%0d", MAX_SLICE_MB,
+             NUM_COUNTERS, AXI_DATA_W, MAX_WIDTH);
+    tests.check(header_mismatches == 0,
+                "testbench register constants agree with the register header");
     if (!$value$plusargs("test=%s", names)) names = "csr_regs";
     name = "";
     for (int i = 0; i <= names.len(); i++) begin
@@ -201,6 +358,10 @@ module tb_rsl_venc;
         name = {name, names.substr(i, i)};
       end
     end
+    tests.test_name = "read planes";
+    tests.check(u_rd_mem.outside_reads == 0, $sformatf(
+                "%0d read bursts outside the active frame's picture planes", u_rd_mem.outside_reads
+                ));
     failures = tests.finish();
     if (failures != 0) $fatal(1, "%0d checks failed", failures);
     $display("PASS");

@@ -41,6 +41,11 @@ class tb_tests extends tb_env;
       "overflow": test_overflow();
       "queue_frames": test_queue_frames();
       "random": test_random();
+      "build_frames": test_build_frames();
+      "build_invalid": test_build_invalid();
+      "build_abort": test_build_abort();
+      "build_read_error": test_build_read_error();
+      "build_speed": test_build_speed();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1082,5 +1087,7 @@ class tb_tests extends tb_env;
     end
     mem_defaults();
   endtask
+
+`include "tb_tests_builds.svh"
 
 endclass
