@@ -10,7 +10,7 @@ QUANT_RTL := $(ENT_LIB_RTL) rtl/rsl_rw_rom.v rtl/rsl_rs_rom.v rtl/rsl_qpre.v rtl
 ENT_CHECKERS := dv/checkers/rsl_fifo_chk.sv dv/checkers/rsl_skid_chk.sv dv/checkers/rsl_ent_chk.sv
 QUANT_CHECKERS := dv/checkers/rsl_fifo_chk.sv dv/checkers/rsl_quant_chk.sv
 ENT_C := dv/ent/tb_ent.c
-ENT_CFLAGS := -CFLAGS "-O2 -I$(CURDIR)/dv/model"
+ENT_CFLAGS := -CFLAGS -I$(CURDIR)/dv/model
 
 .PHONY: test-ent
 

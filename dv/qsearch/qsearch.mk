@@ -5,7 +5,7 @@ QSEARCH_MODEL_LIB := $(CURDIR)/build/model/librsl_model.a
 QSEARCH_RTL := rtl/rsl_fifo.v rtl/rsl_qsearch.v
 QSEARCH_CHECKERS := dv/checkers/rsl_fifo_chk.sv dv/checkers/rsl_qsearch_chk.sv
 QSEARCH_C := dv/qsearch/tb_qsearch.c
-QSEARCH_CFLAGS := -CFLAGS "-O2 -I$(CURDIR)/dv/model"
+QSEARCH_CFLAGS := -CFLAGS -I$(CURDIR)/dv/model
 
 .PHONY: test-qsearch
 

@@ -10,7 +10,7 @@ RCOUNT_HEADERS := rtl/rsl_defs.vh rtl/rsl_token.vh
 RCOUNT_CHECKERS := dv/checkers/rsl_fifo_chk.sv dv/checkers/rsl_tokenize_chk.sv \
 	dv/checkers/rsl_chain_chk.sv dv/checkers/rsl_rcount_chk.sv
 RCOUNT_C := dv/rcount/tb_rcount.c
-RCOUNT_CFLAGS := -CFLAGS "-O2 -I$(CURDIR)/dv/model"
+RCOUNT_CFLAGS := -CFLAGS -I$(CURDIR)/dv/model
 
 .PHONY: test-rcount
 

@@ -7,6 +7,7 @@ RTL_LIST ?= rtl/rsl_venc.f
 MACRO_LIST ?= rtl/macros.f
 CHECKER_FILES ?= $(wildcard dv/checkers/*.sv)
 SIM_OPT ?= -O1
+TB_OPT ?= -O1
 SIM_FLAGS ?= --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style -Irtl \
 	-MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_SLOW=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT)"
@@ -97,13 +98,15 @@ $(TB_DPI_OBJ): dv/tb/tb_dpi.c dv/model/rsl_model.h sw/rsl_venc_regs.h
 	@mkdir -p $(dir $@)
 	$(CC) $(TB_CFLAGS) -c $< -o $@
 
-# One Verilator build per shipped build
+# One Verilator build per shipped build. The top-level tests run for longer than
+# the build takes, so its C++ is optimized (TB_OPT).
 define TB_BUILD_RULE
+$(call tb_bin,$(1)): SIM_OPT = $(TB_OPT)
 $(call tb_bin,$(1)): $(TB_DEPS) $(TB_DPI_OBJ) $(TB_MODEL_LIB)
 	@echo "build tb_rsl_venc $(1) ($(or $(PARAMS_$(1)),default parameters))"
 	@mkdir -p $(call tb_dir,$(1))
 	@rm -f $$@
-	$(VERILATOR) $(SIM_FLAGS) -Idv/tb --top-module tb_rsl_venc $(addprefix -G,$(PARAMS_$(1))) \
+	$(VERILATOR) $$(SIM_FLAGS) -Idv/tb --top-module tb_rsl_venc $(addprefix -G,$(PARAMS_$(1))) \
 		-f $(RTL_LIST) -f $(MACRO_LIST) $(CHECKER_FILES) $(TB_SV) \
 		$(abspath $(TB_DPI_OBJ)) $(abspath $(TB_MODEL_LIB)) -LDFLAGS -lm \
 		-Mdir $(call tb_dir,$(1))/obj -o Vtb_rsl_venc > $(call tb_dir,$(1))/build.log 2>&1 || \
