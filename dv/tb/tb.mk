@@ -8,6 +8,7 @@ MACRO_LIST ?= rtl/macros.f
 CHECKER_FILES ?= $(wildcard dv/checkers/*.sv)
 SIM_OPT ?= -O1
 TB_OPT ?= -O1
+TB_VARIANT_OPT ?= -O0
 SIM_FLAGS ?= --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style -Irtl \
 	-MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_SLOW=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT)"
@@ -24,9 +25,9 @@ PARAMS_slice4 ?= MAX_SLICE_MB=4
 PARAMS_axi128 ?= AXI_DATA_W=128
 PARAMS_narrow ?= MAX_WIDTH=512
 
-# Builds whose short set runs in make test. The others take a build each, about seven
-# minutes of two cores, which CI on two cores cannot afford, so they run in
-# make test-top-builds.
+# Builds whose short set runs in make test. Each other build would add about seven
+# minutes of CPU (build and short set), which the CI budget on two cores does not
+# cover, so they run in make test-top-builds.
 TB_CI_BUILDS ?= default counters4 slice1
 
 # make test-top runs one set of the test list on one build, for example
@@ -98,10 +99,11 @@ $(TB_DPI_OBJ): dv/tb/tb_dpi.c dv/model/rsl_model.h sw/rsl_venc_regs.h
 	@mkdir -p $(dir $@)
 	$(CC) $(TB_CFLAGS) -c $< -o $@
 
-# One Verilator build per shipped build. The top-level tests run for longer than
-# the build takes, so its C++ is optimized (TB_OPT).
+# One Verilator build per shipped build. The default build runs the whole set, so
+# its C++ is optimized (TB_OPT). The other builds run only the short set, which
+# takes less CPU than optimizing would, so they compile without (TB_VARIANT_OPT).
 define TB_BUILD_RULE
-$(call tb_bin,$(1)): SIM_OPT = $(TB_OPT)
+$(call tb_bin,$(1)): SIM_OPT = $(if $(filter default,$(1)),$(TB_OPT),$(TB_VARIANT_OPT))
 $(call tb_bin,$(1)): $(TB_DEPS) $(TB_DPI_OBJ) $(TB_MODEL_LIB)
 	@echo "build tb_rsl_venc $(1) ($(or $(PARAMS_$(1)),default parameters))"
 	@mkdir -p $(call tb_dir,$(1))
