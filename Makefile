@@ -20,10 +20,13 @@ CHECKER_FILES := $(wildcard dv/checkers/*.sv)
 LINT_WAIVERS := rtl/lint_waivers.vlt
 INCLUDES := -Irtl
 
-# Testbench build and run options shared by every fragment
+# Testbench build and run options shared by every fragment. Every test build carries line,
+# branch and cover-point coverage, and every run names its own data file with coverage_file.
+COVERAGE_FLAGS ?= --coverage-line --coverage-user
 SIM_FLAGS := --binary --timing --assert -j $(JOBS) --x-initial unique --x-assign unique \
-	-Wno-fatal -Wno-lint -Wno-style $(INCLUDES) $(LINT_WAIVERS)
+	-Wno-fatal -Wno-lint -Wno-style $(INCLUDES) $(LINT_WAIVERS) $(COVERAGE_FLAGS)
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
+coverage_file = +verilator+coverage+file+$(1)
 
 # Shipped builds of the top level
 LINT_BUILDS := default slice1 counters4 axi128 narrow
@@ -48,6 +51,7 @@ help:
 	@echo "make lint     Verilator -Wall and slang on every shipped build"
 	@echo "make elab     Yosys elaboration checks (latches, loops, drivers)"
 	@echo "make test     every unit and top-level test"
+	@echo "make coverage line, branch and cover-point coverage of the last make test"
 	@echo "make synth    ASAP7 synthesis of the default build (not in CI)"
 	@echo "make synth-unit UNIT=name   ASAP7 synthesis and timing of one unit (not in CI)"
 
@@ -98,10 +102,11 @@ elab:
 
 # Tests
 
-TEST_FRAGMENTS := $(sort $(wildcard dv/*/*.mk))
+TEST_FRAGMENTS := $(sort $(filter-out dv/coverage/%,$(wildcard dv/*/*.mk)))
 TEST_TARGETS := $(foreach fragment,$(TEST_FRAGMENTS),test-$(basename $(notdir $(fragment))))
 
 include $(TEST_FRAGMENTS)
+include dv/coverage/coverage.mk
 
 # Run every test target in one make, so shared prerequisites are built once. TEST_JOBS sets
 # how many run at a time, and each target's output is printed whole when it ends.
@@ -163,7 +168,7 @@ MUTANT_TARGETS := test-common test-csr test-dct test-fetch test-sbuf test-rcount
 	test-ent test-pack
 MUTANT_PARALLEL ?= 4
 MUTANT_MODEL_FLAGS := -CFLAGS -I$(CURDIR)/dv/model
-MUTANT_MAKE_ARGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+MUTANT_MAKE_ARGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 COVERAGE_FLAGS= \
 	'ENT_CFLAGS=$(MUTANT_MODEL_FLAGS)' 'RCOUNT_CFLAGS=$(MUTANT_MODEL_FLAGS)' \
 	'QSEARCH_CFLAGS=$(MUTANT_MODEL_FLAGS)'
 

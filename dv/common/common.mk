@@ -14,4 +14,4 @@ $(COMMON_DIR)/Vtb_rsl_common: $(LIB_FILES) $(MACRO_FILES) $(COMMON_CHECKERS) $(C
 		$(LIB_FILES) $(MACRO_FILES) $(COMMON_CHECKERS) $(COMMON_TB) > $(COMMON_DIR)/build.log
 
 test-common: $(COMMON_DIR)/Vtb_rsl_common
-	$(COMMON_DIR)/Vtb_rsl_common $(SIM_RUN_FLAGS)
+	$(COMMON_DIR)/Vtb_rsl_common $(SIM_RUN_FLAGS) $(call coverage_file,$(COMMON_DIR)/coverage.dat)

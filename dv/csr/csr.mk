@@ -14,4 +14,4 @@ $(CSR_DIR)/Vtb_rsl_csr: $(CSR_RTL) $(MACRO_FILES) $(CSR_CHECKERS) $(CSR_TB) rtl/
 		$(CSR_RTL) $(MACRO_FILES) $(CSR_CHECKERS) $(CSR_TB) > $(CSR_DIR)/build.log
 
 test-csr: $(CSR_DIR)/Vtb_rsl_csr
-	$(CSR_DIR)/Vtb_rsl_csr $(SIM_RUN_FLAGS)
+	$(CSR_DIR)/Vtb_rsl_csr $(SIM_RUN_FLAGS) $(call coverage_file,$(CSR_DIR)/coverage.dat)

@@ -28,5 +28,5 @@ $(DCT_DIR)/Vtb_rsl_dct: $(DCT_RTL) $(DCT_CHECKERS) $(DCT_TB) $(DCT_REF)
 
 test-dct: $(DCT_DIR)/Vtb_rsl_dct $(DCT_DIR)/blocks.hex
 	@test -n "$(DCT_PYTHON)" || { echo "test-dct: no python3 with SciPy"; exit 1; }
-	$(DCT_DIR)/Vtb_rsl_dct $(SIM_RUN_FLAGS) +blocks=$(DCT_DIR)/blocks.hex +coefs=$(DCT_DIR)/coefs.txt
+	$(DCT_DIR)/Vtb_rsl_dct $(SIM_RUN_FLAGS) $(call coverage_file,$(DCT_DIR)/coverage.dat) +blocks=$(DCT_DIR)/blocks.hex +coefs=$(DCT_DIR)/coefs.txt
 	$(DCT_PYTHON) $(DCT_SCRIPT) score --blocks $(DCT_DIR)/blocks.hex --coefs $(DCT_DIR)/coefs.txt

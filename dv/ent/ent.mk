@@ -31,5 +31,5 @@ $(ENT_DIR)/quant/Vtb_rsl_quant: $(QUANT_RTL) rtl/rsl_defs.vh $(QUANT_CHECKERS) \
 		> $(ENT_DIR)/quant/build.log
 
 test-ent: $(ENT_DIR)/quant/Vtb_rsl_quant $(ENT_DIR)/ent/Vtb_rsl_ent
-	$(ENT_DIR)/quant/Vtb_rsl_quant $(SIM_RUN_FLAGS)
-	$(ENT_DIR)/ent/Vtb_rsl_ent $(SIM_RUN_FLAGS)
+	$(ENT_DIR)/quant/Vtb_rsl_quant $(SIM_RUN_FLAGS) $(call coverage_file,$(ENT_DIR)/quant/coverage.dat)
+	$(ENT_DIR)/ent/Vtb_rsl_ent $(SIM_RUN_FLAGS) $(call coverage_file,$(ENT_DIR)/ent/coverage.dat)

@@ -26,6 +26,7 @@ test-fetch: $(foreach build,$(FETCH_BUILDS),$(FETCH_DIR)/$(build)/Vtb_fetch)
 	@status=0; \
 	for build in $(FETCH_BUILDS); do \
 	  echo "run tb_fetch $$build"; \
-	  $(FETCH_DIR)/$$build/Vtb_fetch $(SIM_RUN_FLAGS) || status=1; \
+	  $(FETCH_DIR)/$$build/Vtb_fetch $(SIM_RUN_FLAGS) \
+	    $(call coverage_file,$(FETCH_DIR)/$$build/coverage.dat) || status=1; \
 	done; \
 	exit $$status

@@ -17,4 +17,4 @@ $(FRONT_DIR)/Vtb_front: $(FRONT_RTL) rtl/rsl_defs.vh $(MACRO_FILES) $(FRONT_CHEC
 		{ tail -40 $(FRONT_DIR)/build.log; exit 1; }
 
 test-front: $(FRONT_DIR)/Vtb_front
-	$(FRONT_DIR)/Vtb_front $(SIM_RUN_FLAGS)
+	$(FRONT_DIR)/Vtb_front $(SIM_RUN_FLAGS) $(call coverage_file,$(FRONT_DIR)/coverage.dat)

@@ -19,7 +19,11 @@ $(PACK_DIR)/w128/Vtb_pack: $(PACK_RTL) $(PACK_TB) rtl/rsl_defs.vh
 		$(PACK_RTL) $(PACK_TB) > $(PACK_DIR)/w128/build.log
 
 test-pack: $(PACK_DIR)/w256/Vtb_pack $(PACK_DIR)/w128/Vtb_pack
-	$(PACK_DIR)/w256/Vtb_pack $(SIM_RUN_FLAGS) +seed=1
-	$(PACK_DIR)/w256/Vtb_pack $(SIM_RUN_FLAGS) +seed=2
-	$(PACK_DIR)/w128/Vtb_pack $(SIM_RUN_FLAGS) +seed=1
-	$(PACK_DIR)/w128/Vtb_pack $(SIM_RUN_FLAGS) +seed=2
+	$(PACK_DIR)/w256/Vtb_pack $(SIM_RUN_FLAGS) +seed=1 \
+		$(call coverage_file,$(PACK_DIR)/w256/coverage-1.dat)
+	$(PACK_DIR)/w256/Vtb_pack $(SIM_RUN_FLAGS) +seed=2 \
+		$(call coverage_file,$(PACK_DIR)/w256/coverage-2.dat)
+	$(PACK_DIR)/w128/Vtb_pack $(SIM_RUN_FLAGS) +seed=1 \
+		$(call coverage_file,$(PACK_DIR)/w128/coverage-1.dat)
+	$(PACK_DIR)/w128/Vtb_pack $(SIM_RUN_FLAGS) +seed=2 \
+		$(call coverage_file,$(PACK_DIR)/w128/coverage-2.dat)

@@ -18,5 +18,7 @@ $(QSEARCH_DIR)/search%/Vtb_rsl_qsearch: $(QSEARCH_RTL) rtl/rsl_defs.vh $(QSEARCH
 		$(QSEARCH_C) $(QSEARCH_MODEL_LIB) > $(@D)/build.log
 
 test-qsearch: $(QSEARCH_DIR)/search8/Vtb_rsl_qsearch $(QSEARCH_DIR)/search4/Vtb_rsl_qsearch
-	$(QSEARCH_DIR)/search8/Vtb_rsl_qsearch $(SIM_RUN_FLAGS)
-	$(QSEARCH_DIR)/search4/Vtb_rsl_qsearch $(SIM_RUN_FLAGS)
+	$(QSEARCH_DIR)/search8/Vtb_rsl_qsearch $(SIM_RUN_FLAGS) \
+		$(call coverage_file,$(QSEARCH_DIR)/search8/coverage.dat)
+	$(QSEARCH_DIR)/search4/Vtb_rsl_qsearch $(SIM_RUN_FLAGS) \
+		$(call coverage_file,$(QSEARCH_DIR)/search4/coverage.dat)

@@ -31,6 +31,8 @@ $(RCOUNT_DIR)/bank%/Vtb_rsl_rcount: $(RCOUNT_RTL) $(RCOUNT_HEADERS) $(RCOUNT_CHE
 
 test-rcount: $(RCOUNT_DIR)/code/Vtb_rsl_code $(RCOUNT_DIR)/bank8/Vtb_rsl_rcount \
 		$(RCOUNT_DIR)/bank4/Vtb_rsl_rcount
-	$(RCOUNT_DIR)/code/Vtb_rsl_code $(SIM_RUN_FLAGS)
-	$(RCOUNT_DIR)/bank8/Vtb_rsl_rcount $(SIM_RUN_FLAGS)
-	$(RCOUNT_DIR)/bank4/Vtb_rsl_rcount $(SIM_RUN_FLAGS)
+	$(RCOUNT_DIR)/code/Vtb_rsl_code $(SIM_RUN_FLAGS) $(call coverage_file,$(RCOUNT_DIR)/code/coverage.dat)
+	$(RCOUNT_DIR)/bank8/Vtb_rsl_rcount $(SIM_RUN_FLAGS) \
+		$(call coverage_file,$(RCOUNT_DIR)/bank8/coverage.dat)
+	$(RCOUNT_DIR)/bank4/Vtb_rsl_rcount $(SIM_RUN_FLAGS) \
+		$(call coverage_file,$(RCOUNT_DIR)/bank4/coverage.dat)

@@ -33,7 +33,7 @@ test-sbuf: $(SBUF_BINARIES)
 	@passed=0; failed=0; \
 	for binary in $(SBUF_BINARIES); do \
 	  echo "run $$binary"; \
-	  if $$binary $(SIM_RUN_FLAGS); then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	  if $$binary $(SIM_RUN_FLAGS) $(call coverage_file,$$(dirname $$binary)/coverage.dat); then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	done; \
 	echo "sbuf builds: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0

@@ -28,8 +28,10 @@ while read -r name sets plusargs; do
     plusargs="$plusargs +verilator+seed+${BASH_REMATCH[1]}"
   fi
   start=$SECONDS
-  # Each test runs alone, bounded in wall time, from random initial state
-  timeout "$limit" "$binary" "$@" $plusargs >"$log" 2>&1
+  # Each test runs alone, bounded in wall time, from random initial state, with its own
+  # coverage data file
+  timeout "$limit" "$binary" "$@" $plusargs +verilator+coverage+file+"$logs/$name.dat" \
+    >"$log" 2>&1
   status=$?
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   if [[ $status -eq 0 ]] && grep -q '^PASS' "$log"; then

@@ -1,0 +1,40 @@
+# Coverage of the RTL over the unit and top-level tests
+#
+# Every test build carries line and cover-point coverage (COVERAGE_FLAGS), and every run
+# leaves its own data file: coverage*.dat in a unit's build folder and <test>.dat beside the
+# log of each top-level test. make coverage merges the files that make test left.
+
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_UNITS := common csr dct ent fetch front pack qsearch rcount sbuf
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+COVERAGE_TARGET := 90
+
+.PHONY: coverage
+
+coverage:
+	@mkdir -p $(COVERAGE_DIR)
+	@echo "coverage: checking the data files of every test"
+	@missing=0; files=""; \
+	for unit in $(COVERAGE_UNITS); do \
+	  found=$$(find $(BUILD)/$$unit -name 'coverage*.dat' 2>/dev/null | sort); \
+	  if [ -z "$$found" ]; then echo "coverage: no data from test-$$unit"; missing=1; fi; \
+	  files="$$files $$found"; \
+	done; \
+	for test in $$(awk '!/^#/ && $$2 ~ /(^|,)ci(,|$$)/ {print $$1}' dv/tb/tests.txt); do \
+	  file=$(TB_DIR)/logs/$$test.dat; \
+	  if [ -s $$file ]; then files="$$files $$file"; \
+	  else echo "coverage: no data from top-level test $$test"; missing=1; fi; \
+	done; \
+	if [ $$missing -ne 0 ]; then echo "FAIL: coverage data missing, run make test first"; exit 1; fi; \
+	for file in $$files; do \
+	  if [ $$file -ot $$(ls -t $(RTL_FILES) | head -n 1) ]; then \
+	    echo "FAIL: $$file is older than the RTL"; exit 1; \
+	  fi; \
+	done; \
+	echo "coverage: merging $$(echo $$files | wc -w) data files"; \
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$files
+	verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 \
+		$(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/annotate.log
+	python3 dv/coverage/coverage.py $(COVERAGE_DIR)/merged.dat --exclusions $(COVERAGE_EXCLUSIONS) \
+		--target $(COVERAGE_TARGET) | tee $(COVERAGE_DIR)/summary.txt
