@@ -10,12 +10,29 @@ import sys
 
 FILL_TARGET = 0.93
 
+# Views of the ffmpeg sources that put most slices inside the search range: the
+# mandelbrot set at other positions and zooms, and testsrc2 with seeded noise added
+VIEWS = {
+    "mandelbrot-wide": "mandelbrot=size={size}:rate=1:start_scale=0.3",
+    "mandelbrot-valley": ("mandelbrot=size={size}:rate=1:start_x=-0.743643887037151:"
+                          "start_y=0.131825904205330:start_scale=0.005"),
+    "mandelbrot-elephant": ("mandelbrot=size={size}:rate=1:start_x=-1.25066:start_y=0.02012:"
+                            "start_scale=0.002"),
+    "testsrc2-grain": "testsrc2=size={size}:rate=1,format={pixel},{grain}",
+    "testsrc2-light-grain": "testsrc2=size={size}:rate=1,format={pixel},{grain}",
+}
+GRAIN_PERCENT = {"testsrc2-grain": 6, "testsrc2-light-grain": 2}
+
 # Source, size, chroma format, bit depth
 CLIPS = [(source, size, fmt, depth)
          for size in ("640x360", "1280x720")
          for fmt, depth in (("422", 10), ("444", 12))
          for source in ("testsrc2", "mandelbrot", "noise")]
 CLIPS.append(("testsrc2", "1920x1080", "422", 10))
+CLIPS += [(source, size, fmt, depth)
+          for size in ("640x360", "1280x720")
+          for fmt, depth in (("422", 10), ("444", 12))
+          for source in VIEWS]
 SLICE_WIDTHS = (8, 1)
 
 
@@ -30,6 +47,12 @@ def make_clip(folder, source, size, fmt, depth):
     if source == "noise":
         graph = (f"nullsrc=size={size}:rate=1,format={pixel},"
                  f"geq=lum='random(1)*{top}':cb='random(2)*{top}':cr='random(3)*{top}'")
+    elif source in VIEWS:
+        amplitude = top * GRAIN_PERCENT.get(source, 0) / 100
+        grain = "geq=" + ":".join(
+            f"{plane}='clip({plane}(X,Y)+(random({seed})-0.5)*{amplitude:.0f},0,{top})'"
+            for seed, plane in enumerate(("lum", "cb", "cr"), 1))
+        graph = VIEWS[source].format(size=size, pixel=pixel, grain=grain)
     else:
         graph = f"{source}=size={size}:rate=1"
     result = subprocess.run(["ffmpeg", "-nostdin", "-hide_banner", "-loglevel", "error", "-f",
@@ -62,11 +85,14 @@ def figures(output):
     if not frame_bytes or not slices or not smaller or int(smaller.group(2)) != len(slices):
         raise RuntimeError("rslenc output lacks frames, slices or the smaller-fit line")
 
-    # Fill of every frame over the slices that can spend more
+    # Fill of every frame over the slices that can spend more, and over every slice with a
+    # positive budget, scale 1 included
     counted = [min(size / budget, 1.0) for scale, budget, size in slices
                if budget > 0 and scale > 1]
+    positive = [min(size / budget, 1.0) for scale, budget, size in slices if budget > 0]
     return {
         "fill": sum(counted) / len(counted) if counted else None,
+        "positive_fill": sum(positive) / len(positive) if positive else None,
         "counted": len(counted),
         "slices": len(slices),
         "bytes": sum(frame_bytes),
@@ -77,10 +103,11 @@ def figures(output):
 
 def row(name, f):
     fill = f"{f['fill']:.4f}" if f["fill"] is not None else "  none"
+    positive = f"{f['positive_fill']:.4f}" if f["positive_fill"] is not None else "  none"
     left_out = 100.0 * (f["slices"] - f["counted"]) / f["slices"]
     smaller = 100.0 * f["smaller"] / f["slices"]
-    return (f"{name:<44} {fill:>7} {left_out:>8.2f}% {f['bytes']:>9} {f['target']:>9} "
-            f"{f['bytes'] / f['target']:>7.4f} {f['smaller']:>6} {smaller:>7.3f}%")
+    return (f"{name:<54} {fill:>7} {left_out:>8.2f}% {positive:>8} {f['bytes']:>9} "
+            f"{f['target']:>9} {f['bytes'] / f['target']:>7.4f} {f['smaller']:>6} {smaller:>7.3f}%")
 
 
 def main():
@@ -104,7 +131,7 @@ def main():
     runs = [(clip, path, slice_mbs) for slice_mbs in SLICE_WIDTHS
             for clip, path in zip(CLIPS, paths)]
     print(f"encoding {len(runs)} runs at the middle rate", flush=True)
-    print(f"{'clip':<44} {'fill':>7} {'left out':>9} {'bytes':>9} {'target':>9} "
+    print(f"{'clip':<54} {'fill':>7} {'left out':>9} {'fill B>0':>8} {'bytes':>9} {'target':>9} "
           f"{'ratio':>7} {'smaller fit':>15}")
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -118,10 +145,11 @@ def main():
 
     # Overall, each frame weighted equally
     def total(selected):
-        fills = [f["fill"] for f in selected if f["fill"] is not None]
         merged = {key: sum(f[key] for f in selected)
                   for key in ("counted", "slices", "bytes", "target", "smaller")}
-        merged["fill"] = sum(fills) / len(fills) if fills else None
+        for key in ("fill", "positive_fill"):
+            fills = [f[key] for f in selected if f[key] is not None]
+            merged[key] = sum(fills) / len(fills) if fills else None
         return merged
 
     for slice_mbs in SLICE_WIDTHS:
@@ -132,8 +160,12 @@ def main():
     if overall["fill"] is None:
         print("FAIL: every slice left out of the fill")
         return 1
+    left_out = 100.0 * (overall["slices"] - overall["counted"]) / overall["slices"]
+    print(f"mean fill over every slice with a positive budget, scale 1 included: "
+          f"{overall['positive_fill']:.4f} (not the format's figure)")
     verdict = overall["fill"] >= FILL_TARGET
-    print(f"{'PASS' if verdict else 'FAIL'}: mean slice fill {overall['fill']:.4f}, "
+    print(f"{'PASS' if verdict else 'FAIL'}: mean slice fill {overall['fill']:.4f} over the "
+          f"{100.0 - left_out:.1f}% of slices that the format's definition counts, "
           f"target {FILL_TARGET:.2f}")
     return 0 if verdict else 1
 
