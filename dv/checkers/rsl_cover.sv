@@ -28,6 +28,7 @@ module rsl_cover #(
   localparam int BEAT_BYTES = AXI_DATA_W / 8;
 
   logic        frame_complete;
+  logic [ 3:0] format;
   logic [39:0] ar_end;
   logic        ar_cut;
   logic [39:0] aw_end;
@@ -36,18 +37,42 @@ module rsl_cover #(
   logic [39:0] aw_next_end;
 
   assign frame_complete = frame_done && !flush;
+  assign format = {cfg_chroma444, cfg_depth12, cfg_slice_log2};
 
-  // Format and depth at every slice width
-  for (genvar chroma = 0; chroma < 2; chroma++) begin : g_chroma
-    for (genvar depth = 0; depth < 2; depth++) begin : g_depth
-      for (genvar width = 0; width < 4; width++) begin : g_slice
-        c_format :
-        cover property (@(posedge clk) disable iff (rst)
-            frame_complete && cfg_chroma444 == 1'(chroma) && cfg_depth12 == 1'(depth) &&
-            cfg_slice_log2 == 2'(width));
-      end
-    end
-  end
+  // Format and depth at every slice width, each point on its own because Verilator merges
+  // the points of a generate loop into one
+  c_format_422_10_sw1 :
+  cover property (@(posedge clk) disable iff (rst) frame_complete && format == 4'b0000);
+  c_format_422_10_sw2 :
+  cover property (@(posedge clk) disable iff (rst) frame_complete && format == 4'b0001);
+  c_format_422_10_sw4 :
+  cover property (@(posedge clk) disable iff (rst) frame_complete && format == 4'b0010);
+  c_format_422_10_sw8 :
+  cover property (@(posedge clk) disable iff (rst) frame_complete && format == 4'b0011);
+  c_format_422_12_sw1 :
+  cover property (@(posedge clk) disable iff (rst) frame_complete && format == 4'b0100);
+  c_format_422_12_sw2 :
+  cover property (@(posedge clk) disable iff (rst) frame_complete && format == 4'b0101);
+  c_format_422_12_sw4 :
+  cover property (@(posedge clk) disable iff (rst) frame_complete && format == 4'b0110);
+  c_format_422_12_sw8 :
+  cover property (@(posedge clk) disable iff (rst) frame_complete && format == 4'b0111);
+  c_format_444_10_sw1 :
+  cover property (@(posedge clk) disable iff (rst) frame_complete && format == 4'b1000);
+  c_format_444_10_sw2 :
+  cover property (@(posedge clk) disable iff (rst) frame_complete && format == 4'b1001);
+  c_format_444_10_sw4 :
+  cover property (@(posedge clk) disable iff (rst) frame_complete && format == 4'b1010);
+  c_format_444_10_sw8 :
+  cover property (@(posedge clk) disable iff (rst) frame_complete && format == 4'b1011);
+  c_format_444_12_sw1 :
+  cover property (@(posedge clk) disable iff (rst) frame_complete && format == 4'b1100);
+  c_format_444_12_sw2 :
+  cover property (@(posedge clk) disable iff (rst) frame_complete && format == 4'b1101);
+  c_format_444_12_sw4 :
+  cover property (@(posedge clk) disable iff (rst) frame_complete && format == 4'b1110);
+  c_format_444_12_sw8 :
+  cover property (@(posedge clk) disable iff (rst) frame_complete && format == 4'b1111);
 
   // Scale limits
   c_scale_1 :
