@@ -49,6 +49,7 @@ tb-build: $(TB_BIN)
 
 tb-clips:
 	tests/clips.sh $(TB_CLIPS) $(TB_CI_CLIPS)
+	python3 tests/cases/pictures.py $(TB_CLIPS)
 
 tb-clips-long:
 	tests/clips.sh $(TB_CLIPS) $(TB_LONG_CLIPS)

@@ -538,8 +538,11 @@ static void report_fill(const rsl_result *r, int middle_rate) {
 /* Slices above budget in the model's run, for the rate tests */
 static uint32_t last_overruns;
 static uint32_t last_frame_bytes;
+static int last_smaller_fit = -1;
 int tb_last_overruns(void) { return (int)last_overruns; }
 int tb_last_frame_bytes(void) { return (int)last_frame_bytes; }
+/* Slices where the model finds a smaller fitting scale, -1 when not computed */
+int tb_last_smaller_fit(void) { return last_smaller_fit; }
 
 /*
  * Check one descriptor's outcome. expect_code < 0 takes the code from the
@@ -563,6 +566,7 @@ int tb_job_check(int id, int tag, int result, int result_bytes, int expect_code,
                              smaller_fit_stat && expect_code < 0, &r);
   last_overruns = 0;
   last_frame_bytes = r.frame_bytes;
+  last_smaller_fit = r.smaller_fit_valid ? (int)r.smaller_fit : -1;
   if (model_code == RSL_OK || model_code == RSL_OVERFLOW) {
     for (i = 0; i < r.num_slices; i++) {
       if ((int64_t)r.size[i] > r.budget[i]) last_overruns++;

@@ -77,6 +77,7 @@ package tb_pkg;
   );
   import "DPI-C" function int tb_last_overruns();
   import "DPI-C" function int tb_last_frame_bytes();
+  import "DPI-C" function int tb_last_smaller_fit();
   import "DPI-C" function void tb_fill_summary();
   import "DPI-C" function void tb_mem_read(
     input longint addr,

@@ -41,6 +41,12 @@ class tb_tests extends tb_env;
       "overflow": test_overflow();
       "queue_frames": test_queue_frames();
       "random": test_random();
+      "rising": test_rising();
+      "escape_dc": test_escape_dc();
+      "formats": test_formats();
+      "error_abort": test_error_abort();
+      "overflow_abort": test_overflow_abort();
+      "queue_abort": test_queue_abort();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1082,5 +1088,7 @@ class tb_tests extends tb_env;
     end
     mem_defaults();
   endtask
+
+`include "tb_tests_rate.svh"
 
 endclass
