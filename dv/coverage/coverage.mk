@@ -16,7 +16,7 @@ coverage:
 	@echo "coverage: checking the data files of every test"
 	@missing=0; files=""; \
 	for unit in $(COVERAGE_UNITS); do \
-	  found=$$(find $(BUILD)/$$unit -name 'coverage*.dat' 2>/dev/null | sort); \
+	  found=$$(find $(BUILD)/$$unit -name 'coverage*.dat' 2>/dev/null | sort || true); \
 	  if [ -z "$$found" ]; then echo "coverage: no data from test-$$unit"; missing=1; fi; \
 	  files="$$files $$found"; \
 	done; \
@@ -26,8 +26,9 @@ coverage:
 	  else echo "coverage: no data from top-level test $$test"; missing=1; fi; \
 	done; \
 	if [ $$missing -ne 0 ]; then echo "FAIL: coverage data missing, run make test first"; exit 1; fi; \
+	newest=$$(ls -t $(RTL_FILES) | head -n 1); \
 	for file in $$files; do \
-	  if [ $$file -ot $$(ls -t $(RTL_FILES) | head -n 1) ]; then \
+	  if [ $$file -ot $$newest ]; then \
 	    echo "FAIL: $$file is older than the RTL"; exit 1; \
 	  fi; \
 	done; \
