@@ -27,7 +27,8 @@ run_one() {
   if [[ $plusargs =~ \+seed=([0-9]+) ]]; then
     plusargs="$plusargs +verilator+seed+${BASH_REMATCH[1]}"
   fi
-  timeout "$limit" "$binary" "$@" $plusargs >"$log" 2>&1
+  timeout "$limit" "$binary" "$@" $plusargs +verilator+coverage+file+"$logs/$name.dat" \
+    >"$log" 2>&1
   status=$?
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   if [[ $status -eq 0 ]] && grep -q '^PASS' "$log"; then

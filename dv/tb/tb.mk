@@ -90,6 +90,7 @@ tb-clips: $(TB_CLIPS)/.ci-clips
 
 $(TB_CLIPS)/.ci-clips: tests/clips.sh dv/tb/tb.mk
 	tests/clips.sh $(TB_CLIPS) $(TB_CI_CLIPS)
+	python3 tests/cases/pictures.py $(TB_CLIPS)
 	@touch $@
 
 tb-clips-long: tb-clips

@@ -46,6 +46,12 @@ class tb_tests extends tb_env;
       "build_abort": test_build_abort();
       "build_read_error": test_build_read_error();
       "build_speed": test_build_speed();
+      "rising": test_rising();
+      "escape_dc": test_escape_dc();
+      "formats": test_formats();
+      "error_abort": test_error_abort();
+      "overflow_abort": test_overflow_abort();
+      "queue_abort": test_queue_abort();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1089,5 +1095,6 @@ class tb_tests extends tb_env;
   endtask
 
 `include "tb_tests_builds.svh"
+`include "tb_tests_rate.svh"
 
 endclass
