@@ -41,7 +41,7 @@ while read -r name sets plusargs; do
     echo "FAIL $name (exit $status, ${summary:-no summary}, $((SECONDS - start)) s), log $log"
     grep -E 'FAIL|Assertion|%Error|error' "$log" | head -n 8 | sed 's/^/    /'
   fi
-  grep -E '^  speed:|^cycles per 8x8|^mean slice fill' "$log" | sed "s/^/    $name: /" || true
+  grep -E '^  speed:|^cycles per 8x8|^mean slice fill|^clock-enable duty' "$log" | sed "s/^/    $name: /" || true
 done <"$list"
 
 [[ ${#failures[@]} -gt 0 ]] && echo "failed: ${failures[*]}"

@@ -66,3 +66,19 @@ $(TB_BIN): $(TB_DEPS) $(TB_DPI_OBJ) $(TB_MODEL_LIB)
 		-Mdir $(TB_DIR)/obj -o Vtb_rsl_venc > $(TB_DIR)/build.log 2>&1 || \
 		{ tail -n 40 $(TB_DIR)/build.log; exit 1; }
 	@echo "tb: $$(grep -c '%Warning' $(TB_DIR)/build.log || true) build warnings, see $(TB_DIR)/build.log"
+
+# Small frames of generated pictures, short enough for the mutant run of rsl_pwr
+.PHONY: test-top-short test-duty-4k
+
+test-top-short: tb-build
+	@echo "test-top-short: small top-level frames"
+	dv/tb/run_tests.sh $(TB_BIN) short $(TB_DIR)/logs-short $(SIM_RUN_FLAGS)
+
+# Clock-enable duty of 3840 x 2160 4:2:2 frames at 60 frames per second (not in CI)
+TB_DUTY_CLIPS := 3840x2160:testsrc2:422p10
+
+test-duty-4k: tb-build
+	tests/clips.sh $(TB_CLIPS) $(TB_DUTY_CLIPS)
+	@echo "test-duty-4k: clock-enable duty at a quarter of capacity"
+	TB_TIME_LIMIT=14400 dv/tb/run_tests.sh $(TB_BIN) duty4k $(TB_DIR)/logs-duty $(SIM_RUN_FLAGS) \
+		+clipdir=$(TB_CLIPS)

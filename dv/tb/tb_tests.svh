@@ -41,6 +41,8 @@ class tb_tests extends tb_env;
       "overflow": test_overflow();
       "queue_frames": test_queue_frames();
       "random": test_random();
+      "duty": test_duty();
+      "idle_counters": test_idle_counters();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1082,5 +1084,7 @@ class tb_tests extends tb_env;
     end
     mem_defaults();
   endtask
+
+  `include "tb_tests_power.svh"
 
 endclass

@@ -1,0 +1,373 @@
+// Clock-enable duty and idle gating tests
+
+  // Flops per clock region, from the generated table
+  string           region_names  [$];
+  longint unsigned region_flops  [$];
+  longint unsigned ungated_flops;
+
+  // One read of every ACTIVITY register, with the cycle of each read
+  typedef struct {
+    bit [31:0]       value[$];
+    longint unsigned cycle[$];
+  } activity_t;
+
+  function int num_counters();
+    return plus_int("num_counters", 8);
+  endfunction
+
+  function int num_regions();
+    return 7 + 2 * num_counters();
+  endfunction
+
+  // Region names in the order of the clock regions table of the interface
+  function string region_name(int region);
+    int counters = num_counters();
+    if (region == 0) return "fetch";
+    if (region <= 2) return $sformatf("dct%0d", region - 1);
+    if (region == 3) return "sbuf";
+    if (region < 4 + counters) return $sformatf("coarse%0d", region - 4);
+    if (region < 4 + 2 * counters) return $sformatf("fine%0d", region - 4 - counters);
+    if (region == 4 + 2 * counters) return "quant";
+    if (region == 5 + 2 * counters) return "coder";
+    return "pack";
+  endfunction
+
+  // Pad to a column width, on the left for a positive width and on the right for a negative one
+  function string pad(string text, int width);
+    string spaces = "";
+    int size = width < 0 ? -width : width;
+    for (int i = text.len(); i < size; i++) spaces = {spaces, " "};
+    return width < 0 ? {text, spaces} : {spaces, text};
+  endfunction
+
+  function bit is_counter_region(int region);
+    return region >= 4 && region < 4 + 2 * num_counters();
+  endfunction
+
+  // Read the region table; every line must parse and the regions must match the interface
+  task load_region_flops(output bit ok);
+    string path = plus_string("region_flops", "dv/tb/region_flops.txt");
+    int file;
+    string line;
+    longint unsigned total = 0;
+    longint unsigned stated_total = 0;
+    bit have_total = 0;
+    ok = 0;
+    region_names.delete();
+    region_flops.delete();
+    ungated_flops = 0;
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      fail($sformatf("region table %s cannot be opened", path));
+      return;
+    end
+    while ($fgets(
+        line, file
+    ) != 0) begin
+      string kind, name;
+      longint unsigned first, second;
+      int fields;
+      if (line.len() == 0 || line[0] == "#" || line == "\n") continue;
+      fields = $sscanf(line, "%s", kind);
+      if (kind == "region") begin
+        fields = $sscanf(line, "%s %d %d %s", kind, first, second, name);
+        if (fields != 4 || int'(first) != region_flops.size()) begin
+          fail($sformatf("region table: line out of order or unparsed: %s", line));
+          $fclose(file);
+          return;
+        end
+        region_names.push_back(name);
+        region_flops.push_back(second);
+        total += second;
+      end else if (kind == "ungated") begin
+        fields = $sscanf(line, "%s %d %s", kind, first, name);
+        if (fields != 3) begin
+          fail($sformatf("region table: unparsed line: %s", line));
+          $fclose(file);
+          return;
+        end
+        ungated_flops += first;
+        total += first;
+      end else if (kind == "total") begin
+        fields = $sscanf(line, "%s %d", kind, stated_total);
+        have_total = fields == 2;
+      end else begin
+        fail($sformatf("region table: unparsed line: %s", line));
+        $fclose(file);
+        return;
+      end
+    end
+    $fclose(file);
+
+    // Check the table against the interface and its own total
+    check(region_flops.size() == num_regions(), $sformatf(
+          "region table lists %0d regions, the build has %0d", region_flops.size(), num_regions()));
+    foreach (region_names[r]) begin
+      if (region_names[r] != region_name(r)) begin
+        fail($sformatf(
+             "region table: region %0d is %s, expected %s", r, region_names[r], region_name(r)));
+        return;
+      end
+    end
+    check(have_total && stated_total == total, $sformatf(
+          "region table weights sum to %0d flops, stated total %0d", total, stated_total));
+    ok = region_flops.size() == num_regions() && have_total && stated_total == total;
+  endtask
+
+  task read_activity(output activity_t snapshot);
+    snapshot.value.delete();
+    snapshot.cycle.delete();
+    for (int r = 0; r < num_regions(); r++) begin
+      bit [31:0] data;
+      reg_read(REG_ACTIVITY + 12'(4 * r), data);
+      snapshot.value.push_back(data);
+      snapshot.cycle.push_back(ctl.cycle);
+    end
+  endtask
+
+  // Counters wrap at 2^32, so differences are taken in 32 bits
+  function longint unsigned activity_delta(activity_t later, activity_t earlier, int region);
+    bit [31:0] delta = later.value[region] - earlier.value[region];
+    return longint'(delta);
+  endfunction
+
+  // Check that no region's count moves by more than 64 cycles over an idle window
+  function void check_idle_window(activity_t first, activity_t last, string what,
+                                  bit counters_only = 0);
+    int moved = 0;
+    for (int r = 0; r < num_regions(); r++) begin
+      longint unsigned delta = activity_delta(last, first, r);
+      if (counters_only && !is_counter_region(r)) continue;
+      if (delta > 64) begin
+        fail($sformatf(
+             "%s: region %0d (%s) enabled %0d of %0d cycles",
+             what,
+             r,
+             region_name(
+                 r
+             ),
+             delta,
+             last.cycle[r] - first.cycle[r]
+             ));
+        moved++;
+      end
+    end
+    if (moved == 0) begin
+      string regions = "region";
+      if (counters_only) regions = "counter region";
+      pass($sformatf("%s: every %s enabled at most 64 cycles", what, regions));
+    end
+  endfunction
+
+  function void print_deltas(activity_t first, activity_t last, string what);
+    string text = "";
+    for (int r = 0; r < num_regions(); r++) begin
+      text = {text, $sformatf(" %s=%0d", region_name(r), activity_delta(last, first, r))};
+    end
+    $display("  %s, enabled cycles over %0d cycles:%s", what,
+             last.cycle[num_regions()-1] - first.cycle[0], text);
+  endfunction
+
+  // Duty
+
+  // Frames at a fixed period with the activity read over AXI4-Lite at the period's
+  // start and end. The idle rest of a long period may be simulated in part and
+  // extrapolated at the rate of each region over a measured idle window.
+  task test_duty();
+    string source = plus_string("clip", "testsrc2");
+    bit chroma444 = plus_string("fmt", "422") == "444";
+    int rate = rate_of(plus_string("rate", "middle"));
+    int width = plus_int("w", 256);
+    int height = plus_int("h", 48);
+    int slice_mbs = plus_int("sw", 8);
+    int frames = plus_int("frames", 1);
+    longint unsigned period = longint'(plus_int("period", 0));
+    longint unsigned idle_sample = longint'(plus_int("idle_sample", 0));
+    // A 4K 4:2:2 frame is 259,200 blocks, busy 18.5% of 6,000,000 cycles at 4.29 cycles a block
+    int busy_permille = plus_int("busy_permille", 185);
+    int duty_target = plus_int("duty_target", 0);
+    bit ok;
+    activity_t idle_start, idle_again;
+
+    load_region_flops(ok);
+    if (!ok) return;
+
+    // Let every gate close after reset, then read the counters twice while idle
+    cycles(256);
+    read_activity(idle_start);
+    read_activity(idle_again);
+    check_idle_window(idle_start, idle_again, "idle after reset");
+    begin
+      int same = 0;
+      for (int r = 0; r < num_regions(); r++) same += idle_again.value[r] == idle_start.value[r];
+      check(same == num_regions(), $sformatf(
+            "ACTIVITY reads the same twice while idle (%0d of %0d regions)", same, num_regions()));
+    end
+
+    for (int f = 0; f < frames; f++) begin
+      int id = new_job(source, width, height, chroma444, slice_mbs, rate);
+      longint unsigned period_start, submitted, busy, frame_period, remaining;
+      activity_t start, idle_first, idle_last;
+      tb_result_t result;
+      real enabled_sum = 0.0;
+      real flops_sum = 0.0;
+      bit extrapolated = 0;
+      longint unsigned extrapolated_cycles = 0;
+      int beyond_window = 0;
+      int never_enabled = 0;
+      int out_of_range = 0;
+      string remark = "";
+      if (id < 0) return;
+
+      // Read the counters at the start of the period, then program and submit
+      read_activity(start);
+      period_start = start.cycle[num_regions()-1];
+      start_job(id, 16'h6000 + f, submitted);
+      wait_result(frame_limit(id), result);
+      busy = ctl.cycle - period_start;
+      finish_job(id, 16'h6000 + f, EXPECT_MODEL, rate == RATE_MIDDLE, submitted, result);
+      if (!result.seen) return;
+
+      // Without a stated period, scale it from the busy time to the 4K60 busy fraction
+      frame_period = period;
+      if (frame_period == 0) frame_period = busy * 1000 / longint'(busy_permille);
+      $display("[%0d] frame %0d busy for %0d of its %0d-cycle period (%.1f%%)", ctl.cycle, f, busy,
+               frame_period, 100.0 * real'(busy) / real'(frame_period));
+      check(busy + 2000 < frame_period, $sformatf(
+            "frame %0d done within its period with room to read the counters", f));
+      if (busy + 2000 >= frame_period) return;
+
+      // Let the enables fall, then measure an idle window up to the period's end or the sample
+      cycles(1000);
+      read_activity(idle_first);
+      remaining = period_start + frame_period - ctl.cycle;
+      if (idle_sample != 0 && idle_sample + 400 < remaining) cycles(idle_sample);
+      else if (remaining > 400) cycles(remaining - 400);
+      read_activity(idle_last);
+      print_deltas(idle_first, idle_last, "idle window after the frame");
+      check_idle_window(idle_first, idle_last, "idle window after the frame");
+
+      // Enabled cycles per region over the period, the idle rest at the window's rate
+      $display("   r region      enabled     period  fraction     flops");
+      for (int r = 0; r < num_regions(); r++) begin
+        longint unsigned enabled = activity_delta(idle_last, start, r);
+        longint unsigned elapsed = idle_last.cycle[r] - start.cycle[r];
+        longint unsigned rest = 0;
+        real idle_rate = real'(activity_delta(
+            idle_last, idle_first, r
+        )) / real'(idle_last.cycle[r] - idle_first.cycle[r]);
+        real period_enabled;
+        real fraction;
+        if (period_start + frame_period > idle_last.cycle[r]) begin
+          rest = period_start + frame_period - idle_last.cycle[r];
+        end
+        if (rest > 1000) begin
+          extrapolated = 1;
+          extrapolated_cycles = rest;
+        end
+        period_enabled = real'(enabled) + idle_rate * real'(rest);
+        fraction = period_enabled / real'(frame_period);
+        if (enabled > elapsed) beyond_window++;
+        if (enabled == 0) never_enabled++;
+        if (fraction < 0.0 || fraction > 1.0) out_of_range++;
+        $display("  %s %s %s %s %s %s", pad($sformatf("%0d", r), 2), pad(region_name(r), -8), pad(
+                 $sformatf("%0.0f", period_enabled), 12), pad($sformatf("%0d", frame_period), 10),
+                 pad($sformatf("%.4f", fraction), 9), pad($sformatf("%0d", region_flops[r]), 9));
+        enabled_sum += real'(region_flops[r]) * period_enabled;
+        flops_sum += real'(region_flops[r]);
+      end
+      check(
+          beyond_window == 0, $sformatf(
+          "frame %0d: no region counts more enabled cycles than elapsed (%0d do)", f, beyond_window
+          ));
+      check(never_enabled == 0, $sformatf(
+            "frame %0d: every region enabled during the frame (%0d never)", f, never_enabled));
+      check(out_of_range == 0, $sformatf(
+            "frame %0d: every enabled fraction within 0 to 1 (%0d outside)", f, out_of_range));
+
+      // Flops outside every region count as enabled in every cycle
+      enabled_sum += real'(ungated_flops) * real'(frame_period);
+      flops_sum += real'(ungated_flops);
+      $display("     %s %s %s %s %s", pad("ungated", -8), pad($sformatf("%0d", frame_period), 12),
+               pad($sformatf("%0d", frame_period), 10), pad("1.0000", 9), pad(
+               $sformatf("%0d", ungated_flops), 9));
+      if (extrapolated) begin
+        remark = ", extrapolated";
+        $display("  extrapolated: %0d of the %0d cycles were simulated, and the last %0d idle",
+                 frame_period - extrapolated_cycles, frame_period, extrapolated_cycles);
+        $display("  cycles are counted at each region's rate over the idle window of cycles %0d",
+                 idle_first.cycle[0]);
+        $display("  to %0d, on the strength of the rsl_pwr checker's rule that no enable stays",
+                 idle_last.cycle[num_regions()-1]);
+        $display("  high 64 cycles after its region's activity ends");
+      end
+      $display("clock-enable duty, frame %0d: %.2f%% of %0.0f flops over %0d cycles%s (target %s)",
+               f, 100.0 * enabled_sum / (flops_sum * real'(frame_period)), flops_sum, frame_period,
+               remark, "at most 35%");
+      if (duty_target != 0) begin
+        check(enabled_sum <= real'(duty_target) / 100.0 * flops_sum * real'(frame_period),
+              $sformatf("clock-enable duty of frame %0d at most %0d%%", f, duty_target));
+      end
+
+      // Wait out the rest of a simulated period before the next frame
+      if (!extrapolated && period_start + frame_period > ctl.cycle) begin
+        cycles(int'(period_start + frame_period - ctl.cycle));
+      end
+    end
+  endtask
+
+  // Idle gating
+
+  // Stall the pipeline from the write side, then from the read side, and read the
+  // counter regions' activity over a window inside each stall
+  task test_idle_counters();
+    int settle = plus_int("settle", 3000);
+    int window_cycles = plus_int("window", 4000);
+    int tag = 16'h6100;
+    for (int kind = 0; kind < 2; kind++) begin
+      int id = new_job("random", 512, 64, 1'b0, 8, RATE_HIGH);
+      string what = kind == 0 ? "WREADY held low" : "ARREADY held low";
+      longint unsigned start;
+      tb_result_t result;
+      activity_t first, last;
+      int unsigned waited = 0;
+      int unsigned reads, writes;
+      bit reached;
+      if (id < 0) return;
+      start_job(id, tag, start);
+
+      // Stall once the pipeline is full: at the first write beat, or after a third of the reads
+      if (kind == 0) begin
+        int unsigned beats = ctl.w_beats;
+        while (ctl.w_beats == beats && waited < frame_limit(
+            id
+        )) begin
+          @(negedge ctl.clk);
+          waited++;
+        end
+        ctl.w_hold = 1'b1;
+      end else begin
+        wait_until_reads(tb_job_read_beats(id) / 3, frame_limit(id), reached);
+        ctl.ar_hold = 1'b1;
+      end
+      $display("[%0d] %s after %0d R and %0d W beats", ctl.cycle, what, ctl.r_beats, ctl.w_beats);
+
+      // Measure inside the stall
+      cycles(settle);
+      read_activity(first);
+      reads  = ctl.r_beats;
+      writes = ctl.w_beats;
+      cycles(window_cycles);
+      read_activity(last);
+      $display("  %0d R and %0d W beats in the window", ctl.r_beats - reads, ctl.w_beats - writes);
+      print_deltas(first, last, what);
+      check_idle_window(first, last, what, 1'b1);
+
+      // Release the stall; the frame must still complete bit-exact
+      ctl.w_hold  = 1'b0;
+      ctl.ar_hold = 1'b0;
+      wait_result(frame_limit(id), result);
+      finish_job(id, tag++, EXPECT_MODEL, 1'b0, start, result, 1'b0);
+      mem_defaults();
+    end
+  endtask
