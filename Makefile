@@ -50,6 +50,7 @@ help:
 	@echo "make test     every unit and top-level test"
 	@echo "make synth    ASAP7 synthesis of the default build (not in CI)"
 	@echo "make synth-unit UNIT=name   ASAP7 synthesis and timing of one unit (not in CI)"
+	@echo "make region-flops   flops per clock region, written to dv/tb/region_flops.txt"
 
 # Lint
 
@@ -139,6 +140,13 @@ synth:
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 		WORK_HOME=$(CURDIR)/$(SYNTH_DIR) NUM_CORES=$$(nproc) synth
 
+# Flops per clock region of the default build, the weights of the clock-enable duty (not in CI)
+
+.PHONY: region-flops
+
+region-flops:
+	python3 syn/region_flops.py
+
 # Unit synthesis and timing, one unit at a time (not in CI)
 # Example: make synth-unit UNIT=rsl_fifo UNIT_PARAMS="WIDTH=256 DEPTH=32"
 
@@ -160,7 +168,7 @@ clean:
 # their C++ without optimization because the builds take far longer than the runs.
 
 MUTANT_TARGETS := test-common test-csr test-dct test-fetch test-sbuf test-rcount test-qsearch \
-	test-ent test-pack
+	test-ent test-pack test-top-short
 MUTANT_PARALLEL ?= 4
 MUTANT_MODEL_FLAGS := -CFLAGS -I$(CURDIR)/dv/model
 MUTANT_MAKE_ARGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \

@@ -45,12 +45,12 @@ UNITS = [
     ("quant", ["rsl_quant.v"], "test-ent"),
     ("ent", ["rsl_ent*.v"], "test-ent"),
     ("pack", ["rsl_pack*.v"], "test-pack"),
-    ("pwr", ["rsl_pwr.v"], "test-top"),
+    ("pwr", ["rsl_pwr.v"], "test-top-short"),
 ]
 
 # Relative run times of the tests, to start the long ones first
-WEIGHT = {"test-sbuf": 5, "test-rcount": 4, "test-fetch": 3, "test-ent": 3, "test-qsearch": 2,
-          "test-pack": 2, "test-csr": 2}
+WEIGHT = {"test-top-short": 6, "test-sbuf": 5, "test-rcount": 4, "test-fetch": 3, "test-ent": 3,
+          "test-qsearch": 2, "test-pack": 2, "test-csr": 2}
 
 DECLARATION = re.compile(
     r"^(wire|reg|integer|genvar|localparam|parameter|input|output|inout|real|function|task|"
