@@ -39,7 +39,6 @@ proc
 opt -fast
 memory -nomap
 opt -fast
-tee -o {work}/stat.txt stat -width
 select -set keep {keep}
 select -set enables t:rsl_clkgate %ci16
 setattr -set keep 1 @keep @enables w:gate_en
@@ -154,46 +153,45 @@ def count(design, counters):
     for name, cell in cells.items():
         kind = cell["type"]
         if kind in FLOP_TYPES:
-            bits = int(cell["parameters"]["WIDTH"], 2)
-            clock = cell["connections"].get("CLK", [None])[0]
+            parts = [(int(cell["parameters"]["WIDTH"], 2), cell["connections"]["CLK"][0])]
             output = cell["connections"]["Q"][0]
         elif kind == "$mem_v2":
             width = int(cell["parameters"]["WIDTH"], 2)
             size = int(cell["parameters"]["SIZE"], 2)
-            registered = cell["parameters"]["RD_CLK_ENABLE"].count("1")
             read_ports = int(cell["parameters"]["RD_PORTS"], 2)
             output = cell["connections"]["RD_DATA"][0] if read_ports else None
-            if int(cell["parameters"]["WR_PORTS"], 2) == 0:
-                # A ROM holds no flops, only its registered read ports do
-                if registered == 0:
-                    continue
-                bits = width * registered
-                clock = cell["connections"]["RD_CLK"][0]
-            else:
+
+            # Count the array on its write clock and each registered read port on its own
+            # clock; a ROM holds no flops but its registered read ports
+            parts = []
+            if int(cell["parameters"]["WR_PORTS"], 2) != 0:
                 if width * size > ARRAY_LIMIT:
-                    sys.exit(f"region-flops: array {cell['parameters'].get('MEMID')} of "
-                             f"{width * size} bits is not behind a RAM macro")
-                bits = width * size + width * registered
-                clock = cell["connections"]["WR_CLK"][0]
+                    sys.exit(f"region-flops: array {name} of {width * size} bits is not behind "
+                             f"a RAM macro")
+                parts.append((width * size, cell["connections"]["WR_CLK"][0]))
+            registered = cell["parameters"]["RD_CLK_ENABLE"][::-1]
+            for port in range(read_ports):
+                if registered[port] == "1":
+                    parts.append((width, cell["connections"]["RD_CLK"][port]))
         else:
             continue
-        if clock not in region_of_clock:
-            sys.exit(f"region-flops: {kind} {name} is clocked by {bit_name.get(clock)}, "
-                     f"neither clk nor a gated clock")
         owner = bit_name.get(output, (name, 0))[0]
         if kind == "$mem_v2" and not name.startswith("$"):
             owner = name
         if owner.startswith("$"):
             source = cell["attributes"].get("src", "unknown").split(":")[0]
             owner = os.path.splitext(os.path.basename(source))[0] + ".rom"
-        unit = instance_of(owner, 1)
-        region = region_of_clock[clock]
-        if region is None:
-            ungated[unit] += bits
-            instances["ungated"][instance_of(owner, 2)] += bits
-        else:
-            region_flops[region] += bits
-            instances[names[region]][instance_of(owner, 2)] += bits
+        for bits, clock in parts:
+            if clock not in region_of_clock:
+                sys.exit(f"region-flops: {kind} {name} is clocked by {bit_name.get(clock)}, "
+                         f"neither clk nor a gated clock")
+            region = region_of_clock[clock]
+            if region is None:
+                ungated[instance_of(owner, 1)] += bits
+                instances["ungated"][instance_of(owner, 2)] += bits
+            else:
+                region_flops[region] += bits
+                instances[names[region]][instance_of(owner, 2)] += bits
     macros = collections.Counter(cell["type"] for cell in cells.values()
                                  if cell["type"].startswith("fakeram"))
     return names, region_flops, ungated, instances, gates, macros
