@@ -166,6 +166,7 @@
     end
     $display("  %s, enabled cycles over %0d cycles:%s", what,
              last.cycle[num_regions()-1] - first.cycle[0], text);
+    $fflush();
   endfunction
 
   // Duty
@@ -183,8 +184,9 @@
     int frames = plus_int("frames", 1);
     longint unsigned period = longint'(plus_int("period", 0));
     longint unsigned idle_sample = longint'(plus_int("idle_sample", 0));
-    // A 4K 4:2:2 frame is 259,200 blocks, busy 18.5% of 6,000,000 cycles at 4.29 cycles a block
-    int busy_permille = plus_int("busy_permille", 185);
+    // A 3840 x 2160 4:2:2 frame of testsrc2 kept the block busy for 18.1% of its 6,000,000-cycle
+    // period in test-duty-4k
+    int busy_permille = plus_int("busy_permille", 181);
     int duty_target = plus_int("duty_target", 0);
     bit ok;
     activity_t idle_start, idle_again;
@@ -233,6 +235,7 @@
       if (frame_period == 0) frame_period = busy * 1000 / longint'(busy_permille);
       $display("[%0d] frame %0d busy for %0d of its %0d-cycle period (%.1f%%)", ctl.cycle, f, busy,
                frame_period, 100.0 * real'(busy) / real'(frame_period));
+      $fflush();
       check(busy + 2000 < frame_period, $sformatf(
             "frame %0d done within its period with room to read the counters", f));
       if (busy + 2000 >= frame_period) return;
@@ -304,6 +307,7 @@
       $display("clock-enable duty, frame %0d: %.2f%% of %0.0f flops over %0d cycles%s (target %s)",
                f, 100.0 * enabled_sum / (flops_sum * real'(frame_period)), flops_sum, frame_period,
                remark, "at most 35%");
+      $fflush();
       if (duty_target != 0) begin
         check(enabled_sum <= real'(duty_target) / 100.0 * flops_sum * real'(frame_period),
               $sformatf("clock-enable duty of frame %0d at most %0d%%", f, duty_target));
@@ -326,7 +330,7 @@
     int tag = 16'h6100;
     for (int kind = 0; kind < 2; kind++) begin
       int id = new_job("random", 512, 64, 1'b0, 8, RATE_HIGH);
-      string what = kind == 0 ? "WREADY held low" : "ARREADY held low";
+      string what = "WREADY held low";
       longint unsigned start;
       tb_result_t result;
       activity_t first, last;
@@ -334,6 +338,7 @@
       int unsigned reads, writes;
       bit reached;
       if (id < 0) return;
+      if (kind == 1) what = "ARREADY held low";
       start_job(id, tag, start);
 
       // Stall once the pipeline is full: at the first write beat, or after a third of the reads
@@ -345,12 +350,15 @@
           @(negedge ctl.clk);
           waited++;
         end
+        reached = ctl.w_beats != beats;
         ctl.w_hold = 1'b1;
       end else begin
         wait_until_reads(tb_job_read_beats(id) / 3, frame_limit(id), reached);
         ctl.ar_hold = 1'b1;
       end
+      check(reached, $sformatf("%s with the frame under way", what));
       $display("[%0d] %s after %0d R and %0d W beats", ctl.cycle, what, ctl.r_beats, ctl.w_beats);
+      $fflush();
 
       // Measure inside the stall
       cycles(settle);
