@@ -71,6 +71,7 @@ help:
 	@echo "make coverage line, branch and cover-point coverage of the last make test"
 	@echo "make synth    ASAP7 synthesis of the default build (not in CI)"
 	@echo "make synth-unit UNIT=name   ASAP7 synthesis and timing of one unit (not in CI)"
+	@echo "make region-flops   flops per clock region, written to dv/tb/region_flops.txt"
 
 # Continuous integration, every target at once under one job server. Start the
 # longest chains first: the top-level testbench builds and the mutant builds.
@@ -191,6 +192,13 @@ synth:
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 		WORK_HOME=$(CURDIR)/$(SYNTH_DIR) NUM_CORES=$$(nproc) synth
 
+# Flops per clock region of the default build, the weights of the clock-enable duty (not in CI)
+
+.PHONY: region-flops
+
+region-flops:
+	python3 syn/region_flops.py
+
 # Unit synthesis and timing, one unit at a time (not in CI)
 # Example: make synth-unit UNIT=rsl_fifo UNIT_PARAMS="WIDTH=256 DEPTH=32"
 
@@ -213,7 +221,7 @@ clean:
 # One copy runs per CPU, each with a single build job.
 
 MUTANT_TARGETS := test-common test-csr test-dct test-fetch test-sbuf test-rcount test-qsearch \
-	test-ent test-pack
+	test-ent test-pack test-top-short
 MUTANT_PARALLEL ?= $(NPROC)
 MUTANT_MODEL_FLAGS := -CFLAGS -I$(CURDIR)/dv/model
 MUTANT_MAKE_ARGS := JOBS= SIM_OPT=-O0 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 COVERAGE_FLAGS= \

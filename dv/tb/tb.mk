@@ -118,3 +118,19 @@ $(call tb_bin,$(1)): $(TB_DEPS) $(TB_DPI_OBJ) $(TB_MODEL_LIB)
 endef
 
 $(foreach build,$(TB_BUILDS),$(eval $(call TB_BUILD_RULE,$(build))))
+
+# Small frames of generated pictures, short enough for the mutant run of rsl_pwr
+.PHONY: test-top-short test-duty-4k
+
+test-top-short: $(call tb_bin,default)
+	@echo "test-top-short: small top-level frames"
+	dv/tb/run_tests.sh $(call tb_bin,default) short $(call tb_dir,default)/logs-short $(SIM_RUN_FLAGS)
+
+# Clock-enable duty of 3840 x 2160 4:2:2 frames at 60 frames per second (not in CI)
+TB_DUTY_CLIPS := 3840x2160:testsrc2:422p10
+
+test-duty-4k: $(call tb_bin,default) tb-clips
+	tests/clips.sh $(TB_CLIPS) $(TB_DUTY_CLIPS)
+	@echo "test-duty-4k: clock-enable duty at a quarter of capacity"
+	TB_TIME_LIMIT=14400 dv/tb/run_tests.sh $(call tb_bin,default) duty4k $(call tb_dir,default)/logs-duty $(SIM_RUN_FLAGS) \
+		+clipdir=$(TB_CLIPS)

@@ -52,6 +52,8 @@ class tb_tests extends tb_env;
       "error_abort": test_error_abort();
       "overflow_abort": test_overflow_abort();
       "queue_abort": test_queue_abort();
+      "duty": test_duty();
+      "idle_counters": test_idle_counters();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1096,5 +1098,6 @@ class tb_tests extends tb_env;
 
 `include "tb_tests_builds.svh"
 `include "tb_tests_rate.svh"
+`include "tb_tests_power.svh"
 
 endclass
