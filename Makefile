@@ -73,13 +73,19 @@ help:
 	@echo "make synth-unit UNIT=name   ASAP7 synthesis and timing of one unit (not in CI)"
 	@echo "make region-flops   flops per clock region, written to dv/tb/region_flops.txt"
 
-# Continuous integration, every target at once under one job server. Start the
-# longest chains first: the top-level testbench builds and the mutant builds.
+# Continuous integration. The proofs run first and alone, because each has a wall-clock
+# limit. Lint, elaboration, tests and mutants then share one job server, and coverage
+# merges what the tests left. Every step runs even when an earlier one fails.
 
 CI_TARGETS := test mutants lint elab
 
-ci: $(CI_TARGETS)
-	@echo "ci: $(CI_TARGETS) passed"
+ci:
+	@status=0; \
+	echo "ci: formal"; $(MAKE) --no-print-directory formal || status=1; \
+	echo "ci: $(CI_TARGETS)"; $(MAKE) --no-print-directory -k $(CI_TARGETS) || status=1; \
+	echo "ci: coverage"; $(MAKE) --no-print-directory coverage || status=1; \
+	if [ $$status -ne 0 ]; then echo "ci: FAIL"; exit 1; fi; \
+	echo "ci: formal $(CI_TARGETS) coverage passed"
 
 # Lint
 

@@ -21,7 +21,7 @@ coverage:
 	  files="$$files $$found"; \
 	done; \
 	for test in $$(awk '!/^#/ && $$2 ~ /(^|,)ci(,|$$)/ {print $$1}' dv/tb/tests.txt); do \
-	  file=$(TB_DIR)/logs/$$test.dat; \
+	  file=$(call tb_dir,default)/logs-ci/$$test.dat; \
 	  if [ -s $$file ]; then files="$$files $$file"; \
 	  else echo "coverage: no data from top-level test $$test"; missing=1; fi; \
 	done; \
