@@ -50,6 +50,7 @@ help:
 	@echo "make test     every unit and top-level test"
 	@echo "make synth    ASAP7 synthesis of the default build (not in CI)"
 	@echo "make synth-unit UNIT=name   ASAP7 synthesis and timing of one unit (not in CI)"
+	@echo "make netlist-test   reset and top-level tests of the synthesized netlist (not in CI)"
 
 # Lint
 
@@ -129,15 +130,76 @@ test:
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0 && test $$passed -gt 0
 
-# Synthesis
+# Synthesis of the whole design and timing at the slow corner (not in CI)
+# Example: make synth SYNTH_PARAMS="NUM_COUNTERS=4"
 
-SYNTH_DIR := $(BUILD)/syn
+SYNTH_PARAMS ?=
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(SYNTH_DIR)
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-		WORK_HOME=$(CURDIR)/$(SYNTH_DIR) NUM_CORES=$$(nproc) synth
+	SYNTH_WORK=$(CURDIR)/$(BUILD)/syn syn/synth/run.sh $(SYNTH_PARAMS)
+
+# Netlist tests of the synthesized default build (not in CI, after make synth)
+#
+# netlist-reset starts the netlist from unknown state in Icarus and checks that every
+# VALID, READY and interrupt output is known after reset. netlist-top runs one short
+# bit-exact top-level test on the netlist in Verilator, with only the AXI checkers,
+# because the other checkers bind into RTL modules that the netlist no longer has.
+
+NETLIST_DIR := $(BUILD)/netlist
+SYNTH_WORK := $(BUILD)/syn
+NETLIST_PARTS := rsl_code rsl_rcount_counter rsl_venc
+NETLIST_FILES := $(foreach part,$(NETLIST_PARTS),$(SYNTH_WORK)/$(part)/netlist.v)
+CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS = $(sort $(wildcard $(CELL_DIR)/*_RVT_*.v)) $(CELL_DIR)/empty.v
+NETLIST_CHECKERS := dv/checkers/rsl_axi_rd_chk.sv dv/checkers/rsl_axi_wr_chk.sv \
+	dv/checkers/rsl_axil_chk.sv
+NETLIST_TB_TEST ?= +test=clip +clip=testsrc2 +w=128 +h=64 +fmt=422 +rate=middle +sw=8 +seed=60
+NETLIST_SIM_FLAGS := $(filter-out -j $(JOBS),$(SIM_FLAGS)) -j 3 -Wno-SPECIFYIGN \
+	-CFLAGS -O1
+
+.PHONY: netlist-test netlist-reset netlist-top netlist-files
+
+netlist-test:
+	@status=0; \
+	$(MAKE) --no-print-directory netlist-reset || status=1; \
+	$(MAKE) --no-print-directory netlist-top || status=1; \
+	if [ $$status -eq 0 ]; then echo "netlist-test: PASS"; else echo "netlist-test: FAIL"; fi; \
+	exit $$status
+
+# Copy the netlists, with the top renamed so that a test wrapper can take its place
+netlist-files:
+	@test -n "$(FLOW_HOME)" || { echo "netlist: FAIL, FLOW_HOME is not set"; exit 1; }
+	@for file in $(NETLIST_FILES) $(CELL_MODELS); do \
+	  test -f $$file || { echo "netlist: FAIL, $$file is missing (run make synth)"; exit 1; }; \
+	done
+	@mkdir -p $(NETLIST_DIR)
+	cat $(NETLIST_FILES) > $(NETLIST_DIR)/netlist.v
+	sed 's/^module rsl_venc(/module rsl_venc_netlist(/' $(NETLIST_DIR)/netlist.v \
+		> $(NETLIST_DIR)/netlist_renamed.v
+	@grep -q '^module rsl_venc_netlist(' $(NETLIST_DIR)/netlist_renamed.v || \
+		{ echo "netlist: FAIL, no rsl_venc module in the netlist"; exit 1; }
+
+netlist-reset: netlist-files
+	@echo "netlist-reset: compiling the netlist in Icarus"
+	iverilog -g2005 -o $(NETLIST_DIR)/reset.vvp -s tb_netlist_reset \
+		dv/netlist/tb_netlist_reset.v $(NETLIST_DIR)/netlist.v $(MACRO_FILES) $(CELL_MODELS) \
+		> $(NETLIST_DIR)/reset_build.log 2>&1 || { tail -n 20 $(NETLIST_DIR)/reset_build.log; exit 1; }
+	@echo "netlist-reset: running"
+	vvp -n $(NETLIST_DIR)/reset.vvp 2>&1 | tee $(NETLIST_DIR)/reset.log
+	@grep -q '^PASS' $(NETLIST_DIR)/reset.log
+
+netlist-top: netlist-files $(TB_DPI_OBJ) $(TB_MODEL_LIB) tb-clips
+	@echo "netlist-top: building the top-level testbench on the netlist"
+	$(VERILATOR) $(NETLIST_SIM_FLAGS) -Idv/tb --top-module tb_rsl_venc \
+		dv/netlist/rsl_venc.sv $(NETLIST_DIR)/netlist_renamed.v $(MACRO_FILES) $(CELL_MODELS) \
+		$(NETLIST_CHECKERS) $(TB_SV) $(abspath $(TB_DPI_OBJ)) $(abspath $(TB_MODEL_LIB)) \
+		-LDFLAGS -lm -Mdir $(NETLIST_DIR)/obj -o Vtb_rsl_venc > $(NETLIST_DIR)/top_build.log 2>&1 || \
+		{ tail -n 40 $(NETLIST_DIR)/top_build.log; exit 1; }
+	@echo "netlist-top: running $(NETLIST_TB_TEST)"
+	$(NETLIST_DIR)/obj/Vtb_rsl_venc $(SIM_RUN_FLAGS) $(NETLIST_TB_TEST) +clipdir=$(TB_CLIPS) \
+		2>&1 | tee $(NETLIST_DIR)/top.log
+	@grep -q '^PASS' $(NETLIST_DIR)/top.log
 
 # Unit synthesis and timing, one unit at a time (not in CI)
 # Example: make synth-unit UNIT=rsl_fifo UNIT_PARAMS="WIDTH=256 DEPTH=32"

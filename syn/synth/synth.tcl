@@ -1,0 +1,65 @@
+# Rossland-VENC hierarchical synthesis
+
+yosys -import
+
+set repo $::env(REPO_DIR)
+set out $::env(SYNTH_OUT)
+set top $::env(SYNTH_TOP)
+set libs $::env(SYNTH_LIBS)
+set macro_libs $::env(SYNTH_MACRO_LIBS)
+set dont_use {}
+foreach cell $::env(SYNTH_DONT_USE) {
+  lappend dont_use -dont_use $cell
+}
+set lib_args {}
+foreach lib [concat $libs $macro_libs] {
+  lappend lib_args -liberty $lib
+}
+
+# Read the cells and macros as black boxes
+read_liberty -overwrite -setattr liberty_cell -lib {*}$libs {*}$macro_libs
+
+# Read the RTL with every macro left to its Liberty view
+set macro_args {}
+foreach lib $macro_libs {
+  lappend macro_args --blackboxed-module [file rootname [file tail $lib]]
+}
+foreach module $::env(SYNTH_BLACKBOXES) {
+  if { $module != $top } {
+    lappend macro_args --blackboxed-module $module
+  }
+}
+set params {}
+foreach pair $::env(SYNTH_PARAMS) {
+  lappend params -G $pair
+}
+read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions --top $top \
+  -I$repo/rtl -f $repo/rtl/rsl_venc.f {*}$macro_args {*}$params
+setattr -unset init
+hierarchy -check -top $top
+tee -o $out/hierarchy.txt ls
+
+# Map each module once, keeping the hierarchy
+synth -top $top -noabc -noshare \
+  -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
+chformal -remove
+delete t:\$print
+renames -wire
+opt -purge
+
+# Map flops and logic to the cells
+dfflibmap {*}$lib_args {*}$dont_use
+opt
+setundef -zero
+abc -script $::env(FLOW_HOME)/scripts/abc_speed.script {*}$lib_args {*}$dont_use \
+  -constr $out/abc.constr -D $::env(SYNTH_PERIOD)
+splitnets
+opt_clean -purge
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+insbuf -buf BUFx2_ASAP7_75t_R A Y
+
+# Report and write the netlist
+tee -o $out/check.txt check
+tee -o $out/stat.txt stat {*}$lib_args
+check -assert -mapped
+write_verilog -noexpr -nohex -nodec $out/netlist.v

@@ -1,0 +1,149 @@
+# Rossland-VENC whole-design timing
+
+set work $::env(SYNTH_WORK)
+set path_count 10
+set endpoint_count 20000
+
+# Load the netlist at the slow corner
+foreach lib [concat $::env(SYNTH_LIBS) $::env(SYNTH_MACRO_LIBS)] {
+  read_liberty $lib
+}
+foreach netlist $::env(SYNTH_NETLISTS) {
+  read_verilog $netlist
+}
+link_design $::env(SYNTH_TOP)
+read_sdc $::env(SYNTH_SDC)
+
+# Leave the reset untimed because it is unbuffered before placement
+set_false_path -from [get_ports rst]
+
+set out [open $work/timing.txt w]
+
+# Sort a cell into flop, latch, clock gate, macro or logic
+proc cell_kind { ref } {
+  if { [regexp {^fakeram} $ref] } {
+    return macro
+  } elseif { [regexp {^DFF} $ref] } {
+    return flop
+  } elseif { [regexp {^(DHL|DLL)} $ref] } {
+    return latch
+  }
+  return logic
+}
+
+# Count leaf cells by kind below an instance, and the macros by name
+proc count_cells { inst counts_name macros_name } {
+  upvar $counts_name counts
+  upvar $macros_name macros
+  set children [$inst child_iterator]
+  while { [$children has_next] } {
+    set child [$children next]
+    if { [$child is_leaf] } {
+      set ref [[$child cell] name]
+      set kind [cell_kind $ref]
+      dict incr counts cells
+      dict incr counts $kind
+      if { $kind == "macro" } {
+        dict incr macros $ref
+      }
+    } else {
+      count_cells $child counts macros
+    }
+  }
+  $children finish
+}
+
+# Count the cells of every unit
+puts "timing: counting cells"
+set top [sta::top_instance]
+set units {}
+set macros [dict create]
+set top_counts [dict create cells 0 flop 0 latch 0 macro 0]
+set children [$top child_iterator]
+while { [$children has_next] } {
+  set child [$children next]
+  if { [$child is_leaf] } {
+    set ref [[$child cell] name]
+    set kind [cell_kind $ref]
+    dict incr top_counts cells
+    dict incr top_counts $kind
+    if { $kind == "macro" } {
+      dict incr macros $ref
+    }
+    continue
+  }
+  set counts [dict create cells 0 flop 0 latch 0 macro 0]
+  count_cells $child counts macros
+  lappend units [list [get_name $child] [[$child cell] name] $counts]
+}
+$children finish
+lappend units [list "(top)" $::env(SYNTH_TOP) $top_counts]
+
+# Find the worst endpoints, keeping plain records because a new search
+# frees the path objects of the one before
+puts "timing: searching paths"
+set found [find_timing_paths -path_delay max -group_path_count $endpoint_count \
+  -endpoint_path_count 1 -sort_by_slack]
+set unit_worst [dict create]
+set records {}
+set last_slack "none"
+foreach path_end $found {
+  set slack [get_property $path_end slack]
+  set last_slack $slack
+  set start [get_property $path_end startpoint]
+  set end [get_property $path_end endpoint]
+  set end_name [get_full_name $end]
+  set unit [lindex [split $end_name /] 0]
+  if { [$end is_top_level_port] || ![dict exists $unit_worst $unit] } {
+    if { [$end is_top_level_port] } {
+      set unit "(top)"
+    }
+    if { ![dict exists $unit_worst $unit] } {
+      dict set unit_worst $unit $slack
+    }
+  }
+  if { [llength $records] < $path_count } {
+    # Find the largest fanout along the path
+    set fanout 0
+    foreach point [get_property $path_end points] {
+      set pin [get_property $point pin]
+      if { [get_property $pin direction] != "output" } {
+        continue
+      }
+      set loads [llength [get_pins -quiet -of_objects [get_nets -of_objects $pin] \
+        -filter "direction == input"]]
+      if { $loads > $fanout } {
+        set fanout $loads
+      }
+    }
+    lappend records [list $slack [get_full_name $start] $end_name $fanout]
+  }
+}
+
+# Write the results as plain records for the report script
+set worst "none"
+if { [llength $records] > 0 } {
+  set worst [lindex $records 0 0]
+}
+puts $out "worst_slack $worst"
+puts $out "searched_endpoints [llength $found] $last_slack"
+foreach record $records {
+  puts $out "path [join $record { }]"
+}
+foreach unit $units {
+  lassign $unit name module counts
+  set slack "none"
+  if { [dict exists $unit_worst $name] } {
+    set slack [dict get $unit_worst $name]
+  }
+  puts $out [format "unit %s %s %d %d %d %d %s" $name $module [dict get $counts cells] \
+    [dict get $counts flop] [dict get $counts latch] [dict get $counts macro] $slack]
+}
+dict for {name count} $macros {
+  puts $out "macro $name $count"
+}
+close $out
+
+# Keep the worst path in full for the owner of its unit
+report_checks -path_delay max -format full_clock_expanded -fields {fanout cap slew} -digits 1
+puts "timing: done"
