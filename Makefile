@@ -148,15 +148,13 @@ synth:
 
 NETLIST_DIR := $(BUILD)/netlist
 SYNTH_WORK := $(BUILD)/syn
-NETLIST_PARTS := rsl_code rsl_rcount_counter rsl_venc
-NETLIST_FILES := $(foreach part,$(NETLIST_PARTS),$(SYNTH_WORK)/$(part)/netlist.v)
+NETLIST_FILE := $(SYNTH_WORK)/netlist.v
 CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS = $(sort $(wildcard $(CELL_DIR)/*_RVT_*.v)) $(CELL_DIR)/empty.v
 NETLIST_CHECKERS := dv/checkers/rsl_axi_rd_chk.sv dv/checkers/rsl_axi_wr_chk.sv \
 	dv/checkers/rsl_axil_chk.sv
 NETLIST_TB_TEST ?= +test=clip +clip=testsrc2 +w=128 +h=64 +fmt=422 +rate=middle +sw=8 +seed=60
-NETLIST_SIM_FLAGS := $(filter-out -j $(JOBS),$(SIM_FLAGS)) -j 3 -Wno-SPECIFYIGN \
-	-CFLAGS -O1
+NETLIST_SIM_FLAGS := $(filter-out -j $(JOBS),$(SIM_FLAGS)) -j 3 --hierarchical dv/netlist/netlist.vlt
 
 .PHONY: netlist-test netlist-reset netlist-top netlist-files
 
@@ -170,11 +168,11 @@ netlist-test:
 # Copy the netlists, with the top renamed so that a test wrapper can take its place
 netlist-files:
 	@test -n "$(FLOW_HOME)" || { echo "netlist: FAIL, FLOW_HOME is not set"; exit 1; }
-	@for file in $(NETLIST_FILES) $(CELL_MODELS); do \
+	@for file in $(NETLIST_FILE) $(CELL_MODELS); do \
 	  test -f $$file || { echo "netlist: FAIL, $$file is missing (run make synth)"; exit 1; }; \
 	done
 	@mkdir -p $(NETLIST_DIR)
-	cat $(NETLIST_FILES) > $(NETLIST_DIR)/netlist.v
+	cp $(NETLIST_FILE) $(NETLIST_DIR)/netlist.v
 	sed 's/^module rsl_venc(/module rsl_venc_netlist(/' $(NETLIST_DIR)/netlist.v \
 		> $(NETLIST_DIR)/netlist_renamed.v
 	@grep -q '^module rsl_venc_netlist(' $(NETLIST_DIR)/netlist_renamed.v || \

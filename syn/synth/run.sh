@@ -22,9 +22,11 @@ for tool in yosys sta python3; do
   fi
 done
 
-# Modules synthesized once on their own and linked under every instance.
-# Each has no parameters, so every instance is the same netlist.
-separate=(rsl_code rsl_rcount_counter)
+# Modules synthesized on their own, at most three at a time, and linked under
+# every instance. Each has no parameters, so every instance is the same netlist.
+# The repeated ones are synthesized once, and rsl_ent only to run beside the others.
+separate=(rsl_rcount_counter rsl_chain rsl_qpre rsl_ent rsl_dct_lane rsl_tokenize rsl_qmul rsl_code)
+jobs=${SYNTH_JOBS:-3}
 for module in "${separate[@]}"; do
   if ! grep -q -E "^module $module \($" "$repo_dir/rtl/$module.v"; then
     echo "synth: FAIL, $module has parameters or is missing, so it cannot be synthesized once" >&2
@@ -39,9 +41,14 @@ for group in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
   OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz; do
   libs="$libs $lib_dir/asap7sc7p5t_$group"
 done
+macros=$(printf 'include %s\nprint-macros:\n\t@echo $(RAM_MACROS)\n' "$repo_dir/syn/config.mk" |
+  make --no-print-directory -s -f - print-macros)
+if [ -z "$macros" ]; then
+  echo "synth: FAIL, syn/config.mk lists no RAM macros" >&2
+  exit 1
+fi
 macro_libs=""
-for macro in fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 fakeram7_128x64 \
-  fakeram7_256x32 fakeram7_256x34 fakeram7_2048x39 fakeram_512x8; do
+for macro in $macros; do
   macro_libs="$macro_libs $lib_dir/$macro.lib"
 done
 for lib in $libs $macro_libs; do
@@ -50,56 +57,84 @@ for lib in $libs $macro_libs; do
     exit 1
   fi
 done
-export REPO_DIR=$repo_dir SYNTH_LIBS=$libs SYNTH_MACRO_LIBS=$macro_libs SYNTH_PERIOD=2780
+period=$(awk '$1 == "set" && $2 == "clock_period" { print $3 }' "$repo_dir/syn/constraint.sdc")
+if ! [[ $period =~ ^[0-9]+$ ]]; then
+  echo "synth: FAIL, no clock period in syn/constraint.sdc" >&2
+  exit 1
+fi
+export REPO_DIR=$repo_dir SYNTH_LIBS=$libs SYNTH_MACRO_LIBS=$macro_libs SYNTH_PERIOD=$period
 export SYNTH_DONT_USE='*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*'
 
 # Start from a clean work area so no stale netlist is timed
 rm -rf "$work"
 mkdir -p "$work"
 
-# Synthesize one part in the background
+# Synthesize one part in the background, the others left as black boxes
 synth_part() {
-  local name=$1 top=$2 blackboxes=$3 part_params=$4
+  local name=$1 part_params=$2
   mkdir -p "$work/$name"
   printf 'set_driving_cell BUFx2_ASAP7_75t_R\nset_load 3.898\n' >"$work/$name/abc.constr"
-  SYNTH_OUT=$work/$name SYNTH_TOP=$top SYNTH_BLACKBOXES=$blackboxes SYNTH_PARAMS=$part_params \
-    /usr/bin/time -v -o "$work/$name/time.txt" \
-    yosys -q -c "$synth_dir/synth.tcl" -l "$work/$name/yosys.log" >"$work/$name/stdout.log" 2>&1 &
-  pids+=($!)
-  names+=("$name")
+  SYNTH_OUT=$work/$name SYNTH_TOP=$name SYNTH_BLACKBOXES="${separate[*]}" \
+    SYNTH_PARAMS=$part_params /usr/bin/time -v -o "$work/$name/time.txt" \
+    yosys -q -c "$synth_dir/synth.tcl" -l "$work/$name/yosys.log" >"$work/$name/stdout.log" 2>&1
 }
 
-# Synthesize the separate modules and the rest of the design at once
-echo "synth: synthesizing rsl_venc ${params:+($params) }in $work"
-start=$SECONDS
-pids=()
-names=()
-for module in "${separate[@]}"; do
-  synth_part "$module" "$module" "${separate[*]}" ""
-done
-synth_part rsl_venc rsl_venc "${separate[*]}" "$params"
-status=0
-for index in "${!pids[@]}"; do
-  name=${names[$index]}
-  if wait "${pids[$index]}"; then
-    echo "synth: $name done, $(grep -E 'Elapsed|Maximum resident' "$work/$name/time.txt" | sed -E 's/^\s+//' | paste -sd ' ')"
+# Report how a part ended
+part_done() {
+  local name=$1 status=$2
+  if [ "$status" -eq 0 ]; then
+    echo "synth: $name done, $(grep -E 'Elapsed|Maximum resident' "$work/$name/time.txt" |
+      sed -E 's/^\s+//' | paste -sd ' ')"
   else
     tail -n 20 "$work/$name/yosys.log"
     echo "synth: FAIL, synthesis of $name stopped (see $work/$name/yosys.log)"
-    status=1
+    failed=1
   fi
+}
+
+# Synthesize the rest of the design and the separate modules, largest first
+echo "synth: synthesizing rsl_venc ${params:+($params) }in $work, $jobs parts at a time"
+start=$SECONDS
+names=(rsl_venc "${separate[@]}")
+declare -A running=()
+failed=0
+for name in "${names[@]}"; do
+  while [ ${#running[@]} -ge "$jobs" ]; do
+    status=0
+    wait -n -p finished || status=$?
+    part_done "${running[$finished]}" $status
+    unset "running[$finished]"
+  done
+  part_params=""
+  if [ "$name" = rsl_venc ]; then
+    part_params=$params
+  fi
+  synth_part "$name" "$part_params" &
+  running[$!]=$name
 done
-[ $status -eq 0 ] || exit 1
+for pid in "${!running[@]}"; do
+  status=0
+  wait "$pid" || status=$?
+  part_done "${running[$pid]}" $status
+done
+[ $failed -eq 0 ] || exit 1
 echo "synth: synthesis done in $((SECONDS - start)) s"
 
-# Time the linked netlists
+# Link the parts into one netlist and time it
 echo "synth: timing at the WC corner against syn/constraint.sdc"
-netlists=""
+# Drop the parameters that Yosys leaves on every instance of a separate module,
+# which OpenSTA cannot read. The modules have none of their own.
 for name in "${names[@]}"; do
-  netlists="$netlists $work/$name/netlist.v"
-done
+  awk -v names="${separate[*]}" '
+    BEGIN { split(names, list, " "); for (i in list) separate[list[i]] = 1 }
+    skipping && /^  \) / { sub(/^  \) /, "  " type " "); print; skipping = 0; next }
+    skipping { next }
+    /^  [a-z_]+ #\($/ && ($1 in separate) { skipping = 1; type = $1; next }
+    { print }
+  ' "$work/$name/netlist.v"
+done >"$work/netlist.v"
 start=$SECONDS
-if ! SYNTH_WORK=$work SYNTH_TOP=rsl_venc SYNTH_NETLISTS=$netlists \
+if ! SYNTH_WORK=$work SYNTH_TOP=rsl_venc SYNTH_NETLISTS=$work/netlist.v \
   SYNTH_SDC=$repo_dir/syn/constraint.sdc \
   /usr/bin/time -v -o "$work/sta_time.txt" sta -no_splash -exit "$synth_dir/timing.tcl" \
   >"$work/timing.log" 2>&1; then

@@ -31,6 +31,14 @@ proc cell_kind { ref } {
   return logic
 }
 
+# Strip bit indices and the cell name from a pin or port name
+proc base_name { name } {
+  regsub {/[A-Za-z0-9]+$} $name {} name
+  regsub {\$_[A-Za-z0-9_]+_$} $name {} name
+  regsub -all {\[[0-9]+\]} $name {} name
+  return $name
+}
+
 # Count leaf cells by kind below an instance, and the macros by name
 proc count_cells { inst counts_name macros_name } {
   upvar $counts_name counts
@@ -56,6 +64,8 @@ proc count_cells { inst counts_name macros_name } {
 # Count the cells of every unit
 puts "timing: counting cells"
 set top [sta::top_instance]
+set flops_out [open $work/flops.txt w]
+puts $flops_out "instance cells flops"
 set units {}
 set macros [dict create]
 set top_counts [dict create cells 0 flop 0 latch 0 macro 0]
@@ -75,8 +85,23 @@ while { [$children has_next] } {
   set counts [dict create cells 0 flop 0 latch 0 macro 0]
   count_cells $child counts macros
   lappend units [list [get_name $child] [[$child cell] name] $counts]
+
+  # List the flops of each instance one level down, for the power figures
+  set parts [$child child_iterator]
+  while { [$parts has_next] } {
+    set part [$parts next]
+    if { ![$part is_leaf] } {
+      set part_counts [dict create cells 0 flop 0 latch 0 macro 0]
+      set part_macros [dict create]
+      count_cells $part part_counts part_macros
+      puts $flops_out [format "%s %d %d" [get_full_name $part] [dict get $part_counts cells] \
+        [dict get $part_counts flop]]
+    }
+  }
+  $parts finish
 }
 $children finish
+close $flops_out
 lappend units [list "(top)" $::env(SYNTH_TOP) $top_counts]
 
 # Find the worst endpoints, keeping plain records because a new search
@@ -86,6 +111,7 @@ set found [find_timing_paths -path_delay max -group_path_count $endpoint_count \
   -endpoint_path_count 1 -sort_by_slack]
 set unit_worst [dict create]
 set records {}
+set seen [dict create]
 set last_slack "none"
 foreach path_end $found {
   set slack [get_property $path_end slack]
@@ -94,15 +120,15 @@ foreach path_end $found {
   set end [get_property $path_end endpoint]
   set end_name [get_full_name $end]
   set unit [lindex [split $end_name /] 0]
-  if { [$end is_top_level_port] || ![dict exists $unit_worst $unit] } {
-    if { [$end is_top_level_port] } {
-      set unit "(top)"
-    }
-    if { ![dict exists $unit_worst $unit] } {
-      dict set unit_worst $unit $slack
-    }
+  if { [$end is_top_level_port] || [llength [split $end_name /]] < 3 } {
+    set unit "(top)"
   }
-  if { [llength $records] < $path_count } {
+  if { ![dict exists $unit_worst $unit] } {
+    dict set unit_worst $unit $slack
+  }
+  set key "[base_name [get_full_name $start]] [base_name $end_name]"
+  if { [llength $records] < $path_count && ![dict exists $seen $key] } {
+    dict set seen $key 1
     # Find the largest fanout along the path
     set fanout 0
     foreach point [get_property $path_end points] {
@@ -110,8 +136,7 @@ foreach path_end $found {
       if { [get_property $pin direction] != "output" } {
         continue
       }
-      set loads [llength [get_pins -quiet -of_objects [get_nets -of_objects $pin] \
-        -filter "direction == input"]]
+      set loads [llength [sta::net_load_pins [get_nets -of_objects $pin]]]
       if { $loads > $fanout } {
         set fanout $loads
       }
