@@ -156,12 +156,13 @@ NETLIST_CHECKERS := dv/checkers/rsl_axi_rd_chk.sv dv/checkers/rsl_axi_wr_chk.sv 
 NETLIST_TB_TEST ?= +test=clip +clip=testsrc2 +w=128 +h=64 +fmt=422 +rate=middle +sw=8 +seed=60
 NETLIST_SIM_FLAGS := $(filter-out -j $(JOBS),$(SIM_FLAGS)) -j 3 --hierarchical dv/netlist/netlist.vlt
 
-.PHONY: netlist-test netlist-reset netlist-top netlist-files
+.PHONY: netlist-test netlist-reset netlist-top netlist-rcount netlist-files
 
 netlist-test:
 	@status=0; \
 	$(MAKE) --no-print-directory netlist-reset || status=1; \
 	$(MAKE) --no-print-directory netlist-top || status=1; \
+	$(MAKE) --no-print-directory netlist-rcount || status=1; \
 	if [ $$status -eq 0 ]; then echo "netlist-test: PASS"; else echo "netlist-test: FAIL"; fi; \
 	exit $$status
 
@@ -198,6 +199,25 @@ netlist-top: netlist-files $(TB_DPI_OBJ) $(TB_MODEL_LIB) tb-clips
 	$(NETLIST_DIR)/obj/Vtb_rsl_venc $(SIM_RUN_FLAGS) $(NETLIST_TB_TEST) +clipdir=$(TB_CLIPS) \
 		2>&1 | tee $(NETLIST_DIR)/top.log
 	@grep -q '^PASS' $(NETLIST_DIR)/top.log
+
+# The counter bank's own testbench on the netlists of its counters and pre-scaler, with
+# the bank's own logic in RTL
+NETLIST_RCOUNT_PARTS := rsl_qpre rsl_rcount_counter rsl_chain rsl_tokenize rsl_qmul rsl_code
+NETLIST_RCOUNT_FILES := $(foreach part,$(NETLIST_RCOUNT_PARTS),$(SYNTH_WORK)/$(part)/netlist_linked.v)
+
+netlist-rcount: $(MODEL_LIB)
+	@for file in $(NETLIST_RCOUNT_FILES) $(CELL_MODELS); do \
+	  test -f $$file || { echo "netlist: FAIL, $$file is missing (run make synth)"; exit 1; }; \
+	done
+	@mkdir -p $(NETLIST_DIR)/rcount
+	@echo "netlist-rcount: building tb_rsl_rcount on the counter netlists"
+	$(VERILATOR) $(NETLIST_SIM_FLAGS) -Mdir $(NETLIST_DIR)/rcount --top-module tb_rsl_rcount \
+		-GNUM_COUNTERS=8 $(RCOUNT_CFLAGS) rtl/rsl_fifo.v rtl/rsl_clkgate.v rtl/rsl_rs_rom.v \
+		rtl/rsl_rcount.v $(NETLIST_RCOUNT_FILES) $(CELL_MODELS) dv/checkers/rsl_fifo_chk.sv \
+		dv/checkers/rsl_rcount_chk.sv dv/rcount/tb_rsl_rcount.sv $(RCOUNT_C) $(abspath $(MODEL_LIB)) \
+		> $(NETLIST_DIR)/rcount/build.log 2>&1 || { tail -n 40 $(NETLIST_DIR)/rcount/build.log; exit 1; }
+	@echo "netlist-rcount: running"
+	$(NETLIST_DIR)/rcount/Vtb_rsl_rcount $(SIM_RUN_FLAGS) 2>&1 | tee $(NETLIST_DIR)/rcount/run.log
 
 # Unit synthesis and timing, one unit at a time (not in CI)
 # Example: make synth-unit UNIT=rsl_fifo UNIT_PARAMS="WIDTH=256 DEPTH=32"

@@ -131,7 +131,8 @@ for name in "${names[@]}"; do
     skipping { next }
     /^  [a-z_]+ #\($/ && ($1 in separate) { skipping = 1; type = $1; next }
     { print }
-  ' "$work/$name/netlist.v"
+  ' "$work/$name/netlist.v" >"$work/$name/netlist_linked.v"
+  cat "$work/$name/netlist_linked.v"
 done >"$work/netlist.v"
 start=$SECONDS
 if ! SYNTH_WORK=$work SYNTH_TOP=rsl_venc SYNTH_NETLISTS=$work/netlist.v \
