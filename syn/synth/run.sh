@@ -65,8 +65,12 @@ fi
 export REPO_DIR=$repo_dir SYNTH_LIBS=$libs SYNTH_MACRO_LIBS=$macro_libs SYNTH_PERIOD=$period
 export SYNTH_DONT_USE='*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*'
 
-# Start from a clean work area so no stale netlist is timed
-rm -rf "$work"
+# Start from a clean work area so no stale netlist is timed, unless only the
+# timing of the last synthesis is asked for (SYNTH_TIMING_ONLY=1)
+timing_only=${SYNTH_TIMING_ONLY:-0}
+if [ "$timing_only" != 1 ]; then
+  rm -rf "$work"
+fi
 mkdir -p "$work"
 
 # Synthesize one part in the background, the others left as black boxes
@@ -92,36 +96,38 @@ part_done() {
   fi
 }
 
-# Synthesize the rest of the design and the separate modules, largest first
-echo "synth: synthesizing rsl_venc ${params:+($params) }in $work, $jobs parts at a time"
-start=$SECONDS
 names=(rsl_venc "${separate[@]}")
-declare -A running=()
-failed=0
-for name in "${names[@]}"; do
-  while [ ${#running[@]} -ge "$jobs" ]; do
-    status=0
-    wait -n -p finished || status=$?
-    part_done "${running[$finished]}" $status
-    unset "running[$finished]"
+if [ "$timing_only" = 1 ]; then
+  echo "synth: timing the netlists of the last synthesis in $work"
+else
+  # Synthesize the rest of the design and the separate modules, largest first
+  echo "synth: synthesizing rsl_venc ${params:+($params) }in $work, $jobs parts at a time"
+  start=$SECONDS
+  declare -A running=()
+  failed=0
+  for name in "${names[@]}"; do
+    while [ ${#running[@]} -ge "$jobs" ]; do
+      status=0
+      wait -n -p finished || status=$?
+      part_done "${running[$finished]}" $status
+      unset "running[$finished]"
+    done
+    part_params=""
+    if [ "$name" = rsl_venc ]; then
+      part_params=$params
+    fi
+    synth_part "$name" "$part_params" &
+    running[$!]=$name
   done
-  part_params=""
-  if [ "$name" = rsl_venc ]; then
-    part_params=$params
-  fi
-  synth_part "$name" "$part_params" &
-  running[$!]=$name
-done
-for pid in "${!running[@]}"; do
-  status=0
-  wait "$pid" || status=$?
-  part_done "${running[$pid]}" $status
-done
-[ $failed -eq 0 ] || exit 1
-echo "synth: synthesis done in $((SECONDS - start)) s"
+  for pid in "${!running[@]}"; do
+    status=0
+    wait "$pid" || status=$?
+    part_done "${running[$pid]}" $status
+  done
+  [ $failed -eq 0 ] || exit 1
+  echo "synth: synthesis done in $((SECONDS - start)) s"
+fi
 
-# Link the parts into one netlist and time it
-echo "synth: timing at the WC corner against syn/constraint.sdc"
 # Drop the parameters that Yosys leaves on every instance of a separate module,
 # which OpenSTA cannot read. The modules have none of their own.
 for name in "${names[@]}"; do
@@ -134,21 +140,57 @@ for name in "${names[@]}"; do
   ' "$work/$name/netlist.v" >"$work/$name/netlist_linked.v"
   cat "$work/$name/netlist_linked.v"
 done >"$work/netlist.v"
+
+# Time one netlist in OpenSTA
+run_sta() {
+  local name=$1 top=$2 netlists=$3 model_libs=$4 model_counts=$5 model_out=$6
+  mkdir -p "$work/timing_$name"
+  if ! SYNTH_WORK=$work/timing_$name SYNTH_TOP=$top SYNTH_NETLISTS=$netlists \
+    SYNTH_SDC=$repo_dir/syn/constraint.sdc SYNTH_MODEL_LIBS=$model_libs \
+    SYNTH_MODEL_COUNTS=$model_counts SYNTH_MODEL_OUT=$model_out \
+    /usr/bin/time -v -o "$work/timing_$name/time.txt" \
+    sta -no_splash -exit "$synth_dir/timing.tcl" >"$work/timing_$name/timing.log" 2>&1; then
+    tail -n 20 "$work/timing_$name/timing.log"
+    echo "synth: FAIL, timing of $name stopped (see $work/timing_$name/timing.log)"
+    exit 1
+  fi
+
+  # Refuse a netlist that links with a module or cell missing
+  if grep -i -E 'not found|black ?box|error' "$work/timing_$name/timing.log"; then
+    echo "synth: FAIL, $name did not link whole (see $work/timing_$name/timing.log)"
+    exit 1
+  fi
+  echo "synth: $name timed, $(grep -E 'Elapsed|Maximum resident' "$work/timing_$name/time.txt" |
+    sed -E 's/^\s+//' | paste -sd ' ')"
+}
+
+# Time the counter on its own and the rest of the design with the counter as a
+# timing model, because the whole netlist at once needs more memory than OpenSTA
+# is given here. The counter's own paths are timed against the port budgets.
+echo "synth: timing at the WC corner against syn/constraint.sdc"
 start=$SECONDS
-if ! SYNTH_WORK=$work SYNTH_TOP=rsl_venc SYNTH_NETLISTS=$work/netlist.v \
-  SYNTH_SDC=$repo_dir/syn/constraint.sdc \
-  /usr/bin/time -v -o "$work/sta_time.txt" sta -no_splash -exit "$synth_dir/timing.tcl" \
-  >"$work/timing.log" 2>&1; then
-  tail -n 20 "$work/timing.log"
-  echo "synth: FAIL, timing stopped (see $work/timing.log)"
-  exit 1
-fi
-# Refuse a netlist that links with a module or cell missing
-if grep -i -E 'not found|black ?box|error' "$work/timing.log"; then
-  echo "synth: FAIL, the netlist did not link whole (see $work/timing.log)"
-  exit 1
-fi
+counter_parts=(rsl_rcount_counter rsl_chain rsl_tokenize rsl_qmul rsl_code)
+counter_netlists=""
+for name in "${counter_parts[@]}"; do
+  counter_netlists="$counter_netlists $work/$name/netlist_linked.v"
+done
+run_sta rsl_rcount_counter rsl_rcount_counter "$counter_netlists" "" "" \
+  "$work/rsl_rcount_counter.lib"
+counter_counts=$(awk '$1 == "unit" { cells += $4; flops += $5 } END { print cells, flops }' \
+  "$work/timing_rsl_rcount_counter/timing.txt")
+top_netlists=""
+for name in "${names[@]}"; do
+  if [ "$name" != rsl_rcount_counter ]; then
+    top_netlists="$top_netlists $work/$name/netlist_linked.v"
+  fi
+done
+run_sta rsl_venc rsl_venc "$top_netlists" "$work/rsl_rcount_counter.lib" \
+  "rsl_rcount_counter $counter_counts" ""
 echo "synth: timing done in $((SECONDS - start)) s"
 
 # Write the report
-"$synth_dir/report.py" "$work/timing.txt" "rsl_venc ${params:-default build}" "$work/report.md"
+"$synth_dir/report.py" "$work/timing_rsl_venc/timing.txt" \
+  "rsl_venc ${params:-default build}, counters as timing models" "$work/report.md"
+"$synth_dir/report.py" "$work/timing_rsl_rcount_counter/timing.txt" \
+  "rsl_rcount_counter on its own, ports at the constraint budgets" "$work/report_counter.md"
+cat "$work/report_counter.md" >>"$work/report.md"

@@ -2,10 +2,10 @@
 
 set work $::env(SYNTH_WORK)
 set path_count 10
-set endpoint_count 20000
+set endpoint_count 5000
 
-# Load the netlist at the slow corner
-foreach lib [concat $::env(SYNTH_LIBS) $::env(SYNTH_MACRO_LIBS)] {
+# Load the netlist at the slow corner, with timing models of the parts timed before
+foreach lib [concat $::env(SYNTH_LIBS) $::env(SYNTH_MACRO_LIBS) $::env(SYNTH_MODEL_LIBS)] {
   read_liberty $lib
 }
 foreach netlist $::env(SYNTH_NETLISTS) {
@@ -14,14 +14,24 @@ foreach netlist $::env(SYNTH_NETLISTS) {
 link_design $::env(SYNTH_TOP)
 read_sdc $::env(SYNTH_SDC)
 
-# Leave the reset untimed because it is unbuffered before placement
-set_false_path -from [get_ports rst]
+# Leave the block reset untimed because it is unbuffered before placement
+if { $::env(SYNTH_TOP) == "rsl_venc" } {
+  set_false_path -from [get_ports rst]
+}
 
 set out [open $work/timing.txt w]
 
-# Sort a cell into flop, latch, clock gate, macro or logic
+# Cells and flops inside each timing model
+set model_counts [dict create]
+foreach {name cells flops} $::env(SYNTH_MODEL_COUNTS) {
+  dict set model_counts $name [list $cells $flops]
+}
+
+# Sort a cell into flop, latch, timing model, macro or logic
 proc cell_kind { ref } {
-  if { [regexp {^fakeram} $ref] } {
+  if { [dict exists $::model_counts $ref] } {
+    return model
+  } elseif { [regexp {^fakeram} $ref] } {
     return macro
   } elseif { [regexp {^DFF} $ref] } {
     return flop
@@ -39,6 +49,24 @@ proc base_name { name } {
   return $name
 }
 
+# Count one leaf cell, or the cells and flops inside a timing model
+proc add_cell { counts_name macros_name ref } {
+  upvar $counts_name counts
+  upvar $macros_name macros
+  set kind [cell_kind $ref]
+  if { $kind == "model" } {
+    lassign [dict get $::model_counts $ref] cells flops
+    dict incr counts cells $cells
+    dict incr counts flop $flops
+    return
+  }
+  dict incr counts cells
+  dict incr counts $kind
+  if { $kind == "macro" } {
+    dict incr macros $ref
+  }
+}
+
 # Count leaf cells by kind below an instance, and the macros by name
 proc count_cells { inst counts_name macros_name } {
   upvar $counts_name counts
@@ -47,13 +75,7 @@ proc count_cells { inst counts_name macros_name } {
   while { [$children has_next] } {
     set child [$children next]
     if { [$child is_leaf] } {
-      set ref [[$child cell] name]
-      set kind [cell_kind $ref]
-      dict incr counts cells
-      dict incr counts $kind
-      if { $kind == "macro" } {
-        dict incr macros $ref
-      }
+      add_cell counts macros [[$child cell] name]
     } else {
       count_cells $child counts macros
     }
@@ -73,13 +95,7 @@ set children [$top child_iterator]
 while { [$children has_next] } {
   set child [$children next]
   if { [$child is_leaf] } {
-    set ref [[$child cell] name]
-    set kind [cell_kind $ref]
-    dict incr top_counts cells
-    dict incr top_counts $kind
-    if { $kind == "macro" } {
-      dict incr macros $ref
-    }
+    add_cell top_counts macros [[$child cell] name]
     continue
   }
   set counts [dict create cells 0 flop 0 latch 0 macro 0]
@@ -171,4 +187,9 @@ close $out
 
 # Keep the worst path in full for the owner of its unit
 report_checks -path_delay max -format full_clock_expanded -fields {fanout cap slew} -digits 1
+
+# Write a timing model for the level above
+if { $::env(SYNTH_MODEL_OUT) != "" } {
+  write_timing_model -cell_name $::env(SYNTH_TOP) $::env(SYNTH_MODEL_OUT)
+}
 puts "timing: done"
