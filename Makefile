@@ -145,10 +145,13 @@ synth:
 # VALID, READY and interrupt output is known after reset. netlist-top runs one short
 # bit-exact top-level test on the netlist in Verilator, with only the AXI checkers,
 # because the other checkers bind into RTL modules that the netlist no longer has.
+# netlist-rcount runs the counter bank's own testbench on the counter netlists.
+# The whole netlist fits in neither simulator here, so netlist-reset and netlist-top
+# run the top level with its sixteen counters in RTL, renamed so that they do not meet
+# the netlist modules of the same name, and the counter netlist is tested on its own.
 
 NETLIST_DIR := $(BUILD)/netlist
 SYNTH_WORK := $(BUILD)/syn
-NETLIST_FILE := $(SYNTH_WORK)/netlist.v
 CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS = $(sort $(wildcard $(CELL_DIR)/*_RVT_*.v)) $(CELL_DIR)/empty.v
 NETLIST_CHECKERS := dv/checkers/rsl_axi_rd_chk.sv dv/checkers/rsl_axi_wr_chk.sv \
@@ -166,32 +169,56 @@ netlist-test:
 	if [ $$status -eq 0 ]; then echo "netlist-test: PASS"; else echo "netlist-test: FAIL"; fi; \
 	exit $$status
 
-# Copy the netlists, with the top renamed so that a test wrapper can take its place
+NETLIST_COUNTER_RTL := rsl_rcount_counter rsl_tokenize rsl_chain rsl_code rsl_qmul
+NETLIST_COUNTER_FILES := $(foreach part,$(NETLIST_COUNTER_RTL),$(SYNTH_WORK)/$(part)/netlist_linked.v)
+NETLIST_TOP_FILES := $(foreach part,rsl_venc rsl_chain rsl_qpre rsl_ent rsl_dct_lane rsl_tokenize \
+	rsl_qmul rsl_code,$(SYNTH_WORK)/$(part)/netlist_linked.v)
+ICARUS_FLAGS := -g2005 -Irtl
+
+# Copy the counter RTL with its modules renamed, and point the top-level netlist at it
 netlist-files:
 	@test -n "$(FLOW_HOME)" || { echo "netlist: FAIL, FLOW_HOME is not set"; exit 1; }
-	@for file in $(NETLIST_FILE) $(CELL_MODELS); do \
+	@for file in $(NETLIST_TOP_FILES) $(NETLIST_COUNTER_FILES) $(CELL_MODELS); do \
 	  test -f $$file || { echo "netlist: FAIL, $$file is missing (run make synth)"; exit 1; }; \
 	done
-	@mkdir -p $(NETLIST_DIR)
-	cp $(NETLIST_FILE) $(NETLIST_DIR)/netlist.v
-	sed 's/^module rsl_venc(/module rsl_venc_netlist(/' $(NETLIST_DIR)/netlist.v \
-		> $(NETLIST_DIR)/netlist_renamed.v
-	@grep -q '^module rsl_venc_netlist(' $(NETLIST_DIR)/netlist_renamed.v || \
+	@mkdir -p $(NETLIST_DIR)/counter_rtl
+	@for module in $(NETLIST_COUNTER_RTL); do \
+	  sed -E 's/\<(rsl_(rcount_counter|tokenize|chain|code|qmul))\>/\1_rtl/g' rtl/$$module.v \
+	    > $(NETLIST_DIR)/counter_rtl/$$module.v; \
+	done
+	sed 's/^  rsl_rcount_counter /  rsl_rcount_counter_rtl /' $(SYNTH_WORK)/rsl_venc/netlist_linked.v \
+		> $(NETLIST_DIR)/top_counter_rtl.v
+	sed 's/^module rsl_venc(/module rsl_venc_netlist(/' $(NETLIST_DIR)/top_counter_rtl.v \
+		> $(NETLIST_DIR)/top_counter_rtl_renamed.v
+	@grep -q '^module rsl_venc_netlist(' $(NETLIST_DIR)/top_counter_rtl_renamed.v || \
 		{ echo "netlist: FAIL, no rsl_venc module in the netlist"; exit 1; }
 
 netlist-reset: netlist-files
-	@echo "netlist-reset: compiling the netlist in Icarus"
-	iverilog -g2005 -o $(NETLIST_DIR)/reset.vvp -s tb_netlist_reset \
-		dv/netlist/tb_netlist_reset.v $(NETLIST_DIR)/netlist.v $(MACRO_FILES) $(CELL_MODELS) \
-		> $(NETLIST_DIR)/reset_build.log 2>&1 || { tail -n 20 $(NETLIST_DIR)/reset_build.log; exit 1; }
-	@echo "netlist-reset: running"
+	@echo "netlist-reset: compiling the top-level netlist, counters in RTL, in Icarus"
+	iverilog $(ICARUS_FLAGS) -o $(NETLIST_DIR)/reset.vvp -s tb_netlist_reset \
+		dv/netlist/tb_netlist_reset.v $(NETLIST_DIR)/top_counter_rtl.v \
+		$(filter-out $(SYNTH_WORK)/rsl_venc/%,$(NETLIST_TOP_FILES)) \
+		$(addprefix $(NETLIST_DIR)/counter_rtl/,$(addsuffix .v,$(NETLIST_COUNTER_RTL))) \
+		$(MACRO_FILES) $(CELL_MODELS) > $(NETLIST_DIR)/reset_build.log 2>&1 || \
+		{ tail -n 20 $(NETLIST_DIR)/reset_build.log; exit 1; }
+	@echo "netlist-reset: running the top level"
 	vvp -n $(NETLIST_DIR)/reset.vvp 2>&1 | tee $(NETLIST_DIR)/reset.log
-	@grep -q '^PASS' $(NETLIST_DIR)/reset.log
+	@echo "netlist-reset: compiling the counter netlist in Icarus"
+	iverilog $(ICARUS_FLAGS) -o $(NETLIST_DIR)/counter_reset.vvp -s tb_counter_reset \
+		dv/netlist/tb_counter_reset.v $(NETLIST_COUNTER_FILES) $(CELL_MODELS) \
+		> $(NETLIST_DIR)/counter_reset_build.log 2>&1 || \
+		{ tail -n 20 $(NETLIST_DIR)/counter_reset_build.log; exit 1; }
+	@echo "netlist-reset: running the counter"
+	vvp -n $(NETLIST_DIR)/counter_reset.vvp 2>&1 | tee $(NETLIST_DIR)/counter_reset.log
+	@grep -q '^PASS' $(NETLIST_DIR)/reset.log && grep -q '^PASS' $(NETLIST_DIR)/counter_reset.log
 
 netlist-top: netlist-files $(TB_DPI_OBJ) $(TB_MODEL_LIB) tb-clips
 	@echo "netlist-top: building the top-level testbench on the netlist"
 	$(VERILATOR) $(NETLIST_SIM_FLAGS) -Idv/tb --top-module tb_rsl_venc \
-		dv/netlist/rsl_venc.sv $(NETLIST_DIR)/netlist_renamed.v $(MACRO_FILES) $(CELL_MODELS) \
+		dv/netlist/rsl_venc.sv $(NETLIST_DIR)/top_counter_rtl_renamed.v \
+		$(filter-out $(SYNTH_WORK)/rsl_venc/%,$(NETLIST_TOP_FILES)) \
+		$(addprefix $(NETLIST_DIR)/counter_rtl/,$(addsuffix .v,$(NETLIST_COUNTER_RTL))) \
+		$(MACRO_FILES) $(CELL_MODELS) \
 		$(NETLIST_CHECKERS) $(TB_SV) $(abspath $(TB_DPI_OBJ)) $(abspath $(TB_MODEL_LIB)) \
 		-LDFLAGS -lm -Mdir $(NETLIST_DIR)/obj -o Vtb_rsl_venc > $(NETLIST_DIR)/top_build.log 2>&1 || \
 		{ tail -n 40 $(NETLIST_DIR)/top_build.log; exit 1; }

@@ -79,7 +79,7 @@ def main():
     ]
     for name, module, cells, flops, latches, macros, slack in units:
         slack_text = slack if slack == "none" else f"{float(slack):.0f}"
-        text.append(f"| {name} | {module} | {cells} | {flops} | {latches} | {macros} | {slack_text} |")
+        text.append(f"| {name} | {module.split('$')[0]} | {cells} | {flops} | {latches} | {macros} | {slack_text} |")
     text += ["", "| macro | count |", "|---|---|"]
     for name, count in records["macro"]:
         text.append(f"| {name} | {count} |")

@@ -10,6 +10,7 @@ repo_dir=$(cd "$synth_dir/../.." && pwd)
 work=${SYNTH_WORK:-$repo_dir/build/syn}
 params="$*"
 export TMPDIR=/tmp
+cd "$repo_dir"
 
 if [ -z "${FLOW_HOME:-}" ]; then
   echo "synth: FLOW_HOME is not set" >&2

@@ -19,7 +19,7 @@ foreach lib [concat $libs $macro_libs] {
 # Read the cells and macros as black boxes
 read_liberty -overwrite -setattr liberty_cell -lib {*}$libs {*}$macro_libs
 
-# Read the RTL with every macro left to its Liberty view
+# Read the RTL, leaving the macros and the separately synthesized modules as black boxes
 set macro_args {}
 foreach lib $macro_libs {
   lappend macro_args --blackboxed-module [file rootname [file tail $lib]]

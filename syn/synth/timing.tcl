@@ -106,13 +106,17 @@ while { [$children has_next] } {
   set parts [$child child_iterator]
   while { [$parts has_next] } {
     set part [$parts next]
+    set part_counts [dict create cells 0 flop 0 latch 0 macro 0]
+    set part_macros [dict create]
     if { ![$part is_leaf] } {
-      set part_counts [dict create cells 0 flop 0 latch 0 macro 0]
-      set part_macros [dict create]
       count_cells $part part_counts part_macros
-      puts $flops_out [format "%s %d %d" [get_full_name $part] [dict get $part_counts cells] \
-        [dict get $part_counts flop]]
+    } elseif { [cell_kind [[$part cell] name]] == "model" } {
+      add_cell part_counts part_macros [[$part cell] name]
+    } else {
+      continue
     }
+    puts $flops_out [format "%s %d %d" [get_full_name $part] [dict get $part_counts cells] \
+      [dict get $part_counts flop]]
   }
   $parts finish
 }
