@@ -159,7 +159,8 @@ NETLIST_CHECKERS := dv/checkers/rsl_axi_rd_chk.sv dv/checkers/rsl_axi_wr_chk.sv 
 NETLIST_TB_TEST ?= +test=clip +clip=testsrc2 +w=128 +h=64 +fmt=422 +rate=middle +sw=8 +seed=60
 NETLIST_SIM_FLAGS := $(filter-out -j $(JOBS),$(SIM_FLAGS)) -j 3 --hierarchical dv/netlist/netlist.vlt
 
-.PHONY: netlist-test netlist-reset netlist-top netlist-rcount netlist-files
+.PHONY: netlist-test netlist-reset netlist-reset-top netlist-reset-counter netlist-top \
+	netlist-rcount netlist-files
 
 netlist-test:
 	@status=0; \
@@ -193,24 +194,37 @@ netlist-files:
 	@grep -q '^module rsl_venc_netlist(' $(NETLIST_DIR)/top_counter_rtl_renamed.v || \
 		{ echo "netlist: FAIL, no rsl_venc module in the netlist"; exit 1; }
 
-netlist-reset: netlist-files
-	@echo "netlist-reset: compiling the top-level netlist, counters in RTL, in Icarus"
+netlist-reset:
+	@status=0; \
+	$(MAKE) --no-print-directory netlist-reset-top || status=1; \
+	$(MAKE) --no-print-directory netlist-reset-counter || status=1; \
+	exit $$status
+
+netlist-reset-top: netlist-files
+	@echo "netlist-reset-top: compiling the top-level netlist, counters in RTL, in Icarus"
 	iverilog $(ICARUS_FLAGS) -o $(NETLIST_DIR)/reset.vvp -s tb_netlist_reset \
 		dv/netlist/tb_netlist_reset.v $(NETLIST_DIR)/top_counter_rtl.v \
 		$(filter-out $(SYNTH_WORK)/rsl_venc/%,$(NETLIST_TOP_FILES)) \
 		$(addprefix $(NETLIST_DIR)/counter_rtl/,$(addsuffix .v,$(NETLIST_COUNTER_RTL))) \
 		$(MACRO_FILES) $(CELL_MODELS) > $(NETLIST_DIR)/reset_build.log 2>&1 || \
 		{ tail -n 20 $(NETLIST_DIR)/reset_build.log; exit 1; }
-	@echo "netlist-reset: running the top level"
+	@echo "netlist-reset-top: running"
 	vvp -n $(NETLIST_DIR)/reset.vvp 2>&1 | tee $(NETLIST_DIR)/reset.log
-	@echo "netlist-reset: compiling the counter netlist in Icarus"
+	@grep -q '^PASS' $(NETLIST_DIR)/reset.log
+
+netlist-reset-counter:
+	@for file in $(NETLIST_COUNTER_FILES) $(CELL_MODELS); do \
+	  test -f $$file || { echo "netlist: FAIL, $$file is missing (run make synth)"; exit 1; }; \
+	done
+	@mkdir -p $(NETLIST_DIR)
+	@echo "netlist-reset-counter: compiling the counter netlist in Icarus"
 	iverilog $(ICARUS_FLAGS) -o $(NETLIST_DIR)/counter_reset.vvp -s tb_counter_reset \
 		dv/netlist/tb_counter_reset.v $(NETLIST_COUNTER_FILES) $(CELL_MODELS) \
 		> $(NETLIST_DIR)/counter_reset_build.log 2>&1 || \
 		{ tail -n 20 $(NETLIST_DIR)/counter_reset_build.log; exit 1; }
-	@echo "netlist-reset: running the counter"
+	@echo "netlist-reset-counter: running"
 	vvp -n $(NETLIST_DIR)/counter_reset.vvp 2>&1 | tee $(NETLIST_DIR)/counter_reset.log
-	@grep -q '^PASS' $(NETLIST_DIR)/reset.log && grep -q '^PASS' $(NETLIST_DIR)/counter_reset.log
+	@grep -q '^PASS' $(NETLIST_DIR)/counter_reset.log
 
 netlist-top: netlist-files $(TB_DPI_OBJ) $(TB_MODEL_LIB) tb-clips
 	@echo "netlist-top: building the top-level testbench on the netlist"
