@@ -145,10 +145,11 @@ synth:
 # VALID, READY and interrupt output is known after reset. netlist-top runs one short
 # bit-exact top-level test on the netlist in Verilator, with only the AXI checkers,
 # because the other checkers bind into RTL modules that the netlist no longer has.
-# netlist-rcount runs the counter bank's own testbench on the counter netlists.
-# The whole netlist fits in neither simulator here, so netlist-reset and netlist-top
-# run the top level with its sixteen counters in RTL, renamed so that they do not meet
-# the netlist modules of the same name, and the counter netlist is tested on its own.
+# netlist-rcount and netlist-code run the counter bank's and the code length function's
+# own testbenches on their netlists. The whole netlist fits in neither simulator here,
+# so netlist-reset and netlist-top run the top level with its sixteen counters in RTL,
+# renamed so that they do not meet the netlist modules of the same name, and the
+# counter netlist is tested on its own.
 
 NETLIST_DIR := $(BUILD)/netlist
 SYNTH_WORK := $(BUILD)/syn
@@ -160,13 +161,14 @@ NETLIST_TB_TEST ?= +test=clip +clip=testsrc2 +w=128 +h=64 +fmt=422 +rate=middle 
 NETLIST_SIM_FLAGS := $(filter-out -j $(JOBS),$(SIM_FLAGS)) -j 3 --hierarchical dv/netlist/netlist.vlt
 
 .PHONY: netlist-test netlist-reset netlist-reset-top netlist-reset-counter netlist-top \
-	netlist-rcount netlist-files
+	netlist-rcount netlist-code netlist-files
 
 netlist-test:
 	@status=0; \
 	$(MAKE) --no-print-directory netlist-reset || status=1; \
 	$(MAKE) --no-print-directory netlist-top || status=1; \
 	$(MAKE) --no-print-directory netlist-rcount || status=1; \
+	$(MAKE) --no-print-directory netlist-code || status=1; \
 	if [ $$status -eq 0 ]; then echo "netlist-test: PASS"; else echo "netlist-test: FAIL"; fi; \
 	exit $$status
 
@@ -259,6 +261,21 @@ netlist-rcount: $(MODEL_LIB)
 		> $(NETLIST_DIR)/rcount/build.log 2>&1 || { tail -n 40 $(NETLIST_DIR)/rcount/build.log; exit 1; }
 	@echo "netlist-rcount: running"
 	$(NETLIST_DIR)/rcount/Vtb_rsl_rcount $(SIM_RUN_FLAGS) 2>&1 | tee $(NETLIST_DIR)/rcount/run.log
+
+# The code length function's own testbench on its netlist, the one part small enough to
+# build quickly here
+netlist-code: $(MODEL_LIB)
+	@for file in $(SYNTH_WORK)/rsl_code/netlist_linked.v $(CELL_MODELS); do \
+	  test -f $$file || { echo "netlist: FAIL, $$file is missing (run make synth)"; exit 1; }; \
+	done
+	@mkdir -p $(NETLIST_DIR)/code
+	@echo "netlist-code: building tb_rsl_code on the rsl_code netlist"
+	$(VERILATOR) $(SIM_FLAGS) -Wno-SPECIFYIGN -Mdir $(NETLIST_DIR)/code --top-module tb_rsl_code \
+		$(RCOUNT_CFLAGS) $(SYNTH_WORK)/rsl_code/netlist_linked.v $(CELL_MODELS) \
+		dv/rcount/tb_rsl_code.sv $(RCOUNT_C) $(abspath $(MODEL_LIB)) \
+		> $(NETLIST_DIR)/code/build.log 2>&1 || { tail -n 40 $(NETLIST_DIR)/code/build.log; exit 1; }
+	@echo "netlist-code: running"
+	$(NETLIST_DIR)/code/Vtb_rsl_code $(SIM_RUN_FLAGS) 2>&1 | tee $(NETLIST_DIR)/code/run.log
 
 # Unit synthesis and timing, one unit at a time (not in CI)
 # Example: make synth-unit UNIT=rsl_fifo UNIT_PARAMS="WIDTH=256 DEPTH=32"
