@@ -48,7 +48,7 @@ help:
 	@echo "make lint     Verilator -Wall and slang on every shipped build"
 	@echo "make elab     Yosys elaboration checks (latches, loops, drivers)"
 	@echo "make test     every unit and top-level test"
-	@echo "make synth    ASAP7 synthesis of the default build (not in CI)"
+	@echo "make synth    ASAP7 synthesis and slow-corner timing of the default build (not in CI)"
 	@echo "make synth-unit UNIT=name   ASAP7 synthesis and timing of one unit (not in CI)"
 	@echo "make netlist-test   reset and top-level tests of the synthesized netlist (not in CI)"
 
