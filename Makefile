@@ -69,7 +69,8 @@ help:
 	@echo "make formal   SymbiYosys proofs under formal/"
 	@echo "make mutants  deliberate faults from dv/mutants/mutants.csv against their tests"
 	@echo "make coverage line, branch and cover-point coverage of the last make test"
-	@echo "make synth    ASAP7 synthesis of the default build (not in CI)"
+	@echo "make synth    ASAP7 synthesis and slow-corner timing of the default build (not in CI)"
+	@echo "make netlist-test   reset and top-level tests of the synthesized netlist (not in CI)"
 	@echo "make synth-unit UNIT=name   ASAP7 synthesis and timing of one unit (not in CI)"
 	@echo "make region-flops   flops per clock region, written to dv/tb/region_flops.txt"
 
@@ -188,15 +189,152 @@ test: $(MODEL_LIB)
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0 && test $$passed -gt 0
 
-# Synthesis
+# Synthesis of the whole design and timing at the slow corner (not in CI)
+# Example: make synth SYNTH_PARAMS="NUM_COUNTERS=4"
 
-SYNTH_DIR := $(BUILD)/syn
+SYNTH_PARAMS ?=
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(SYNTH_DIR)
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-		WORK_HOME=$(CURDIR)/$(SYNTH_DIR) NUM_CORES=$$(nproc) synth
+	SYNTH_WORK=$(CURDIR)/$(BUILD)/syn syn/synth/run.sh $(SYNTH_PARAMS)
+
+# Netlist tests of the synthesized default build (not in CI, after make synth)
+#
+# netlist-reset starts the netlist from unknown state in Icarus and checks that every
+# VALID, READY and interrupt output is known after reset. netlist-top runs one short
+# bit-exact top-level test on the netlist in Verilator, with only the AXI checkers,
+# because the other checkers bind into RTL modules that the netlist no longer has.
+# netlist-rcount and netlist-code run the counter bank's and the code length function's
+# own testbenches on their netlists. The whole netlist fits in neither simulator here,
+# so netlist-reset and netlist-top run the top level with its sixteen counters in RTL,
+# renamed so that they do not meet the netlist modules of the same name, and the
+# counter netlist is tested on its own.
+
+NETLIST_DIR := $(BUILD)/netlist
+SYNTH_WORK := $(BUILD)/syn
+CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS = $(sort $(wildcard $(CELL_DIR)/*_RVT_*.v)) $(CELL_DIR)/empty.v
+NETLIST_CHECKERS := dv/checkers/rsl_axi_rd_chk.sv dv/checkers/rsl_axi_wr_chk.sv \
+	dv/checkers/rsl_axil_chk.sv
+NETLIST_TB_TEST ?= +test=clip +clip=testsrc2 +w=128 +h=64 +fmt=422 +rate=middle +sw=8 +seed=60
+NETLIST_SIM_FLAGS := $(filter-out -j $(JOBS),$(SIM_FLAGS)) -j 3 --hierarchical dv/netlist/netlist.vlt
+
+.PHONY: netlist-test netlist-reset netlist-reset-top netlist-reset-counter netlist-top \
+	netlist-rcount netlist-code netlist-files
+
+netlist-test:
+	@status=0; \
+	$(MAKE) --no-print-directory netlist-reset || status=1; \
+	$(MAKE) --no-print-directory netlist-top || status=1; \
+	$(MAKE) --no-print-directory netlist-rcount || status=1; \
+	$(MAKE) --no-print-directory netlist-code || status=1; \
+	if [ $$status -eq 0 ]; then echo "netlist-test: PASS"; else echo "netlist-test: FAIL"; fi; \
+	exit $$status
+
+NETLIST_COUNTER_RTL := rsl_rcount_counter rsl_tokenize rsl_chain rsl_code rsl_qmul
+NETLIST_COUNTER_FILES := $(foreach part,$(NETLIST_COUNTER_RTL),$(SYNTH_WORK)/$(part)/netlist_linked.v)
+NETLIST_TOP_FILES := $(foreach part,rsl_venc rsl_chain rsl_qpre rsl_ent rsl_dct_lane rsl_tokenize \
+	rsl_qmul rsl_code,$(SYNTH_WORK)/$(part)/netlist_linked.v)
+ICARUS_FLAGS := -g2005 -Irtl
+
+# Copy the counter RTL with its modules renamed, and point the top-level netlist at it
+netlist-files:
+	@test -n "$(FLOW_HOME)" || { echo "netlist: FAIL, FLOW_HOME is not set"; exit 1; }
+	@for file in $(NETLIST_TOP_FILES) $(NETLIST_COUNTER_FILES) $(CELL_MODELS); do \
+	  test -f $$file || { echo "netlist: FAIL, $$file is missing (run make synth)"; exit 1; }; \
+	done
+	@mkdir -p $(NETLIST_DIR)/counter_rtl
+	@for module in $(NETLIST_COUNTER_RTL); do \
+	  sed -E 's/\<(rsl_(rcount_counter|tokenize|chain|code|qmul))\>/\1_rtl/g' rtl/$$module.v \
+	    > $(NETLIST_DIR)/counter_rtl/$$module.v; \
+	done
+	sed 's/^  rsl_rcount_counter /  rsl_rcount_counter_rtl /' $(SYNTH_WORK)/rsl_venc/netlist_linked.v \
+		> $(NETLIST_DIR)/top_counter_rtl.v
+	sed 's/^module rsl_venc(/module rsl_venc_netlist(/' $(NETLIST_DIR)/top_counter_rtl.v \
+		> $(NETLIST_DIR)/top_counter_rtl_renamed.v
+	@grep -q '^module rsl_venc_netlist(' $(NETLIST_DIR)/top_counter_rtl_renamed.v || \
+		{ echo "netlist: FAIL, no rsl_venc module in the netlist"; exit 1; }
+
+netlist-reset:
+	@status=0; \
+	$(MAKE) --no-print-directory netlist-reset-top || status=1; \
+	$(MAKE) --no-print-directory netlist-reset-counter || status=1; \
+	exit $$status
+
+netlist-reset-top: netlist-files
+	@echo "netlist-reset-top: compiling the top-level netlist, counters in RTL, in Icarus"
+	iverilog $(ICARUS_FLAGS) -o $(NETLIST_DIR)/reset.vvp -s tb_netlist_reset \
+		dv/netlist/tb_netlist_reset.v $(NETLIST_DIR)/top_counter_rtl.v \
+		$(filter-out $(SYNTH_WORK)/rsl_venc/%,$(NETLIST_TOP_FILES)) \
+		$(addprefix $(NETLIST_DIR)/counter_rtl/,$(addsuffix .v,$(NETLIST_COUNTER_RTL))) \
+		$(MACRO_FILES) $(CELL_MODELS) > $(NETLIST_DIR)/reset_build.log 2>&1 || \
+		{ tail -n 20 $(NETLIST_DIR)/reset_build.log; exit 1; }
+	@echo "netlist-reset-top: running"
+	vvp -n $(NETLIST_DIR)/reset.vvp 2>&1 | tee $(NETLIST_DIR)/reset.log
+	@grep -q '^PASS' $(NETLIST_DIR)/reset.log
+
+netlist-reset-counter:
+	@for file in $(NETLIST_COUNTER_FILES) $(CELL_MODELS); do \
+	  test -f $$file || { echo "netlist: FAIL, $$file is missing (run make synth)"; exit 1; }; \
+	done
+	@mkdir -p $(NETLIST_DIR)
+	@echo "netlist-reset-counter: compiling the counter netlist in Icarus"
+	iverilog $(ICARUS_FLAGS) -o $(NETLIST_DIR)/counter_reset.vvp -s tb_counter_reset \
+		dv/netlist/tb_counter_reset.v $(NETLIST_COUNTER_FILES) $(CELL_MODELS) \
+		> $(NETLIST_DIR)/counter_reset_build.log 2>&1 || \
+		{ tail -n 20 $(NETLIST_DIR)/counter_reset_build.log; exit 1; }
+	@echo "netlist-reset-counter: running"
+	vvp -n $(NETLIST_DIR)/counter_reset.vvp 2>&1 | tee $(NETLIST_DIR)/counter_reset.log
+	@grep -q '^PASS' $(NETLIST_DIR)/counter_reset.log
+
+netlist-top: netlist-files $(TB_DPI_OBJ) $(TB_MODEL_LIB) tb-clips
+	@echo "netlist-top: building the top-level testbench on the netlist"
+	$(VERILATOR) $(NETLIST_SIM_FLAGS) -Idv/tb --top-module tb_rsl_venc \
+		dv/netlist/rsl_venc.sv $(NETLIST_DIR)/top_counter_rtl_renamed.v \
+		$(filter-out $(SYNTH_WORK)/rsl_venc/%,$(NETLIST_TOP_FILES)) \
+		$(addprefix $(NETLIST_DIR)/counter_rtl/,$(addsuffix .v,$(NETLIST_COUNTER_RTL))) \
+		$(MACRO_FILES) $(CELL_MODELS) \
+		$(NETLIST_CHECKERS) $(TB_SV) $(abspath $(TB_DPI_OBJ)) $(abspath $(TB_MODEL_LIB)) \
+		-LDFLAGS -lm -Mdir $(NETLIST_DIR)/obj -o Vtb_rsl_venc > $(NETLIST_DIR)/top_build.log 2>&1 || \
+		{ tail -n 40 $(NETLIST_DIR)/top_build.log; exit 1; }
+	@echo "netlist-top: running $(NETLIST_TB_TEST)"
+	$(NETLIST_DIR)/obj/Vtb_rsl_venc $(SIM_RUN_FLAGS) $(NETLIST_TB_TEST) +clipdir=$(TB_CLIPS) \
+		2>&1 | tee $(NETLIST_DIR)/top.log
+	@grep -q '^PASS' $(NETLIST_DIR)/top.log
+
+# The counter bank's own testbench on the netlists of its counters and pre-scaler, with
+# the bank's own logic in RTL
+NETLIST_RCOUNT_PARTS := rsl_qpre rsl_rcount_counter rsl_chain rsl_tokenize rsl_qmul rsl_code
+NETLIST_RCOUNT_FILES := $(foreach part,$(NETLIST_RCOUNT_PARTS),$(SYNTH_WORK)/$(part)/netlist_linked.v)
+
+netlist-rcount: $(MODEL_LIB)
+	@for file in $(NETLIST_RCOUNT_FILES) $(CELL_MODELS); do \
+	  test -f $$file || { echo "netlist: FAIL, $$file is missing (run make synth)"; exit 1; }; \
+	done
+	@mkdir -p $(NETLIST_DIR)/rcount
+	@echo "netlist-rcount: building tb_rsl_rcount on the counter netlists"
+	$(VERILATOR) $(NETLIST_SIM_FLAGS) -Mdir $(NETLIST_DIR)/rcount --top-module tb_rsl_rcount \
+		-GNUM_COUNTERS=8 $(RCOUNT_CFLAGS) rtl/rsl_fifo.v rtl/rsl_clkgate.v rtl/rsl_rs_rom.v \
+		rtl/rsl_rcount.v $(NETLIST_RCOUNT_FILES) $(CELL_MODELS) dv/checkers/rsl_fifo_chk.sv \
+		dv/checkers/rsl_rcount_chk.sv dv/rcount/tb_rsl_rcount.sv $(RCOUNT_C) $(abspath $(MODEL_LIB)) \
+		> $(NETLIST_DIR)/rcount/build.log 2>&1 || { tail -n 40 $(NETLIST_DIR)/rcount/build.log; exit 1; }
+	@echo "netlist-rcount: running"
+	$(NETLIST_DIR)/rcount/Vtb_rsl_rcount $(SIM_RUN_FLAGS) 2>&1 | tee $(NETLIST_DIR)/rcount/run.log
+
+# The code length function's own testbench on its netlist, the one part small enough to
+# build quickly here
+netlist-code: $(MODEL_LIB)
+	@for file in $(SYNTH_WORK)/rsl_code/netlist_linked.v $(CELL_MODELS); do \
+	  test -f $$file || { echo "netlist: FAIL, $$file is missing (run make synth)"; exit 1; }; \
+	done
+	@mkdir -p $(NETLIST_DIR)/code
+	@echo "netlist-code: building tb_rsl_code on the rsl_code netlist"
+	$(VERILATOR) $(SIM_FLAGS) -Wno-SPECIFYIGN -Mdir $(NETLIST_DIR)/code --top-module tb_rsl_code \
+		$(RCOUNT_CFLAGS) $(SYNTH_WORK)/rsl_code/netlist_linked.v $(CELL_MODELS) \
+		dv/rcount/tb_rsl_code.sv $(RCOUNT_C) $(abspath $(MODEL_LIB)) \
+		> $(NETLIST_DIR)/code/build.log 2>&1 || { tail -n 40 $(NETLIST_DIR)/code/build.log; exit 1; }
+	@echo "netlist-code: running"
+	$(NETLIST_DIR)/code/Vtb_rsl_code $(SIM_RUN_FLAGS) 2>&1 | tee $(NETLIST_DIR)/code/run.log
 
 # Flops per clock region of the default build, the weights of the clock-enable duty (not in CI)
 
