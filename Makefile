@@ -50,6 +50,7 @@ help:
 	@echo "make test     every unit and top-level test"
 	@echo "make synth    ASAP7 synthesis of the default build (not in CI)"
 	@echo "make synth-unit UNIT=name   ASAP7 synthesis and timing of one unit (not in CI)"
+	@echo "make pnr      ASAP7 layout of every block, with power from simulation (not in CI)"
 
 # Lint
 
@@ -183,3 +184,8 @@ FORMAL_TIMEOUT ?= 600
 
 formal:
 	FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) formal/run.sh $(BUILD) $(FORMAL_PROOFS)
+
+# Layout, unit by unit, with power from a traced top-level simulation (not in CI)
+# Example: make pnr PNR_BLOCKS="rsl_csr rsl_pack"
+
+include syn/pnr/pnr.mk

@@ -1,18 +1,23 @@
-# Rossland-VENC synthesis setup for the OpenROAD flow
+# Rossland-VENC setup for the OpenROAD flow
 
 SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
 
-export DESIGN_NAME = rsl_venc
-export DESIGN_NICKNAME = rsl_venc
+# Block to build, the whole design unless a unit or sub-module is named
+UNIT ?= rsl_venc
+UNIT_PARAMS ?=
+UNIT_RTL_DIR ?= $(REPO_DIR)/rtl
+
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
 export PLATFORM = asap7
 
-export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/rtl/rsl_venc.f))
-export VERILOG_INCLUDE_DIRS = $(REPO_DIR)/rtl
-export SDC_FILE = $(SYN_DIR)/constraint.sdc
+# Block parameters, given as NAME=VALUE words
+export VERILOG_TOP_PARAMS = $(subst =, ,$(UNIT_PARAMS))
 
-# Top-level parameters, as key and value pairs, for reduced builds
-export VERILOG_TOP_PARAMS ?=
+export VERILOG_FILES = $(addprefix $(UNIT_RTL_DIR)/,$(notdir $(shell cat $(REPO_DIR)/rtl/rsl_venc.f)))
+export VERILOG_INCLUDE_DIRS = $(UNIT_RTL_DIR)
+export SDC_FILE ?= $(SYN_DIR)/constraint.sdc
 
 # Front end and mapping
 export SYNTH_HDL_FRONTEND = slang
@@ -22,7 +27,7 @@ export SYNTH_HIERARCHICAL = 1
 export SYNTH_ARGS = -noabc -noshare
 export ADDER_MAP_FILE :=
 
-# Corners
+# Corners, with the RAM macros timed at both
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -39,3 +44,8 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Repair every setup and hold violation, with a small margin for the router's detours
+export TNS_END_PERCENT ?= 100
+export SETUP_SLACK_MARGIN ?= 20
+export HOLD_SLACK_MARGIN ?= 20

@@ -1,0 +1,145 @@
+#!/usr/bin/env python3
+"""Rossland-VENC layout summary."""
+
+import glob
+import json
+import os
+import re
+import sys
+
+CORNERS = ("WC", "BC")
+LINE_FORMATS = {
+    "block": r"(\S+)",
+    "cells": r"(\d+)",
+    "area_um2": r"([\d.]+)",
+    "macros": r"(\d+)",
+    "unrouted_nets": r"(\d+)",
+    "clock_gates": r"(\d+)",
+    "vcd_scope": r"(\S+)",
+}
+for kind in ("setup", "hold"):
+    for total in ("wns", "tns"):
+        LINE_FORMATS[f"{kind}_{total}"] = r"(WC|BC) (-?[\d.]+)"
+for source in ("default", "vcd"):
+    LINE_FORMATS[f"power_{source}"] = r"(WC|BC)" + r" (-?[\d.e+-]+)" * 4
+REQUIRED = ["block", "cells", "area_um2", "unrouted_nets", "clock_gates", "vcd_scope"]
+
+
+class Missing(Exception):
+    pass
+
+
+def read_signoff(path):
+    if not os.path.exists(path):
+        raise Missing(f"no sign-off report {path}")
+    figures = {}
+    with open(path) as report:
+        for number, line in enumerate(report, 1):
+            key, _, rest = line.strip().partition(" ")
+            match = re.fullmatch(LINE_FORMATS.get(key, "(?!)"), rest)
+            if not match:
+                raise Missing(f"{path}:{number}: unparsed line: {line.strip()}")
+            groups = match.groups()
+            if len(groups) == 1:
+                figures[key] = groups[0]
+            else:
+                figures[(key, groups[0])] = [float(value) for value in groups[1:]]
+    wanted = REQUIRED + [(f"{kind}_{total}", corner) for kind in ("setup", "hold")
+                         for total in ("wns", "tns") for corner in CORNERS]
+    wanted += [("power_vcd", corner) for corner in CORNERS]
+    for key in wanted:
+        if key not in figures:
+            raise Missing(f"{path}: no {key} line")
+    return figures
+
+
+def read_drc(work, unit):
+    path = os.path.join(work, "logs/asap7", unit, "base/5_2_route.json")
+    if not os.path.exists(path):
+        raise Missing(f"no detailed-route metrics {path}")
+    with open(path) as metrics:
+        data = json.load(metrics)
+    key = "detailedroute__route__drc_errors"
+    if key not in data:
+        raise Missing(f"{path}: no {key}")
+    return int(data[key])
+
+
+def read_runtime(work, unit):
+    seconds = 0.0
+    peak_kb = 0
+    logs = sorted(glob.glob(os.path.join(work, "logs/asap7", unit, "base/[1-6]_*.log")))
+    if not logs:
+        raise Missing(f"no flow logs in {work}")
+    for path in logs:
+        with open(path, errors="replace") as log:
+            for line in log:
+                match = re.match(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*"
+                                 r"Peak memory: (\d+)KB", line)
+                if match:
+                    hours, minutes, secs, memory = match.groups()
+                    seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+                    peak_kb = max(peak_kb, int(memory))
+    return seconds, peak_kb
+
+
+def main():
+    if len(sys.argv) < 3:
+        sys.exit("usage: report.py PNR_DIR NAME[:PARAM=VALUE,...] ...")
+    pnr_dir, blocks = sys.argv[1], sys.argv[2:]
+    rows = []
+    failures = []
+    header = ("| block | cells | area (um2) | setup WNS / TNS at WC (ps) | hold WNS at BC (ps) "
+              "| worst other corner setup / hold (ps) | DRC | unrouted | power at WC, default "
+              "/ VCD (mW) | flow time (min) | peak memory (GB) | result |")
+    print("pnr: layout summary")
+    for block in blocks:
+        unit = block.split(":")[0]
+        work = os.path.join(pnr_dir, re.sub("[:,=]", "_", block))
+        try:
+            figures = read_signoff(os.path.join(work, "signoff.txt"))
+            drc = read_drc(work, unit)
+            seconds, peak_kb = read_runtime(work, unit)
+        except (Missing, OSError, ValueError) as error:
+            failures.append(block)
+            rows.append(f"| {block} | | | | | | | | | | | FAIL, {error} |")
+            continue
+
+        setup_wc = figures[("setup_wns", "WC")][0]
+        setup_tns = figures[("setup_tns", "WC")][0]
+        hold_bc = figures[("hold_wns", "BC")][0]
+        setup_bc = figures[("setup_wns", "BC")][0]
+        hold_wc = figures[("hold_wns", "WC")][0]
+        unrouted = int(figures["unrouted_nets"])
+        problems = []
+        if min(setup_wc, setup_bc) < 0:
+            problems.append("setup")
+        if min(hold_bc, hold_wc) < 0:
+            problems.append("hold")
+        if drc:
+            problems.append("DRC")
+        if unrouted:
+            problems.append("unrouted nets")
+        if problems:
+            failures.append(block)
+        power_default = figures.get(("power_default", "WC"), [0, 0, 0, float("nan")])[3]
+        power_vcd = figures[("power_vcd", "WC")][3]
+        rows.append(
+            f"| {block} | {figures['cells']} | {float(figures['area_um2']):.0f} "
+            f"| {setup_wc:+.0f} / {setup_tns:.0f} | {hold_bc:+.0f} | {setup_bc:+.0f} / {hold_wc:+.0f} "
+            f"| {drc} | {unrouted} | {power_default * 1e3:.3f} / {power_vcd * 1e3:.3f} "
+            f"| {seconds / 60:.0f} | {peak_kb / 1048576:.1f} "
+            f"| {'FAIL, ' + ', '.join(problems) if problems else 'pass'} |")
+
+    table = "\n".join([header, "|" + "---|" * 12] + rows)
+    print(table)
+    with open(os.path.join(pnr_dir, "report.md"), "w") as out:
+        out.write(table + "\n")
+    if failures:
+        print(f"pnr: FAIL, {len(failures)} of {len(blocks)} blocks: {' '.join(failures)}")
+        sys.exit(1)
+    print(f"pnr: every one of {len(blocks)} blocks met")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,92 @@
+# Rossland-VENC layout sign-off figures
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+set out [open $::env(PNR_REPORT) w]
+puts $out "block $::env(DESIGN_NAME)"
+
+# Time with the extracted parasitics and the built clock tree
+set spef $::env(RESULTS_DIR)/6_final.spef
+if { ![file exists $spef] } {
+  puts "signoff: $spef is missing"
+  exit 1
+}
+read_spef $spef
+set_propagated_clock [all_clocks]
+
+# Count the logic cells and their area, leaving out fill, tap and decap cells
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set physical [find_physical_only_masters]
+set cells 0
+set area 0.0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [lsearch -exact $physical $master] >= 0 || [string match "DECAP*" [$master getName]] } {
+    continue
+  }
+  incr cells
+  if { [$master isBlock] } {
+    incr macros
+  }
+  set area [expr { $area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu) }]
+}
+puts $out "cells $cells"
+puts $out [format "area_um2 %.1f" $area]
+puts $out "macros $macros"
+
+# Check every signal net with two or more pins for a routed wire
+set unrouted 0
+foreach net [$block getNets] {
+  if { [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  set pins [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
+  if { $pins >= 2 && [$net getWire] == "NULL" } {
+    incr unrouted
+  }
+}
+puts $out "unrouted_nets $unrouted"
+
+# Setup and hold at each corner, clock gate enables included
+foreach corner $::env(CORNERS) {
+  foreach {kind delay} {setup max hold min} {
+    set worst [worst_slack -corner $corner -$delay]
+    set total [total_negative_slack -corner $corner -$delay]
+    puts $out [format "%s_wns %s %.1f" $kind $corner $worst]
+    puts $out [format "%s_tns %s %.1f" $kind $corner $total]
+  }
+}
+report_checks -path_delay max -corner WC -format full_clock_expanded -fields {fanout cap slew}
+report_checks -path_delay min -corner BC -format full_clock_expanded -fields {fanout cap slew}
+
+# Clock gates and the nets they drive
+set gates [get_cells -quiet -hierarchical -filter "ref_name =~ ICG*"]
+puts $out "clock_gates [llength $gates]"
+report_clock_skew
+
+# Power at each corner, first with default activity, then from the clip's VCD
+foreach corner $::env(CORNERS) {
+  lassign [sta::design_power [sta::find_scene $corner]] internal switching leakage total
+  puts $out [format "power_default %s %.6e %.6e %.6e %.6e" $corner $internal $switching \
+    $leakage $total]
+}
+if { [info exists ::env(PNR_VCD)] && $::env(PNR_VCD) != "" } {
+  if { ![file exists $::env(PNR_VCD)] } {
+    puts "signoff: $::env(PNR_VCD) is missing"
+    exit 1
+  }
+  read_vcd -scope $::env(PNR_SCOPE) $::env(PNR_VCD)
+  report_activity_annotation
+  foreach corner $::env(CORNERS) {
+    lassign [sta::design_power [sta::find_scene $corner]] internal switching leakage total
+    puts $out [format "power_vcd %s %.6e %.6e %.6e %.6e" $corner $internal $switching \
+      $leakage $total]
+    report_power -corner $corner
+  }
+  puts $out "vcd_scope $::env(PNR_SCOPE)"
+}
+close $out
+puts "signoff: wrote $::env(PNR_REPORT)"
