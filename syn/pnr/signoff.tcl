@@ -3,6 +3,9 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 
+# Time against the current constraints, also for a layout made before they changed
+read_sdc $::env(SDC_FILE)
+
 set out [open $::env(PNR_REPORT) w]
 puts $out "block $::env(DESIGN_NAME)"
 
