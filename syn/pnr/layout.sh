@@ -34,11 +34,32 @@ fi
 mkdir -p "$work/rtl"
 cp -p "$repo_dir"/rtl/*.v "$repo_dir"/rtl/*.vh "$work/rtl/"
 
+flow=(make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo_dir/syn/config.mk"
+  WORK_HOME="$work" UNIT="$unit" UNIT_PARAMS="$params" UNIT_RTL_DIR="$work/rtl"
+  NUM_CORES="${NUM_CORES:-3}")
+
+# Synthesize first and stop a block too large to lay out here
 echo "layout: $unit ${params:+($params) }to $target in $work on ${NUM_CORES:-3} cores"
 start=$SECONDS
-if ! make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo_dir/syn/config.mk" \
-  WORK_HOME="$work" UNIT="$unit" UNIT_PARAMS="$params" UNIT_RTL_DIR="$work/rtl" \
-  NUM_CORES="${NUM_CORES:-3}" "$target" >>"$work/flow.log" 2>&1; then
+if ! "${flow[@]}" synth >>"$work/flow.log" 2>&1; then
+  tail -n 20 "$work/flow.log"
+  echo "layout: FAIL, synthesis of $unit stopped (see $work/flow.log)"
+  exit 1
+fi
+cells=$(awk '$NF == "cells" { count = $1 } END { print count }' \
+  "$work/reports/asap7/$unit/base/synth_stat.txt")
+if [ -z "$cells" ]; then
+  echo "layout: FAIL, no cell count in the synthesis report of $unit"
+  exit 1
+fi
+echo "layout: $unit has $cells cells after synthesis"
+if [ "$cells" -gt "${PNR_MAX_CELLS:-40000}" ]; then
+  echo "layout: FAIL, $unit is past ${PNR_MAX_CELLS:-40000} cells, so take it by its sub-modules"
+  exit 1
+fi
+
+# Place, build the clock tree, route and report
+if ! "${flow[@]}" "$target" >>"$work/flow.log" 2>&1; then
   tail -n 20 "$work/flow.log"
   echo "layout: FAIL, $unit stopped after $((SECONDS - start)) s (see $work/flow.log)"
   exit 1
