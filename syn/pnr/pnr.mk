@@ -4,10 +4,16 @@ PNR_DIR := $(BUILD)/pnr
 PNR_CORES ?= 3
 
 # Blocks in the order they are laid out, smallest first, as NAME or NAME:PARAM=VALUE,...
-# Units past about 40,000 cells are taken by their sub-modules.
-PNR_BLOCKS ?= rsl_pwr rsl_csr
+# Units past 40,000 cells after synthesis are taken by their sub-modules: rsl_pack (67,577
+# cells), rsl_sbuf (about 66,000) and each counter of rsl_rcount (about 90,000). Units and
+# sub-modules not synthesized yet follow the measured ones, and layout.sh stops any that
+# turns out past 40,000 cells.
+PNR_BLOCKS ?= rsl_pwr rsl_csr rsl_qsearch rsl_code rsl_chain rsl_tokenize rsl_qmul rsl_qpre \
+	rsl_dct_lane rsl_quant rsl_ent rsl_fetch rsl_pack_wr rsl_sbuf_wr rsl_sbuf_rd rsl_sbuf_bank
 
-# Instance of each block in the top-level testbench
+# Instance of each block in the top-level testbench whose activity it takes. The counter's
+# sub-modules take theirs from the same modules in rsl_ent and rsl_quant, because the
+# counter banks are not traced.
 PNR_SCOPE_rsl_csr := dut.u_csr
 PNR_SCOPE_rsl_fetch := dut.u_fetch
 PNR_SCOPE_rsl_dct := dut.u_dct
@@ -17,6 +23,16 @@ PNR_SCOPE_rsl_quant := dut.u_quant
 PNR_SCOPE_rsl_ent := dut.u_ent
 PNR_SCOPE_rsl_pack := dut.u_pack
 PNR_SCOPE_rsl_pwr := dut.u_pwr
+PNR_SCOPE_rsl_code := dut.u_ent.g_code[0].u_code
+PNR_SCOPE_rsl_chain := dut.u_ent.u_chain
+PNR_SCOPE_rsl_tokenize := dut.u_ent.u_tokenize
+PNR_SCOPE_rsl_qmul := dut.u_quant.u_qmul
+PNR_SCOPE_rsl_qpre := dut.u_quant.u_qpre
+PNR_SCOPE_rsl_dct_lane := dut.u_dct.g_lane[0].u_lane
+PNR_SCOPE_rsl_pack_wr := dut.u_pack.u_wr
+PNR_SCOPE_rsl_sbuf_wr := dut.u_sbuf.u_wr
+PNR_SCOPE_rsl_sbuf_rd := dut.u_sbuf.g_reader[0].u_rd
+PNR_SCOPE_rsl_sbuf_bank := dut.u_sbuf.g_bank[0].u_bank
 
 # Clip for the activity: 128 x 32 4:2:2 at slice width 1 is 16 slices
 PNR_CLIP ?= +test=clip +clip=testsrc2 +w=128 +h=32 +fmt=422 +rate=middle +sw=1 +seed=60
