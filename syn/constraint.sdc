@@ -8,7 +8,7 @@ set_clock_uncertainty 50 [get_clocks clk]
 # Port budgets as a share of the period. Every input of a unit comes from a register of
 # a neighbouring unit on the same clock tree, so its earliest arrival is that tree's
 # insertion delay plus a clock-to-output delay. The minimum input delay takes 10% of the
-# period (278 ps) for them because a unit's own tree has 150 to 250 ps of insertion delay.
+# period (278 ps) for them because the laid-out units have 150 to 300 ps of insertion delay.
 set input_max [expr {0.30 * $clock_period}]
 set input_min [expr {0.10 * $clock_period}]
 set output_max [expr {0.30 * $clock_period}]
