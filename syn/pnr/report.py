@@ -16,13 +16,14 @@ LINE_FORMATS = {
     "unrouted_nets": r"(\d+)",
     "clock_gates": r"(\d+)",
     "vcd_scope": r"(\S+)",
+    "vcd_pins": r"(\d+ \d+)",
 }
 for kind in ("setup", "hold"):
     for total in ("wns", "tns"):
         LINE_FORMATS[f"{kind}_{total}"] = r"(WC|BC) (-?[\d.]+)"
 for source in ("default", "vcd"):
     LINE_FORMATS[f"power_{source}"] = r"(WC|BC)" + r" (-?[\d.e+-]+)" * 4
-REQUIRED = ["block", "cells", "area_um2", "unrouted_nets", "clock_gates", "vcd_scope"]
+REQUIRED = ["block", "cells", "area_um2", "unrouted_nets", "clock_gates", "vcd_scope", "vcd_pins"]
 
 
 class Missing(Exception):
@@ -91,7 +92,7 @@ def main():
     failures = []
     header = ("| block | cells | area (um2) | setup WNS / TNS at WC (ps) | hold WNS at BC (ps) "
               "| worst other corner setup / hold (ps) | DRC | unrouted | power at WC, default "
-              "/ VCD (mW) | flow time (min) | peak memory (GB) | result |")
+              "/ VCD (mW) | pins with VCD activity | flow time (min) | peak memory (GB) | result |")
     print("pnr: layout summary")
     for block in blocks:
         unit = block.split(":")[0]
@@ -102,7 +103,7 @@ def main():
             seconds, peak_kb = read_runtime(work, unit)
         except (Missing, OSError, ValueError) as error:
             failures.append(block)
-            rows.append(f"| {block} | | | | | | | | | | | FAIL, {error} |")
+            rows.append(f"| {block} |" + " |" * 11 + f" FAIL, {error} |")
             continue
 
         setup_wc = figures[("setup_wns", "WC")][0]
@@ -128,10 +129,11 @@ def main():
             f"| {block} | {figures['cells']} | {float(figures['area_um2']):.0f} "
             f"| {setup_wc:+.0f} / {setup_tns:.0f} | {hold_bc:+.0f} | {setup_bc:+.0f} / {hold_wc:+.0f} "
             f"| {drc} | {unrouted} | {power_default * 1e3:.3f} / {power_vcd * 1e3:.3f} "
+            f"| {figures['vcd_pins'].replace(' ', ' of ')} "
             f"| {seconds / 60:.0f} | {peak_kb / 1048576:.1f} "
             f"| {'FAIL, ' + ', '.join(problems) if problems else 'pass'} |")
 
-    table = "\n".join([header, "|" + "---|" * 12] + rows)
+    table = "\n".join([header, "|" + "---|" * 13] + rows)
     print(table)
     with open(os.path.join(pnr_dir, "report.md"), "w") as out:
         out.write(table + "\n")

@@ -82,7 +82,18 @@ if { [info exists ::env(PNR_VCD)] && $::env(PNR_VCD) != "" } {
     exit 1
   }
   read_vcd -scope $::env(PNR_SCOPE) $::env(PNR_VCD)
+
+  # Count the pins whose activity came from the VCD, the rest being propagated
+  sta::redirect_string_begin
   report_activity_annotation
+  set annotation [sta::redirect_string_end]
+  puts $annotation
+  if { ![regexp {vcd\s+(\d+)} $annotation -> annotated]
+    || ![regexp {unannotated\s+(\d+)} $annotation -> unannotated] } {
+    puts "signoff: unparsed activity annotation report"
+    exit 1
+  }
+  puts $out "vcd_pins $annotated [expr { $annotated + $unannotated }]"
   foreach corner $::env(CORNERS) {
     lassign [sta::design_power [sta::find_scene $corner]] internal switching leakage total
     puts $out [format "power_vcd %s %.6e %.6e %.6e %.6e" $corner $internal $switching \
