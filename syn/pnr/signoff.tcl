@@ -27,7 +27,8 @@ set area 0.0
 set macros 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if { [lsearch -exact $physical $master] >= 0 || [string match "DECAP*" [$master getName]] } {
+  if { [lsearch -exact $physical $master] >= 0
+    || [regexp {^(DECAP|FILLER|TAPCELL)} [$master getName]] } {
     continue
   }
   incr cells
