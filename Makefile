@@ -73,6 +73,7 @@ help:
 	@echo "make netlist-test   reset and top-level tests of the synthesized netlist (not in CI)"
 	@echo "make synth-unit UNIT=name   ASAP7 synthesis and timing of one unit (not in CI)"
 	@echo "make region-flops   flops per clock region, written to dv/tb/region_flops.txt"
+	@echo "make pnr      ASAP7 layout of every block, with power from simulation (not in CI)"
 
 # Continuous integration. The proofs run first and alone, because each has a wall-clock
 # limit. Lint, elaboration, tests and mutants then share one job server, and coverage
@@ -390,3 +391,8 @@ FORMAL_JOBS ?= $(NPROC)
 
 formal:
 	FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) FORMAL_JOBS=$(FORMAL_JOBS) formal/run.sh $(BUILD) $(FORMAL_PROOFS)
+
+# Layout, unit by unit, with power from a traced top-level simulation (not in CI)
+# Example: make pnr PNR_BLOCKS="rsl_csr rsl_pack"
+
+include syn/pnr/pnr.mk

@@ -1,0 +1,84 @@
+# Layout and power
+
+PNR_DIR := $(BUILD)/pnr
+PNR_CORES ?= 3
+
+# Blocks in the order they are laid out, smallest first, as NAME or NAME:PARAM=VALUE,...
+# Units past 40,000 cells after synthesis are taken by their sub-modules: rsl_pack (67,577
+# cells), rsl_sbuf (about 66,000) and each counter of rsl_rcount (about 90,000). Units and
+# sub-modules not synthesized yet follow the measured ones, and layout.sh stops any that
+# turns out past 40,000 cells.
+PNR_BLOCKS ?= rsl_pwr rsl_csr rsl_qsearch rsl_code rsl_chain rsl_tokenize rsl_qmul rsl_qpre \
+	rsl_dct_lane rsl_quant rsl_ent rsl_fetch rsl_pack_wr rsl_sbuf_wr rsl_sbuf_rd rsl_sbuf_bank
+
+# Instance of each block in the top-level testbench whose activity it takes. The counter's
+# sub-modules take theirs from the same modules in rsl_ent and rsl_quant, because the
+# counter banks are not traced.
+PNR_SCOPE_rsl_csr := dut.u_csr
+PNR_SCOPE_rsl_fetch := dut.u_fetch
+PNR_SCOPE_rsl_dct := dut.u_dct
+PNR_SCOPE_rsl_sbuf := dut.u_sbuf
+PNR_SCOPE_rsl_qsearch := dut.u_qsearch
+PNR_SCOPE_rsl_quant := dut.u_quant
+PNR_SCOPE_rsl_ent := dut.u_ent
+PNR_SCOPE_rsl_pack := dut.u_pack
+PNR_SCOPE_rsl_pwr := dut.u_pwr
+PNR_SCOPE_rsl_code := dut.u_ent.g_code[0].u_code
+PNR_SCOPE_rsl_chain := dut.u_ent.u_chain
+PNR_SCOPE_rsl_tokenize := dut.u_ent.u_tokenize
+PNR_SCOPE_rsl_qmul := dut.u_quant.u_qmul
+PNR_SCOPE_rsl_qpre := dut.u_quant.u_qpre
+PNR_SCOPE_rsl_dct_lane := dut.u_dct.g_lane[0].u_lane
+PNR_SCOPE_rsl_pack_wr := dut.u_pack.u_wr
+PNR_SCOPE_rsl_sbuf_wr := dut.u_sbuf.u_wr
+PNR_SCOPE_rsl_sbuf_rd := dut.u_sbuf.g_reader[0].u_rd
+PNR_SCOPE_rsl_sbuf_bank := dut.u_sbuf.g_bank[0].u_bank
+
+# Clip for the activity: 128 x 32 4:2:2 at slice width 1 is 16 slices
+PNR_CLIP ?= +test=clip +clip=testsrc2 +w=128 +h=32 +fmt=422 +rate=middle +sw=1 +seed=60
+PNR_CLIP_SIZE := 128x32:testsrc2:422p10
+
+# Traced testbench, dumping only the laid-out blocks
+PNR_TB_VARIANT := vcd
+PNR_TB_DIR := $(BUILD)/tb-$(PNR_TB_VARIANT)
+PNR_TB_BIN := $(PNR_TB_DIR)/obj/Vtb_rsl_venc
+PNR_TRACE_CONFIG := $(PNR_TB_DIR)/trace.vlt
+PNR_VCD := $(PNR_TB_DIR)/clip.vcd
+# Every unit but the two counter banks is traced. The banks hold most of the design's
+# nets, and no layout takes a bank whole.
+PNR_TRACE_SCOPES ?= dut.u_csr dut.u_fetch dut.u_dct dut.u_sbuf dut.u_qsearch dut.u_quant \
+	dut.u_ent dut.u_pack dut.u_pwr
+
+.PHONY: pnr pnr-layout pnr-vcd pnr-tb
+
+# Lay out every block, then time and measure each one, and fail unless every figure is met
+pnr: pnr-layout pnr-vcd
+	syn/pnr/signoff.sh $(PNR_DIR) $(abspath $(PNR_VCD)) \
+		$(foreach block,$(PNR_BLOCKS),$(block)@$(PNR_SCOPE_$(firstword $(subst :, ,$(block))))) || true
+	python3 syn/pnr/report.py $(PNR_DIR) $(PNR_BLOCKS)
+
+pnr-layout:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@for block in $(PNR_BLOCKS); do \
+	  NUM_CORES=$(PNR_CORES) syn/pnr/layout.sh $(PNR_DIR) $$block || echo "pnr: $$block did not finish"; \
+	done
+
+# Write the trace configuration only when the scope list changes
+pnr-tb:
+	@mkdir -p $(PNR_TB_DIR)
+	@{ echo '`verilator_config'; echo 'tracing_off -scope "tb_rsl_venc*"'; \
+	  $(foreach scope,$(PNR_TRACE_SCOPES),echo 'tracing_on -scope "tb_rsl_venc.$(scope)*"';) } > $(PNR_TRACE_CONFIG).new
+	@cmp -s $(PNR_TRACE_CONFIG).new $(PNR_TRACE_CONFIG) || mv $(PNR_TRACE_CONFIG).new $(PNR_TRACE_CONFIG)
+	@rm -f $(PNR_TRACE_CONFIG).new
+	$(MAKE) --no-print-directory tb-build TB_VARIANT=$(PNR_TB_VARIANT) \
+		SIM_FLAGS="$(SIM_FLAGS) --trace" \
+		TB_SV="$(TB_SV) dv/tb/tb_vcd.sv $(PNR_TRACE_CONFIG)"
+
+pnr-vcd: pnr-tb
+	tests/clips.sh $(TB_CLIPS) $(PNR_CLIP_SIZE)
+	@echo "pnr: simulating $(PNR_CLIP) for activity"
+	$(PNR_TB_BIN) $(SIM_RUN_FLAGS) +clipdir=$(TB_CLIPS) $(PNR_CLIP) +vcd=$(PNR_VCD).raw \
+		> $(PNR_TB_DIR)/clip.log 2>&1 || { tail -n 20 $(PNR_TB_DIR)/clip.log; exit 1; }
+	@grep -q '^PASS' $(PNR_TB_DIR)/clip.log || { tail -n 20 $(PNR_TB_DIR)/clip.log; echo "pnr: clip test failed"; exit 1; }
+	python3 syn/pnr/vcd_time.py $(PNR_VCD).raw $(PNR_VCD)
+	@rm -f $(PNR_VCD).raw
