@@ -109,24 +109,13 @@ lint-lists:
 	@diff <(ls rtl/*.v | sort) <(sort $(RTL_LIST)) || { echo "lint: $(RTL_LIST) out of step with rtl/"; exit 1; }
 	@diff <(ls rtl/macros/*.v | sort) <(sort $(MACRO_LIST)) || { echo "lint: $(MACRO_LIST) out of step with rtl/macros/"; exit 1; }
 
-# Builds whose lint fails and is in the known-issues list. Their lint still runs
-# and prints every finding, but does not fail make lint.
-LINT_KNOWN_FAILURES := slice2 slice4
-
 $(addprefix lint-,$(LINT_BUILDS)): lint-%:
 	@echo "lint $* ($(or $(PARAMS_$*),default parameters))"
 	@test -f rtl/rsl_venc.v || { echo "lint: rtl/rsl_venc.v missing"; exit 1; }
-	@status=0; \
 	$(VERILATOR) --lint-only --quiet -Wall $(INCLUDES) $(LINT_WAIVERS) -f $(RTL_LIST) -f $(MACRO_LIST) \
-		--top-module rsl_venc $(addprefix -G,$(PARAMS_$*)) || status=1; \
+		--top-module rsl_venc $(addprefix -G,$(PARAMS_$*))
 	$(SLANG) -q -Wextra -Werror $(INCLUDES) -f $(RTL_LIST) -f $(MACRO_LIST) $(CHECKER_FILES) \
-		--top rsl_venc $(addprefix -G ,$(PARAMS_$*)) || status=1; \
-	if [ -n "$(filter $*,$(LINT_KNOWN_FAILURES))" ]; then \
-	  if [ $$status -ne 0 ]; then echo "lint $*: FAIL, a known issue, not counted"; \
-	  else echo "lint $*: clean, although listed as a known issue"; fi; \
-	  exit 0; \
-	fi; \
-	exit $$status
+		--top rsl_venc $(addprefix -G ,$(PARAMS_$*))
 
 lint-lib:
 	@for item in $(LIB_LINT_CASES); do \

@@ -633,9 +633,6 @@ checkers assert that every operand forced to zero is zero while its stage
 carries no data, that both DCT passes settle four cycles after their last
 data, and that the quantizer's reciprocal operand moves only with a beat.
 
-.. The rows of the coarse and fine counter banks (regions 4 to 3 + 2N) go
-   between the slice buffer rows and the quantizer rows of the table below.
-
 .. list-table:: Isolation points
    :header-rows: 1
    :widths: 14 30 28 28
@@ -670,6 +667,26 @@ data, and that the quantizer's reciprocal operand moves only with a beat.
      - Outputs of all four buffers, moved by the reads of the other readers
      - Forced to zero. The buffer select is one-hot and selects nothing
        while the reader's bank stage holds no beat.
+   * - Counter banks (ungated)
+     - Matrix weighting of each bank (rsl_qpre) and its magnitude outputs
+     - Coarse or fine reader port, stale once its FIFO runs empty
+     - Held. The bank's input and output stages load only with a valid beat.
+   * - Coarse and fine counters
+     - Multipliers of each counter (rsl_qmul), magnitudes and signs
+     - Weighted magnitudes that the bank broadcasts to every counter
+     - Forced to zero unless the current pass uses the counter. The operand
+       enable has one register copy per four lanes and is set at the pass's
+       first beat.
+   * - Coarse and fine counters
+     - Multipliers of each counter, reciprocal operand
+     - Scale record of the pass
+     - Held. The reciprocal loads at a pass's first beat, and only when the
+       pass uses the counter.
+   * - Coarse and fine counters
+     - Tokenizer, chain and code-length logic of each counter
+     - Beat flags and levels of the bank
+     - Held. The flags load only with a beat for the counter, and the
+       counter's clock gate is closed while no beat passes through it.
    * - Quantizer
      - Coefficient magnitudes and matrix entry selection
      - Coding reader port, whose read-ahead queue is stale once empty and
@@ -690,7 +707,9 @@ data, and that the quantizer's reciprocal operand moves only with a beat.
    * - Entropy coder
      - Parameter chain, code values and merge tree
      - Tokenizer, chain and code stage registers
-     - Held. Every stage register loads only with a valid beat.
+     - Settled. The stage registers load on every advance of the coder's
+       pipeline, and their inputs are zero while no beat is offered, so the
+       operands stay at zero once the last beat has passed.
    * - Entropy coder
      - Word shifter
      - Chunk FIFO, stale once empty

@@ -69,8 +69,8 @@ the assumptions leave the interesting cases reachable.
      - The adaptation chain of 16 lanes gives every token the state of the
        rule applied in order, and restarts at each component.
      - smtbmc bitwuzla, k-induction depth 2
-     - Not finished in 600 s
-     -
+     - 641 s
+     - Its limit is four times FORMAL_TIMEOUT
    * - ``fetch_rd_outstanding4``
      - The fetch read path writes every R beat into the tile ring exactly
        once, one cycle after it is taken and with its own data. The beats of
@@ -106,14 +106,13 @@ the assumptions leave the interesting cases reachable.
      - 86 s
      - Bounded: only the first 40 cycles after reset are checked
 
-Each time is one task's wall-clock time on a shared 8-core machine under a
-load average of 20 to 30, with two tasks at a time. Every task except
-``chain_lanes16`` finishes within 90 s there, and the tasks of
-``csr``, ``fifo`` and ``pack_wr`` together took 108 s. ``chain_lanes16``
-did not finish within 300 s or 600 s, so ``make formal`` fails on it.
-A full ``make formal`` at a load average above 40, with memory nearly
-exhausted, took 1,970 s, and three more tasks hit the 300 s limit there
-while using almost no CPU. The run time of ``make formal`` on an idle
+Each time is one task's wall-clock time on a shared 8-core machine, most of
+them with two tasks at a time under a load average of 20 to 30. The chain
+proof's 641 s comes from a run alone on that machine while a CI run of the
+tests shared it. The induction step of ``chain_lanes16`` takes far longer
+than any other task, so ``formal/run.sh`` gives that task four times
+``FORMAL_TIMEOUT``. yices and boolector were tried on it as well and had not
+finished after six minutes. The run time of ``make formal`` on an idle
 2-core machine has not been measured.
 
 The cover tasks (``*_cover``) reach, within their depths: a full FIFO and
@@ -134,9 +133,10 @@ to the unchanged module at its ports by SymbiYosys with the miter in
 pass there. ``MUTANT_PARALLEL`` copies run at a time (the number of CPUs by
 default), each with a single build job.
 
-One run of the 29 rows and the 9 unchanged baselines took 34 minutes with
-two copies at a time on the shared machine, 53 CPU-minutes in all, nearly
-all of it Verilator and C++ builds. Every row was killed or proved
-equivalent. At one copy per CPU that is an estimated 27 minutes on a
-2-core machine, which has not been measured. Row m30 is not run yet,
-because its only test is the full top-level testbench.
+One run of rows m01 to m29 and their 9 unchanged baselines took 34 minutes
+with two copies at a time on the shared machine, 53 CPU-minutes in all,
+nearly all of it Verilator and C++ builds. Every row was killed or proved
+equivalent. Row m30 (rsl_pwr) runs against ``make test-top-short``, two
+small top-level frames, and is killed by the rsl_pwr checker in cycle 19.
+Its mutant and baseline builds of the whole top level take about 4 and 6
+minutes.

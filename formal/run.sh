@@ -33,8 +33,15 @@ run_task() {
   engine=$(awk '/^\[engines\]/ { getline; print; exit }' <<<"$config")
   echo "formal: $name ($mode, $engine) running"
 
+  # Give the 16-lane chain proof four times the limit, because its induction step alone
+  # takes about ten minutes while every other task ends within two
+  local task_limit=$limit
+  if [ "$name" = chain_lanes16 ]; then
+    task_limit=$((limit * 4))
+  fi
+
   start=$SECONDS
-  timeout --kill-after=10 "$limit" sby -f -d "$build/$name" "$sby_file" "${task_args[@]}" \
+  timeout --kill-after=10 "$task_limit" sby -f -d "$build/$name" "$sby_file" "${task_args[@]}" \
     >"$build/$name.log" 2>&1
   rc=$?
   seconds=$((SECONDS - start))
