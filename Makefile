@@ -32,10 +32,12 @@ INCLUDES := -Irtl
 
 # Testbench build and run options shared by every fragment. Every test build carries line,
 # branch and cover-point coverage, and every run names its own data file with coverage_file.
+# Code that runs once at start (Verilator's slow files) is compiled without optimization,
+# because the coverage tables make one of its functions take gcc over 20 minutes at -O1.
 COVERAGE_FLAGS ?= --coverage-line --coverage-user
 SIM_FLAGS = --binary --timing --assert $(if $(JOBS),-j $(JOBS)) --x-initial unique \
 	--x-assign unique -Wno-fatal -Wno-lint -Wno-style $(INCLUDES) $(LINT_WAIVERS) $(COVERAGE_FLAGS) \
-	-MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_SLOW=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT)"
+	-MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(SIM_OPT)"
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 coverage_file = +verilator+coverage+file+$(1)
 

@@ -12,52 +12,92 @@ here. A release has none of the feature or corruption entries.
 
    * - Item
      - Reason
-   * - Clock-enable duty at 4K60 4:2:2 (target at most 35%)
-     - Not measured. The activity counters exist and are read by the register
-       test, but no run at a quarter of capacity with per-region flop counts
-       has been made.
-   * - make pnr, make synth of the whole design and OpenSTA power with VCD
-       activity
-     - Not run to the end. ``make synth`` of the whole design was stopped
-       after 60 minutes without finishing; only per-unit synthesis with
-       timing before placement has results (``make synth-unit``). The two counter banks come to about 1.5 million
-       cells, so a layout must be taken at reduced sizes or unit by unit.
-   * - High-fanout enables in the counter
-     - A quick synthesis of one counter showed -81 ps before placement, all on
-       unbuffered enable nets with up to 1,176 loads. Buffer repair at
-       placement is expected to fix it; this has not been run.
-   * - Coverage target (90% of lines and branches)
-     - Not built yet.
-   * - Formal proofs in CI
-     - ``make formal`` runs the proofs under formal/ (FIFO, skid buffer and
-       the pack write master) but is not part of the CI command yet, and no
-       document lists the proofs with their depths yet.
+   * - Layout (``make pnr``)
+     - Only rsl_pwr has been laid out and signed off (6,266 cells, no
+       negative slack at either corner, no DRC violation, every net routed).
+       rsl_csr was taken twice. The first run stopped in clock-tree
+       synthesis when hold repair reached its buffer limit at -186 ps on
+       input paths with a 5% minimum input delay. The second, with a 10%
+       minimum input delay, had +410 ps setup slack and hold met after the
+       clock tree with 3,861 hold buffers, and was stopped in global routing
+       for lack of time. No other unit or sub-module has been laid out.
+   * - Gated clock trees
+     - Clock-tree synthesis of a unit with a clock gate has not been run, so
+       the tree below an ICG (one ICGx1 drives 11,520 flops in rsl_pack) is
+       not verified.
+   * - Power from VCD activity
+     - Measured for rsl_pwr only (1.05 mW at WC). Only the 86 port pins take
+       their activity from the VCD, because the synthesized register names do
+       not match the RTL names in the dump. OpenSTA propagates the rest.
+   * - Whole-design timing in one run
+     - ``make synth`` times the counter on its own against its port budgets
+       and the rest of the design with the counter as an extracted timing
+       model, because OpenSTA on the whole netlist ran out of memory at
+       8.6 GB. The timing has no parasitics and no buffering of nets that
+       cross module boundaries. The figures come from the RTL before the
+       operand isolation and counter gating changes and have not been taken
+       again since.
+   * - Netlist tests
+     - The whole netlist (2.8 million cells) fits in neither simulator here.
+       ``make netlist-top`` (bit-exact frame, counters in RTL) has never been
+       run. ``make netlist-reset-top`` (Icarus from X) stopped after 29
+       minutes of compiling at 5.6 GB. ``make netlist-rcount`` stopped during
+       its Verilator build. Only the rsl_code netlist in its own testbench and
+       the counter netlist from X in Icarus have passed.
+   * - Counter enable copies
+     - Each counter keeps four copies of its operand enable register, one
+       per four lanes, but Yosys merges identical flops, so after synthesis
+       one flop drives the 320 isolation gates and placement must buffer it.
+   * - Ungated flops of the datapath
+     - The counter banks' input stage and matrix weighting (about 2,800
+       flops per bank), 2,510 flops of the slice buffers, 1,479 of the DCT
+       and 978 of the fetch run on the free-running clock. Their data are
+       held between beats, but their clock pins toggle every cycle. The duty
+       figure counts them as always enabled.
+   * - Clock-enable duty figure
+     - The 27.2% at 4K60 was measured before the counter gating and operand
+       isolation changes, with the flop table of that RTL, and has not been
+       measured again. ``make region-flops`` has run for the default build
+       only.
+   * - Extra toggles in the coding core
+     - The data stages of the shared coding core load on every advance, so
+       one stage recaptures a changed carried state (run carry, DC predictor,
+       chain start state) once after each burst.
    * - Noise clips at the middle rate
      - Frames of the noise clips overrun their byte target by 13% to 23% even
        at scale 64. The scale table does not reach steps that coarse with the
        test matrix.
    * - Mean slice fill
      - The 93% target is met over the slices that the format's definition
-       counts, which on the clip set is 20% of all slices (see the README).
-   * - Builds with NUM_COUNTERS = 4 and MAX_SLICE_MB = 1 at the top level
-     - Linted and covered by the unit testbenches of rsl_sbuf, rsl_rcount and
-       rsl_qsearch, but no top-level test runs them.
-   * - Top-level test of a slice whose size rises with scale
-     - The reference model's self-test has the directed case (scale 47 fits,
-       49 is chosen), but no top-level test runs it through the RTL yet.
-   * - Register header in the testbench
-     - sw/rsl_venc_regs.h compiles on its own, but the top-level testbench's
-       C side does not include it yet; the testbench uses its own copy of
-       the offsets.
-   * - Reads beyond the picture planes
-     - The top-level testbench does not report a read outside the picture
-       planes. The fetch unit testbench does check it.
-   * - CI time
-     - ``make lint elab test`` took 24 minutes in ``.ci/run`` on a clean clone
-       with 8 cores, and ``make mutants`` about 12 more, against an aim of ten
-       and then thirty. The top-level testbench build alone takes about seven
-       minutes.
-   * - Mutant m30 (rsl_pwr)
-     - Waits for a short top-level test set. Its only test is the top-level
-       testbench, which takes about nine minutes a run, so it is not run by
-       ``make mutants`` yet.
+       counts, which on the 33-clip set is 64.3% of all slices. Over every
+       slice with a positive budget the mean fill is 81.6% (see the README).
+   * - Top-level sets outside CI
+     - The short top-level sets of the MAX_SLICE_MB = 2 and 4,
+       AXI_DATA_W = 128 and MAX_WIDTH = 512 builds run in
+       ``make test-top-builds``, not in CI, because each build adds about
+       seven CPU-minutes that the 2-core CI budget does not cover. They last
+       passed when they were added.
+   * - Cycles per block of the smaller builds
+     - Measured on one 512 x 128 frame, start-up included, so they read
+       higher than a full frame would.
+   * - Reads inside a plane's stride
+     - The top-level testbench counts a plane as its whole stride on every
+       line, so a read of line padding inside the stride is not flagged.
+   * - Formal proofs at reduced sizes
+     - The fetch read-path proof lets the walker issue at most 4 bursts at a
+       time (the tracker holds 16); the run at 16 did not finish in 12
+       minutes. The AXI4-Lite write progress check is bounded at depth 40,
+       because pdr gave no answer. The slice buffer cover reaches only the
+       first handover from fill to the coarse pass.
+   * - CSR writes without the low byte strobe
+     - Writes to the high address registers with WSTRB bit 0 clear are not
+       tested (eight uncovered branches of rsl_csr).
+   * - Reader pair select before the first beat
+     - The one-hot buffer select of each slice buffer reader is not reset.
+       Before the first beat it can select past the twelve buffer words and
+       give X in simulation. Nothing is valid then, so no output depends on
+       it.
+   * - CI time on 2 cores
+     - Not measured end to end. A run pinned to 2 cores on the shared machine
+       was stopped after 76 minutes, and the mutant run alone was estimated
+       at 27 minutes there.

@@ -11,7 +11,7 @@ TB_OPT ?= -O1
 TB_VARIANT_OPT ?= -O0
 SIM_FLAGS ?= --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style -Irtl \
-	-MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_SLOW=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT)"
+	-MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(SIM_OPT)"
 SIM_RUN_FLAGS ?= +verilator+rand+reset+2 +verilator+seed+1
 
 # Shipped builds, named as in lint. Each has its own binary under $(BUILD)/tb-NAME,
