@@ -112,8 +112,9 @@ proof's 641 s comes from a run alone on that machine while a CI run of the
 tests shared it. The induction step of ``chain_lanes16`` takes far longer
 than any other task, so ``formal/run.sh`` gives that task four times
 ``FORMAL_TIMEOUT``. yices and boolector were tried on it as well and had not
-finished after six minutes. The run time of ``make formal`` on an idle
-2-core machine has not been measured.
+finished after six minutes. In a CI run pinned to two cores of the same
+machine, while other work ran on the remaining cores, the whole
+``make formal`` took 293 s with two jobs, and ``chain_lanes16`` alone 292 s.
 
 The cover tasks (``*_cover``) reach, within their depths: a full FIFO and
 skid buffer with a tracked word leaving, a flush with bursts in flight in

@@ -34,52 +34,105 @@ ASAP7.
   carry.
 - Adaptive run-level coding, up to 16 tokens per clock, with the code
   parameter chains resolved as a parallel prefix.
-- Clock gating of every datapath region with activity counters.
+- Clock gating of every datapath region, counters gated whenever no beat
+  passes through them, operand isolation in the datapath, and activity
+  counters of every region readable over AXI4-Lite.
 
-The bitstream is specified in [doc/format.rst](doc/format.rst), the ports and
-registers in [doc/interface.rst](doc/interface.rst), and the C register
-header is [sw/rsl_venc_regs.h](sw/rsl_venc_regs.h).
+The bitstream is specified in [doc/format.rst](doc/format.rst), the ports,
+registers and power control in [doc/interface.rst](doc/interface.rst), and
+the C register header is [sw/rsl_venc_regs.h](sw/rsl_venc_regs.h). The
+testbench's C side checks its register constants against that header.
+[doc/verification.rst](doc/verification.rst) lists the formal proofs and the
+mutant run.
 
 ## Build and test
 
 The test command is
 
 ```
-make lint elab test mutants
+make -j$(nproc) ci
 ```
 
-`make mutants` plants each deliberate one-line fault of the mutant table in
-a copy of the RTL and runs the unit test named in its row, which must fail.
+It runs the SymbiYosys proofs first (`make formal`), then lint, elaboration,
+every unit and top-level test and the mutants (`make lint elab test
+mutants`) under one job server, and last `make coverage`, which merges the
+coverage data that every test run leaves and fails below 90% of lines or
+branches or on a missed cover point. `make mutants` plants each deliberate
+one-line fault of the mutant table in a copy of the RTL and runs the test
+named in its row, which must fail.
 
 `.ci/run` installs the Debian packages it needs (ffmpeg, NumPy, SciPy, a C
-compiler) and runs that command. Verilator 5.052, slang, Yosys with
-read_slang and Verible are expected on PATH.
+compiler) and runs that command with one job per core. `CI_NPROC` overrides
+the core count. Verilator 5.052, slang, Yosys with read_slang, SymbiYosys
+with its solvers, Icarus and Verible are expected on PATH.
+
+Targets outside CI:
+
+| Target | What it runs |
+|---|---|
+| `make test-top-long` | top-level tests with 1080p and 8K frames, including the cycles-per-block target |
+| `make test-top-builds` | the short top-level set on the MAX_SLICE_MB = 2 and 4, AXI_DATA_W = 128 and MAX_WIDTH = 512 builds |
+| `make test-duty-4k` | the clock-enable duty at 4K60 |
+| `make region-flops` | the flops of every clock region, written to dv/tb/region_flops.txt |
+| `make fill` | the reference model's mean slice fill over the clip set |
+| `make synth` | ASAP7 synthesis of the default build and its slow-corner timing |
+| `make synth-unit UNIT=name` | synthesis and timing of one unit |
+| `make netlist-test` | reset and functional tests of the synthesized netlist |
+| `make pnr` | the OpenROAD flow on ASAP7, unit by unit, with power from a traced simulation |
 
 ## Measured results
 
 Every figure below was measured by the make target named beside it.
-Simulation figures come from Verilator at the RTL; timing figures come from
-synthesis only, before placement.
+Simulation figures come from Verilator at the RTL. Timing figures before
+placement come from synthesis only.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cycles per 8x8 block, 8192 x 4320 4:2:2 10-bit frame, slice width 8, 200-cycle read latency, 10% write backpressure | at most 4.4 | 4.29 | `make test-top-long` (perf_8k_sw8) |
-| Cycles per 8x8 block, 1920 x 1080, 4:2:2 at slice widths 8 and 1, 4:4:4 at width 8 | at most 4.4 (stated for 8K 4:2:2) | 4.29 each | `make test-top-long` (perf_1080_*) |
+| Cycles per 8x8 block, 8192 x 4320 4:2:2 10-bit frame, slice width 8, 200-cycle read latency, 10% write backpressure | at most 4.4 | PERF8K | `make test-top-long` (perf_8k_sw8) |
+| Cycles per 8x8 block, 1920 x 1080, 4:2:2 at slice widths 8 and 1, 4:4:4 at width 8 | at most 4.4 (stated for 8K 4:2:2) | 4.29 each (RTL before the power changes) | `make test-top-long` (perf_1080_*) |
+| Cycles per 8x8 block of each build, one 512 x 128 4:2:2 frame, start-up included | at most 4.4 for the default build only | default 4.97, NUM_COUNTERS = 4 9.05, MAX_SLICE_MB = 1 4.89, 2 4.79, 4 4.80, AXI_DATA_W = 128 8.83, MAX_WIDTH = 512 4.97 | `make test`, `make test-top-builds` (build_speed) |
 | DCT coefficients within 1 LSB of SciPy's orthonormal dctn, rounded (10,000 blocks) | at least 99.9% | 100% | `make test-dct` |
 | DCT largest error | at most 2 LSB | 1 LSB | `make test-dct` |
 | DCT mean error | within 0.01 LSB | +0.00003 LSB | `make test-dct` |
-| Mean slice fill at the middle rate, clip set of 13 clips at slice widths 8 and 1 | at least 93% | 97.4%, over the 20% of slices that the definition counts | `make fill` |
+| Mean slice fill at the middle rate, 33 clips at slice widths 8 and 1 | at least 93% | 95.8%, over the 64.3% of slices that the definition counts | `make fill` |
+| Mean slice fill over every slice with a positive budget (not the format's figure) | none | 81.6% | `make fill` |
+| Slices of the clip set where a scale below the chosen one also fits | none | 7 (0.008%) | `make fill` |
+| Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure | at most 35% | DUTY4K | `make test-duty-4k` (duty_4k) |
+| Region enables after the block goes idle | none after 64 cycles | IDLE4K | `make test-duty-4k` (duty_4k) |
 | Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4) | `make test-front` |
-| Worst setup slack per unit at 360 MHz, ASAP7 slow corner, after synthesis | at least 0 | +484 ps (rsl_pack) to +1593 ps (rsl_csr) | `make synth-unit UNIT=...` |
+| Line coverage of rtl/, unit and top-level tests merged | at least 90% | COVLINE | `make ci` (coverage) |
+| Branch coverage of rtl/, same tests | at least 90% | COVBRANCH | `make ci` (coverage) |
+| Test-plan cover points hit | all | COVPOINTS | `make ci` (coverage) |
+| Mutants killed or proved equivalent | all 30, at most two waived | 29 killed, 1 proved equivalent, none waived | `make mutants` |
+| Formal proofs | every task decided | FORMALRES | `make formal` |
+| Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models (RTL before the power changes) | at least 0 | +1220 ps | `make synth` |
+| Worst setup slack of one counter on its own, ports at the constraint budgets (RTL before the power changes) | at least 0 | +686 ps | `make synth` |
+| Cells, flops and RAM macros of the default build (RTL before the power changes) | none | 2,765,964 cells, 196,059 flops, 62 macros | `make synth` |
+| Worst setup slack per unit at 360 MHz, ASAP7 slow corner, after synthesis | at least 0 | +427 ps (rsl_pack) to +1593 ps (rsl_csr) | `make synth-unit UNIT=...` |
+| rsl_pwr layout at 360 MHz, WC and BC corners | no negative setup or hold slack, no DRC violation, every net routed | setup +612 ps (WC), hold +15 ps (BC), 0 DRC violations, 0 unrouted nets | `make pnr PNR_BLOCKS=rsl_pwr` |
+| rsl_pwr power, 128 x 32 4:2:2 clip at slice width 1 (16 slices), VCD activity at the ports | none | 1.05 mW at WC | `make pnr PNR_BLOCKS=rsl_pwr` |
+| rsl_code netlist in its own testbench | pass | 207,240 codes, none failed | `make netlist-code` |
+| Counter netlist from unknown state in Icarus | every output known after reset | known | `make netlist-reset-counter` |
+| CI run, `bash .ci/run` on a clean clone | 30 minutes on 8 cores, under 100 minutes on 2 | CITIME | `.ci/run` |
 
 The fill figure follows the definition in the bitstream format document: it
 leaves out slices coded at scale 1, which cannot spend more, and slices
-whose budget is not positive. On this clip set that is 80% of all slices:
-nearly every testsrc2 slice reaches scale 1, and the noise clips overrun
-their target even at scale 64. The mandelbrot clips, which leave out 4% to
-71% of their slices, give fills of 94.8% to 97.4% on their own. The bitstream
-of every encoded frame is bit-exact with the C reference model, so the
-model's fill figures are the hardware's.
+whose budget is not positive. On this clip set that is 35.7% of all slices:
+many testsrc2 slices reach scale 1, and the noise clips overrun their target
+even at scale 64. The bitstream of every encoded frame is bit-exact with
+the C reference model, so the model's fill figures are the hardware's.
+
+The duty figure weighs each region's enabled fraction, read from the
+ACTIVITY registers, by the region's flops from dv/tb/region_flops.txt, and
+counts every flop outside the gated regions as enabled in every cycle. The
+whole frame period is simulated, so nothing is extrapolated.
+
+Only rsl_pwr has been laid out. rsl_csr was taken twice without reaching a
+routed result, and no other unit or sub-module has been laid out. The
+layout flow takes rsl_pack, rsl_sbuf and each counter by their sub-modules,
+because they are past 40,000 cells. The whole netlist is too large for
+Verilator and Icarus here, so the netlist tests run the rsl_code and counter
+netlists on their own.
 
 ## Known issues
 
