@@ -88,7 +88,7 @@ placement come from synthesis only.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cycles per 8x8 block, 8192 x 4320 4:2:2 10-bit frame, slice width 8, 200-cycle read latency, 10% write backpressure | at most 4.4 | PERF8K | `make test-top-long` (perf_8k_sw8) |
+| Cycles per 8x8 block, 8192 x 4320 4:2:2 10-bit frame, slice width 8, 200-cycle read latency, 10% write backpressure | at most 4.4 | 4.29 (RTL before the power changes) | `make test-top-long` (perf_8k_sw8) |
 | Cycles per 8x8 block, 1920 x 1080, 4:2:2 at slice widths 8 and 1, 4:4:4 at width 8 | at most 4.4 (stated for 8K 4:2:2) | 4.29 each (RTL before the power changes) | `make test-top-long` (perf_1080_*) |
 | Cycles per 8x8 block of each build, one 512 x 128 4:2:2 frame, start-up included | at most 4.4 for the default build only | default 4.97, NUM_COUNTERS = 4 9.05, MAX_SLICE_MB = 1 4.89, 2 4.79, 4 4.80, AXI_DATA_W = 128 8.83, MAX_WIDTH = 512 4.97 | `make test`, `make test-top-builds` (build_speed) |
 | DCT coefficients within 1 LSB of SciPy's orthonormal dctn, rounded (10,000 blocks) | at least 99.9% | 100% | `make test-dct` |
@@ -97,14 +97,14 @@ placement come from synthesis only.
 | Mean slice fill at the middle rate, 33 clips at slice widths 8 and 1 | at least 93% | 95.8%, over the 64.3% of slices that the definition counts | `make fill` |
 | Mean slice fill over every slice with a positive budget (not the format's figure) | none | 81.6% | `make fill` |
 | Slices of the clip set where a scale below the chosen one also fits | none | 7 (0.008%) | `make fill` |
-| Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure | at most 35% | DUTY4K | `make test-duty-4k` (duty_4k) |
-| Region enables after the block goes idle | none after 64 cycles | IDLE4K | `make test-duty-4k` (duty_4k) |
+| Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure | at most 35% | 27.18% | `make test-duty-4k` (duty_4k) |
+| Region enables after the block goes idle | none after 64 cycles | 0 enabled cycles in every region | `make test-duty-4k` (duty_4k) |
 | Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4) | `make test-front` |
-| Line coverage of rtl/, unit and top-level tests merged | at least 90% | COVLINE | `make ci` (coverage) |
-| Branch coverage of rtl/, same tests | at least 90% | COVBRANCH | `make ci` (coverage) |
-| Test-plan cover points hit | all | COVPOINTS | `make ci` (coverage) |
+| Line coverage of rtl/, unit and top-level tests merged | at least 90% | 100% (3,345 of 3,345) | `make ci` (coverage) |
+| Branch coverage of rtl/, same tests | at least 90% | 99.34% (1,497 of 1,507) | `make ci` (coverage) |
+| Test-plan cover points hit | all | 42 of 42 | `make ci` (coverage) |
 | Mutants killed or proved equivalent | all 30, at most two waived | 29 killed, 1 proved equivalent, none waived | `make mutants` |
-| Formal proofs | every task decided | FORMALRES | `make formal` |
+| Formal proofs | every task decided | 21 of 21 tasks pass: 10 unbounded proofs, 1 bounded at depth 40, 10 cover tasks | `make formal` |
 | Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models (RTL before the power changes) | at least 0 | +1220 ps | `make synth` |
 | Worst setup slack of one counter on its own, ports at the constraint budgets (RTL before the power changes) | at least 0 | +686 ps | `make synth` |
 | Cells, flops and RAM macros of the default build (RTL before the power changes) | none | 2,765,964 cells, 196,059 flops, 62 macros | `make synth` |
@@ -113,7 +113,7 @@ placement come from synthesis only.
 | rsl_pwr power, 128 x 32 4:2:2 clip at slice width 1 (16 slices), VCD activity at the ports | none | 1.05 mW at WC | `make pnr PNR_BLOCKS=rsl_pwr` |
 | rsl_code netlist in its own testbench | pass | 207,240 codes, none failed | `make netlist-code` |
 | Counter netlist from unknown state in Icarus | every output known after reset | known | `make netlist-reset-counter` |
-| CI run, `bash .ci/run` on a clean clone | 30 minutes on 8 cores, under 100 minutes on 2 | CITIME | `.ci/run` |
+| CI run, `bash .ci/run` on a clean clone | 30 minutes on 8 cores, under 100 minutes on 2 | not measured end to end yet | `.ci/run` |
 
 The fill figure follows the definition in the bitstream format document: it
 leaves out slices coded at scale 1, which cannot spend more, and slices
