@@ -54,11 +54,9 @@ here. A release has none of the feature or corruption entries.
        and 978 of the fetch run on the free-running clock. Their data are
        held between beats, but their clock pins toggle every cycle. The duty
        figure counts them as always enabled.
-   * - Clock-enable duty figure
-     - The 27.2% at 4K60 was measured before the counter gating and operand
-       isolation changes, with the flop table of that RTL, and has not been
-       measured again. ``make region-flops`` has run for the default build
-       only.
+   * - Region flop table of other builds
+     - ``make region-flops`` has run for the default build only, so the duty
+       arithmetic of the other builds is not checked.
    * - Extra toggles in the coding core
      - The data stages of the shared coding core load on every advance, so
        one stage recaptures a changed carried state (run carry, DC predictor,

@@ -97,8 +97,8 @@ placement come from synthesis only.
 | Mean slice fill at the middle rate, 33 clips at slice widths 8 and 1 | at least 93% | 95.8%, over the 64.3% of slices that the definition counts | `make fill` |
 | Mean slice fill over every slice with a positive budget (not the format's figure) | none | 81.6% | `make fill` |
 | Slices of the clip set where a scale below the chosen one also fits | none | 7 (0.008%) | `make fill` |
-| Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure | at most 35% | 27.18% | `make test-duty-4k` (duty_4k) |
-| Region enables after the block goes idle | none after 64 cycles | 0 enabled cycles in every region | `make test-duty-4k` (duty_4k) |
+| Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure | at most 35% | 27.18% and 27.09% over two frame periods | `make test-duty-4k` (duty_4k) |
+| Region enables after the block goes idle | none after 64 cycles | 0 enabled cycles in every region over about 4.9 million idle cycles per frame | `make test-duty-4k` (duty_4k) |
 | Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4) | `make test-front` |
 | Line coverage of rtl/, unit and top-level tests merged | at least 90% | 100% (3,345 of 3,345) | `make ci` (coverage) |
 | Branch coverage of rtl/, same tests | at least 90% | 99.34% (1,497 of 1,507) | `make ci` (coverage) |
