@@ -385,5 +385,6 @@ formal:
 
 # Layout, unit by unit, with power from a traced top-level simulation (not in CI)
 # Example: make pnr PNR_BLOCKS="rsl_csr rsl_pack"
+# The include is optional because the mutant copies hold no syn/.
 
-include syn/pnr/pnr.mk
+-include syn/pnr/pnr.mk
