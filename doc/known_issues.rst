@@ -95,7 +95,17 @@ here. A release has none of the feature or corruption entries.
        Before the first beat it can select past the twelve buffer words and
        give X in simulation. Nothing is valid then, so no output depends on
        it.
-   * - CI time on 2 cores
-     - Not measured end to end. A run pinned to 2 cores on the shared machine
-       was stopped after 76 minutes, and the mutant run alone was estimated
-       at 27 minutes there.
+   * - CI time on 2 cores (aim under 100 minutes)
+     - Missed by about five minutes, measured in two parts on the shared
+       machine with each part pinned to two cores. ``.ci/run`` without its
+       mutant run took 53.5 minutes (formal 5, then lint, elaboration, test
+       and coverage), and ``make mutants`` alone with two copies at a time
+       took about 50 minutes (40 builds and runs, 17 of them measured in
+       26.5 minutes before the session ended, the rest estimated from their
+       times at eight cores). The sum is about 104 minutes, inside the
+       120-minute limit. The mutant baselines rebuild the unit testbenches
+       that ``make test`` already builds, which is the first place to cut.
+   * - CI time on 8 cores (aim 30 minutes)
+     - Not measured on the final tree. The one 8-core run took 44 minutes,
+       25 of them in gcc on one start-up file of the coverage build at -O1,
+       which is now compiled at -O0.
