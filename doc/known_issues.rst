@@ -101,7 +101,7 @@ here. A release has none of the feature or corruption entries.
        mutant run took 53.5 minutes (formal 5, then lint, elaboration, test
        and coverage), and ``make mutants`` alone with two copies at a time
        took about 50 minutes (40 builds and runs, 17 of them measured in
-       26.5 minutes before the session ended, the rest estimated from their
+       26.5 minutes before the measurement was stopped, the rest estimated from their
        times at eight cores). The sum is about 104 minutes, inside the
        120-minute limit. The mutant baselines rebuild the unit testbenches
        that ``make test`` already builds, which is the first place to cut.
