@@ -95,16 +95,11 @@ here. A release has none of the feature or corruption entries.
        Before the first beat it can select past the twelve buffer words and
        give X in simulation. Nothing is valid then, so no output depends on
        it.
-   * - CI time on 2 cores (aim under 100 minutes)
-     - Missed by about five minutes, measured in two parts on the shared
-       machine with each part pinned to two cores. ``.ci/run`` without its
-       mutant run took 53.5 minutes (formal 5, then lint, elaboration, test
-       and coverage), and ``make mutants`` alone with two copies at a time
-       took about 50 minutes (40 builds and runs, 17 of them measured in
-       26.5 minutes before the measurement was stopped, the rest estimated from their
-       times at eight cores). The sum is about 104 minutes, inside the
-       120-minute limit. The mutant baselines rebuild the unit testbenches
-       that ``make test`` already builds, which is the first place to cut.
+   * - CI time on 2 cores measured in two parts
+     - ``.ci/run`` without a working mutant step took 53.5 minutes pinned to
+       two cores of the shared machine, and ``make mutants`` alone took 38.3
+       minutes pinned to two cores, 92 minutes together. No single 2-core
+       run of the final tree has been made.
    * - CI time on 8 cores (aim 30 minutes)
      - Not measured on the final tree. The one 8-core run took 44 minutes,
        25 of them in gcc on one start-up file of the coverage build at -O1,

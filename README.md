@@ -114,7 +114,7 @@ placement come from synthesis only.
 | rsl_pwr power, 128 x 32 4:2:2 clip at slice width 1 (16 slices), VCD activity at the ports | none | 1.05 mW at WC | `make pnr PNR_BLOCKS=rsl_pwr` |
 | rsl_code netlist in its own testbench | pass | 207,240 codes, none failed | `make netlist-code` |
 | Counter netlist from unknown state in Icarus | every output known after reset | known | `make netlist-reset-counter` |
-| CI run, `bash .ci/run` on a clean clone | 30 minutes on 8 cores, under 100 minutes on 2 | 2 cores: about 104 minutes, as 53.5 minutes without mutants plus about 50 for the mutant run, each pinned to 2 cores of a shared machine (see the known issues); 8 cores: not measured on this tree | `.ci/run`, `make mutants` |
+| CI run, `bash .ci/run` on a clean clone | 30 minutes on 8 cores, under 100 minutes on 2 | 2 cores: 92 minutes, as 53.5 minutes without the mutant run plus 38.3 for `make mutants`, each pinned to 2 cores of a shared machine; 8 cores: not measured on this tree (see the known issues) | `.ci/run`, `make mutants` |
 
 The fill figure follows the definition in the bitstream format document: it
 leaves out slices coded at scale 1, which cannot spend more, and slices
