@@ -39,6 +39,21 @@ setattr -unset init
 hierarchy -check -top $top
 tee -o $out/hierarchy.txt ls
 
+# Give each bit of a register marked keep its own kept flop. The frontend puts the
+# attribute on the wire only, and wreduce and opt_merge would fold copies of a
+# register that exist to split its fanout. Skip the step when nothing is marked,
+# because an empty techmap alone still changes the netlists of the other modules.
+set kept_flops {w:* a:keep %i %ci1:+[Q] t:$*dff* t:$_*DFF*_ %u %i}
+tee -q -o $out/kept_flops.txt select -count {*}$kept_flops
+set kept_file [open $out/kept_flops.txt]
+set kept_count [lindex [read $kept_file] 0]
+close $kept_file
+if { $kept_count > 0 } {
+  techmap {*}$kept_flops
+  setattr -set keep 1 {*}$kept_flops
+  tee -q -o $out/kept_flops.txt select -count {*}$kept_flops
+}
+
 # Map each module once, keeping the hierarchy
 synth -top $top -noabc -noshare \
   -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
