@@ -118,6 +118,9 @@ module rsl_rcount #(
   reg  [            SCALES_W-1:0] side_scale_reg       [0:QPRE_STAGES-2];
   reg  [NUM_COUNTERS*RECIP_W-1:0] recip_reg;
   reg  [        NUM_COUNTERS-1:0] used_reg;
+  // Keep the enable copies as separate flops. Synthesis would otherwise merge a
+  // counter's four copies into one flop that loads all 320 isolation gates.
+  (* keep *)
   reg  [       OPERAND_ENS_W-1:0] operand_en_reg;
   reg  [          END_STAGES-1:0] end_reg;
   reg  [NUM_COUNTERS*DRAIN_W-1:0] drain_reg;
