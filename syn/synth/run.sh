@@ -187,6 +187,17 @@ for name in "${names[@]}"; do
 done
 run_sta rsl_venc rsl_venc "$top_netlists" "$work/rsl_rcount_counter.lib" \
   "rsl_rcount_counter $counter_counts" ""
+
+# Time the whole netlist in one run as well when asked (SYNTH_FLAT=1). OpenSTA then
+# needs about 9 GB, so it is left out by default.
+flat=${SYNTH_FLAT:-0}
+if [ "$flat" = 1 ]; then
+  all_netlists=""
+  for name in "${names[@]}"; do
+    all_netlists="$all_netlists $work/$name/netlist_linked.v"
+  done
+  run_sta flat rsl_venc "$all_netlists" "" "" ""
+fi
 echo "synth: timing done in $((SECONDS - start)) s"
 
 # Write the report
@@ -195,3 +206,8 @@ echo "synth: timing done in $((SECONDS - start)) s"
 "$synth_dir/report.py" "$work/timing_rsl_rcount_counter/timing.txt" \
   "rsl_rcount_counter on its own, ports at the constraint budgets" "$work/report_counter.md"
 cat "$work/report_counter.md" >>"$work/report.md"
+if [ "$flat" = 1 ]; then
+  "$synth_dir/report.py" "$work/timing_flat/timing.txt" \
+    "rsl_venc ${params:-default build}, whole netlist in one run" "$work/report_flat.md"
+  cat "$work/report_flat.md" >>"$work/report.md"
+fi
