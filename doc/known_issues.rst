@@ -29,14 +29,13 @@ here. A release has none of the feature or corruption entries.
      - Measured for rsl_pwr only (1.05 mW at WC). Only the 86 port pins take
        their activity from the VCD, because the synthesized register names do
        not match the RTL names in the dump. OpenSTA propagates the rest.
-   * - Whole-design timing in one run
-     - ``make synth`` times the counter on its own against its port budgets
-       and the rest of the design with the counter as an extracted timing
-       model, because OpenSTA on the whole netlist ran out of memory at
-       8.6 GB. The timing has no parasitics and no buffering of nets that
-       cross module boundaries. The figures come from the RTL before the
-       operand isolation and counter gating changes and have not been taken
-       again since.
+   * - Whole-design timing before placement
+     - ``make synth`` times the netlist after synthesis only, with no
+       parasitics and no buffering of nets that cross module boundaries.
+       The worst path of one counter on its own (+528 ps) runs from the
+       operand enable port through the isolation gate into the multiplier,
+       timed with a 30% input budget. In the whole-netlist run the counter
+       banks' worst path has +1275 ps.
    * - Netlist tests
      - The whole netlist (2.8 million cells) fits in neither simulator here.
        ``make netlist-top`` (bit-exact frame, counters in RTL) has never been
@@ -44,10 +43,12 @@ here. A release has none of the feature or corruption entries.
        minutes of compiling at 5.6 GB. ``make netlist-rcount`` stopped during
        its Verilator build. Only the rsl_code netlist in its own testbench and
        the counter netlist from X in Icarus have passed.
-   * - Counter enable copies
-     - Each counter keeps four copies of its operand enable register, one
-       per four lanes, but Yosys merges identical flops, so after synthesis
-       one flop drives the 320 isolation gates and placement must buffer it.
+   * - Counter enable copies in the layout flow
+     - ``make synth`` keeps the four operand enable copies of every counter
+       apart (each drives one port bit and 80 isolation gates). The stock
+       flow's synthesis, used by ``make synth-unit`` and ``make pnr``, has no
+       step for the keep attribute, so the copies still merge in those
+       netlists.
    * - Ungated flops of the datapath
      - The counter banks' input stage and matrix weighting (about 2,800
        flops per bank), 2,510 flops of the slice buffers, 1,479 of the DCT

@@ -75,7 +75,7 @@ Targets outside CI:
 | `make test-duty-4k` | the clock-enable duty at 4K60 |
 | `make region-flops` | the flops of every clock region, written to dv/tb/region_flops.txt |
 | `make fill` | the reference model's mean slice fill over the clip set |
-| `make synth` | ASAP7 synthesis of the default build and its slow-corner timing |
+| `make synth` | ASAP7 synthesis of the default build and its slow-corner timing (`SYNTH_FLAT=1` also times the whole netlist in one OpenSTA run, which needs about 9 GB) |
 | `make synth-unit UNIT=name` | synthesis and timing of one unit |
 | `make netlist-test` | reset and functional tests of the synthesized netlist |
 | `make pnr` | the OpenROAD flow on ASAP7, unit by unit, with power from a traced simulation |
@@ -106,9 +106,10 @@ placement come from synthesis only.
 | Test-plan cover points hit | all | 42 of 42 | `make ci` (coverage) |
 | Mutants killed or proved equivalent | all 30, at most two waived | 29 killed, 1 proved equivalent, none waived | `make mutants` |
 | Formal proofs | every task decided | 21 of 21 tasks pass: 10 unbounded proofs, 1 bounded at depth 40, 10 cover tasks | `make formal` |
-| Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models (RTL before the power changes) | at least 0 | +1220 ps | `make synth` |
-| Worst setup slack of one counter on its own, ports at the constraint budgets (RTL before the power changes) | at least 0 | +686 ps | `make synth` |
-| Cells, flops and RAM macros of the default build (RTL before the power changes) | none | 2,765,964 cells, 196,059 flops, 62 macros | `make synth` |
+| Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models | at least 0 | +1206 ps | `make synth` |
+| Worst setup slack, whole netlist in one OpenSTA run, counters included | at least 0 | +1206 ps (8.8 GB peak) | `make synth SYNTH_FLAT=1` |
+| Worst setup slack of one counter on its own, ports at the constraint budgets | at least 0 | +528 ps | `make synth` |
+| Cells, flops and RAM macros of the default build | none | 2,764,602 cells, 196,127 flops, 62 macros | `make synth` |
 | Worst setup slack per unit at 360 MHz, ASAP7 slow corner, after synthesis | at least 0 | +427 ps (rsl_pack) to +1593 ps (rsl_csr) | `make synth-unit UNIT=...` |
 | rsl_pwr layout at 360 MHz, WC and BC corners | no negative setup or hold slack, no DRC violation, every net routed | setup +612 ps (WC), hold +15 ps (BC), 0 DRC violations, 0 unrouted nets | `make pnr PNR_BLOCKS=rsl_pwr` |
 | rsl_pwr power, 128 x 32 4:2:2 clip at slice width 1 (16 slices), VCD activity at the ports | none | 1.05 mW at WC | `make pnr PNR_BLOCKS=rsl_pwr` |
