@@ -214,15 +214,33 @@ module rsl_sbuf_rd #(
       req_buf_reg <= read_buf_reg;
       req_addr_low_reg <= req_addr_low_next;
       req_addr_high_reg <= scan_beat;
-      req_select_reg <= req_select_next;
     end
     if (req_valid_reg) begin
       macro_buf_reg <= req_buf_reg;
-      macro_select_reg <= req_select_reg;
     end
     if (macro_valid_reg) begin
       bank_buf_reg <= macro_buf_reg;
-      bank_select_reg <= macro_select_reg;
+    end
+  end
+
+  // Register the pair selects
+  // They are reset because an unknown 4-bit select can point past the twelve words
+  // and put X on the beat before the first read.
+  always @(posedge gclk) begin
+    if (rst) begin
+      req_select_reg   <= {8 * SELECT_W{1'b0}};
+      macro_select_reg <= {8 * SELECT_W{1'b0}};
+      bank_select_reg  <= {8 * SELECT_W{1'b0}};
+    end else begin
+      if (issue) begin
+        req_select_reg <= req_select_next;
+      end
+      if (req_valid_reg) begin
+        macro_select_reg <= req_select_reg;
+      end
+      if (macro_valid_reg) begin
+        bank_select_reg <= macro_select_reg;
+      end
     end
   end
 

@@ -17,7 +17,8 @@ module rsl_sbuf_rd_chk #(
     input logic               fifo_valid,
     input logic               out_valid,
     input logic               push,
-    input logic [  12*32-1:0] bank_words
+    input logic [  12*32-1:0] bank_words,
+    input logic [    8*4-1:0] bank_select
 );
 
   logic clear;
@@ -39,6 +40,12 @@ module rsl_sbuf_rd_chk #(
   // The pair select is isolated from the buffer outputs between beats
   a_words_isolated :
   assert property (@(posedge clk) !push |-> bank_words == '0);
+
+  // Every pair select names one of the twelve words, before the first beat too
+  for (genvar pair = 0; pair < 8; pair++) begin : g_select
+    a_select_range :
+    assert property (@(posedge clk) disable iff (rst) bank_select[pair*4+:4] < 4'd12);
+  end
 
   // Every stored beat has its tag
   a_tag_ready :
@@ -63,5 +70,6 @@ bind rsl_sbuf_rd rsl_sbuf_rd_chk #(
     .fifo_valid  (fifo_valid),
     .out_valid   (out_valid),
     .push        (bank_valid_reg),
-    .bank_words  (bank_words)
+    .bank_words  (bank_words),
+    .bank_select (bank_select_reg)
 );
