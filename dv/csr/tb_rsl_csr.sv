@@ -586,6 +586,83 @@ module tb_rsl_csr;
     finish_test("register access");
   endtask
 
+  task automatic test_partial_strobes();
+    logic [11:0] high_words[5];
+    logic [31:0] value;
+    $display("test partial byte strobes");
+    high_words = '{Y_ADDR + 4, CB_ADDR + 4, CR_ADDR + 4, OUT_ADDR + 4, INDEX_ADDR + 4};
+
+    // Write the high address words without and with byte 0
+    foreach (high_words[i]) begin
+      axil_write(high_words[i], 32'h0000_005A);
+      axil_write(high_words[i], 32'hFFFF_FFFF, 4'b1110);
+      expect_read(high_words[i], 32'h0000_005A, "high address word ignores bytes 3:1");
+      axil_write(high_words[i], 32'hFFFF_FFFF, 4'b0000);
+      expect_read(high_words[i], 32'h0000_005A, "high address word ignores WSTRB zero");
+      axil_write(high_words[i], 32'h1234_56A5, 4'b0001);
+      expect_read(high_words[i], 32'h0000_00A5, "high address word takes byte 0");
+      axil_write(high_words[i], 32'h0000_0000);
+    end
+
+    // Write FORMAT and Y_STRIDE one byte at a time
+    axil_write(FORMAT, 32'h0000_0000);
+    axil_write(FORMAT, 32'hFFFF_FFFF, 4'b1000);
+    expect_read(FORMAT, 32'h0000_0000, "format byte 3");
+    axil_write(FORMAT, 32'hFFFF_FFFF, 4'b0100);
+    expect_read(FORMAT, 32'h000F_0000, "format byte 2");
+    axil_write(FORMAT, 32'hFFFF_FFFF, 4'b0010);
+    expect_read(FORMAT, 32'h000F_0F00, "format byte 1");
+    axil_write(FORMAT, 32'hFFFF_FFFF, 4'b0001);
+    expect_read(FORMAT, 32'h000F_0F03, "format byte 0");
+    axil_write(Y_STRIDE, 32'h0000_0000);
+    axil_write(Y_STRIDE, 32'hFFFF_FFFF, 4'b1000);
+    expect_read(Y_STRIDE, 32'h0000_0000, "stride byte 3");
+    axil_write(Y_STRIDE, 32'hFFFF_FFFF, 4'b0100);
+    expect_read(Y_STRIDE, 32'h00FF_0000, "stride byte 2");
+
+    // Leave CONTROL and IRQ_ENABLE alone without byte 0
+    axil_write(IRQ_ENABLE, 32'hFFFF_FFFF, 4'b1110);
+    expect_read(IRQ_ENABLE, 32'h0, "irq enable ignores bytes 3:1");
+    axil_write(CONTROL, 32'hFFFF_FFFE, 4'b1110);
+    expect_read(CONTROL, 32'h0, "stop ignores bytes 3:1");
+    axil_write(CONTROL, 32'h0000_0002, 4'b0000);
+    expect_read(CONTROL, 32'h0, "stop ignores WSTRB zero");
+
+    // Pop an empty FIFO with byte 3 only, then clear without byte 0
+    axil_write(RESULT_POP, 32'h0100_0000, 4'b1000);
+    expect_read(ERROR, 32'h2, "pop with byte 3 only");
+    expect_read(IRQ_STATUS, 32'h2, "pop error interrupt");
+    axil_write(ERROR, 32'hFFFF_FFFF, 4'b1110);
+    axil_write(IRQ_STATUS, 32'hFFFF_FFFF, 4'b1110);
+    expect_read(ERROR, 32'h2, "error ignores bytes 3:1");
+    expect_read(IRQ_STATUS, 32'h2, "irq status ignores bytes 3:1");
+    axil_write(ERROR, 32'h0000_0002, 4'b0001);
+    axil_write(IRQ_STATUS, 32'h0000_0002, 4'b0001);
+    expect_read(ERROR, 32'h0, "error cleared by byte 0");
+    expect_read(IRQ_STATUS, 32'h0, "irq status cleared by byte 0");
+
+    // Submit an invalid descriptor with and without strobes
+    axil_write(SIZE, 32'h0000_0000);
+    axil_write(TAG, 32'h0000_0077);
+    axil_write(SUBMIT, 32'h0000_0001, 4'b0000);
+    wait_cycles(30);
+    expect_read(RESULT, 32'h0, "submit with WSTRB zero queues nothing");
+    axil_write(SUBMIT, 32'h0000_0000, 4'b0100);
+    wait_cycles(30);
+    axil_read(RESULT, value);
+    if (value !== {16'h0077, 12'd0, 4'(CODE_INVALID)}) begin
+      $display("FAIL: submit with byte 2 only: result %h", value);
+      errors++;
+    end
+    axil_write(RESULT_POP, 32'h0000_0001, 4'b0000);
+    expect_read(RESULT, value, "pop with WSTRB zero keeps the result");
+    axil_write(RESULT_POP, 32'h0000_0000, 4'b0010);
+    expect_read(RESULT, 32'h0, "pop with byte 1 only");
+    expect_read(ERROR, 32'h0, "no pop error");
+    axil_write(IRQ_STATUS, 32'h7);
+    finish_test("partial byte strobes");
+  endtask
+
   task automatic test_frame(input descriptor_t d, input string name);
     bit seen;
     logic [31:0] bytes;
@@ -1127,6 +1204,7 @@ module tb_rsl_csr;
 
     test_reset_values();
     test_register_access();
+    test_partial_strobes();
     test_frame(make_descriptor(1920, 1080, 0, 10, 8, 7), "one 1080p frame");
     test_frame(make_descriptor(3840, 2160, 1, 12, 4, 8), "one 4K 4:4:4 frame");
     test_frame(make_descriptor(1917, 1079, 0, 10, 2, 9), "odd size frame");
