@@ -259,6 +259,14 @@ and never writes a byte outside the output buffer or the index table. ARCACHE
 and AWCACHE are 0011 and ARPROT and AWPROT are 000. A raised VALID stays high
 until it is accepted, also during an abort.
 
+The read master reads only beats that hold picture samples. In each plane
+it reads lines 0 to H-1, and in each line only the beats from the line's
+start address to the beat that holds its last sample. A luma line holds 2W
+bytes of samples and a chroma line twice the chroma plane's width
+(``ceil(W/2)`` in 4:2:2, W in 4:4:4), each rounded up to a whole beat of
+AXI_DATA_W bits. The rest of every stride is never read, because the block
+replicates the picture's edges itself. You can keep other data there.
+
 A read response of SLVERR or DECERR ends the frame with a read error. The
 block stops issuing reads, takes every beat of every burst already issued, and
 writes nothing more of the frame. A write response of SLVERR or DECERR ends

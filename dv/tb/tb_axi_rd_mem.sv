@@ -51,6 +51,9 @@ module tb_axi_rd_mem #(
   typedef struct {
     longint unsigned low[3];
     longint unsigned high[3];
+    longint unsigned stride[3];
+    longint unsigned line_bytes[3];
+    longint unsigned lines;
   } planes_t;
 
   logic        [11:0] lite_addr       [          $];
@@ -74,24 +77,31 @@ module tb_axi_rd_mem #(
     return {staging[lo/4+1][7:0], staging[lo/4]};
   endfunction
 
-  // A plane spans its stride for every line but the last, which ends at the
-  // beat that holds its last sample.
+  // Take the planes of the staged descriptor
+  // Every line holds line_bytes of samples, 2 bytes a sample rounded up to a
+  // whole beat, and the rest of its stride is padding that must not be read.
+  // The span from low to high only names a miss in a report.
   function automatic planes_t staged_planes();
     planes_t         planes;
     longint unsigned width = staging[(REG_SIZE-STAGE_FIRST)/4][15:0];
     longint unsigned height = staging[(REG_SIZE-STAGE_FIRST)/4][31:16];
     bit              chroma444 = staging[(REG_FORMAT-STAGE_FIRST)/4][1:0] == 2'd1;
     longint unsigned chroma_width = chroma444 ? width : (width + 1) / 2;
-    longint unsigned y_stride = staging[(REG_Y_STRIDE-STAGE_FIRST)/4][23:0];
-    longint unsigned c_stride = staging[(REG_C_STRIDE-STAGE_FIRST)/4][23:0];
     planes.low[0] = stage_addr(REG_Y_ADDR_LO - STAGE_FIRST);
     planes.low[1] = stage_addr(REG_CB_ADDR_LO - STAGE_FIRST);
     planes.low[2] = stage_addr(REG_CR_ADDR_LO - STAGE_FIRST);
-    for (int c = 0; c < 3; c++) planes.high[c] = planes.low[c];
-    if (height != 0 && width != 0) begin
-      planes.high[0] += y_stride * (height - 1) + beat_round(2 * width);
-      planes.high[1] += c_stride * (height - 1) + beat_round(2 * chroma_width);
-      planes.high[2] += c_stride * (height - 1) + beat_round(2 * chroma_width);
+    planes.stride[0] = staging[(REG_Y_STRIDE-STAGE_FIRST)/4][23:0];
+    planes.stride[1] = staging[(REG_C_STRIDE-STAGE_FIRST)/4][23:0];
+    planes.stride[2] = planes.stride[1];
+    planes.line_bytes[0] = beat_round(2 * width);
+    planes.line_bytes[1] = beat_round(2 * chroma_width);
+    planes.line_bytes[2] = planes.line_bytes[1];
+    planes.lines = height;
+    for (int c = 0; c < 3; c++) begin
+      planes.high[c] = planes.low[c];
+      if (height != 0 && width != 0) begin
+        planes.high[c] += planes.stride[c] * (height - 1) + planes.line_bytes[c];
+      end
     end
     return planes;
   endfunction
@@ -123,22 +133,53 @@ module tb_axi_rd_mem #(
     return 1'b0;
   endfunction
 
-  // Check a read burst against the active frame's planes. Frames run in
-  // submission order, so a burst may move on to a later descriptor but never
-  // back to an earlier one.
+  // Check one beat against the samples of every line of every plane
+  // A stride below the line's samples belongs to an invalid descriptor, whose
+  // planes hold nothing that may be read.
+  function automatic bit beat_in_samples(planes_t planes, longint unsigned addr);
+    longint unsigned offset;
+    for (int c = 0; c < 3; c++) begin
+      if (planes.stride[c] < planes.line_bytes[c] || planes.line_bytes[c] == 0) continue;
+      if (addr < planes.low[c]) continue;
+      offset = addr - planes.low[c];
+      if (offset / planes.stride[c] >= planes.lines) continue;
+      if (offset % planes.stride[c] + BYTES <= planes.line_bytes[c]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Check every beat of a burst
+  function automatic bit inside_samples(planes_t planes, longint unsigned low, int unsigned beats);
+    for (int unsigned b = 0; b < beats; b++) begin
+      if (!beat_in_samples(planes, low + longint'(b) * BYTES)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Check a read burst against the samples of the active frame's planes
+  // Frames run in submission order, so a burst may move on to a later
+  // descriptor but never back to an earlier one.
   function automatic void check_burst(logic [39:0] addr, int unsigned beats);
     longint unsigned low = longint'(addr) & ~longint'(BYTES - 1);
     longint unsigned high = low + longint'(beats) * BYTES;
     string           where = "outside the planes of every submitted descriptor";
     for (int i = active; i < submitted.size(); i++) begin
-      if (inside_planes(submitted[i], low, high)) begin
+      if (inside_samples(submitted[i], low, beats)) begin
         active = i;
         return;
       end
     end
+
+    // Name the nearest miss
     for (int i = 0; i < active && i < submitted.size(); i++) begin
-      if (inside_planes(submitted[i], low, high)) where = "in the planes of a finished frame";
+      if (inside_samples(submitted[i], low, beats)) where = "in the planes of a finished frame";
     end
+    for (int i = active; i < submitted.size(); i++) begin
+      if (inside_planes(submitted[i], low, high)) begin
+        where = $sformatf("in line padding of descriptor %0d, past the picture's samples", i);
+      end
+    end
+
     outside_reads++;
     if (outside_reports < MAX_REPORTS) begin
       outside_reports++;

@@ -358,9 +358,9 @@ module tb_rsl_venc;
         name = {name, names.substr(i, i)};
       end
     end
-    tests.test_name = "read planes";
+    tests.test_name = "read samples";
     tests.check(u_rd_mem.outside_reads == 0, $sformatf(
-                "%0d read bursts outside the active frame's picture planes", u_rd_mem.outside_reads
+                "%0d read bursts outside the active frame's picture samples", u_rd_mem.outside_reads
                 ));
     failures = tests.finish();
     if (failures != 0) $fatal(1, "%0d checks failed", failures);
