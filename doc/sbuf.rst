@@ -249,7 +249,8 @@ geometries, a flush and a reset in mid-traffic with a beat in the first cycle
 after each, and the beats per clock with every reader always ready. The
 bound checkers assert the handshakes, exclusive ownership, the stage order,
 that every group passes every stage once and in order, eight RAMs per access,
-and the FIFO limits.
+the FIFO limits, and that each reader's pair selects name one of the twelve
+buffer words from reset on.
 
 .. list-table:: Beats per clock at every port, every reader ready, 192 macroblocks
    :header-rows: 1
