@@ -79,23 +79,12 @@ here. A release has none of the feature or corruption entries.
    * - Cycles per block of the smaller builds
      - Measured on one 512 x 128 frame, start-up included, so they read
        higher than a full frame would.
-   * - Reads inside a plane's stride
-     - The top-level testbench counts a plane as its whole stride on every
-       line, so a read of line padding inside the stride is not flagged.
    * - Formal proofs at reduced sizes
      - The fetch read-path proof lets the walker issue at most 4 bursts at a
        time (the tracker holds 16); the run at 16 did not finish in 12
        minutes. The AXI4-Lite write progress check is bounded at depth 40,
        because pdr gave no answer. The slice buffer cover reaches only the
        first handover from fill to the coarse pass.
-   * - CSR writes without the low byte strobe
-     - Writes to the high address registers with WSTRB bit 0 clear are not
-       tested (eight uncovered branches of rsl_csr).
-   * - Reader pair select before the first beat
-     - The one-hot buffer select of each slice buffer reader is not reset.
-       Before the first beat it can select past the twelve buffer words and
-       give X in simulation. Nothing is valid then, so no output depends on
-       it.
    * - CI time on 2 cores measured in two parts
      - ``.ci/run`` without a working mutant step took 53.5 minutes pinned to
        two cores of the shared machine, and ``make mutants`` alone took 38.3
