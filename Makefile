@@ -192,83 +192,132 @@ synth:
 
 # Netlist tests of the synthesized default build (not in CI, after make synth)
 #
-# netlist-reset starts the netlist from unknown state in Icarus and checks that every
-# VALID, READY and interrupt output is known after reset. netlist-top runs one short
-# bit-exact top-level test on the netlist in Verilator, with only the AXI checkers,
-# because the other checkers bind into RTL modules that the netlist no longer has.
-# netlist-rcount and netlist-code run the counter bank's and the code length function's
-# own testbenches on their netlists. The whole netlist fits in neither simulator here,
-# so netlist-reset and netlist-top run the top level with its sixteen counters in RTL,
-# renamed so that they do not meet the netlist modules of the same name, and the
-# counter netlist is tested on its own.
+# The whole netlist fits in neither simulator here, so each test takes the RTL top level
+# and swaps a group of units for their netlists from the last make synth. A unit is named
+# by module or instance, and BANK:INDEX names one counter of a counter bank. netlist-top
+# runs one short bit-exact frame on each group's top level in Verilator. netlist-reset
+# starts each group's top level in Icarus from unknown state and checks that every VALID,
+# READY and interrupt output is known after reset. Checkers stay only where their module
+# is still RTL, because a bind to a module that has become a netlist finds no instance.
+# Example: make netlist-top NETLIST_UNITS="rsl_csr rsl_pwr"
 
 NETLIST_DIR := $(BUILD)/netlist
-SYNTH_WORK := $(BUILD)/syn
+SYNTH_WORK ?= $(BUILD)/syn
 CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS = $(sort $(wildcard $(CELL_DIR)/*_RVT_*.v)) $(CELL_DIR)/empty.v
-NETLIST_CHECKERS := dv/checkers/rsl_axi_rd_chk.sv dv/checkers/rsl_axi_wr_chk.sv \
-	dv/checkers/rsl_axil_chk.sv
+NETLIST_PARTS := rsl_venc rsl_rcount_counter rsl_chain rsl_qpre rsl_ent rsl_dct_lane rsl_tokenize \
+	rsl_qmul rsl_code
+NETLIST_FILES = $(foreach part,$(NETLIST_PARTS),$(SYNTH_WORK)/$(part)/netlist_linked.v)
 NETLIST_TB_TEST ?= +test=clip +clip=testsrc2 +w=128 +h=64 +fmt=422 +rate=middle +sw=8 +seed=60
-NETLIST_SIM_FLAGS := $(filter-out -j $(JOBS),$(SIM_FLAGS)) -j 3 --hierarchical dv/netlist/netlist.vlt
 
-.PHONY: netlist-test netlist-reset netlist-reset-top netlist-reset-counter netlist-top \
-	netlist-rcount netlist-code netlist-files
+# Groups of units, comma-separated, each of which fits in one build within 5 GB here.
+# NETLIST_UNITS on the command line runs one group of its own instead.
+NETLIST_TOP_GROUPS ?= rsl_ent,rsl_csr,rsl_pwr rsl_quant,rsl_dct rsl_sbuf,rsl_pack,rsl_qsearch,rsl_fetch \
+	u_fine:0
+NETLIST_RESET_GROUPS ?= rsl_ent,rsl_quant,rsl_dct rsl_sbuf,rsl_pack,rsl_qsearch,rsl_fetch,rsl_csr,rsl_pwr \
+	u_coarse:0,u_fine:0
+NETLIST_UNITS ?=
+netlist_groups = $(if $(NETLIST_UNITS),$(subst $(eval) ,$(comma),$(strip $(NETLIST_UNITS))),$(1))
+netlist_dir = $(NETLIST_DIR)/$(1)-$(subst :,-,$(subst $(comma),+,$(2)))
+comma := ,
+
+# Verilator takes the sequential cells from dv/netlist/asap7_seq.v
+VERILATOR_CELL_MODELS = $(filter-out %_SEQ_RVT_TT_220101.v,$(CELL_MODELS)) dv/netlist/asap7_seq.v
+NETLIST_SIM_OPT ?= -O0
+NETLIST_SIM_FLAGS = --binary --timing --assert -j $(or $(JOBS),2) --x-initial unique --x-assign unique \
+	-Wno-fatal -Wno-lint -Wno-style $(INCLUDES) $(LINT_WAIVERS) dv/netlist/netlist.vlt \
+	-MAKEFLAGS "OPT_FAST=$(NETLIST_SIM_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(NETLIST_SIM_OPT)"
+ICARUS_FLAGS := -g2012 -Irtl
+NETLIST_RTL = $(filter-out rtl/rsl_venc.v,$(RTL_FILES))
+
+.PHONY: netlist-test netlist-check netlist-top netlist-top-group netlist-reset netlist-reset-group \
+	netlist-reset-counter netlist-rcount netlist-code
 
 netlist-test:
 	@status=0; \
-	$(MAKE) --no-print-directory netlist-reset || status=1; \
-	$(MAKE) --no-print-directory netlist-top || status=1; \
-	$(MAKE) --no-print-directory netlist-rcount || status=1; \
-	$(MAKE) --no-print-directory netlist-code || status=1; \
+	for target in netlist-reset netlist-top netlist-reset-counter netlist-code netlist-rcount; do \
+	  $(MAKE) --no-print-directory $$target || { echo "netlist-test: $$target FAIL"; status=1; }; \
+	done; \
 	if [ $$status -eq 0 ]; then echo "netlist-test: PASS"; else echo "netlist-test: FAIL"; fi; \
 	exit $$status
 
-NETLIST_COUNTER_RTL := rsl_rcount_counter rsl_tokenize rsl_chain rsl_code rsl_qmul
-NETLIST_COUNTER_FILES := $(foreach part,$(NETLIST_COUNTER_RTL),$(SYNTH_WORK)/$(part)/netlist_linked.v)
-NETLIST_TOP_FILES := $(foreach part,rsl_venc rsl_chain rsl_qpre rsl_ent rsl_dct_lane rsl_tokenize \
-	rsl_qmul rsl_code,$(SYNTH_WORK)/$(part)/netlist_linked.v)
-ICARUS_FLAGS := -g2005 -Irtl
-
-# Copy the counter RTL with its modules renamed, and point the top-level netlist at it
-netlist-files:
+# Refuse to start without the cell models and the netlists of the last make synth
+netlist-check:
 	@test -n "$(FLOW_HOME)" || { echo "netlist: FAIL, FLOW_HOME is not set"; exit 1; }
-	@for file in $(NETLIST_TOP_FILES) $(NETLIST_COUNTER_FILES) $(CELL_MODELS); do \
+	@for file in $(NETLIST_FILES) $(CELL_MODELS) $(VERILATOR_CELL_MODELS); do \
 	  test -f $$file || { echo "netlist: FAIL, $$file is missing (run make synth)"; exit 1; }; \
 	done
-	@mkdir -p $(NETLIST_DIR)/counter_rtl
-	@for module in $(NETLIST_COUNTER_RTL); do \
-	  sed -E 's/\<(rsl_(rcount_counter|tokenize|chain|code|qmul))\>/\1_rtl/g' rtl/$$module.v \
-	    > $(NETLIST_DIR)/counter_rtl/$$module.v; \
-	done
-	sed 's/^  rsl_rcount_counter /  rsl_rcount_counter_rtl /' $(SYNTH_WORK)/rsl_venc/netlist_linked.v \
-		> $(NETLIST_DIR)/top_counter_rtl.v
-	sed 's/^module rsl_venc(/module rsl_venc_netlist(/' $(NETLIST_DIR)/top_counter_rtl.v \
-		> $(NETLIST_DIR)/top_counter_rtl_renamed.v
-	@grep -q '^module rsl_venc_netlist(' $(NETLIST_DIR)/top_counter_rtl_renamed.v || \
-		{ echo "netlist: FAIL, no rsl_venc module in the netlist"; exit 1; }
 
-netlist-reset:
-	@status=0; \
-	$(MAKE) --no-print-directory netlist-reset-top || status=1; \
-	$(MAKE) --no-print-directory netlist-reset-counter || status=1; \
+# Run every group, one after another, and report each unit
+netlist-top netlist-reset: netlist-%: netlist-check
+	@status=0; results=""; \
+	for group in $(call netlist_groups,$(if $(filter top,$*),$(NETLIST_TOP_GROUPS),$(NETLIST_RESET_GROUPS))); do \
+	  if $(MAKE) --no-print-directory netlist-$*-group NETLIST_GROUP=$$group; then \
+	    verdict=PASS; \
+	  else \
+	    verdict=FAIL; status=1; \
+	  fi; \
+	  for unit in $${group//,/ }; do results="$$results\n  $$unit $$verdict"; done; \
+	done; \
+	echo -e "netlist-$*:$$results"; \
 	exit $$status
 
-netlist-reset-top: netlist-files
-	@echo "netlist-reset-top: compiling the top-level netlist, counters in RTL, in Icarus"
-	iverilog $(ICARUS_FLAGS) -o $(NETLIST_DIR)/reset.vvp -s tb_netlist_reset \
-		dv/netlist/tb_netlist_reset.v $(NETLIST_DIR)/top_counter_rtl.v \
-		$(filter-out $(SYNTH_WORK)/rsl_venc/%,$(NETLIST_TOP_FILES)) \
-		$(addprefix $(NETLIST_DIR)/counter_rtl/,$(addsuffix .v,$(NETLIST_COUNTER_RTL))) \
-		$(MACRO_FILES) $(CELL_MODELS) > $(NETLIST_DIR)/reset_build.log 2>&1 || \
-		{ tail -n 20 $(NETLIST_DIR)/reset_build.log; exit 1; }
-	@echo "netlist-reset-top: running"
-	vvp -n $(NETLIST_DIR)/reset.vvp 2>&1 | tee $(NETLIST_DIR)/reset.log
-	@grep -q '^PASS' $(NETLIST_DIR)/reset.log
+NETLIST_GROUP ?=
+NETLIST_TOP_DIR = $(call netlist_dir,top,$(NETLIST_GROUP))
+NETLIST_RESET_DIR = $(call netlist_dir,reset,$(NETLIST_GROUP))
 
-netlist-reset-counter:
-	@for file in $(NETLIST_COUNTER_FILES) $(CELL_MODELS); do \
-	  test -f $$file || { echo "netlist: FAIL, $$file is missing (run make synth)"; exit 1; }; \
-	done
+netlist-top-group: $(TB_DPI_OBJ) $(TB_MODEL_LIB) tb-clips
+	@mkdir -p $(NETLIST_TOP_DIR)
+	@echo "netlist-top: $(NETLIST_GROUP) as netlists"
+	python3 dv/netlist/netlist_units.py --netlist $(NETLIST_FILES) --units "$(NETLIST_GROUP)" \
+		--out $(NETLIST_TOP_DIR)
+	@echo "netlist-top: building the top-level testbench, log in $(NETLIST_TOP_DIR)/build.log"
+	@start=$$SECONDS; \
+	/usr/bin/time -v -o $(NETLIST_TOP_DIR)/build_time.txt \
+	$(VERILATOR) $(NETLIST_SIM_FLAGS) -Idv/tb --top-module tb_rsl_venc \
+		-f $(NETLIST_TOP_DIR)/netlist.f $(NETLIST_RTL) $(MACRO_FILES) $(VERILATOR_CELL_MODELS) \
+		$(CHECKER_FILES) $(TB_SV) $(abspath $(TB_DPI_OBJ)) $(abspath $(TB_MODEL_LIB)) \
+		-LDFLAGS -lm -Mdir $(NETLIST_TOP_DIR)/obj -o Vtb_rsl_venc > $(NETLIST_TOP_DIR)/build.log 2>&1 || \
+		{ tail -n 40 $(NETLIST_TOP_DIR)/build.log; echo "netlist-top: FAIL, build stopped"; exit 1; }; \
+	echo "netlist-top: built in $$((SECONDS - start)) s, at most $$(grep 'Maximum resident' \
+		$(NETLIST_TOP_DIR)/build_time.txt | sed -E 's/.*: //') KB"
+	@echo "netlist-top: running $(NETLIST_TB_TEST)"
+	@start=$$SECONDS; \
+	$(NETLIST_TOP_DIR)/obj/Vtb_rsl_venc $(SIM_RUN_FLAGS) $(NETLIST_TB_TEST) +clipdir=$(TB_CLIPS) \
+		> $(NETLIST_TOP_DIR)/run.log 2>&1 || true; \
+	tail -n 5 $(NETLIST_TOP_DIR)/run.log; \
+	echo "netlist-top: ran in $$((SECONDS - start)) s"; \
+	if grep -q '^PASS' $(NETLIST_TOP_DIR)/run.log; then \
+	  echo "netlist-top: PASS ($(NETLIST_GROUP))"; \
+	else \
+	  echo "netlist-top: FAIL ($(NETLIST_GROUP)), see $(NETLIST_TOP_DIR)/run.log"; exit 1; \
+	fi
+
+netlist-reset-group:
+	@mkdir -p $(NETLIST_RESET_DIR)
+	@echo "netlist-reset: $(NETLIST_GROUP) as netlists, from unknown state in Icarus"
+	python3 dv/netlist/netlist_units.py --netlist $(NETLIST_FILES) --units "$(NETLIST_GROUP)" \
+		--out $(NETLIST_RESET_DIR)
+	@echo "netlist-reset: compiling, log in $(NETLIST_RESET_DIR)/build.log"
+	@start=$$SECONDS; \
+	/usr/bin/time -v -o $(NETLIST_RESET_DIR)/build_time.txt \
+	iverilog $(ICARUS_FLAGS) -o $(NETLIST_RESET_DIR)/reset.vvp -s tb_netlist_reset \
+		dv/netlist/tb_netlist_reset.v -f $(NETLIST_RESET_DIR)/netlist.f $(NETLIST_RTL) \
+		$(MACRO_FILES) $(CELL_MODELS) > $(NETLIST_RESET_DIR)/build.log 2>&1 || \
+		{ tail -n 20 $(NETLIST_RESET_DIR)/build.log; echo "netlist-reset: FAIL, compile stopped"; exit 1; }; \
+	echo "netlist-reset: compiled in $$((SECONDS - start)) s, at most $$(grep 'Maximum resident' \
+		$(NETLIST_RESET_DIR)/build_time.txt | sed -E 's/.*: //') KB"
+	@echo "netlist-reset: running"
+	@/usr/bin/time -v -o $(NETLIST_RESET_DIR)/run_time.txt \
+		vvp -n $(NETLIST_RESET_DIR)/reset.vvp > $(NETLIST_RESET_DIR)/run.log 2>&1 || true
+	@cat $(NETLIST_RESET_DIR)/run.log
+	@grep -q '^PASS' $(NETLIST_RESET_DIR)/run.log || { echo "netlist-reset: FAIL ($(NETLIST_GROUP))"; exit 1; }
+	@echo "netlist-reset: PASS ($(NETLIST_GROUP))"
+
+NETLIST_COUNTER_FILES = $(foreach part,rsl_rcount_counter rsl_tokenize rsl_chain rsl_code rsl_qmul,\
+	$(SYNTH_WORK)/$(part)/netlist_linked.v)
+
+netlist-reset-counter: netlist-check
 	@mkdir -p $(NETLIST_DIR)
 	@echo "netlist-reset-counter: compiling the counter netlist in Icarus"
 	iverilog $(ICARUS_FLAGS) -o $(NETLIST_DIR)/counter_reset.vvp -s tb_counter_reset \
@@ -279,46 +328,14 @@ netlist-reset-counter:
 	vvp -n $(NETLIST_DIR)/counter_reset.vvp 2>&1 | tee $(NETLIST_DIR)/counter_reset.log
 	@grep -q '^PASS' $(NETLIST_DIR)/counter_reset.log
 
-netlist-top: netlist-files $(TB_DPI_OBJ) $(TB_MODEL_LIB) tb-clips
-	@echo "netlist-top: building the top-level testbench on the netlist"
-	$(VERILATOR) $(NETLIST_SIM_FLAGS) -Idv/tb --top-module tb_rsl_venc \
-		dv/netlist/rsl_venc.sv $(NETLIST_DIR)/top_counter_rtl_renamed.v \
-		$(filter-out $(SYNTH_WORK)/rsl_venc/%,$(NETLIST_TOP_FILES)) \
-		$(addprefix $(NETLIST_DIR)/counter_rtl/,$(addsuffix .v,$(NETLIST_COUNTER_RTL))) \
-		$(MACRO_FILES) $(CELL_MODELS) \
-		$(NETLIST_CHECKERS) $(TB_SV) $(abspath $(TB_DPI_OBJ)) $(abspath $(TB_MODEL_LIB)) \
-		-LDFLAGS -lm -Mdir $(NETLIST_DIR)/obj -o Vtb_rsl_venc > $(NETLIST_DIR)/top_build.log 2>&1 || \
-		{ tail -n 40 $(NETLIST_DIR)/top_build.log; exit 1; }
-	@echo "netlist-top: running $(NETLIST_TB_TEST)"
-	$(NETLIST_DIR)/obj/Vtb_rsl_venc $(SIM_RUN_FLAGS) $(NETLIST_TB_TEST) +clipdir=$(TB_CLIPS) \
-		2>&1 | tee $(NETLIST_DIR)/top.log
-	@grep -q '^PASS' $(NETLIST_DIR)/top.log
+# The counter bank's own testbench with all eight counters as netlists needs more
+# memory than this machine has, so the target stops with a failure rather than pass.
+netlist-rcount:
+	@echo "netlist-rcount: FAIL, not run, because eight counter netlists (about 740,000 cells) do not build in Verilator here"
+	@exit 1
 
-# The counter bank's own testbench on the netlists of its counters and pre-scaler, with
-# the bank's own logic in RTL
-NETLIST_RCOUNT_PARTS := rsl_qpre rsl_rcount_counter rsl_chain rsl_tokenize rsl_qmul rsl_code
-NETLIST_RCOUNT_FILES := $(foreach part,$(NETLIST_RCOUNT_PARTS),$(SYNTH_WORK)/$(part)/netlist_linked.v)
-
-netlist-rcount: $(MODEL_LIB)
-	@for file in $(NETLIST_RCOUNT_FILES) $(CELL_MODELS); do \
-	  test -f $$file || { echo "netlist: FAIL, $$file is missing (run make synth)"; exit 1; }; \
-	done
-	@mkdir -p $(NETLIST_DIR)/rcount
-	@echo "netlist-rcount: building tb_rsl_rcount on the counter netlists"
-	$(VERILATOR) $(NETLIST_SIM_FLAGS) -Mdir $(NETLIST_DIR)/rcount --top-module tb_rsl_rcount \
-		-GNUM_COUNTERS=8 $(RCOUNT_CFLAGS) rtl/rsl_fifo.v rtl/rsl_clkgate.v rtl/rsl_rs_rom.v \
-		rtl/rsl_rcount.v $(NETLIST_RCOUNT_FILES) $(CELL_MODELS) dv/checkers/rsl_fifo_chk.sv \
-		dv/checkers/rsl_rcount_chk.sv dv/rcount/tb_rsl_rcount.sv $(RCOUNT_C) $(abspath $(MODEL_LIB)) \
-		> $(NETLIST_DIR)/rcount/build.log 2>&1 || { tail -n 40 $(NETLIST_DIR)/rcount/build.log; exit 1; }
-	@echo "netlist-rcount: running"
-	$(NETLIST_DIR)/rcount/Vtb_rsl_rcount $(SIM_RUN_FLAGS) 2>&1 | tee $(NETLIST_DIR)/rcount/run.log
-
-# The code length function's own testbench on its netlist, the one part small enough to
-# build quickly here
-netlist-code: $(MODEL_LIB)
-	@for file in $(SYNTH_WORK)/rsl_code/netlist_linked.v $(CELL_MODELS); do \
-	  test -f $$file || { echo "netlist: FAIL, $$file is missing (run make synth)"; exit 1; }; \
-	done
+# The code length function's own testbench on its netlist
+netlist-code: netlist-check $(MODEL_LIB)
 	@mkdir -p $(NETLIST_DIR)/code
 	@echo "netlist-code: building tb_rsl_code on the rsl_code netlist"
 	$(VERILATOR) $(SIM_FLAGS) -Wno-SPECIFYIGN -Mdir $(NETLIST_DIR)/code --top-module tb_rsl_code \

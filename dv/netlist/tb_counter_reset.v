@@ -20,6 +20,7 @@ module tb_counter_reset;
       .rst           (rst),
       .flush         (1'b0),
       .s_valid       (1'b0),
+      .s_operand_en  (4'd0),
       .s_mag         ({16 * 19{1'b0}}),
       .s_neg         (16'd0),
       .s_recip       (17'd0),
