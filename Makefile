@@ -208,7 +208,11 @@ CELL_MODELS = $(sort $(wildcard $(CELL_DIR)/*_RVT_*.v)) $(CELL_DIR)/empty.v
 NETLIST_PARTS := rsl_venc rsl_rcount_counter rsl_chain rsl_qpre rsl_ent rsl_dct_lane rsl_tokenize \
 	rsl_qmul rsl_code
 NETLIST_FILES = $(foreach part,$(NETLIST_PARTS),$(SYNTH_WORK)/$(part)/netlist_linked.v)
-NETLIST_TB_TEST ?= +test=clip +clip=testsrc2 +w=128 +h=64 +fmt=422 +rate=middle +sw=8 +seed=60
+
+# Short bit-exact frames run on every netlist-top build
+NETLIST_TB_TESTS ?= clip_422_sw8 clip_444_sw1
+NETLIST_TEST_clip_422_sw8 := +test=clip +clip=testsrc2 +w=128 +h=64 +fmt=422 +rate=middle +sw=8 +seed=60
+NETLIST_TEST_clip_444_sw1 := +test=clip +clip=mandelbrot +w=128 +h=64 +fmt=444 +rate=middle +sw=1 +seed=61
 
 # Groups of units, comma-separated, each of which fits in one build within 5 GB here.
 # NETLIST_UNITS on the command line runs one group of its own instead.
@@ -281,17 +285,20 @@ netlist-top-group: $(TB_DPI_OBJ) $(TB_MODEL_LIB) tb-clips
 		{ tail -n 40 $(NETLIST_TOP_DIR)/build.log; echo "netlist-top: FAIL, build stopped"; exit 1; }; \
 	echo "netlist-top: built in $$((SECONDS - start)) s, at most $$(grep 'Maximum resident' \
 		$(NETLIST_TOP_DIR)/build_time.txt | sed -E 's/.*: //') KB"
-	@echo "netlist-top: running $(NETLIST_TB_TEST)"
-	@start=$$SECONDS; \
-	$(NETLIST_TOP_DIR)/obj/Vtb_rsl_venc $(SIM_RUN_FLAGS) $(NETLIST_TB_TEST) +clipdir=$(TB_CLIPS) \
-		> $(NETLIST_TOP_DIR)/run.log 2>&1 || true; \
-	tail -n 5 $(NETLIST_TOP_DIR)/run.log; \
-	echo "netlist-top: ran in $$((SECONDS - start)) s"; \
-	if grep -q '^PASS' $(NETLIST_TOP_DIR)/run.log; then \
-	  echo "netlist-top: PASS ($(NETLIST_GROUP))"; \
-	else \
-	  echo "netlist-top: FAIL ($(NETLIST_GROUP)), see $(NETLIST_TOP_DIR)/run.log"; exit 1; \
-	fi
+	@status=0; \
+	run() { \
+	  log=$(NETLIST_TOP_DIR)/run-$$1.log; start=$$SECONDS; \
+	  echo "netlist-top: running $$1"; \
+	  $(NETLIST_TOP_DIR)/obj/Vtb_rsl_venc $(SIM_RUN_FLAGS) $$2 +clipdir=$(TB_CLIPS) > $$log 2>&1 || true; \
+	  if grep -q '^PASS' $$log; then \
+	    echo "netlist-top: $$1 PASS in $$((SECONDS - start)) s ($(NETLIST_GROUP))"; \
+	  else \
+	    grep -m 5 -E 'FAIL|Error' $$log || true; \
+	    echo "netlist-top: $$1 FAIL ($(NETLIST_GROUP)), see $$log"; status=1; \
+	  fi; \
+	}; \
+	$(foreach test,$(NETLIST_TB_TESTS),run $(test) '$(NETLIST_TEST_$(test))';) \
+	exit $$status
 
 netlist-reset-group:
 	@mkdir -p $(NETLIST_RESET_DIR)
@@ -328,22 +335,48 @@ netlist-reset-counter: netlist-check
 	vvp -n $(NETLIST_DIR)/counter_reset.vvp 2>&1 | tee $(NETLIST_DIR)/counter_reset.log
 	@grep -q '^PASS' $(NETLIST_DIR)/counter_reset.log
 
-# The counter bank's own testbench with all eight counters as netlists needs more
-# memory than this machine has, so the target stops with a failure rather than pass.
-netlist-rcount:
-	@echo "netlist-rcount: FAIL, not run, because eight counter netlists (about 740,000 cells) do not build in Verilator here"
-	@exit 1
+# The counter bank's own testbench with counter NETLIST_BANK_COUNTER as a netlist. All
+# eight counter netlists (about 1.06 million cells) do not build in Verilator here.
+NETLIST_BANK_COUNTER ?= 0
+NETLIST_RCOUNT_DIR := $(NETLIST_DIR)/rcount
+
+netlist-rcount: netlist-check $(MODEL_LIB)
+	@mkdir -p $(NETLIST_RCOUNT_DIR)
+	python3 dv/netlist/netlist_units.py --netlist $(NETLIST_FILES) --bank $(NETLIST_BANK_COUNTER) \
+		--out $(NETLIST_RCOUNT_DIR)
+	@echo "netlist-rcount: building tb_rsl_rcount, log in $(NETLIST_RCOUNT_DIR)/build.log"
+	@start=$$SECONDS; \
+	/usr/bin/time -v -o $(NETLIST_RCOUNT_DIR)/build_time.txt \
+	$(VERILATOR) $(NETLIST_SIM_FLAGS) -Mdir $(NETLIST_RCOUNT_DIR)/obj --top-module tb_rsl_rcount \
+		-GNUM_COUNTERS=8 $(RCOUNT_CFLAGS) -f $(NETLIST_RCOUNT_DIR)/netlist.f \
+		$(filter-out rtl/rsl_rcount.v,$(RCOUNT_RTL)) $(VERILATOR_CELL_MODELS) $(RCOUNT_CHECKERS) \
+		dv/rcount/tb_rsl_rcount.sv $(RCOUNT_C) $(abspath $(MODEL_LIB)) \
+		> $(NETLIST_RCOUNT_DIR)/build.log 2>&1 || \
+		{ tail -n 40 $(NETLIST_RCOUNT_DIR)/build.log; echo "netlist-rcount: FAIL, build stopped"; exit 1; }; \
+	echo "netlist-rcount: built in $$((SECONDS - start)) s, at most $$(grep 'Maximum resident' \
+		$(NETLIST_RCOUNT_DIR)/build_time.txt | sed -E 's/.*: //') KB"
+	@echo "netlist-rcount: running"
+	@status=0; start=$$SECONDS; \
+	$(NETLIST_RCOUNT_DIR)/obj/Vtb_rsl_rcount $(SIM_RUN_FLAGS) > $(NETLIST_RCOUNT_DIR)/run.log 2>&1 || status=1; \
+	tail -n 5 $(NETLIST_RCOUNT_DIR)/run.log; \
+	echo "netlist-rcount: ran in $$((SECONDS - start)) s"; \
+	if [ $$status -ne 0 ] || ! grep -q ' passed, 0 failed$$' $(NETLIST_RCOUNT_DIR)/run.log; then \
+	  echo "netlist-rcount: FAIL"; exit 1; \
+	fi
+	@echo "netlist-rcount: PASS (counter $(NETLIST_BANK_COUNTER) of the bank)"
 
 # The code length function's own testbench on its netlist
 netlist-code: netlist-check $(MODEL_LIB)
 	@mkdir -p $(NETLIST_DIR)/code
 	@echo "netlist-code: building tb_rsl_code on the rsl_code netlist"
-	$(VERILATOR) $(SIM_FLAGS) -Wno-SPECIFYIGN -Mdir $(NETLIST_DIR)/code --top-module tb_rsl_code \
-		$(RCOUNT_CFLAGS) $(SYNTH_WORK)/rsl_code/netlist_linked.v $(CELL_MODELS) \
+	$(VERILATOR) $(NETLIST_SIM_FLAGS) -Mdir $(NETLIST_DIR)/code --top-module tb_rsl_code \
+		$(RCOUNT_CFLAGS) $(SYNTH_WORK)/rsl_code/netlist_linked.v $(VERILATOR_CELL_MODELS) \
 		dv/rcount/tb_rsl_code.sv $(RCOUNT_C) $(abspath $(MODEL_LIB)) \
 		> $(NETLIST_DIR)/code/build.log 2>&1 || { tail -n 40 $(NETLIST_DIR)/code/build.log; exit 1; }
 	@echo "netlist-code: running"
 	$(NETLIST_DIR)/code/Vtb_rsl_code $(SIM_RUN_FLAGS) 2>&1 | tee $(NETLIST_DIR)/code/run.log
+	@grep -q ' passed, 0 failed$$' $(NETLIST_DIR)/code/run.log || { echo "netlist-code: FAIL"; exit 1; }
+	@echo "netlist-code: PASS"
 
 # Flops per clock region of the default build, the weights of the clock-enable duty (not in CI)
 

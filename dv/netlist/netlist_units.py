@@ -201,6 +201,7 @@ def main():
     parser.add_argument("--rtl-top", default="rtl/rsl_venc.v")
     parser.add_argument("--rtl-bank", default="rtl/rsl_rcount.v")
     parser.add_argument("--selector", default="dv/netlist/rsl_netlist_counter.v")
+    parser.add_argument("--bank", type=int, help="only the RTL counter bank, with this counter a netlist")
     parser.add_argument("--out", help="folder for units.v and rsl_venc.v")
     args = parser.parse_args()
 
@@ -221,6 +222,24 @@ def main():
         print(f"  {name:12} {total_cells(modules, top['instances'][name], memo):9d}")
     print(f"  {'whole':12} {total_cells(modules, args.top, memo):9d}")
     if args.out is None:
+        return
+
+    # Write the counter bank alone, keeping its module name, for the bank's own testbench
+    if args.bank is not None:
+        if "rsl_rcount_counter" not in modules:
+            fail("no rsl_rcount_counter in the netlist")
+        wanted = set()
+        closure(modules, "rsl_rcount_counter", wanted)
+        rename = {name: local_name(name) for name in wanted}
+        out = Path(args.out)
+        out.mkdir(parents=True, exist_ok=True)
+        write_modules(args.netlist, wanted, rename, out / "units.v")
+        counter_bank(args.rtl_bank, args.bank, "rsl_rcount", out / "rsl_rcount.v")
+        files = [out / "rsl_rcount.v", out / "units.v", Path(args.selector)]
+        (out / "netlist.f").write_text("".join(f"{file}\n" for file in files))
+        print(f"netlist_units: counter {args.bank} of the bank as a netlist, "
+              f"{total_cells(modules, 'rsl_rcount_counter', memo)} cells, "
+              f"files listed in {out / 'netlist.f'}")
         return
 
     # Name the instances of the chosen units. INSTANCE:INDEX names one counter of a bank.
