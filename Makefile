@@ -195,7 +195,7 @@ synth:
 # The whole netlist fits in neither simulator here, so each test takes the RTL top level
 # and swaps a group of units for their netlists from the last make synth. A unit is named
 # by module or instance, and BANK:INDEX names one counter of a counter bank. netlist-top
-# runs one short bit-exact frame on each group's top level in Verilator. netlist-reset
+# runs two short bit-exact frames on each group's top level in Verilator. netlist-reset
 # starts each group's top level in Icarus from unknown state and checks that every VALID,
 # READY and interrupt output is known after reset. Checkers stay only where their module
 # is still RTL, because a bind to a module that has become a netlist finds no instance.
@@ -270,7 +270,7 @@ NETLIST_GROUP ?=
 NETLIST_TOP_DIR = $(call netlist_dir,top,$(NETLIST_GROUP))
 NETLIST_RESET_DIR = $(call netlist_dir,reset,$(NETLIST_GROUP))
 
-netlist-top-group: $(TB_DPI_OBJ) $(TB_MODEL_LIB) tb-clips
+netlist-top-group: netlist-check $(TB_DPI_OBJ) $(TB_MODEL_LIB) tb-clips
 	@mkdir -p $(NETLIST_TOP_DIR)
 	@echo "netlist-top: $(NETLIST_GROUP) as netlists"
 	python3 dv/netlist/netlist_units.py --netlist $(NETLIST_FILES) --units "$(NETLIST_GROUP)" \
@@ -300,7 +300,7 @@ netlist-top-group: $(TB_DPI_OBJ) $(TB_MODEL_LIB) tb-clips
 	$(foreach test,$(NETLIST_TB_TESTS),run $(test) '$(NETLIST_TEST_$(test))';) \
 	exit $$status
 
-netlist-reset-group:
+netlist-reset-group: netlist-check
 	@mkdir -p $(NETLIST_RESET_DIR)
 	@echo "netlist-reset: $(NETLIST_GROUP) as netlists, from unknown state in Icarus"
 	python3 dv/netlist/netlist_units.py --netlist $(NETLIST_FILES) --units "$(NETLIST_GROUP)" \
