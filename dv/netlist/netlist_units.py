@@ -202,7 +202,7 @@ def main():
     parser.add_argument("--rtl-bank", default="rtl/rsl_rcount.v")
     parser.add_argument("--selector", default="dv/netlist/rsl_netlist_counter.v")
     parser.add_argument("--bank", type=int, help="only the RTL counter bank, with this counter a netlist")
-    parser.add_argument("--out", help="folder for units.v and rsl_venc.v")
+    parser.add_argument("--out", help="folder for the generated files and their list, netlist.f")
     args = parser.parse_args()
 
     # Read the netlists
@@ -224,8 +224,18 @@ def main():
     if args.out is None:
         return
 
+    # Count the counters of each bank, so that no counter index falls outside it
+    banks = {}
+    for name in units:
+        below = modules[top["instances"][name]]["instances"].values()
+        count = sum(1 for kind in below if kind == "rsl_rcount_counter")
+        if count:
+            banks[name] = count
+
     # Write the counter bank alone, keeping its module name, for the bank's own testbench
     if args.bank is not None:
+        if not banks or not 0 <= args.bank < min(banks.values()):
+            fail(f"no counter {args.bank} in the banks of the netlist")
         if "rsl_rcount_counter" not in modules:
             fail("no rsl_rcount_counter in the netlist")
         wanted = set()
@@ -249,8 +259,9 @@ def main():
     for unit in args.units.replace(",", " ").split():
         if ":" in unit:
             bank, index = unit.split(":")
-            if instances.get(bank) != "rsl_rcount" or not index.isdigit():
-                fail(f"{unit} is not a counter of a bank in {args.rtl_top}")
+            if instances.get(bank) != "rsl_rcount" or not index.isdigit() or \
+                    int(index) >= banks.get(bank, 0):
+                fail(f"{unit} is not a counter of a bank in {args.rtl_top} and the netlist")
             counters.append((bank, int(index)))
             continue
         named = [unit] if unit in instances else sorted(i for i in instances if instances[i] == unit)
