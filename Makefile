@@ -217,7 +217,7 @@ NETLIST_TEST_clip_444_sw1 := +test=clip +clip=mandelbrot +w=128 +h=64 +fmt=444 +
 # Groups of units, comma-separated, each of which fits in one build within 5 GB here.
 # NETLIST_UNITS on the command line runs one group of its own instead.
 NETLIST_TOP_GROUPS ?= rsl_ent,rsl_csr,rsl_pwr rsl_quant,rsl_dct rsl_sbuf,rsl_pack,rsl_qsearch,rsl_fetch \
-	u_fine:0
+	u_fine:0 u_coarse:0
 NETLIST_RESET_GROUPS ?= rsl_ent,rsl_quant,rsl_dct rsl_sbuf,rsl_pack,rsl_qsearch,rsl_fetch,rsl_csr,rsl_pwr \
 	u_coarse:0,u_fine:0
 NETLIST_UNITS ?=
