@@ -37,12 +37,19 @@ here. A release has none of the feature or corruption entries.
        timed with a 30% input budget. In the whole-netlist run the counter
        banks' worst path has +1275 ps.
    * - Netlist tests
-     - The whole netlist (2.8 million cells) fits in neither simulator here.
-       ``make netlist-top`` (bit-exact frame, counters in RTL) has never been
-       run. ``make netlist-reset-top`` (Icarus from X) stopped after 29
-       minutes of compiling at 5.6 GB. ``make netlist-rcount`` stopped during
-       its Verilator build. Only the rsl_code netlist in its own testbench and
-       the counter netlist from X in Icarus have passed.
+     - The whole netlist (2.76 million cells) fits in neither simulator here.
+       ``make netlist-top`` and ``make netlist-reset`` replace groups of units
+       of the RTL top level by their netlists. The two counter banks
+       (1.11 million cells each) have run only one counter at a time, never
+       whole, and no build has every unit as a netlist at once. A unit that
+       runs as a netlist loses its own bound checkers in that build.
+       ``make netlist-test`` has not been run in one go (about an hour); each
+       of its targets has been run on its own.
+   * - Cell models in Verilator
+     - The netlist builds in Verilator take DFFHQx4 and ICGx1 from behavioural
+       models in the testbench, because with the stock UDP models the fetch
+       checker failed falsely at the first frame start. Icarus uses the stock
+       models.
    * - Counter enable copies in the layout flow
      - ``make synth`` keeps the four operand enable copies of every counter
        apart (each drives one port bit and 80 isolation gates). The stock

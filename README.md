@@ -115,6 +115,9 @@ placement come from synthesis only.
 | rsl_pwr power, 128 x 32 4:2:2 clip at slice width 1 (16 slices), VCD activity at the ports | none | 1.05 mW at WC | `make pnr PNR_BLOCKS=rsl_pwr` |
 | rsl_code netlist in its own testbench | pass | 207,240 codes, none failed | `make netlist-code` |
 | Counter netlist from unknown state in Icarus | every output known after reset | known | `make netlist-reset-counter` |
+| Units as netlists in the RTL top level, two bit-exact 128 x 64 frames (4:2:2 10-bit at slice width 8, 4:4:4 12-bit at slice width 1), in groups: rsl_ent, rsl_csr and rsl_pwr; rsl_quant and rsl_dct; rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch; counter 0 of each bank | pass | every group passes | `make netlist-top` (run group by group with `make netlist-top-group`) |
+| The same groups started from unknown state in Icarus | every VALID, READY and interrupt output known after reset | known in every group | `make netlist-reset` |
+| Counter bank testbench with counter 0 as a netlist | pass | 4,264 checks, none failed | `make netlist-rcount` |
 | CI run, `bash .ci/run` on a clean clone | 30 minutes on 8 cores, under 100 minutes on 2 | 2 cores: 92 minutes, as 53.5 minutes without the mutant run plus 38.3 for `make mutants`, each pinned to 2 cores of a shared machine; 8 cores: not measured on this tree (see the known issues) | `.ci/run`, `make mutants` |
 
 The fill figure follows the definition in the bitstream format document: it
@@ -132,9 +135,12 @@ whole frame period is simulated, so nothing is extrapolated.
 Only rsl_pwr has been laid out. rsl_csr was taken twice without reaching a
 routed result, and no other unit or sub-module has been laid out. The
 layout flow takes rsl_pack, rsl_sbuf and each counter by their sub-modules,
-because they are past 40,000 cells. The whole netlist is too large for
-Verilator and Icarus here, so the netlist tests run the rsl_code and counter
-netlists on their own.
+because they are past 40,000 cells. The whole netlist (2.76 million cells) fits in neither Verilator nor Icarus
+here, so the netlist tests replace groups of units of the RTL top level by
+their netlists, and take the counter banks one counter at a time. The
+Verilator runs model the two sequential cells of the netlist (DFFHQx4 and
+ICGx1) behaviourally, because with the stock models Verilator let RTL logic
+read a netlist flop's new value on the edge that wrote it.
 
 ## Known issues
 
