@@ -44,7 +44,10 @@ here. A release has none of the feature or corruption entries.
        whole, and no build has every unit as a netlist at once. A unit that
        runs as a netlist loses its own bound checkers in that build.
        ``make netlist-test`` has not been run in one go (about an hour); each
-       of its targets has been run on its own.
+       of its targets has been run on its own. The netlists tested were
+       synthesized before the last two RTL changes (the keep attribute on the
+       counter enable copies and the reset of the slice buffer readers' pair
+       selects).
    * - Cell models in Verilator
      - The netlist builds in Verilator take DFFHQx4 and ICGx1 from behavioural
        models in the testbench, because with the stock UDP models the fetch
