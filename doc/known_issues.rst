@@ -95,12 +95,8 @@ here. A release has none of the feature or corruption entries.
        minutes. The AXI4-Lite write progress check is bounded at depth 40,
        because pdr gave no answer. The slice buffer cover reaches only the
        first handover from fill to the coarse pass.
-   * - CI time on 2 cores measured in two parts
-     - ``.ci/run`` without a working mutant step took 53.5 minutes pinned to
-       two cores of the shared machine, and ``make mutants`` alone took 38.3
-       minutes pinned to two cores, 92 minutes together. No single 2-core
-       run of the final tree has been made.
    * - CI time on 8 cores (aim 30 minutes)
-     - Not measured on the final tree. The one 8-core run took 44 minutes,
-       25 of them in gcc on one start-up file of the coverage build at -O1,
-       which is now compiled at -O0.
+     - The landing CI run of the tree before the partial-strobe, padding-read
+       and netlist changes took 30.3 minutes (1,815 s) on 8 cores, just over
+       the aim. The current tree has been timed only on 2 cores (73.1
+       minutes).

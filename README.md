@@ -101,8 +101,8 @@ placement come from synthesis only.
 | Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure | at most 35% | 27.18% and 27.09% over two frame periods | `make test-duty-4k` (duty_4k) |
 | Region enables after the block goes idle | none after 64 cycles | 0 enabled cycles in every region over about 4.9 million idle cycles per frame | `make test-duty-4k` (duty_4k) |
 | Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4) | `make test-front` |
-| Line coverage of rtl/, unit and top-level tests merged | at least 90% | 100% (3,345 of 3,345) | `make ci` (coverage) |
-| Branch coverage of rtl/, same tests | at least 90% | 99.34% (1,497 of 1,507) | `make ci` (coverage) |
+| Line coverage of rtl/, unit and top-level tests merged | at least 90% | 100% (3,354 of 3,354) | `make ci` (coverage) |
+| Branch coverage of rtl/, same tests | at least 90% | 99.87% (1,513 of 1,515) | `make ci` (coverage) |
 | Test-plan cover points hit | all | 42 of 42 | `make ci` (coverage) |
 | Mutants killed or proved equivalent | all 30, at most two waived | 29 killed, 1 proved equivalent, none waived | `make mutants` |
 | Formal proofs | every task decided | 21 of 21 tasks pass: 10 unbounded proofs, 1 bounded at depth 40, 10 cover tasks | `make formal` |
@@ -118,7 +118,7 @@ placement come from synthesis only.
 | Units as netlists in the RTL top level, two bit-exact 128 x 64 frames (4:2:2 10-bit at slice width 8, 4:4:4 12-bit at slice width 1), in groups: rsl_ent, rsl_csr and rsl_pwr; rsl_quant and rsl_dct; rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch; counter 0 of each bank | pass | every group passes | `make netlist-top` (run group by group with `make netlist-top-group`) |
 | The same groups started from unknown state in Icarus | every VALID, READY and interrupt output known after reset | known in every group | `make netlist-reset` |
 | Counter bank testbench with counter 0 as a netlist | pass | 4,264 checks, none failed | `make netlist-rcount` |
-| CI run, `bash .ci/run` on a clean clone | 30 minutes on 8 cores, under 100 minutes on 2 | 2 cores: 92 minutes, as 53.5 minutes without the mutant run plus 38.3 for `make mutants`, each pinned to 2 cores of a shared machine; 8 cores: not measured on this tree (see the known issues) | `.ci/run`, `make mutants` |
+| CI run, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes on 8 cores, under 100 minutes on 2 | 2 cores: 73.1 minutes, one run pinned to two cores of this machine while layout jobs ran on the others; 8 cores: 30.3 minutes, the landing CI run of the tree before the last test additions | `.ci/run` |
 
 The fill figure follows the definition in the bitstream format document: it
 leaves out slices coded at scale 1, which cannot spend more, and slices
