@@ -44,6 +44,7 @@ PNR_TB_DIR := $(BUILD)/tb-$(PNR_TB_VARIANT)
 PNR_TB_BIN := $(PNR_TB_DIR)/obj/Vtb_rsl_venc
 PNR_TRACE_CONFIG := $(PNR_TB_DIR)/trace.vlt
 PNR_VCD := $(PNR_TB_DIR)/clip.vcd
+PNR_ACTIVITY := $(PNR_TB_DIR)/clip_activity.txt
 # Every unit but the two counter banks is traced. The banks hold most of the design's
 # nets, and no layout takes a bank whole.
 PNR_TRACE_SCOPES ?= dut.u_csr dut.u_fetch dut.u_dct dut.u_sbuf dut.u_qsearch dut.u_quant \
@@ -53,7 +54,7 @@ PNR_TRACE_SCOPES ?= dut.u_csr dut.u_fetch dut.u_dct dut.u_sbuf dut.u_qsearch dut
 
 # Lay out every block, then time and measure each one, and fail unless every figure is met
 pnr: pnr-layout pnr-vcd
-	syn/pnr/signoff.sh $(PNR_DIR) $(abspath $(PNR_VCD)) \
+	syn/pnr/signoff.sh $(PNR_DIR) $(abspath $(PNR_VCD)) $(abspath $(PNR_ACTIVITY)) \
 		$(foreach block,$(PNR_BLOCKS),$(block)@$(PNR_SCOPE_$(firstword $(subst :, ,$(block))))) || true
 	python3 syn/pnr/report.py $(PNR_DIR) $(PNR_BLOCKS)
 
@@ -70,9 +71,19 @@ pnr-tb:
 	  $(foreach scope,$(PNR_TRACE_SCOPES),echo 'tracing_on -scope "tb_rsl_venc.$(scope)*"';) } > $(PNR_TRACE_CONFIG).new
 	@cmp -s $(PNR_TRACE_CONFIG).new $(PNR_TRACE_CONFIG) || mv $(PNR_TRACE_CONFIG).new $(PNR_TRACE_CONFIG)
 	@rm -f $(PNR_TRACE_CONFIG).new
-	$(MAKE) --no-print-directory tb-build TB_VARIANT=$(PNR_TB_VARIANT) \
-		SIM_FLAGS="$(SIM_FLAGS) --trace" \
-		TB_SV="$(TB_SV) dv/tb/tb_vcd.sv $(PNR_TRACE_CONFIG)"
+	$(MAKE) --no-print-directory $(PNR_TB_BIN)
+
+# Build the traced testbench without coverage, because the clip runs once
+$(PNR_TB_BIN): COVERAGE_FLAGS :=
+$(PNR_TB_BIN): SIM_OPT := -O0
+$(PNR_TB_BIN): $(TB_DEPS) $(TB_DPI_OBJ) $(TB_MODEL_LIB) dv/tb/tb_vcd.sv $(PNR_TRACE_CONFIG)
+	@echo "pnr: building the traced top-level testbench, log in $(PNR_TB_DIR)/build.log"
+	@rm -f $@
+	$(VERILATOR) $(SIM_FLAGS) --trace -Idv/tb --top-module tb_rsl_venc \
+		-f $(RTL_LIST) -f $(MACRO_LIST) $(CHECKER_FILES) $(TB_SV) dv/tb/tb_vcd.sv $(PNR_TRACE_CONFIG) \
+		$(abspath $(TB_DPI_OBJ)) $(abspath $(TB_MODEL_LIB)) -LDFLAGS -lm \
+		-Mdir $(PNR_TB_DIR)/obj -o Vtb_rsl_venc > $(PNR_TB_DIR)/build.log 2>&1 || \
+		{ tail -n 40 $(PNR_TB_DIR)/build.log; exit 1; }
 
 pnr-vcd: pnr-tb
 	tests/clips.sh $(TB_CLIPS) $(PNR_CLIP_SIZE)
@@ -82,3 +93,4 @@ pnr-vcd: pnr-tb
 	@grep -q '^PASS' $(PNR_TB_DIR)/clip.log || { tail -n 20 $(PNR_TB_DIR)/clip.log; echo "pnr: clip test failed"; exit 1; }
 	python3 syn/pnr/vcd_time.py $(PNR_VCD).raw $(PNR_VCD)
 	@rm -f $(PNR_VCD).raw
+	python3 syn/pnr/vcd_activity.py $(PNR_VCD) tb_rsl_venc.dut $(PNR_ACTIVITY)
