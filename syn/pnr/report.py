@@ -17,13 +17,15 @@ LINE_FORMATS = {
     "clock_gates": r"(\d+)",
     "vcd_scope": r"(\S+)",
     "vcd_pins": r"(\d+ \d+)",
+    "vcd_flops": r"(\d+ \d+)",
 }
 for kind in ("setup", "hold"):
     for total in ("wns", "tns"):
         LINE_FORMATS[f"{kind}_{total}"] = r"(WC|BC) (-?[\d.]+)"
 for source in ("default", "vcd"):
     LINE_FORMATS[f"power_{source}"] = r"(WC|BC)" + r" (-?[\d.e+-]+)" * 4
-REQUIRED = ["block", "cells", "area_um2", "unrouted_nets", "clock_gates", "vcd_scope", "vcd_pins"]
+REQUIRED = ["block", "cells", "area_um2", "unrouted_nets", "clock_gates", "vcd_scope", "vcd_pins",
+            "vcd_flops"]
 
 
 class Missing(Exception):
@@ -47,7 +49,7 @@ def read_signoff(path):
                 figures[(key, groups[0])] = [float(value) for value in groups[1:]]
     wanted = REQUIRED + [(f"{kind}_{total}", corner) for kind in ("setup", "hold")
                          for total in ("wns", "tns") for corner in CORNERS]
-    wanted += [("power_vcd", corner) for corner in CORNERS]
+    wanted += [(f"power_{source}", corner) for source in ("default", "vcd") for corner in CORNERS]
     for key in wanted:
         if key not in figures:
             raise Missing(f"{path}: no {key} line")
@@ -73,6 +75,7 @@ def read_runtime(work, unit):
     if not logs:
         raise Missing(f"no flow logs in {work}")
     for path in logs:
+        timed = False
         with open(path, errors="replace") as log:
             for line in log:
                 match = re.match(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*"
@@ -81,6 +84,9 @@ def read_runtime(work, unit):
                     hours, minutes, secs, memory = match.groups()
                     seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
                     peak_kb = max(peak_kb, int(memory))
+                    timed = True
+        if not timed:
+            raise Missing(f"{path}: no elapsed time line")
     return seconds, peak_kb
 
 
@@ -92,7 +98,7 @@ def main():
     failures = []
     header = ("| block | cells | area (um2) | setup WNS / TNS at WC (ps) | hold WNS at BC (ps) "
               "| worst other corner setup / hold (ps) | DRC | unrouted | power at WC, default "
-              "/ VCD (mW) | pins with VCD activity | flow time (min) | peak memory (GB) | result |")
+              "/ VCD (mW) | pins with VCD activity | flops with clip activity | flow time (min) | peak memory (GB) | result |")
     print("pnr: layout summary")
     for block in blocks:
         unit = block.split(":")[0]
@@ -103,7 +109,7 @@ def main():
             seconds, peak_kb = read_runtime(work, unit)
         except (Missing, OSError, ValueError) as error:
             failures.append(block)
-            rows.append(f"| {block} |" + " |" * 11 + f" FAIL, {error} |")
+            rows.append(f"| {block} |" + " |" * 12 + f" FAIL, {error} |")
             continue
 
         setup_wc = figures[("setup_wns", "WC")][0]
@@ -123,17 +129,17 @@ def main():
             problems.append("unrouted nets")
         if problems:
             failures.append(block)
-        power_default = figures.get(("power_default", "WC"), [0, 0, 0, float("nan")])[3]
+        power_default = figures[("power_default", "WC")][3]
         power_vcd = figures[("power_vcd", "WC")][3]
         rows.append(
             f"| {block} | {figures['cells']} | {float(figures['area_um2']):.0f} "
             f"| {setup_wc:+.0f} / {setup_tns:.0f} | {hold_bc:+.0f} | {setup_bc:+.0f} / {hold_wc:+.0f} "
             f"| {drc} | {unrouted} | {power_default * 1e3:.3f} / {power_vcd * 1e3:.3f} "
-            f"| {figures['vcd_pins'].replace(' ', ' of ')} "
+            f"| {figures['vcd_pins'].replace(' ', ' of ')} | {figures['vcd_flops'].replace(' ', ' of ')} "
             f"| {seconds / 60:.0f} | {peak_kb / 1048576:.1f} "
             f"| {'FAIL, ' + ', '.join(problems) if problems else 'pass'} |")
 
-    table = "\n".join([header, "|" + "---|" * 13] + rows)
+    table = "\n".join([header, "|" + "---|" * 14] + rows)
     print(table)
     with open(os.path.join(pnr_dir, "report.md"), "w") as out:
         out.write(table + "\n")

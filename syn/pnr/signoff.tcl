@@ -95,6 +95,44 @@ if { [info exists ::env(PNR_VCD)] && $::env(PNR_VCD) != "" } {
     exit 1
   }
   puts $out "vcd_pins $annotated [expr { $annotated + $unannotated }]"
+
+  # Give each flop output the activity of its register bit in the clip. Synthesis names a
+  # flop after its register bit with a cell suffix and "." between levels of hierarchy,
+  # and a flop it renamed keeps the propagated activity.
+  if { ![file exists $::env(PNR_ACTIVITY)] } {
+    puts "signoff: $::env(PNR_ACTIVITY) is missing"
+    exit 1
+  }
+  set table [open $::env(PNR_ACTIVITY)]
+  if { [gets $table header] < 0 || ![regexp {^cycles \d+$} $header] } {
+    puts "signoff: $::env(PNR_ACTIVITY) has no cycle count"
+    exit 1
+  }
+  set prefix "$::env(PNR_SCOPE)/"
+  set length [string length $prefix]
+  while { [gets $table line] >= 0 } {
+    if { [string equal -length $length $prefix $line] } {
+      lassign [split [string range $line $length end]] name activity duty
+      set bits($name) [list $activity $duty]
+    }
+  }
+  close $table
+  set flops 0
+  set matched 0
+  foreach pin [all_registers -output_pins] {
+    incr flops
+    set path [string map {\\ "" . /} [get_full_name $pin]]
+    if { ![regexp {^(.*)\$_[A-Z0-9_]+_/(QN?)$} $path -> name port] || ![info exists bits($name)] } {
+      continue
+    }
+    lassign $bits($name) activity duty
+    if { $port == "QN" } {
+      set duty [expr { 1.0 - $duty }]
+    }
+    set_power_activity -pins $pin -activity $activity -duty $duty
+    incr matched
+  }
+  puts $out "vcd_flops $matched $flops"
   foreach corner $::env(CORNERS) {
     lassign [sta::design_power [sta::find_scene $corner]] internal switching leakage total
     puts $out [format "power_vcd %s %.6e %.6e %.6e %.6e" $corner $internal $switching \
