@@ -11,6 +11,16 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
+# A sub-module taken on its own may have a gated clock input (gclk) whose gate sits in
+# its parent unit. It is given the same period and phase as clk, so that the flops and
+# macros behind it are timed and get a clock tree.
+set gated_clock [get_ports -quiet gclk]
+if { [llength $gated_clock] > 0 } {
+  create_clock -name gclk -period $clock_period $gated_clock
+  set_clock_uncertainty -setup 50 [get_clocks gclk]
+  set_clock_uncertainty -hold 20 [get_clocks gclk]
+}
+
 # Port budgets as a share of the period. Every input of a unit comes from a register of
 # a neighbouring unit on the same clock tree, so its earliest arrival is that tree's
 # insertion delay plus a clock-to-output delay. The minimum input delay takes 10% of the
@@ -20,7 +30,7 @@ set input_min [expr {0.10 * $clock_period}]
 set output_max [expr {0.30 * $clock_period}]
 set output_min [expr {0.00 * $clock_period}]
 
-set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+set data_inputs [delete_from_list [all_inputs] [get_ports -quiet {clk gclk}]]
 set_input_delay -clock clk -max $input_max $data_inputs
 set_input_delay -clock clk -min $input_min $data_inputs
 set_output_delay -clock clk -max $output_max [all_outputs]

@@ -14,6 +14,8 @@ LINE_FORMATS = {
     "area_um2": r"([\d.]+)",
     "macros": r"(\d+)",
     "unrouted_nets": r"(\d+)",
+    "unclocked_pins": r"(\d+)",
+    "unconstrained_endpoints": r"(\d+)",
     "clock_gates": r"(\d+)",
     "vcd_scope": r"(\S+)",
     "vcd_pins": r"(\d+ \d+)",
@@ -24,8 +26,8 @@ for kind in ("setup", "hold"):
         LINE_FORMATS[f"{kind}_{total}"] = r"(WC|BC) (-?[\d.]+)"
 for source in ("default", "vcd"):
     LINE_FORMATS[f"power_{source}"] = r"(WC|BC)" + r" (-?[\d.e+-]+)" * 4
-REQUIRED = ["block", "cells", "area_um2", "unrouted_nets", "clock_gates", "vcd_scope", "vcd_pins",
-            "vcd_flops"]
+REQUIRED = ["block", "cells", "area_um2", "unrouted_nets", "unclocked_pins",
+            "unconstrained_endpoints", "clock_gates", "vcd_scope", "vcd_pins", "vcd_flops"]
 
 
 class Missing(Exception):
@@ -127,6 +129,10 @@ def main():
             problems.append("DRC")
         if unrouted:
             problems.append("unrouted nets")
+        if int(figures["unclocked_pins"]):
+            problems.append("unclocked register pins")
+        if int(figures["unconstrained_endpoints"]):
+            problems.append("unconstrained endpoints")
         if problems:
             failures.append(block)
         power_default = figures[("power_default", "WC")][3]

@@ -18,6 +18,18 @@ if { ![file exists $spef] } {
 read_spef $spef
 set_propagated_clock [all_clocks]
 
+# Count register clock pins without a clock and endpoints without a constraint
+sta::redirect_string_begin
+check_setup -verbose -no_clock -unconstrained_endpoints
+set checks [sta::redirect_string_end]
+puts $checks
+foreach {key pattern} {unclocked_pins unclocked unconstrained_endpoints unconstrained} {
+  if { ![regexp "There (?:is|are) (\\d+) $pattern" $checks -> count] } {
+    set count 0
+  }
+  set check($key) $count
+}
+
 # Count the logic cells and their area, leaving out fill, tap and decap cells
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -53,6 +65,8 @@ foreach net [$block getNets] {
   }
 }
 puts $out "unrouted_nets $unrouted"
+puts $out "unclocked_pins $check(unclocked_pins)"
+puts $out "unconstrained_endpoints $check(unconstrained_endpoints)"
 
 # Setup and hold at each corner, clock gate enables included
 foreach corner $::env(CORNERS) {
@@ -98,7 +112,8 @@ if { [info exists ::env(PNR_VCD)] && $::env(PNR_VCD) != "" } {
 
   # Give each flop output the activity of its register bit in the clip. Synthesis names a
   # flop after its register bit with a cell suffix and "." between levels of hierarchy,
-  # and a flop it renamed keeps the propagated activity.
+  # and a flop it renamed keeps the propagated activity. A RAM macro output takes the
+  # activity of the same port of the macro's simulation model.
   if { ![file exists $::env(PNR_ACTIVITY)] } {
     puts "signoff: $::env(PNR_ACTIVITY) is missing"
     exit 1
@@ -122,7 +137,11 @@ if { [info exists ::env(PNR_VCD)] && $::env(PNR_VCD) != "" } {
   foreach pin [all_registers -output_pins] {
     incr flops
     set path [string map {\\ "" . /} [get_full_name $pin]]
-    if { ![regexp {^(.*)\$_[A-Z0-9_]+_/(QN?)$} $path -> name port] || ![info exists bits($name)] } {
+    if { ![regexp {^(.*)\$_[A-Z0-9_]+_/(QN?)$} $path -> name port] } {
+      set name $path
+      set port ""
+    }
+    if { ![info exists bits($name)] } {
       continue
     }
     lassign $bits($name) activity duty
