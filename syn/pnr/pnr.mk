@@ -4,12 +4,20 @@ PNR_DIR := $(BUILD)/pnr
 PNR_CORES ?= 3
 
 # Blocks in the order they are laid out, smallest first, as NAME or NAME:PARAM=VALUE,...
-# Units past 40,000 cells after synthesis are taken by their sub-modules: rsl_pack (67,577
-# cells), rsl_sbuf (about 66,000) and each counter of rsl_rcount (about 90,000). Units and
-# sub-modules not synthesized yet follow the measured ones, and layout.sh stops any that
-# turns out past 40,000 cells.
-PNR_BLOCKS ?= rsl_pwr rsl_csr rsl_qsearch rsl_code rsl_chain rsl_tokenize rsl_qmul rsl_qpre \
-	rsl_dct_lane rsl_quant rsl_ent rsl_fetch rsl_pack_wr rsl_sbuf_wr rsl_sbuf_rd rsl_sbuf_bank
+# Cells after synthesis:
+#   rsl_sbuf_bank     1,510    rsl_pwr          6,266    rsl_qsearch     29,059
+#   rsl_code          2,898    rsl_csr         21,862    rsl_dct_lane    37,092
+#   rsl_tokenize      6,058
+# Units past 40,000 cells are taken by their sub-modules: rsl_sbuf (about 66,000) by
+# rsl_sbuf_bank, rsl_sbuf_rd and rsl_sbuf_wr, each counter of rsl_rcount (about 90,000) by
+# rsl_tokenize, rsl_code, rsl_qmul and rsl_qpre, rsl_ent by the same shared modules and
+# rsl_ent_pack and rsl_ent_word, and rsl_dct by rsl_dct_lane. rsl_chain (42,608) has no
+# sub-module or size parameter, and no parameter shrinks rsl_pack's own logic (67,577,
+# and 67,878 at AXI_DATA_W = 128), so neither is laid out. The sub-modules after
+# rsl_dct_lane have not been synthesized yet, and layout.sh stops any past 40,000 cells.
+PNR_BLOCKS ?= rsl_sbuf_bank rsl_code rsl_tokenize rsl_pwr rsl_csr rsl_qsearch rsl_dct_lane \
+	rsl_qpre rsl_qmul rsl_ent_word rsl_ent_pack rsl_sbuf_rd rsl_sbuf_wr rsl_pack_wr rsl_quant \
+	rsl_fetch
 
 # Instance of each block in the top-level testbench whose activity it takes. The counter's
 # sub-modules take theirs from the same modules in rsl_ent and rsl_quant, because the
@@ -33,6 +41,8 @@ PNR_SCOPE_rsl_pack_wr := dut.u_pack.u_wr
 PNR_SCOPE_rsl_sbuf_wr := dut.u_sbuf.u_wr
 PNR_SCOPE_rsl_sbuf_rd := dut.u_sbuf.g_reader[0].u_rd
 PNR_SCOPE_rsl_sbuf_bank := dut.u_sbuf.g_bank[0].u_bank
+PNR_SCOPE_rsl_ent_pack := dut.u_ent.u_pack
+PNR_SCOPE_rsl_ent_word := dut.u_ent.u_word
 
 # Clip for the activity: 128 x 32 4:2:2 at slice width 1 is 16 slices
 PNR_CLIP ?= +test=clip +clip=testsrc2 +w=128 +h=32 +fmt=422 +rate=middle +sw=1 +seed=60
