@@ -13,11 +13,11 @@ PNR_CORES ?= 3
 # rsl_sbuf_bank, rsl_sbuf_rd and rsl_sbuf_wr, rsl_dct by rsl_dct_lane, rsl_ent by
 # rsl_tokenize, rsl_code, rsl_ent_pack and rsl_ent_word, and rsl_quant (which holds
 # rsl_qpre) and each counter of rsl_rcount (about 90,000) by the same shared modules and
-# rsl_qmul. Three blocks are
-# not laid out. rsl_chain (42,608) has no sub-module or size parameter. rsl_qpre (46,983)
-# has only a combinational ROM as a sub-module. No parameter shrinks rsl_pack's own logic
-# (67,577, and 67,878 at AXI_DATA_W = 128), so rsl_pack_wr is taken alone. The blocks
-# after rsl_dct_lane have not been synthesized yet, and layout.sh stops any past 40,000.
+# rsl_qmul. Three blocks are not laid out. rsl_chain (42,608) has no sub-module or size
+# parameter. rsl_qpre (46,983) has only a combinational ROM as a sub-module. No parameter
+# shrinks rsl_pack's own logic (67,577, and 67,878 at AXI_DATA_W = 128), so rsl_pack_wr
+# is taken alone. The blocks after rsl_dct_lane have not been synthesized yet, and
+# layout.sh stops any past 40,000 cells.
 PNR_BLOCKS ?= rsl_sbuf_bank rsl_code rsl_tokenize rsl_pwr rsl_ent_word rsl_csr rsl_qsearch \
 	rsl_qmul rsl_dct_lane rsl_ent_pack rsl_sbuf_rd rsl_sbuf_wr rsl_pack_wr rsl_fetch
 
