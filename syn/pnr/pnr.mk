@@ -4,12 +4,22 @@ PNR_DIR := $(BUILD)/pnr
 PNR_CORES ?= 3
 
 # Blocks in the order they are laid out, smallest first, as NAME or NAME:PARAM=VALUE,...
-# Units past 40,000 cells after synthesis are taken by their sub-modules: rsl_pack (67,577
-# cells), rsl_sbuf (about 66,000) and each counter of rsl_rcount (about 90,000). Units and
-# sub-modules not synthesized yet follow the measured ones, and layout.sh stops any that
-# turns out past 40,000 cells.
-PNR_BLOCKS ?= rsl_pwr rsl_csr rsl_qsearch rsl_code rsl_chain rsl_tokenize rsl_qmul rsl_qpre \
-	rsl_dct_lane rsl_quant rsl_ent rsl_fetch rsl_pack_wr rsl_sbuf_wr rsl_sbuf_rd rsl_sbuf_bank
+# Cells after synthesis:
+#   rsl_sbuf_bank     1,510    rsl_ent_word    17,628    rsl_qsearch     29,059
+#   rsl_code          2,898    rsl_sbuf_rd     18,365    rsl_qmul        34,885
+#   rsl_tokenize      6,058    rsl_csr         21,862    rsl_dct_lane    37,092
+#   rsl_pwr           6,266    rsl_fetch       23,303
+#   rsl_sbuf_wr      10,686    rsl_ent_pack    28,588
+# Units past 40,000 cells are taken by their sub-modules: rsl_sbuf (about 66,000) by
+# rsl_sbuf_bank, rsl_sbuf_rd and rsl_sbuf_wr, rsl_dct by rsl_dct_lane, rsl_ent by
+# rsl_tokenize, rsl_code, rsl_ent_pack and rsl_ent_word, and rsl_quant (which holds
+# rsl_qpre) and each counter of rsl_rcount (about 90,000) by the same shared modules and
+# rsl_qmul. Four blocks are not laid out. rsl_chain (42,608) has no sub-module or size
+# parameter. rsl_qpre (46,983) has only a combinational ROM as a sub-module. No parameter
+# shrinks rsl_pack's own logic (67,577, and 67,878 at AXI_DATA_W = 128). rsl_pack_wr
+# (56,816) holds its write FIFOs in rsl_fifo instances, which have not been taken alone.
+PNR_BLOCKS ?= rsl_sbuf_bank rsl_code rsl_tokenize rsl_pwr rsl_sbuf_wr rsl_ent_word rsl_sbuf_rd \
+	rsl_csr rsl_fetch rsl_ent_pack rsl_qsearch rsl_qmul rsl_dct_lane
 
 # Instance of each block in the top-level testbench whose activity it takes. The counter's
 # sub-modules take theirs from the same modules in rsl_ent and rsl_quant, because the
@@ -33,6 +43,8 @@ PNR_SCOPE_rsl_pack_wr := dut.u_pack.u_wr
 PNR_SCOPE_rsl_sbuf_wr := dut.u_sbuf.u_wr
 PNR_SCOPE_rsl_sbuf_rd := dut.u_sbuf.g_reader[0].u_rd
 PNR_SCOPE_rsl_sbuf_bank := dut.u_sbuf.g_bank[0].u_bank
+PNR_SCOPE_rsl_ent_pack := dut.u_ent.u_pack
+PNR_SCOPE_rsl_ent_word := dut.u_ent.u_word
 
 # Clip for the activity: 128 x 32 4:2:2 at slice width 1 is 16 slices
 PNR_CLIP ?= +test=clip +clip=testsrc2 +w=128 +h=32 +fmt=422 +rate=middle +sw=1 +seed=60
@@ -44,6 +56,7 @@ PNR_TB_DIR := $(BUILD)/tb-$(PNR_TB_VARIANT)
 PNR_TB_BIN := $(PNR_TB_DIR)/obj/Vtb_rsl_venc
 PNR_TRACE_CONFIG := $(PNR_TB_DIR)/trace.vlt
 PNR_VCD := $(PNR_TB_DIR)/clip.vcd
+PNR_ACTIVITY := $(PNR_TB_DIR)/clip_activity.txt
 # Every unit but the two counter banks is traced. The banks hold most of the design's
 # nets, and no layout takes a bank whole.
 PNR_TRACE_SCOPES ?= dut.u_csr dut.u_fetch dut.u_dct dut.u_sbuf dut.u_qsearch dut.u_quant \
@@ -53,7 +66,7 @@ PNR_TRACE_SCOPES ?= dut.u_csr dut.u_fetch dut.u_dct dut.u_sbuf dut.u_qsearch dut
 
 # Lay out every block, then time and measure each one, and fail unless every figure is met
 pnr: pnr-layout pnr-vcd
-	syn/pnr/signoff.sh $(PNR_DIR) $(abspath $(PNR_VCD)) \
+	syn/pnr/signoff.sh $(PNR_DIR) $(abspath $(PNR_VCD)) $(abspath $(PNR_ACTIVITY)) \
 		$(foreach block,$(PNR_BLOCKS),$(block)@$(PNR_SCOPE_$(firstword $(subst :, ,$(block))))) || true
 	python3 syn/pnr/report.py $(PNR_DIR) $(PNR_BLOCKS)
 
@@ -70,9 +83,19 @@ pnr-tb:
 	  $(foreach scope,$(PNR_TRACE_SCOPES),echo 'tracing_on -scope "tb_rsl_venc.$(scope)*"';) } > $(PNR_TRACE_CONFIG).new
 	@cmp -s $(PNR_TRACE_CONFIG).new $(PNR_TRACE_CONFIG) || mv $(PNR_TRACE_CONFIG).new $(PNR_TRACE_CONFIG)
 	@rm -f $(PNR_TRACE_CONFIG).new
-	$(MAKE) --no-print-directory tb-build TB_VARIANT=$(PNR_TB_VARIANT) \
-		SIM_FLAGS="$(SIM_FLAGS) --trace" \
-		TB_SV="$(TB_SV) dv/tb/tb_vcd.sv $(PNR_TRACE_CONFIG)"
+	$(MAKE) --no-print-directory $(PNR_TB_BIN)
+
+# Build the traced testbench without coverage, because the clip runs once
+$(PNR_TB_BIN): COVERAGE_FLAGS :=
+$(PNR_TB_BIN): SIM_OPT := -O0
+$(PNR_TB_BIN): $(TB_DEPS) $(TB_DPI_OBJ) $(TB_MODEL_LIB) dv/tb/tb_vcd.sv $(PNR_TRACE_CONFIG)
+	@echo "pnr: building the traced top-level testbench, log in $(PNR_TB_DIR)/build.log"
+	@rm -f $@
+	$(VERILATOR) $(SIM_FLAGS) --trace -Idv/tb --top-module tb_rsl_venc \
+		-f $(RTL_LIST) -f $(MACRO_LIST) $(CHECKER_FILES) $(TB_SV) dv/tb/tb_vcd.sv $(PNR_TRACE_CONFIG) \
+		$(abspath $(TB_DPI_OBJ)) $(abspath $(TB_MODEL_LIB)) -LDFLAGS -lm \
+		-Mdir $(PNR_TB_DIR)/obj -o Vtb_rsl_venc > $(PNR_TB_DIR)/build.log 2>&1 || \
+		{ tail -n 40 $(PNR_TB_DIR)/build.log; exit 1; }
 
 pnr-vcd: pnr-tb
 	tests/clips.sh $(TB_CLIPS) $(PNR_CLIP_SIZE)
@@ -82,3 +105,4 @@ pnr-vcd: pnr-tb
 	@grep -q '^PASS' $(PNR_TB_DIR)/clip.log || { tail -n 20 $(PNR_TB_DIR)/clip.log; echo "pnr: clip test failed"; exit 1; }
 	python3 syn/pnr/vcd_time.py $(PNR_VCD).raw $(PNR_VCD)
 	@rm -f $(PNR_VCD).raw
+	python3 syn/pnr/vcd_activity.py $(PNR_VCD) tb_rsl_venc.dut $(PNR_ACTIVITY)
