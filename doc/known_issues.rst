@@ -13,22 +13,45 @@ here. A release has none of the feature or corruption entries.
    * - Item
      - Reason
    * - Layout (``make pnr``)
-     - Only rsl_pwr has been laid out and signed off (6,266 cells, no
-       negative slack at either corner, no DRC violation, every net routed).
-       rsl_csr was taken twice. The first run stopped in clock-tree
-       synthesis when hold repair reached its buffer limit at -186 ps on
-       input paths with a 5% minimum input delay. The second, with a 10%
-       minimum input delay, had +410 ps setup slack and hold met after the
-       clock tree with 3,861 hold buffers, and was stopped in global routing
-       for lack of time. No other unit or sub-module has been laid out.
+     - Most blocks have not been laid out. The README's Layout section lists
+       every block with its result. rsl_qsearch was taken twice: the first
+       run stopped in clock-tree synthesis when hold repair reached its
+       buffer limit (worst -7.4 ps with 50 ps of hold uncertainty), and the
+       second had +604 ps setup and +29.8 ps hold after global routing and
+       was stopped in detailed routing for lack of time. rsl_qmul and
+       rsl_dct_lane ran to the clock tree only, rsl_fetch, rsl_sbuf_rd and
+       rsl_ent_pack were synthesized only, and rsl_chain (42,608 cells),
+       rsl_qpre (46,983), rsl_pack_wr (56,816) and rsl_pack (67,577) are past
+       40,000 cells with no smaller part to take.
    * - Gated clock trees
-     - Clock-tree synthesis of a unit with a clock gate has not been run, so
-       the tree below an ICG (one ICGx1 drives 11,520 flops in rsl_pack) is
-       not verified.
+     - Clock-tree synthesis below a clock gate has run only in rsl_dct_lane,
+       up to the clock tree (two trees of 1,075 and 3,614 sinks, 110 ps of
+       setup skew at WC), not through routing. The ICGx1 in rsl_pack that
+       drives 11,520 flops has not been taken through clock-tree synthesis.
+       A sub-module's gated clock input is timed as an ideal clock in phase
+       with the parent clock, so the parent's gate delay and the skew
+       between the two trees are not modelled.
+   * - Clock insertion delay against the minimum input delay
+     - The SDC's 10% minimum input delay assumes 150 to 300 ps of insertion
+       delay in the neighbouring units. Behind the clock gates of
+       rsl_dct_lane it reached 372 ps at WC after the clock tree.
+   * - Hold uncertainty
+     - The SDC gives hold 20 ps of clock uncertainty and setup 50 ps. With
+       50 ps on hold, repair reached its buffer limit in rsl_qsearch and
+       rsl_tokenize. The rsl_pwr figures come from an earlier run with 50 ps
+       on hold.
+   * - BC timing of XOR, XNOR and half-adder cells
+     - OpenSTA warns (STA-1111) that the timing groups of these cells in the
+       fast-corner library do not match the slow-corner cells, so their BC
+       hold may be timed with slow arcs, which is optimistic for hold. The
+       warning comes from the platform's libraries.
    * - Power from VCD activity
-     - Measured for rsl_pwr only (1.05 mW at WC). Only the 86 port pins take
-       their activity from the VCD, because the synthesized register names do
-       not match the RTL names in the dump. OpenSTA propagates the rest.
+     - Flops take their activity from the VCD by register name. The few that
+       synthesis renamed (4 of 3,778 in rsl_csr) and every combinational net
+       keep OpenSTA's propagated activity. rsl_code and rsl_tokenize take
+       their activity from their instances in rsl_ent, because the counter
+       banks are not traced. The rsl_pwr power figure (1.05 mW) comes from an
+       earlier run that took activity at the ports only.
    * - Whole-design timing before placement
      - ``make synth`` times the netlist after synthesis only, with no
        parasitics and no buffering of nets that cross module boundaries.

@@ -13,7 +13,7 @@ PNR_CORES ?= 3
 # Units past 40,000 cells are taken by their sub-modules: rsl_sbuf (about 66,000) by
 # rsl_sbuf_bank, rsl_sbuf_rd and rsl_sbuf_wr, rsl_dct by rsl_dct_lane, rsl_ent by
 # rsl_tokenize, rsl_code, rsl_ent_pack and rsl_ent_word, and rsl_quant (which holds
-# rsl_qpre) and each counter of rsl_rcount (about 90,000) by the same shared modules and
+# rsl_qpre) and each counter of rsl_rcount (132,255) by the same shared modules and
 # rsl_qmul. Four blocks are not laid out. rsl_chain (42,608) has no sub-module or size
 # parameter. rsl_qpre (46,983) has only a combinational ROM as a sub-module. No parameter
 # shrinks rsl_pack's own logic (67,577, and 67,878 at AXI_DATA_W = 128). rsl_pack_wr

@@ -45,6 +45,30 @@ testbench's C side checks its register constants against that header.
 [doc/verification.rst](doc/verification.rst) lists the formal proofs and the
 mutant run.
 
+## Release 1.0
+
+This is version 1.0. It has every feature listed above, and the known
+issues hold no missing feature, no data corruption and no hang. Its
+sign-off is not complete. `make synth` times the whole design at 360 MHz
+with no negative setup slack at the slow corner, and every unit but the
+counter banks, and one counter of each bank, has passed the netlist tests
+as part of a group, but `make pnr` has signed off only
+the blocks marked pass in the Layout section below. The rest of the
+layout is listed there and in the known issues.
+
+These were not run on this tree:
+
+- `make pnr` on the blocks not marked pass in the Layout section.
+- The whole netlist in one simulation, and either counter bank whole as a
+  netlist (it fits in neither simulator here).
+- `make netlist-test` in one go (each of its targets was run on its own).
+- `make test-top-long`, `make test-duty-4k`, `make fill` and
+  `make test-top-builds`. Their figures below come from the tree before
+  the last two RTL changes (the reset of the slice buffer readers' pair
+  selects and the keep attribute on the counter enable copies). The
+  AXI_DATA_W = 128 set of `make test-top-builds` was run after the first.
+- CI on 8 cores. The 8-core time below is from the previous tree.
+
 ## Build and test
 
 The test command is
@@ -110,9 +134,7 @@ placement come from synthesis only.
 | Worst setup slack, whole netlist in one OpenSTA run, counters included | at least 0 | +1206 ps (8.8 GB peak) | `make synth SYNTH_FLAT=1` |
 | Worst setup slack of one counter on its own, ports at the constraint budgets | at least 0 | +528 ps | `make synth` |
 | Cells, flops and RAM macros of the default build | none | 2,764,602 cells, 196,127 flops, 62 macros | `make synth` |
-| Worst setup slack per unit at 360 MHz, ASAP7 slow corner, after synthesis | at least 0 | +427 ps (rsl_pack) to +1593 ps (rsl_csr) | `make synth-unit UNIT=...` |
-| rsl_pwr layout at 360 MHz, WC and BC corners | no negative setup or hold slack, no DRC violation, every net routed | setup +612 ps (WC), hold +15 ps (BC), 0 DRC violations, 0 unrouted nets | `make pnr PNR_BLOCKS=rsl_pwr` |
-| rsl_pwr power, 128 x 32 4:2:2 clip at slice width 1 (16 slices), VCD activity at the ports | none | 1.05 mW at WC | `make pnr PNR_BLOCKS=rsl_pwr` |
+| Worst setup slack per unit at 360 MHz, ASAP7 slow corner, after synthesis (an earlier RTL, not re-run) | at least 0 | +427 ps (rsl_pack) to +1593 ps (rsl_csr) | `make synth-unit UNIT=...` |
 | rsl_code netlist in its own testbench | pass | 207,240 codes, none failed | `make netlist-code` |
 | Counter netlist from unknown state in Icarus | every output known after reset | known | `make netlist-reset-counter` |
 | Units as netlists in the RTL top level, two bit-exact 128 x 64 frames (4:2:2 10-bit at slice width 8, 4:4:4 12-bit at slice width 1), in groups: rsl_ent, rsl_csr and rsl_pwr; rsl_quant and rsl_dct; rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch; counter 0 of each bank | pass | every group passes | `make netlist-top` (run group by group with `make netlist-top-group`) |
@@ -132,15 +154,60 @@ ACTIVITY registers, by the region's flops from dv/tb/region_flops.txt, and
 counts every flop outside the gated regions as enabled in every cycle. The
 whole frame period is simulated, so nothing is extrapolated.
 
-Only rsl_pwr has been laid out. rsl_csr was taken twice without reaching a
-routed result, and no other unit or sub-module has been laid out. The
-layout flow takes rsl_pack, rsl_sbuf and each counter by their sub-modules,
-because they are past 40,000 cells. The whole netlist (2.76 million cells) fits in neither Verilator nor Icarus
+The whole netlist (2.76 million cells) fits in neither Verilator nor Icarus
 here, so the netlist tests replace groups of units of the RTL top level by
 their netlists, and take the counter banks one counter at a time. The
 Verilator runs model the two sequential cells of the netlist (DFFHQx4 and
 ICGx1) behaviourally, because with the stock models Verilator let RTL logic
 read a netlist flop's new value on the edge that wrote it.
+
+## Layout
+
+`make pnr` takes each block through the stock OpenROAD flow on ASAP7 from
+one config (syn/config.mk) and one SDC (syn/constraint.sdc) at 360 MHz,
+with separate minimum and maximum delays on every port, and signs it off at
+the WC and BC corners. A unit past 40,000 cells after synthesis is taken by
+its sub-modules. Power is OpenSTA's total at WC with the activity of a
+128 x 32 4:2:2 testsrc2 clip at slice width 1 (16 slices, 2,821 cycles),
+taken from its VCD at every port and every flop output whose name matches
+the RTL register. Every row that passes has no negative setup or hold slack
+at either corner, no router DRC violation and every net routed.
+
+| Block | Cells after synthesis | Setup WNS at WC (ps) | Hold WNS at BC (ps) | Power at WC (mW) | Result |
+|---|---|---|---|---|---|
+PWR_ROW
+| rsl_sbuf_bank | 1,510 | +1412 | +31 | 13.559 | pass |
+| rsl_code | 2,898 | +1091 | +47 | 0.157 | pass |
+| rsl_tokenize | 6,058 | +1241 | +23 | 0.754 | pass |
+| rsl_csr | 21,862 | +708 | +30 | 3.564 | pass |
+SBUF_WR_ROW
+ENT_WORD_ROW
+| rsl_qsearch | 29,059 | +604 after global routing | +29.8 after global routing | not measured | stopped in detailed routing |
+| rsl_qmul | 34,885 | +514 after the clock tree | +30.7 after the clock tree | not measured | run to the clock tree only |
+| rsl_dct_lane | 37,092 | +209 after the clock tree | +20 after the clock tree | not measured | run to the clock tree only |
+| rsl_sbuf_rd | 18,365 | | | | synthesized only |
+| rsl_fetch | 23,303 | | | | synthesized only |
+| rsl_ent_pack | 28,588 | | | | synthesized only |
+| rsl_chain | 42,608 | | | | not laid out, past 40,000 cells |
+| rsl_qpre | 46,983 | | | | not laid out, past 40,000 cells |
+| rsl_pack_wr | 56,816 | | | | not laid out, past 40,000 cells |
+| rsl_pack | 67,577 | | | | not laid out, past 40,000 cells |
+
+The figures come from `make pnr PNR_BLOCKS="..."` with the blocks named
+in the table, one run per block. The units are covered as follows:
+
+- Laid out whole: rsl_csr and rsl_pwr.
+- By sub-module: rsl_sbuf (rsl_sbuf_bank signed off, SBUF_WR_STATE, rsl_sbuf_rd
+  synthesized only), rsl_ent and the counters of rsl_rcount (rsl_code and
+  rsl_tokenize signed off, ENT_WORD_STATE, rsl_ent_pack synthesized only,
+  rsl_qmul to the clock tree, rsl_chain not laid out), rsl_dct (rsl_dct_lane
+  to the clock tree).
+- Not laid out: rsl_fetch and rsl_qsearch (not finished in the time
+  available), rsl_quant and rsl_rcount's own logic (they hold rsl_qpre),
+  and rsl_pack. rsl_chain and rsl_qpre have no sub-module or size parameter
+  that brings them under 40,000 cells, no parameter shrinks rsl_pack's own
+  logic, and rsl_pack_wr holds its write FIFOs in rsl_fifo instances that
+  have not been taken alone.
 
 ## Known issues
 
