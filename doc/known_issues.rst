@@ -38,8 +38,7 @@ here. A release has none of the feature or corruption entries.
    * - Hold uncertainty
      - The SDC gives hold 20 ps of clock uncertainty and setup 50 ps. With
        50 ps on hold, repair reached its buffer limit in rsl_qsearch and
-       rsl_tokenize. The rsl_pwr figures come from an earlier run with 50 ps
-       on hold.
+       rsl_tokenize.
    * - BC timing of XOR, XNOR and half-adder cells
      - OpenSTA warns (STA-1111) that the timing groups of these cells in the
        fast-corner library do not match the slow-corner cells, so their BC
@@ -50,8 +49,7 @@ here. A release has none of the feature or corruption entries.
        synthesis renamed (4 of 3,778 in rsl_csr) and every combinational net
        keep OpenSTA's propagated activity. rsl_code and rsl_tokenize take
        their activity from their instances in rsl_ent, because the counter
-       banks are not traced. The rsl_pwr power figure (1.05 mW) comes from an
-       earlier run that took activity at the ports only.
+       banks are not traced.
    * - Whole-design timing before placement
      - ``make synth`` times the netlist after synthesis only, with no
        parasitics and no buffering of nets that cross module boundaries.

@@ -114,7 +114,7 @@ placement come from synthesis only.
 |---|---|---|---|
 | Cycles per 8x8 block, 8192 x 4320 4:2:2 10-bit frame, slice width 8, 200-cycle read latency, 10% write backpressure | at most 4.4 | 4.29 | `make test-top-long` (perf_8k_sw8) |
 | Cycles per 8x8 block, 3840 x 2160 4:2:2 10-bit frames, slice width 8, 200-cycle read latency, 10% write backpressure | at most 4.4 (stated for 8K 4:2:2) | 4.17 over two frames | `make test-duty-4k` (duty_4k) |
-| Cycles per 8x8 block, 1920 x 1080, 4:2:2 at slice widths 8 and 1, 4:4:4 at width 8 | at most 4.4 (stated for 8K 4:2:2) | 4.29 each (RTL before the power changes) | `make test-top-long` (perf_1080_*) |
+| Cycles per 8x8 block, 1920 x 1080, 4:2:2 at slice widths 8 and 1, 4:4:4 at width 8 | at most 4.4 (stated for 8K 4:2:2) | 4.29 each | `make test-top-long` (perf_1080_*) |
 | Cycles per 8x8 block of each build, one 512 x 128 4:2:2 frame, start-up included | at most 4.4 for the default build only | default 4.97, NUM_COUNTERS = 4 9.05, MAX_SLICE_MB = 1 4.89, 2 4.79, 4 4.80, AXI_DATA_W = 128 8.83, MAX_WIDTH = 512 4.97 | `make test`, `make test-top-builds` (build_speed) |
 | DCT coefficients within 1 LSB of SciPy's orthonormal dctn, rounded (10,000 blocks) | at least 99.9% | 100% | `make test-dct` |
 | DCT largest error | at most 2 LSB | 1 LSB | `make test-dct` |
@@ -175,7 +175,7 @@ at either corner, no router DRC violation and every net routed.
 
 | Block | Cells after synthesis | Setup WNS at WC (ps) | Hold WNS at BC (ps) | Power at WC (mW) | Result |
 |---|---|---|---|---|---|
-PWR_ROW
+| rsl_pwr | 5,857 | +639 | +31 | 0.784 | pass |
 | rsl_sbuf_bank | 1,510 | +1412 | +31 | 13.559 | pass |
 | rsl_code | 2,898 | +1091 | +47 | 0.157 | pass |
 | rsl_tokenize | 6,058 | +1241 | +23 | 0.754 | pass |
