@@ -50,10 +50,10 @@ mutant run.
 This is version 1.0. It has every feature listed above, and the known
 issues hold no missing feature, no data corruption and no hang. Its
 sign-off is not complete. `make synth` times the whole design at 360 MHz
-with no negative setup slack at the slow corner, and every unit but the
-counter banks, and one counter of each bank, has passed the netlist tests
-as part of a group, but `make pnr` has signed off only
-the blocks marked pass in the Layout section below. The rest of the
+with no negative setup slack at the slow corner, and the netlist tests
+pass on every unit in groups, with each counter bank represented by one
+counter. `make pnr` has signed off only the blocks marked pass in the
+Layout section below. The rest of the
 layout is listed there and in the known issues.
 
 These were not run on this tree:
@@ -62,11 +62,12 @@ These were not run on this tree:
 - The whole netlist in one simulation, and either counter bank whole as a
   netlist (it fits in neither simulator here).
 - `make netlist-test` in one go (each of its targets was run on its own).
-- `make test-top-long`, `make test-duty-4k`, `make fill` and
-  `make test-top-builds`. Their figures below come from the tree before
-  the last two RTL changes (the reset of the slice buffer readers' pair
-  selects and the keep attribute on the counter enable copies). The
-  AXI_DATA_W = 128 set of `make test-top-builds` was run after the first.
+- `make test-top-builds` on the MAX_SLICE_MB = 2 and 4 and MAX_WIDTH = 512
+  builds (the AXI_DATA_W = 128 set was run), `make region-flops` and
+  `make fill`. Their figures come from the tree before the last two RTL
+  changes (the reset of the slice buffer readers' pair selects and the keep
+  attribute on the counter enable copies). The fill figure comes from the C
+  model alone, which has not changed.
 - CI on 8 cores. The 8-core time below is from the previous tree.
 
 ## Build and test
