@@ -18,7 +18,9 @@ here. A release has none of the feature or corruption entries.
        run stopped in clock-tree synthesis when hold repair reached its
        buffer limit (worst -7.4 ps with 50 ps of hold uncertainty), and the
        second had +604 ps setup and +29.8 ps hold after global routing and
-       was stopped in detailed routing for lack of time. rsl_qmul and
+       was stopped in detailed routing for lack of time. rsl_ent_word
+       (+314 ps setup after global routing) was also stopped in detailed
+       routing. rsl_qmul and
        rsl_dct_lane ran to the clock tree only, rsl_fetch, rsl_sbuf_rd and
        rsl_ent_pack were synthesized only, and rsl_chain (42,608 cells),
        rsl_qpre (46,983), rsl_pack_wr (56,816) and rsl_pack (67,577) are past

@@ -176,16 +176,16 @@ at either corner, no router DRC violation and every net routed.
 
 | Block | Cells after synthesis | Setup WNS at WC (ps) | Hold WNS at BC (ps) | Power at WC (mW) | Result |
 |---|---|---|---|---|---|
-| rsl_pwr | 5,857 | +639 | +31 | 0.784 | pass |
 | rsl_sbuf_bank | 1,510 | +1412 | +31 | 13.559 | pass |
 | rsl_code | 2,898 | +1091 | +47 | 0.157 | pass |
+| rsl_pwr | 5,857 | +639 | +31 | 0.784 | pass |
 | rsl_tokenize | 6,058 | +1241 | +23 | 0.754 | pass |
+| rsl_sbuf_wr | 10,686 | +626 | +30 | 1.117 | pass |
 | rsl_csr | 21,862 | +708 | +30 | 3.564 | pass |
-SBUF_WR_ROW
-ENT_WORD_ROW
-| rsl_qsearch | 29,059 | +604 after global routing | +29.8 after global routing | not measured | stopped in detailed routing |
-| rsl_qmul | 34,885 | +514 after the clock tree | +30.7 after the clock tree | not measured | run to the clock tree only |
-| rsl_dct_lane | 37,092 | +209 after the clock tree | +20 after the clock tree | not measured | run to the clock tree only |
+| rsl_ent_word | 17,628 | +314 after global routing | +28.5 at WC after global routing | not measured | stopped in detailed routing |
+| rsl_qsearch | 29,059 | +604 after global routing | +29.8 at WC after global routing | not measured | stopped in detailed routing |
+| rsl_qmul | 34,885 | +514 after the clock tree | +30.7 at WC after the clock tree | not measured | run to the clock tree only |
+| rsl_dct_lane | 37,092 | +209 after the clock tree | +20 at WC after the clock tree | not measured | run to the clock tree only |
 | rsl_sbuf_rd | 18,365 | | | | synthesized only |
 | rsl_fetch | 23,303 | | | | synthesized only |
 | rsl_ent_pack | 28,588 | | | | synthesized only |
@@ -194,15 +194,16 @@ ENT_WORD_ROW
 | rsl_pack_wr | 56,816 | | | | not laid out, past 40,000 cells |
 | rsl_pack | 67,577 | | | | not laid out, past 40,000 cells |
 
-The figures come from `make pnr PNR_BLOCKS="..."` with the blocks named
-in the table, one run per block. The units are covered as follows:
+The figures come from the steps of `make pnr` (syn/pnr/layout.sh,
+signoff.sh and report.py), run block by block. The units are covered as
+follows:
 
 - Laid out whole: rsl_csr and rsl_pwr.
-- By sub-module: rsl_sbuf (rsl_sbuf_bank signed off, SBUF_WR_STATE, rsl_sbuf_rd
-  synthesized only), rsl_ent and the counters of rsl_rcount (rsl_code and
-  rsl_tokenize signed off, ENT_WORD_STATE, rsl_ent_pack synthesized only,
-  rsl_qmul to the clock tree, rsl_chain not laid out), rsl_dct (rsl_dct_lane
-  to the clock tree).
+- By sub-module: rsl_sbuf (rsl_sbuf_bank and rsl_sbuf_wr signed off,
+  rsl_sbuf_rd synthesized only), rsl_ent and the counters of rsl_rcount
+  (rsl_code and rsl_tokenize signed off, rsl_ent_word stopped in detailed
+  routing, rsl_ent_pack synthesized only, rsl_qmul to the clock tree,
+  rsl_chain not laid out), rsl_dct (rsl_dct_lane to the clock tree).
 - Not laid out: rsl_fetch and rsl_qsearch (not finished in the time
   available), rsl_quant and rsl_rcount's own logic (they hold rsl_qpre),
   and rsl_pack. rsl_chain and rsl_qpre have no sub-module or size parameter
