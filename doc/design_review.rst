@@ -146,3 +146,56 @@ is also in the known-issues list.
      - Model rate test: flat and detailed stripes and halves, where the
        unused share the detailed slices could have taken falls from 25% to
        below 0.4%
+
+Alpha plane
+-----------
+
+The alpha plane changes the architecture, so its plan was reviewed in the
+same way by a reviewer who had no part in it and who read only the
+requirements and the whole plan. The reviewer recomputed the bus beats,
+the cycle targets, the storage and the slice bounds and found them right,
+and reported the three faults below. Tests that are not built yet are
+named as such and are in the known-issues list.
+
+.. list-table:: Alpha plane findings
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 16
+     - An alpha coder in the coding stage waits behind each slice's chroma
+       at the pack, and the entropy coder's next slice waits behind the
+       alpha. At 8K 4:2:2, slice width 8, a group then takes up to 512
+       clocks against 384 of bus time, 8.0 cycles per colour block against
+       the 6.6 allowed.
+     - Serious
+     - Alpha is coded in the fill stage as the fetch delivers it, and its
+       coded words wait in four alpha group buffers (one 256 x 256 macro
+       each at MAX_SLICE_MB = 8) until the pack copies them after the
+       slice's chroma at one word per clock.
+     - Throughput of 8K alpha frames in 4:2:2 and 4:4:4 at slice widths 8
+       and 1 (not built yet)
+   * - 17
+     - Registers reset to zero, so a driver written before alpha submits
+       alpha off with ALPHA_STRIDE zero. Checking that stride against the
+       luma rule rejects every such descriptor and no frame is written.
+     - Serious
+     - The alpha address and stride are checked only with the alpha enable
+       bit set and are ignored otherwise (interface document, section
+       Descriptor).
+     - Top-level test of an alpha-off descriptor with ALPHA_STRIDE zero,
+       bit-identical to a frame without alpha support (not built yet)
+   * - 18
+     - Alternating 0 and the largest sample differs by -1 and +1 modulo
+       2^depth, which map to the values 1 and 2, so a checkerboard meant to
+       reach the alpha bound codes with the shortest codes.
+     - Moderate
+     - The bitstream format names the pattern of its longest alpha codes,
+       and the test prints the largest alpha slice against 8,192 bytes and
+       the largest 4:4:4 slice with alpha against the 16-bit entry.
+     - Model test of the longest-code pattern; the same frame bit-exact at
+       the top level (not built yet)

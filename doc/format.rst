@@ -106,7 +106,10 @@ slice j starts at ``data_offset`` plus the sizes of slices 0 to j-1.
      - 4
      - ``data_offset``
    * - 24
-     - 8
+     - 1
+     - Alpha flag: 1 when the frame carries an alpha plane, otherwise 0
+   * - 25
+     - 7
      - Zero
    * - 32
      - 64
@@ -142,6 +145,13 @@ Every slice starts with a 4-byte header:
 The luma data follows the header and the chroma data follows the luma data.
 The chroma data size is the slice size less 4 less ``luma_bytes``. No field
 depends on another slice.
+
+In a frame with the alpha flag set, the slice header is 6 bytes long. It
+has the four bytes above and then ``alpha_bytes``, the size of the slice's
+alpha data, in 2 bytes at offset 4. The luma data starts at offset 6, the
+chroma data follows it, and the alpha data follows the chroma data, so the
+chroma data size is the slice size less 6 less ``luma_bytes`` less
+``alpha_bytes``.
 
 Sample domain
 -------------
@@ -548,11 +558,140 @@ Sizes and bounds
 
 A component is ``ceil(bits / 8)`` bytes, where bits is the sum of the lengths
 of its DC tokens, AC tokens and end run. The slice size is 4 plus the luma
-and the chroma bytes. Because every token is at most 32 bits and a component
+and the chroma bytes, or in a frame with alpha 6 plus the luma, chroma and
+alpha bytes. Because every token is at most 32 bits and a component
 has at most 64 codes per block, luma takes at most 8,192 bytes at 8
 macroblocks, 4:2:2 chroma 8,192 and 4:4:4 chroma 16,384. The largest slice
 is therefore 16,388 bytes in 4:2:2 and 24,580 bytes in 4:4:4, within the
 16-bit slice table entry.
+
+Alpha plane
+-----------
+
+A frame can carry an alpha plane of W x H samples at the picture's bit
+depth, in 16-bit containers like the other planes. Alpha is coded
+losslessly. It is not transformed or quantized, and the alpha data of a
+slice does not depend on the slice's scale. A frame without alpha is coded
+exactly as described in the sections above, with the alpha flag at zero and
+4-byte slice headers.
+
+Alpha scan
+~~~~~~~~~~
+
+The alpha samples of a slice are visited macroblock by macroblock from the
+left, and inside a macroblock line by line from the top, each line from left
+to right. A slice of ``mbs`` macroblocks therefore has ``total = 256 * mbs``
+alpha samples, and sample ``n`` of the scan is column ``n mod 16`` of line
+``(n >> 4) mod 16`` of macroblock ``n >> 8`` of the slice. Samples beyond
+the right or bottom picture edge are replicated as in luma and are coded
+like any other. A decoder discards them.
+
+Prediction
+~~~~~~~~~~
+
+Let ``a(m, y, x)`` be the alpha sample at column x and line y of
+macroblock m of the slice, with x and y from 0 to 15. Its prediction is
+``p`` below, where ``depth`` is the bit depth:
+
+.. list-table:: Alpha prediction
+   :header-rows: 1
+
+   * - Sample
+     - Prediction p
+   * - x > 0
+     - ``a(m, y, x - 1)``, the sample to the left
+   * - x = 0, m > 0
+     - ``a(m - 1, y, 15)``, the last sample of the same line of the
+       macroblock to the left
+   * - x = 0, m = 0, y > 0
+     - ``a(0, y - 1, 0)``, the sample above
+   * - x = 0, m = 0, y = 0
+     - ``2^(depth - 1)``
+
+Every prediction is a sample of the same slice that comes before it in
+the scan, so the encoder computes all differences of a line at once, and
+it keeps only the last column of the previous macroblock.
+
+The difference ``d = (a - p) mod 2^depth`` is taken as a signed value,
+``e = d`` for ``d < 2^(depth - 1)`` and ``e = d - 2^depth`` otherwise, and
+mapped to an unsigned value ``v = 2e`` for ``e >= 0`` and ``v = -2e - 1``
+for ``e < 0``. The value v lies in 0 to ``2^depth - 1``. A step of half the
+range (e = ``-2^(depth - 1)``) maps to the largest value, and a step from 0
+to the largest sample (e = -1) maps to 1.
+
+Tokens
+~~~~~~
+
+The values of the scan are coded as tokens. Each token stands for a run of
+r zero values (r >= 0) followed by one nonzero value v. It is coded as the
+alpha run code of r and then the alpha value code of ``v - 1``, with no
+sign. After the token the alpha run state is updated with r and the alpha
+value state with ``v - 1``.
+
+When the values after the last nonzero one are all zero, an end run closes
+the slice's alpha data: the alpha run code of the number of those zeros.
+A decoder knows the end has been reached when its scan position equals
+``total``, either after a token or after an end run. Alpha data whose last
+value is nonzero has no end run, and alpha data whose values are all zero
+is only an end run of ``total``.
+
+Codes and adaptation
+~~~~~~~~~~~~~~~~~~~~
+
+The alpha codes are ``H(v; k, R)`` codes (see Code families) with their
+own chains, the alpha run chain and the alpha value chain. Each chain has a
+state of 3 bits and adapts with the rule and table of the Adaptation
+section. Both chains start at state 0 at the start of every slice.
+
+.. list-table:: Alpha code families
+   :header-rows: 1
+
+   * - Code
+     - Rice limit R
+     - Regular when
+     - Escape
+   * - Alpha run, inside a token
+     - 2
+     - fewer than 5 leading ones, and the whole token at most 32 bits
+     - token escape: 5 ones, r in 12 bits, ``v - 1`` in 12 bits (29 bits)
+   * - Alpha run, end run
+     - 2
+     - fewer than 5 leading ones
+     - 5 ones, then r in 12 bits (17 bits)
+   * - Alpha value
+     - 3
+     - as part of a regular token
+     - (only through the token escape)
+
+A regular token is its run code followed by its value code. It is used only
+when its run code has fewer than 5 leading ones and the two parts add up to
+at most 32 bits, and the token escape is used otherwise. A decoder that
+reads 5 leading ones at the start of an alpha run code reads r in 12 bits,
+and unless that run reaches ``total`` it then reads ``v - 1`` in 12 bits.
+``v - 1`` is written in 12 bits at both bit depths. The escapes do not
+change how the states are updated. No alpha code, token or escape is longer
+than 32 bits.
+
+The alpha data of a slice is one bit string, padded with zero bits to a
+whole byte. Its size is ``alpha_bytes = ceil(bits / 8)``, where bits is the
+sum of the lengths of its tokens and its end run.
+
+Alpha bounds
+~~~~~~~~~~~~
+
+Every token stands for at least one sample and an end run for at least
+one, so a slice has at most ``total`` alpha codes of at most 32 bits each.
+A slice of 8 macroblocks therefore has at most 8,192 alpha bytes, and in
+general ``1,024 * mbs``. The largest slice of a frame with alpha is
+6 + 8,192 + 8,192 + 8,192 = 24,582 bytes in 4:2:2 and
+6 + 8,192 + 16,384 + 8,192 = 32,774 bytes in 4:4:4, within the 16-bit slice
+table entry.
+
+The bound is not reached by real pictures, because the chains adapt. The
+pattern that gives the longest codes of this family is given with the
+figures measured by the reference model:
+
+ALPHA_LONGEST_PATTERN
 
 Rate control
 ------------
@@ -572,7 +711,8 @@ invalid, so b is never negative.
 Budget of each slice
 ~~~~~~~~~~~~~~~~~~~~
 
-Let ``size(i)`` be the coded size of slice i in bytes. For slice j the
+Let ``size(i)`` be the coded size of slice i in bytes, header included,
+and in a frame with alpha its alpha bytes included too. For slice j the
 remaining amount is
 
 ``A(j) = (j + 1) * b - (size(0) + ... + size(j-2)) - max(B(j-1), 0)``
@@ -590,8 +730,11 @@ slice, an overrun is taken from later budgets, and no byte is offered twice.
 Scale selection
 ~~~~~~~~~~~~~~~
 
-A scale s fits slice j when the slice coded at s is at most B(j) bytes. The
-chosen scale is defined by a two-pass procedure:
+A scale s fits slice j when the slice coded at s is at most B(j) bytes. In
+a frame with alpha that size includes the 6-byte header and the alpha bytes,
+which are the same at every scale, so a slice whose alpha alone exceeds its
+budget fits at no scale and is coded at 64. The chosen scale is defined by
+a two-pass procedure:
 
 1. Coarse pass. ``s_c`` is the smallest of 8, 16, 24, ... 64 that fits, or
    64 if none fits.
@@ -616,6 +759,11 @@ precision, adds 2048, rounds half away from zero, clips to [0, 4095] and shifts 
 ``12 - bit_depth`` with rounding (adding ``2^(11 - bit_depth)`` before a
 10-bit shift, then clipping to [0, 1023]). Only the coded picture area is
 output. The reference model's decoder does exactly this.
+
+In a frame with alpha, the decoder decodes each slice's alpha tokens into
+values, undoes the mapping and adds each difference to its prediction
+modulo ``2^depth`` in scan order, which gives back every alpha sample
+exactly. Samples beyond the picture edges are dropped.
 
 Data rates and test matrices
 ----------------------------

@@ -261,13 +261,14 @@ until it is accepted, also during an abort.
 
 The read master reads only beats that hold picture samples. In each plane
 it reads lines 0 to H-1, and in each line only the beats from the line's
-start address to the beat that holds its last sample. A luma line holds 2W
-bytes of samples and a chroma line twice the chroma plane's width
+start address to the beat that holds its last sample. A luma or alpha line
+holds 2W bytes of samples and a chroma line twice the chroma plane's width
 (``ceil(W/2)`` in 4:2:2, W in 4:4:4), each rounded up to a whole beat of
 AXI_DATA_W bits. The rest of every stride is never read, because the block
 replicates the picture's edges itself. You can keep other data there.
 
-A read response of SLVERR or DECERR ends the frame with a read error. The
+A read response of SLVERR or DECERR ends the frame with a read error, also
+on the alpha plane. The
 block stops issuing reads, takes every beat of every burst already issued, and
 writes nothing more of the frame. A write response of SLVERR or DECERR ends
 the frame with a write error. In both cases, and on an abort, every accepted
@@ -349,7 +350,7 @@ writes. Every register resets to zero, except ID and the idle bit of STATUS.
      - RESULT_POP
      - WO
      - Writing any value removes the head result
-   * - 0x100 to 0x140
+   * - 0x100 to 0x14C
      - Descriptor
      - RW
      - Staging registers, see below
@@ -439,13 +440,19 @@ descriptor you need to write only the fields that change.
      - FORMAT
      - Chroma format in bits 1:0 (0 for 4:2:2, 1 for 4:4:4), bit depth in bits
        11:8 (10 or 12), slice width in macroblocks in bits 19:16 (1, 2, 4 or
-       8)
+       8), alpha enable in bit 24
    * - 0x13C
      - TARGET
      - Frame byte target
    * - 0x140
      - TAG
      - Software tag, bits 15:0, returned in the result word
+   * - 0x144, 0x148
+     - ALPHA_ADDR
+     - Alpha plane address, same layout as Y_ADDR
+   * - 0x14C
+     - ALPHA_STRIDE
+     - Alpha line pitch in bytes, bits 23:0
 
 Samples are 16-bit little-endian containers with the value in the low bits,
 as in the yuv422p10le, yuv444p12le and similar layouts. The slice index
@@ -464,6 +471,26 @@ traffic, when any of these holds:
   plane's width in samples (``ceil(W/2)`` in 4:2:2, W in 4:4:4).
 - TARGET or OUT_SIZE is smaller than ``data_offset`` of the bitstream
   format, the size of the header and slice table.
+- The alpha enable bit is set, and ALPHA_ADDR or ALPHA_STRIDE is not a
+  multiple of 32, or ALPHA_STRIDE is smaller than 2W.
+
+Alpha plane
+~~~~~~~~~~~
+
+With the alpha enable bit of FORMAT set, the frame carries an alpha plane
+of W x H samples at the picture's bit depth, read from ALPHA_ADDR with the
+line pitch ALPHA_STRIDE in the same sample containers as luma. The block
+codes it losslessly as the bitstream format's alpha plane, sets the frame
+header's alpha flag and writes 6-byte slice headers. RESULT_BYTES and the
+slice index table then count the alpha bytes.
+
+With the bit clear, ALPHA_ADDR and ALPHA_STRIDE are ignored whatever they
+hold, no alpha sample is read, and the frame is exactly the frame that the
+block writes for the same descriptor without alpha support. A driver that
+never writes the alpha registers therefore keeps its behaviour. The alpha
+fields are queued and shadowed like every other descriptor field, so each
+frame is coded with or without alpha as its own descriptor says, whatever
+the frames before and after it do.
 
 Queue and result FIFO
 ---------------------
@@ -565,6 +592,13 @@ Requests that meet
      - The bit stays set
    * - Reset in the middle of a frame
      - Everything is dropped and no result word is pushed for that frame
+   * - Abort, stop or a read or write error while a slice's alpha is being
+       fetched, coded or written
+     - As for any other data of the frame: the code of the first event,
+       and the alpha group buffers are released by the flush
+   * - Alpha enable set in one queued descriptor and clear in the next
+     - Each frame follows its own descriptor. No alpha state passes from
+       one frame to the next
 
 Power
 -----
@@ -595,6 +629,10 @@ power controller itself run on the ungated clock.
      - Entropy coder
    * - 6 + 2N
      - Pack and write master
+   * - 7 + 2N
+     - Alpha coder
+   * - 8 + 2N
+     - Alpha group buffers
 
 Clock enables
 ~~~~~~~~~~~~~

@@ -48,6 +48,31 @@ localparam DC_STATE_INIT = 3'd3;
 localparam RUN_STATE_INIT = 3'd0;
 localparam LEVEL_STATE_INIT = 3'd0;
 
+// Alpha plane
+localparam ALPHA_FLAG_OFFSET = 24;
+localparam ALPHA_HDR_BYTES = 2;
+localparam ALPHA_BYTES_W = 14;
+localparam ALPHA_SAMPLES = 8;
+localparam ALPHA_RUN_RICE_LIMIT = 2;
+localparam ALPHA_RUN_ESC_ONES = 5;
+localparam ALPHA_RUN_ESC_BITS = 12;
+localparam ALPHA_VALUE_RICE_LIMIT = 3;
+localparam ALPHA_VALUE_ESC_BITS = 12;
+localparam ALPHA_RUN_STATE_INIT = 3'd0;
+localparam ALPHA_VALUE_STATE_INIT = 3'd0;
+localparam ALPHA_WORD_W = 256;
+localparam ALPHA_WORDS_PER_MB = 32;
+
+// Alpha line tag, fetch to rsl_alpha
+localparam ALPHA_TAG_W = 32;
+localparam ALPHA_TAG_LINE_LSB = 0;
+localparam ALPHA_TAG_LINE_W = 4;
+localparam ALPHA_TAG_SLICE_FIRST = 4;
+localparam ALPHA_TAG_SLICE_LAST = 5;
+localparam ALPHA_TAG_GROUP_LAST = 6;
+localparam ALPHA_TAG_FRAME_LAST = 7;
+localparam ALPHA_TAG_SLICE_LSB = 8;
+
 // Block-pair tag, fetch to sbuf through the DCT
 localparam TAG_W = 32;
 localparam TAG_COMP = 0;
@@ -120,6 +145,9 @@ localparam REG_SIZE = 12'h134;
 localparam REG_FORMAT = 12'h138;
 localparam REG_TARGET = 12'h13C;
 localparam REG_TAG = 12'h140;
+localparam REG_ALPHA_ADDR_LO = 12'h144;
+localparam REG_ALPHA_ADDR_HI = 12'h148;
+localparam REG_ALPHA_STRIDE = 12'h14C;
 localparam REG_MATRIX_Y = 12'h200;
 localparam REG_MATRIX_C = 12'h240;
 localparam REG_ACTIVITY = 12'h400;
@@ -153,6 +181,7 @@ localparam FORMAT_DEPTH_LSB = 8;
 localparam FORMAT_DEPTH_W = 4;
 localparam FORMAT_SLICE_MBS_LSB = 16;
 localparam FORMAT_SLICE_MBS_W = 4;
+localparam FORMAT_ALPHA = 24;
 localparam CHROMA_422 = 2'd0;
 localparam CHROMA_444 = 2'd1;
 

@@ -31,6 +31,9 @@
 #define RSL_FORMAT           0x138u
 #define RSL_TARGET           0x13Cu
 #define RSL_TAG              0x140u
+#define RSL_ALPHA_ADDR_LO    0x144u
+#define RSL_ALPHA_ADDR_HI    0x148u
+#define RSL_ALPHA_STRIDE     0x14Cu
 #define RSL_MATRIX_Y(n)      (0x200u + 4u * (n))
 #define RSL_MATRIX_C(n)      (0x240u + 4u * (n))
 #define RSL_ACTIVITY(r)      (0x400u + 4u * (r))
@@ -65,6 +68,7 @@
 #define RSL_FORMAT_VALUE(chroma, depth, slice_mbs) \
   (((unsigned)(chroma) & 0x3u) | (((unsigned)(depth) & 0xFu) << 8) | \
    (((unsigned)(slice_mbs) & 0xFu) << 16))
+#define RSL_FORMAT_ALPHA         (1u << 24)
 
 /* RESULT fields */
 #define RSL_RESULT_CODE(r)         ((r) & 0xFu)
