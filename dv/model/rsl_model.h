@@ -30,11 +30,12 @@ typedef struct {
   uint8_t matrix_y[64], matrix_c[64]; /* raster order v*8+u */
   uint32_t target;                /* frame byte target */
   uint32_t out_size;              /* output buffer size in bytes */
+  int alpha;                      /* 1: the frame carries an alpha plane */
 } rsl_params;
 
 typedef struct {
-  const uint16_t *plane[3]; /* Y, Cb, Cr: 16-bit containers */
-  int stride[3];            /* in samples */
+  const uint16_t *plane[4]; /* Y, Cb, Cr, alpha: 16-bit containers */
+  int stride[4];            /* in samples; alpha read only with p->alpha */
 } rsl_picture;
 
 typedef struct {
@@ -51,6 +52,7 @@ typedef struct {
   uint32_t slices_fit;   /* slices that end within out_size (all on ok) */
   uint32_t *luma_bytes;  /* luma data bytes of each slice */
   int smaller_fit_valid; /* 0 when the statistic was skipped */
+  uint32_t *alpha_bytes; /* alpha data bytes of each slice (0 without alpha) */
 } rsl_result;
 
 /*
@@ -81,7 +83,7 @@ void rsl_frame_geometry(int width, int height, int slice_mbs, rsl_geometry *g);
 
 /* Frame header fields, 0 when the header is well formed */
 typedef struct {
-  int width, height, chroma444, bit_depth, slice_mbs;
+  int width, height, chroma444, bit_depth, slice_mbs, alpha;
   uint32_t num_slices, frame_bytes, data_offset;
   uint8_t matrix_y[64], matrix_c[64];
 } rsl_header;
@@ -94,6 +96,10 @@ int rsl_parse_header(const uint8_t *frame, uint32_t bytes, rsl_header *h);
  */
 int rsl_decode(const uint8_t *frame, uint32_t bytes, uint16_t *plane[3],
                int stride[3]);
+/* As rsl_decode, with plane[3] the alpha plane (W x H), needed when the
+ * frame has the alpha flag and ignored otherwise */
+int rsl_decode_ex(const uint8_t *frame, uint32_t bytes, uint16_t *plane[4],
+                  int stride[4]);
 
 /* Building blocks for unit testbenches */
 void rsl_fdct(const int in[64], int out[64]); /* in x[y*8+x] level-shifted, out C[v*8+u] */
@@ -125,6 +131,39 @@ uint32_t rsl_slice_bytes(const int *coef_y, int n_y, const int *coef_c, int n_c,
  */
 void rsl_rate_control(const uint32_t *sizes, uint32_t num_slices, uint32_t target,
                       uint32_t data_offset, uint8_t *scale_out, int64_t *budget_out);
+
+/* Alpha plane */
+#define RSL_ALPHA_HDR_BYTES 2       /* extra slice header bytes with alpha */
+#define RSL_ALPHA_MAX_BYTES_PER_MB 1024
+
+typedef struct {
+  uint32_t tokens, token_escapes; /* tokens, and those coded as escapes */
+  uint32_t end_runs, end_escapes; /* 0 or 1 each per slice */
+  uint32_t longest_code;          /* bits of the longest token or end run */
+  uint32_t run_states[8];         /* alpha run state before each code */
+  uint32_t value_states[8];       /* alpha value state before each token */
+} rsl_alpha_stats;
+
+/*
+ * Gather the alpha samples of one slice in scan order (256 * mbs samples),
+ * with edge replication and the container masked to bit_depth bits. mb_x is
+ * the slice's first macroblock column, mb_y its macroblock row.
+ */
+void rsl_alpha_gather(const uint16_t *plane, int stride, int width, int height,
+                      int bit_depth, int mb_x, int mb_y, int mbs, uint16_t *samples);
+
+/*
+ * Code the alpha samples of one slice (scan order, 256 * mbs samples).
+ * Writes the padded bytes to out (NULL only counts), adds to stats when not
+ * NULL, and returns alpha_bytes.
+ */
+uint32_t rsl_alpha_code_slice(const uint16_t *samples, int mbs, int bit_depth,
+                              uint8_t *out, rsl_alpha_stats *stats);
+
+/* Decode one slice's alpha data into scan order. 0 on success, negative on a
+ * malformed code or a size mismatch. */
+int rsl_alpha_decode_slice(const uint8_t *in, uint32_t bytes, int mbs, int bit_depth,
+                           uint16_t *samples);
 
 /* Budget rule step by step, shared by the encoder and rsl_rate_control */
 typedef struct {
