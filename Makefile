@@ -60,7 +60,11 @@ LIB_LINT_CASES := \
 	rsl_spram:WIDTH=40,DEPTH=600 rsl_clkgate:
 LIB_FILES := rtl/rsl_fifo.v rtl/rsl_skid.v rtl/rsl_spram_tile.v rtl/rsl_spram.v rtl/rsl_clkgate.v
 
-.PHONY: help ci lint lint-lists lint-lib lint-format elab test synth clean \
+# The alpha coder is not instantiated in rsl_venc yet, so it is linted and elaborated on its
+# own top at every maximum slice width
+ALPHA_SIZES := 1 2 4 8
+
+.PHONY: help ci lint lint-lists lint-lib lint-alpha lint-format elab elab-alpha test synth clean \
 	$(addprefix lint-,$(LINT_BUILDS))
 
 help:
@@ -93,7 +97,7 @@ ci:
 
 # Lint
 
-lint: lint-lists lint-format lint-lib $(addprefix lint-,$(LINT_BUILDS))
+lint: lint-lists lint-format lint-lib lint-alpha $(addprefix lint-,$(LINT_BUILDS))
 	@echo "lint: every build clean"
 
 lint-format:
@@ -129,6 +133,15 @@ lint-lib:
 	  $(SLANG) -q -Wextra -Werror $(LIB_FILES) $(MACRO_FILES) --top $$top $$sparams; \
 	done
 
+lint-alpha:
+	@for size in $(ALPHA_SIZES); do \
+	  echo "lint rsl_alpha MAX_SLICE_MB=$$size"; \
+	  $(VERILATOR) --lint-only --quiet -Wall $(INCLUDES) $(LINT_WAIVERS) -f $(RTL_LIST) -f $(MACRO_LIST) \
+	    --top-module rsl_alpha -GMAX_SLICE_MB=$$size || exit 1; \
+	  $(SLANG) -q -Wextra -Werror $(INCLUDES) -f $(RTL_LIST) -f $(MACRO_LIST) $(CHECKER_FILES) \
+	    --top rsl_alpha -G MAX_SLICE_MB=$$size || exit 1; \
+	done
+
 # Elaboration checks
 
 ELAB_LOG := $(BUILD)/elab
@@ -143,7 +156,19 @@ elab:
 		--top rsl_venc --blackboxed-module rsl_clkgate; hierarchy -check -top rsl_venc; proc; flatten; \
 		select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; select -assert-none a:init; \
 		check -assert"
+	@$(MAKE) --no-print-directory elab-alpha
 	@echo "elab: clean"
+
+elab-alpha:
+	@mkdir -p $(ELAB_LOG)
+	@for size in $(ALPHA_SIZES); do \
+	  echo "elab: rsl_alpha MAX_SLICE_MB=$$size has no latch, initial value, loop, undriven or multiply driven net"; \
+	  $(YOSYS) -q -l $(ELAB_LOG)/rsl_alpha_$$size.log -p "read_slang -U SYNTHESIS $(INCLUDES) -f $(RTL_LIST) \
+	    -f $(MACRO_LIST) --top rsl_alpha -G MAX_SLICE_MB=$$size --blackboxed-module rsl_clkgate; \
+	    hierarchy -check -top rsl_alpha; proc; flatten; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; select -assert-none a:init; \
+	    check -assert" || exit 1; \
+	done
 
 # Tests
 

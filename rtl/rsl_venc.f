@@ -37,6 +37,13 @@ rtl/rsl_quant.v
 rtl/rsl_ent_word.v
 rtl/rsl_ent_pack.v
 rtl/rsl_ent.v
+rtl/rsl_alpha_token.v
+rtl/rsl_alpha_chain.v
+rtl/rsl_alpha_code.v
+rtl/rsl_alpha_pack.v
+rtl/rsl_alpha_word.v
+rtl/rsl_alpha_buf.v
+rtl/rsl_alpha.v
 rtl/rsl_pack_wr.v
 rtl/rsl_pack.v
 rtl/rsl_pwr.v
