@@ -1,0 +1,31 @@
+[tasks]
+mb1 proof
+mb1_cover reach
+
+[options]
+proof: mode prove
+proof: depth 4
+reach: mode cover
+reach: depth 24
+
+[engines]
+proof: smtbmc bitwuzla
+reach: smtbmc bitwuzla
+
+[script]
+read_slang -I. rsl_spram_free.sv rsl_fifo.v rsl_fifo_lemma.sv rsl_alpha_out_lemma.sv rsl_alpha_buf.v rsl_alpha_buf_formal.sv --top rsl_alpha_buf_formal
+prep -flatten -top rsl_alpha_buf_formal
+memory_map
+opt_clean
+splitcells
+opt_clean
+setundef -undriven -anyseq
+
+[files]
+rtl/rsl_defs.vh
+rtl/rsl_fifo.v
+rtl/rsl_alpha_buf.v
+formal/common/rsl_fifo_lemma.sv
+formal/alpha/rsl_alpha_out_lemma.sv
+formal/alpha/rsl_spram_free.sv
+formal/alpha/rsl_alpha_buf_formal.sv
