@@ -80,10 +80,10 @@ Pipeline
 --------
 
 A line waits in the line stage for its two half lines. Each half line then
-passes eight register stages, all of which advance on one clock enable, to
-the chunk FIFO. The word stage behind the FIFO writes one word per clock into
-the group buffer, and the reader copies words from full buffers to the
-output FIFO.
+passes eight register stages to the word stage, which writes at most one
+word per clock into the group buffer. Nothing behind the line stage ever
+stalls, so the coder has no clock enable of its own. The reader copies words
+from full buffers to the output FIFO.
 
 .. list-table:: Coder stages
    :header-rows: 1
@@ -142,10 +142,15 @@ two 8-way muxes of 3 bits is the only loop in the coder.
 The word stage keeps up to 255 bits that do not yet fill a word. At the end
 of a slice it pads to a byte. When the slice's last chunk completes one word
 and spills into the next, the spill goes out as the slice's last word in the
-following clock, and the first chunk of the next slice is taken beside it
-unless it fills a whole word by itself. In that case, and whenever the chunk
-FIFO would fill, the clock enable of all coder stages falls for one cycle,
-which also holds ``s_line_ready`` low.
+following clock, and the first chunk of the next slice is taken beside it.
+This never needs a second word write, because a half line codes at most
+225 bits. In a half line of eight tokens, lanes 1 to 7 have runs of zero, so
+the run state halves from lane to lane and their run codes have at most 4, 2
+and then 1 bit, while a value code has at most 26 bits. That gives at most
+32 + 30 + 28 + 5 x 27 = 225 bits, and a half line of seven tokens or fewer
+has at most 7 x 32 = 224 bits. A slice has at least 32 half lines, so it
+never ends in the chunk beside a drained word. The bound checker asserts
+both facts.
 
 Group buffers
 -------------
@@ -169,8 +174,6 @@ every slice starts on a new word.
      - 32 x 32 flops
    * - Output FIFO
      - 4 x 282 flops
-   * - Chunk FIFO
-     - 2 x 285 flops
 
 Every buffer has one owner at a time.
 
@@ -222,9 +225,9 @@ is offered while either is high. The first line offered in the cycle after
 they end is taken, given ``cfg_alpha`` and both gate enables.
 
 The unit has two clock regions behind rsl_clkgate. The alpha coder region
-holds the line stage, the coder stages, the chunk FIFO, the word stage and
-the size FIFO. The alpha group buffer region holds the buffer owners, the
-RAMs, the reader and the output and slice-record FIFOs.
+holds the line stage, the coder stages, the word stage and the size FIFO.
+The alpha group buffer region holds the buffer owners, the RAMs, the reader
+and the output and slice-record FIFOs.
 
 .. list-table:: Activity of each region
    :header-rows: 1
@@ -232,7 +235,7 @@ RAMs, the reader and the output and slice-record FIFOs.
    * - Output
      - High while
    * - ``coder_active``
-     - A line is offered or in flight, a chunk, drained word or word write is pending, a size record waits, or ``frame_start`` arrives with ``cfg_alpha``
+     - A line is offered or in flight, a drained word or word write is pending, a size record waits, or ``frame_start`` arrives with ``cfg_alpha``
    * - ``buffer_active``
      - A buffer is not free, a read is in flight, a record or word waits, the first line of a group is offered, or ``frame_start`` arrives with ``cfg_alpha``
 
@@ -262,8 +265,8 @@ Operand isolation
      - Coder stage registers
      - Held. Every stage register loads only with a valid half line.
    * - Word shifter
-     - Chunk FIFO, stale once empty
-     - Forced to zero while the chunk FIFO is empty
+     - Chunk register of the merge tree
+     - Held. The chunk register loads only with a valid half line.
    * - Read select
      - Outputs of the four RAMs, moved by the fill's writes
      - Forced to zero in every cycle that returns no read
@@ -274,8 +277,7 @@ Timing
 The design follows the pipelining rules of the project. The widest logic of
 one stage is the 512-bit join shifter of the word stage (an 8-bit shift of
 the chunk behind the waiting bits) and the two 128 and 256-bit merges of the
-second merge stage. The clock enable of the coder stages is registered and
-replicated four times, once per stage group.
+second merge stage.
 
 Verification
 ------------

@@ -50,15 +50,6 @@ module rsl_alpha #(
   localparam CHUNK_LEN_W = 9;
   localparam CODE_LEN_W = 6;
   localparam CODE_BITS_W = 32;
-  localparam FIFO_W = CHUNK_W + CHUNK_LEN_W + SIDE_W;
-  localparam FIFO_DEPTH = 2;
-  localparam FIFO_LEVEL_W = 2;
-  localparam [FIFO_LEVEL_W-1:0] FIFO_FULL = 2'd2;
-  localparam CE_COPIES = 4;
-  localparam CE_FRONT = 0;
-  localparam CE_CHAIN = 1;
-  localparam CE_CODE = 2;
-  localparam CE_PACK = 3;
   localparam FLIGHT_W = 4;
   localparam [FLIGHT_W-1:0] FLIGHT_ZERO = 4'd0;
   localparam [FLIGHT_W-1:0] FLIGHT_ONE = 4'd1;
@@ -126,19 +117,7 @@ module rsl_alpha #(
   wire [       CHUNK_LEN_W-1:0] pack_length;
   wire [            SIDE_W-1:0] pack_side;
 
-  // Chunk FIFO and word assembly
-  wire                          push;
-  // Room is reserved one cycle ahead through ce_reg, so the FIFO's own ready is unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                          chunk_room;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                          pop;
-  wire                          fifo_valid;
-  wire [            FIFO_W-1:0] fifo_data;
-  wire [      FIFO_LEVEL_W-1:0] fifo_level;
-  wire [            SIDE_W-1:0] fifo_side;
-  wire [           CHUNK_W-1:0] word_chunk;
-  wire [       CHUNK_LEN_W-1:0] word_length;
+  // Word assembly
   wire                          word_valid;
   wire [      ALPHA_WORD_W-1:0] word_data;
   wire [           BYTES_W-1:0] word_bytes;
@@ -161,9 +140,6 @@ module rsl_alpha #(
   wire                          size_pop;
   wire [     SIZE_RECORD_W-1:0] size_data;
 
-  reg  [         CE_COPIES-1:0] ce_reg;
-  reg                           ce_next;
-  reg  [      FIFO_LEVEL_W-1:0] fifo_level_next;
   reg  [          FLIGHT_W-1:0] flight_reg;
   reg  [          FLIGHT_W-1:0] flight_next;
   wire                          coder_busy;
@@ -193,8 +169,8 @@ module rsl_alpha #(
   assign line_starts_slice = line_mb_first && (line_index == {LINE_INDEX_W{1'b0}});
   assign line_ends_group = line_group_last && (line_index == LINE_LAST);
 
-  // Take a line when the lanes move, the group has a free buffer and the slice a size entry
-  assign s_line_ready = ce_reg[CE_FRONT] && coder_gate_en && !rst && !flush && cfg_alpha &&
+  // Take a line when the line stage has room, the group a free buffer and the slice a size entry
+  assign s_line_ready = coder_gate_en && !rst && !flush && cfg_alpha &&
       token_room && (!group_start_reg || (buffer_gate_en && buffer_free[fill_buffer_reg])) &&
       (!line_starts_slice || size_room_reg);
   assign take = s_line_valid && s_line_ready;
@@ -237,7 +213,6 @@ module rsl_alpha #(
       .clk         (coder_clk),
       .rst         (rst),
       .flush       (flush),
-      .ce          (ce_reg[CE_FRONT]),
       .s_valid     (take),
       .s_room      (token_room),
       .s_line      (s_line_data),
@@ -265,7 +240,6 @@ module rsl_alpha #(
       .clk          (coder_clk),
       .rst          (rst),
       .flush        (flush),
-      .ce           (ce_reg[CE_CHAIN]),
       .s_valid      (token_valid),
       .s_token      (token_flags),
       .s_end        (token_end),
@@ -290,7 +264,6 @@ module rsl_alpha #(
       .clk          (coder_clk),
       .rst          (rst),
       .flush        (flush),
-      .ce           (ce_reg[CE_CODE]),
       .s_valid      (chain_valid),
       .s_token      (chain_token),
       .s_end        (chain_end),
@@ -312,7 +285,6 @@ module rsl_alpha #(
       .clk     (coder_clk),
       .rst     (rst),
       .flush   (flush),
-      .ce      (ce_reg[CE_PACK]),
       .s_valid (code_valid),
       .s_value (code_bits),
       .s_length(code_length),
@@ -323,41 +295,17 @@ module rsl_alpha #(
       .m_side  (pack_side)
   );
 
-  // Buffer chunks ahead of the word assembly
-  assign push = ce_reg[CE_PACK] && pack_valid;
-
-  rsl_fifo #(
-      .WIDTH(FIFO_W),
-      .DEPTH(FIFO_DEPTH)
-  ) u_chunks (
-      .clk    (coder_clk),
-      .rst    (rst || flush),
-      .s_valid(push),
-      .s_ready(chunk_room),
-      .s_data ({pack_side, pack_length, pack_chunk}),
-      .m_valid(fifo_valid),
-      .m_ready(pop),
-      .m_data (fifo_data),
-      .level  (fifo_level)
-  );
-
-  assign fifo_side   = fifo_data[CHUNK_W+CHUNK_LEN_W+:SIDE_W];
-
-  // Zero the chunk into the word shifter while the chunk FIFO is empty
-  assign word_chunk  = fifo_data[0+:CHUNK_W] & {CHUNK_W{fifo_valid}};
-  assign word_length = fifo_data[CHUNK_W+:CHUNK_LEN_W] & {CHUNK_LEN_W{fifo_valid}};
-
+  // Join the chunks into words for the group buffer
   rsl_alpha_word u_word (
       .clk         (coder_clk),
       .rst         (rst),
       .flush       (flush),
-      .s_valid     (fifo_valid),
-      .s_ready     (pop),
-      .s_chunk     (word_chunk),
-      .s_length    (word_length),
-      .s_last      (fifo_side[SIDE_LAST]),
-      .s_group_last(fifo_side[SIDE_GROUP_LAST]),
-      .s_slice     (fifo_side[SIDE_SLICE_LSB+:SLICE_W]),
+      .s_valid     (pack_valid),
+      .s_chunk     (pack_chunk),
+      .s_length    (pack_length),
+      .s_last      (pack_side[SIDE_LAST]),
+      .s_group_last(pack_side[SIDE_GROUP_LAST]),
+      .s_slice     (pack_side[SIDE_SLICE_LSB+:SLICE_W]),
       .m_valid     (word_valid),
       .m_data      (word_data),
       .m_bytes     (word_bytes),
@@ -367,31 +315,21 @@ module rsl_alpha #(
       .busy        (word_busy)
   );
 
-  // Stall the lanes one cycle ahead of a full chunk FIFO
+  // Count half lines taken and not yet merged
   always @(*) begin
-    fifo_level_next = fifo_level;
-    if (push && !pop) begin
-      fifo_level_next = fifo_level + 2'd1;
-    end else if (pop && !push) begin
-      fifo_level_next = fifo_level - 2'd1;
-    end
-    ce_next     = (fifo_level_next != FIFO_FULL);
-
     flight_next = flight_reg;
     if (take) begin
       flight_next = flight_next + FLIGHT_LINE;
     end
-    if (push) begin
+    if (pack_valid) begin
       flight_next = flight_next - FLIGHT_ONE;
     end
   end
 
   always @(posedge coder_clk) begin
     if (rst || flush) begin
-      ce_reg     <= {CE_COPIES{1'b1}};
       flight_reg <= FLIGHT_ZERO;
     end else begin
-      ce_reg     <= {CE_COPIES{ce_next}};
       flight_reg <= flight_next;
     end
   end
@@ -459,7 +397,7 @@ module rsl_alpha #(
   );
 
   // Report activity per clock region
-  assign coder_busy = (flight_reg != FLIGHT_ZERO) || fifo_valid || word_busy || size_valid;
+  assign coder_busy = (flight_reg != FLIGHT_ZERO) || word_busy || size_valid;
   assign coder_active = coder_busy || s_line_valid || restart;
   assign buffer_active = buffer_busy || (s_line_valid && group_start_reg) || restart;
   assign idle = !coder_busy && !buffer_busy;

@@ -5,7 +5,6 @@ module rsl_alpha_chain #(
     input wire clk,
     input wire rst,
     input wire flush,
-    input wire ce,
 
     // Tokens from rsl_alpha_token; s_first restarts both chains
     input wire              s_valid,
@@ -27,7 +26,7 @@ module rsl_alpha_chain #(
     output wire [SIDE_W-1:0] m_side
 );
 
-  // Latency 2 cycles of ce
+  // Latency 2 cycles
 
   `include "rsl_defs.vh"
 
@@ -166,14 +165,14 @@ module rsl_alpha_chain #(
     if (rst || flush) begin
       valid1_reg <= 1'b0;
       valid2_reg <= 1'b0;
-    end else if (ce) begin
+    end else begin
       valid1_reg <= s_valid;
       valid2_reg <= valid1_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (ce && s_valid) begin
+    if (s_valid) begin
       run_block_reg   <= block_prefix(run_lane_map);
       value_block_reg <= block_prefix(value_lane_map);
       token1_reg      <= s_token;
@@ -220,14 +219,14 @@ module rsl_alpha_chain #(
     if (rst || flush) begin
       run_state_reg   <= ALPHA_RUN_STATE_INIT;
       value_state_reg <= ALPHA_VALUE_STATE_INIT;
-    end else if (ce && valid1_reg) begin
+    end else if (valid1_reg) begin
       run_state_reg   <= apply(run_block_reg[MAP_W*(LANE_N-1)+:MAP_W], run_middle);
       value_state_reg <= apply(value_block_reg[MAP_W*(LANE_N-1)+:MAP_W], value_middle);
     end
   end
 
   always @(posedge clk) begin
-    if (ce && valid1_reg) begin
+    if (valid1_reg) begin
       token2_reg       <= token1_reg;
       end2_reg         <= end1_reg;
       run2_reg         <= run1_reg;

@@ -5,7 +5,6 @@ module rsl_alpha_code #(
     input wire clk,
     input wire rst,
     input wire flush,
-    input wire ce,
 
     // Tokens and chain states from rsl_alpha_chain
     input wire              s_valid,
@@ -24,7 +23,7 @@ module rsl_alpha_code #(
     output wire [SIDE_W-1:0] m_side
 );
 
-  // Latency 2 cycles of ce
+  // Latency 2 cycles
 
   `include "rsl_defs.vh"
 
@@ -124,17 +123,17 @@ module rsl_alpha_code #(
     if (rst || flush) begin
       valid1_reg <= 1'b0;
       valid2_reg <= 1'b0;
-    end else if (ce) begin
+    end else begin
       valid1_reg <= s_valid;
       valid2_reg <= valid1_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (ce && s_valid) begin
+    if (s_valid) begin
       side1_reg <= s_side;
     end
-    if (ce && valid1_reg) begin
+    if (valid1_reg) begin
       side2_reg <= side1_reg;
     end
   end
@@ -189,7 +188,7 @@ module rsl_alpha_code #(
       );
 
       always @(posedge clk) begin
-        if (ce && s_valid) begin
+        if (s_valid) begin
           token_reg             <= s_token[lane];
           end_reg               <= lane_end;
           run_reg               <= s_run[RUN_W*lane+:RUN_W];
@@ -235,7 +234,7 @@ module rsl_alpha_code #(
       end
 
       always @(posedge clk) begin
-        if (ce && valid1_reg) begin
+        if (valid1_reg) begin
           length_reg <= length_next;
           bits_reg   <= bits_next;
         end

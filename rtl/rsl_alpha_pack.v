@@ -5,7 +5,6 @@ module rsl_alpha_pack #(
     input wire clk,
     input wire rst,
     input wire flush,
-    input wire ce,
 
     // Lane codes, value right-aligned in 32 bits, length 0 to 32
     input wire              s_valid,
@@ -20,7 +19,7 @@ module rsl_alpha_pack #(
     output wire [SIDE_W-1:0] m_side
 );
 
-  // Latency 2 cycles of ce
+  // Latency 2 cycles
 
   localparam CODES = 8;
   localparam CODE_W = 32;
@@ -100,7 +99,7 @@ module rsl_alpha_pack #(
     if (rst || flush) begin
       valid1_reg <= 1'b0;
       valid2_reg <= 1'b0;
-    end else if (ce) begin
+    end else begin
       valid1_reg <= s_valid;
       valid2_reg <= valid1_reg;
     end
@@ -108,7 +107,7 @@ module rsl_alpha_pack #(
 
   // Hold each stage while it carries no beat
   always @(posedge clk) begin
-    if (ce && s_valid) begin
+    if (s_valid) begin
       l1_data_reg <= l1_data_next;
       l1_left_reg <= {l1_len_next[L1_LEN_W*2+:L1_LEN_W], l1_len_next[0+:L1_LEN_W]};
       l2_left_reg <= l2_len_next[0+:L2_LEN_W];
@@ -118,7 +117,7 @@ module rsl_alpha_pack #(
   end
 
   always @(posedge clk) begin
-    if (ce && valid1_reg) begin
+    if (valid1_reg) begin
       chunk_reg  <= chunk_next;
       total2_reg <= total1_reg;
       side2_reg  <= side1_reg;

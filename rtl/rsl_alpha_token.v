@@ -3,9 +3,8 @@ module rsl_alpha_token (
     input wire clk,
     input wire rst,
     input wire flush,
-    input wire ce,
 
-    // Macroblock lines; s_valid only when ce and s_room are high
+    // Macroblock lines; s_valid only while s_room is high
     input  wire             s_valid,
     output wire             s_room,
     input  wire [16*12-1:0] s_line,
@@ -29,7 +28,7 @@ module rsl_alpha_token (
     output wire [    17:0] m_slice
 );
 
-  // Latency 3 cycles of ce from the line
+  // Latency 3 cycles from the line
 
   `include "rsl_defs.vh"
 
@@ -92,21 +91,19 @@ module rsl_alpha_token (
   wire                        beat_group_last;
 
   assign s_room = !line_valid_reg || half_reg;
-  assign issue  = ce && line_valid_reg;
+  assign issue  = line_valid_reg;
 
   // Hold each line for its two halves
   always @(posedge clk) begin
     if (rst || flush) begin
       line_valid_reg <= 1'b0;
       half_reg       <= 1'b0;
-    end else if (ce) begin
-      if (s_valid) begin
-        line_valid_reg <= 1'b1;
-        half_reg       <= 1'b0;
-      end else if (line_valid_reg) begin
-        line_valid_reg <= !half_reg;
-        half_reg       <= !half_reg;
-      end
+    end else if (s_valid) begin
+      line_valid_reg <= 1'b1;
+      half_reg       <= 1'b0;
+    end else if (line_valid_reg) begin
+      line_valid_reg <= !half_reg;
+      half_reg       <= !half_reg;
     end
   end
 
@@ -233,7 +230,7 @@ module rsl_alpha_token (
   always @(posedge clk) begin
     if (rst || flush) begin
       a_valid_reg <= 1'b0;
-    end else if (ce) begin
+    end else begin
       a_valid_reg <= line_valid_reg;
     end
   end
@@ -283,13 +280,13 @@ module rsl_alpha_token (
   always @(posedge clk) begin
     if (rst || flush) begin
       b_valid_reg <= 1'b0;
-    end else if (ce) begin
+    end else begin
       b_valid_reg <= a_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (ce && a_valid_reg) begin
+    if (a_valid_reg) begin
       b_token_reg      <= a_nonzero_reg;
       b_end_reg        <= end_next;
       b_run_reg        <= run_next;

@@ -4,14 +4,13 @@ module rsl_alpha_word (
     input wire rst,
     input wire flush,
 
-    // Half-line chunks, first bit at bit 255
-    input  wire         s_valid,
-    output wire         s_ready,
-    input  wire [255:0] s_chunk,
-    input  wire [  8:0] s_length,
-    input  wire         s_last,
-    input  wire         s_group_last,
-    input  wire [ 17:0] s_slice,
+    // Half-line chunks, first bit at bit 255, every one taken
+    input wire         s_valid,
+    input wire [255:0] s_chunk,
+    input wire [  8:0] s_length,
+    input wire         s_last,
+    input wire         s_group_last,
+    input wire [ 17:0] s_slice,
 
     // Words for the group buffer, byte 0 at bits [7:0], one a cycle with no backpressure
     output wire         m_valid,
@@ -103,7 +102,8 @@ module rsl_alpha_word (
     emit_group_last       = 1'b0;
     emit_slice            = s_slice;
 
-    // The next slice may start beside the drained word when it fills no word yet
+    // The next slice starts beside the drained word. A half line codes at most 225 bits,
+    // so its first chunk neither fills a word nor ends the slice.
     if (drain_reg) begin
       emit            = 1'b1;
       emit_bits       = res_reg;
@@ -112,7 +112,7 @@ module rsl_alpha_word (
       emit_group_last = drain_group_last_reg;
       emit_slice      = slice_reg;
       drain_next      = 1'b0;
-      if (s_valid && !s_last && total < TOTAL_WORD) begin
+      if (s_valid) begin
         pop        = 1'b1;
         res_next   = joined[JOIN_W-1-:WORD_W];
         fill_next  = total[FILL_W-1:0];
@@ -187,7 +187,6 @@ module rsl_alpha_word (
     end
   end
 
-  assign s_ready      = pop;
   assign m_valid      = out_valid_reg;
   assign m_data       = out_data_reg;
   assign m_bytes      = out_bytes_reg;

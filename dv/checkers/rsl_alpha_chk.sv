@@ -36,11 +36,11 @@ module rsl_alpha_chk #(
     input logic         group_start,
     input logic [  1:0] claim_buffer,
     input logic [  3:0] flight,
-    input logic         chunk_push,
-    input logic [  1:0] chunk_level,
     input logic         chunk_valid,
-    input logic [255:0] word_chunk,
-    input logic [  8:0] word_length,
+    input logic [255:0] chunk,
+    input logic [  8:0] chunk_length,
+    input logic         chunk_last,
+    input logic         drain,
     input logic         line_loaded,
     input logic [191:0] line_data,
     input logic         word_valid,
@@ -73,7 +73,7 @@ module rsl_alpha_chk #(
   localparam int RECORD_DEPTH = 4 * MAX_SLICE_MB;
   localparam int SIZE_DEPTH = 4 * MAX_SLICE_MB;
   localparam int OUT_DEPTH = 4;
-  localparam int CHUNK_DEPTH = 2;
+  localparam int CHUNK_MAX = 225;
   localparam int FLIGHT_MAX = 11;
   localparam int SLICE_BYTES_MAX = 1024 * MAX_SLICE_MB;
   localparam logic [1:0] FREE = 2'd0;
@@ -161,8 +161,6 @@ module rsl_alpha_chk #(
   // Queues never overflow
   a_flight :
   assert property (@(posedge clk) disable iff (rst) int'(flight) <= FLIGHT_MAX);
-  a_chunk_room :
-  assert property (@(posedge clk) disable iff (rst) chunk_push |-> int'(chunk_level) < CHUNK_DEPTH);
   a_size_room :
   assert property (@(posedge clk) disable iff (rst) size_push |-> int'(size_level) < SIZE_DEPTH);
   a_record_room :
@@ -170,6 +168,13 @@ module rsl_alpha_chk #(
       int'(record_level) < RECORD_DEPTH);
   a_out_room :
   assert property (@(posedge clk) disable iff (rst) out_push |-> int'(out_level) < OUT_DEPTH);
+
+  // A half line codes at most 225 bits, so the word stage takes every chunk: the first
+  // chunk of a slice beside a drained word neither fills a word nor ends the slice
+  a_chunk_bound :
+  assert property (@(posedge clk) disable iff (clear) chunk_valid |-> int'(chunk_length) <= CHUNK_MAX);
+  a_drain_chunk :
+  assert property (@(posedge clk) disable iff (clear) chunk_valid && drain |-> !chunk_last);
 
   // A size is recorded only for a slice whose last word is written
   a_size_complete :
@@ -225,7 +230,7 @@ module rsl_alpha_chk #(
   a_idle_free :
   assert property (@(posedge clk) disable iff (rst) idle |->
       owner == 8'h00 && !m_word_valid && !m_size_valid && flight == 0 && !chunk_valid &&
-      !word_valid);
+      !word_valid && !drain);
   a_flush_idle :
   assert property (@(posedge clk) disable iff (rst) flush |=> idle);
 
@@ -234,8 +239,12 @@ module rsl_alpha_chk #(
   assert property (@(posedge clk) disable iff (rst) !take |=> $stable(line_data));
   a_line_loaded :
   assert property (@(posedge clk) disable iff (clear) take |=> line_loaded);
-  a_chunk_isolated :
-  assert property (@(posedge clk) !chunk_valid |-> word_chunk == '0 && word_length == '0);
+  a_chunk_held :
+  assert property (@(posedge clk) disable iff (clear) !$past(
+      clear
+  ) && $changed(
+      chunk
+  ) |-> chunk_valid);
   a_read_isolated :
   assert property (@(posedge clk) !read1_valid |-> read_word == '0);
 
@@ -338,11 +347,11 @@ bind rsl_alpha rsl_alpha_chk #(
     .group_start(group_start_reg),
     .claim_buffer(fill_buffer_reg),
     .flight(flight_reg),
-    .chunk_push(push),
-    .chunk_level(fifo_level),
-    .chunk_valid(fifo_valid),
-    .word_chunk(word_chunk),
-    .word_length(word_length),
+    .chunk_valid(pack_valid),
+    .chunk(pack_chunk),
+    .chunk_length(pack_length),
+    .chunk_last(pack_side[SIDE_LAST]),
+    .drain(u_word.drain_reg),
     .line_loaded(u_token.line_valid_reg),
     .line_data(u_token.line_reg),
     .word_valid(word_valid),
