@@ -31,7 +31,9 @@ int rsl_parse_header(const uint8_t *frame, uint32_t bytes, rsl_header *h) {
   rsl_frame_geometry(h->width, h->height, h->slice_mbs, &g);
   if (h->num_slices != g.num_slices || h->data_offset != g.data_offset) return -5;
   if (h->frame_bytes < h->data_offset || h->frame_bytes > bytes) return -6;
-  for (i = 24; i < 32; i++)
+  if (frame[24] > 1) return -7;
+  h->alpha = frame[24];
+  for (i = 25; i < 32; i++)
     if (frame[i] != 0) return -7;
   memcpy(h->matrix_y, frame + 32, 64);
   memcpy(h->matrix_c, frame + 96, 64);
@@ -69,13 +71,27 @@ static void reconstruct_block(const int *levels, int n, int k, const uint8_t *ma
   }
 }
 
-int rsl_decode(const uint8_t *frame, uint32_t bytes, uint16_t *plane[3], int stride[3]) {
+/* Store the alpha samples of one slice that lie inside the picture */
+static void store_alpha(const uint16_t *samples, int mbs, int first_mb, int mb_row,
+                        int width, int height, uint16_t *plane, int stride) {
+  int n;
+  for (n = 0; n < 256 * mbs; n++) {
+    int x = (first_mb + (n >> 8)) * 16 + (n & 15);
+    int y = mb_row * 16 + ((n >> 4) & 15);
+    if (x < width && y < height) plane[(size_t)y * (size_t)stride + (size_t)x] = samples[n];
+  }
+}
+
+/* Decode every slice, and alpha too when alpha_plane is not NULL */
+static int decode_frame(const uint8_t *frame, uint32_t bytes, uint16_t *const plane[3],
+                        const int stride[3], uint16_t *alpha_plane, int alpha_stride) {
   rsl_header h;
   rsl_geometry g;
   uint64_t offset, sum = 0;
   uint32_t j;
   int *levels;
   int plane_w[3];
+  uint32_t header_bytes;
   int status = rsl_parse_header(frame, bytes, &h);
   if (status) return status;
   rsl_frame_geometry(h.width, h.height, h.slice_mbs, &g);
@@ -88,6 +104,7 @@ int rsl_decode(const uint8_t *frame, uint32_t bytes, uint16_t *plane[3], int str
   for (offset = RSL_FRAME_HDR_BYTES + 2u * (uint64_t)g.num_slices; offset < g.data_offset; offset++)
     if (frame[offset] != 0) return -41;
 
+  header_bytes = RSL_SLICE_HDR_BYTES + (h.alpha ? RSL_ALPHA_HDR_BYTES : 0);
   levels = (int *)malloc(sizeof(int) * 64u * 8u * RSL_MAX_SLICE_MBS);
   if (!levels) return -42;
   offset = g.data_offset;
@@ -95,13 +112,15 @@ int rsl_decode(const uint8_t *frame, uint32_t bytes, uint16_t *plane[3], int str
     rsl_slice_geom sg;
     uint32_t size = get_be(frame + RSL_FRAME_HDR_BYTES + 2u * j, 2);
     const uint8_t *slice = frame + offset;
-    uint32_t luma_bytes;
+    uint32_t luma_bytes, alpha_bytes = 0;
     int scale, component, k;
 
-    if (size < RSL_SLICE_HDR_BYTES) break;
+    if (size < header_bytes) break;
     scale = slice[0];
     luma_bytes = get_be(slice + 2, 2);
-    if (scale < 1 || scale > 64 || slice[1] != 0 || luma_bytes > size - RSL_SLICE_HDR_BYTES) {
+    if (h.alpha) alpha_bytes = get_be(slice + RSL_SLICE_HDR_BYTES, 2);
+    if (scale < 1 || scale > 64 || slice[1] != 0 ||
+        (uint64_t)luma_bytes + alpha_bytes > size - header_bytes) {
       status = -43;
       break;
     }
@@ -110,8 +129,8 @@ int rsl_decode(const uint8_t *frame, uint32_t bytes, uint16_t *plane[3], int str
     /* Each component on its own */
     for (component = 0; component < 2 && !status; component++) {
       int n = component == 0 ? sg.n_luma : sg.n_chroma;
-      const uint8_t *data = slice + RSL_SLICE_HDR_BYTES + (component ? luma_bytes : 0);
-      uint32_t length = component ? size - RSL_SLICE_HDR_BYTES - luma_bytes : luma_bytes;
+      const uint8_t *data = slice + header_bytes + (component ? luma_bytes : 0);
+      uint32_t length = component ? size - header_bytes - luma_bytes - alpha_bytes : luma_bytes;
       status = rsl_decode_component(data, length, n, levels);
       if (status) break;
       for (k = 0; k < n; k++) {
@@ -122,9 +141,30 @@ int rsl_decode(const uint8_t *frame, uint32_t bytes, uint16_t *plane[3], int str
       }
     }
     if (status) break;
+
+    /* Alpha after the chroma data */
+    if (h.alpha && alpha_plane) {
+      uint16_t samples[256 * RSL_MAX_SLICE_MBS];
+      status = rsl_alpha_decode_slice(slice + size - alpha_bytes, alpha_bytes, sg.mbs,
+                                      h.bit_depth, samples);
+      if (status) {
+        status = -45;
+        break;
+      }
+      store_alpha(samples, sg.mbs, sg.first_mb, sg.row, h.width, h.height, alpha_plane,
+                  alpha_stride);
+    }
     offset += size;
   }
   free(levels);
   if (!status && j < g.num_slices) status = -44;
   return status;
+}
+
+int rsl_decode(const uint8_t *frame, uint32_t bytes, uint16_t *plane[3], int stride[3]) {
+  return decode_frame(frame, bytes, plane, stride, NULL, 0);
+}
+
+int rsl_decode_ex(const uint8_t *frame, uint32_t bytes, uint16_t *plane[4], int stride[4]) {
+  return decode_frame(frame, bytes, plane, stride, plane[3], stride[3]);
 }

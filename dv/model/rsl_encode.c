@@ -60,6 +60,7 @@ int rsl_params_valid(const rsl_params *p, int max_width, int max_slice_mbs) {
   if (p->slice_mbs != 1 && p->slice_mbs != 2 && p->slice_mbs != 4 && p->slice_mbs != 8)
     return 0;
   if (p->slice_mbs > max_slice_mbs) return 0;
+  if (p->alpha != 0 && p->alpha != 1) return 0;
   for (i = 0; i < 64; i++)
     if (p->matrix_y[i] == 0 || p->matrix_c[i] == 0) return 0;
   rsl_frame_geometry(p->width, p->height, p->slice_mbs, &g);
@@ -73,6 +74,7 @@ typedef struct {
   uint32_t p_value[2][64 * MAX_BLOCKS];
   uint8_t negative[2][64 * MAX_BLOCKS];
   int levels[64 * MAX_BLOCKS];
+  uint16_t alpha[256 * RSL_MAX_SLICE_MBS];
 } slice_work;
 
 static void load_component(const rsl_params *p, const rsl_picture *pic,
@@ -190,6 +192,7 @@ int rsl_encode_ex(const rsl_params *p, const rsl_picture *pic, int max_width,
   uint64_t offset;
   uint32_t j;
   int slice_log2;
+  uint32_t header_bytes;
 
   memset(r, 0, sizeof(*r));
   if (!rsl_params_valid(p, max_width, max_slice_mbs)) {
@@ -205,9 +208,10 @@ int rsl_encode_ex(const rsl_params *p, const rsl_picture *pic, int max_width,
   r->size = (uint32_t *)calloc(g.num_slices, sizeof(uint32_t));
   r->budget = (int64_t *)calloc(g.num_slices, sizeof(int64_t));
   r->luma_bytes = (uint32_t *)calloc(g.num_slices, sizeof(uint32_t));
+  r->alpha_bytes = (uint32_t *)calloc(g.num_slices, sizeof(uint32_t));
   r->smaller_fit_valid = smaller_fit_stat;
   work = (slice_work *)malloc(sizeof(*work));
-  if (!r->index || !r->scale || !r->size || !r->budget || !r->luma_bytes || !work ||
+  if (!r->index || !r->scale || !r->size || !r->budget || !r->luma_bytes || !r->alpha_bytes || !work ||
       grow(&frame, &capacity, g.data_offset)) {
     free(work);
     free(frame);
@@ -216,11 +220,13 @@ int rsl_encode_ex(const rsl_params *p, const rsl_picture *pic, int max_width,
     return r->code;
   }
 
+  header_bytes = RSL_SLICE_HDR_BYTES + (p->alpha ? RSL_ALPHA_HDR_BYTES : 0);
   rsl_rate_init(&rate, p->target, g.data_offset, g.num_slices);
   offset = g.data_offset;
   for (j = 0; j < g.num_slices; j++) {
     rsl_slice_geom sg;
     uint32_t luma_at[65], chroma_at[65], size_at[65];
+    uint32_t alpha_bytes = 0;
     int64_t budget;
     int s, chosen;
 
@@ -228,12 +234,19 @@ int rsl_encode_ex(const rsl_params *p, const rsl_picture *pic, int max_width,
     load_component(p, pic, &sg, 0, work);
     load_component(p, pic, &sg, 1, work);
 
+    /* Alpha size, the same at every scale */
+    if (p->alpha) {
+      rsl_alpha_gather(pic->plane[3], pic->stride[3], p->width, p->height, p->bit_depth,
+                       sg.first_mb, sg.row, sg.mbs, work->alpha);
+      alpha_bytes = rsl_alpha_code_slice(work->alpha, sg.mbs, p->bit_depth, NULL, NULL);
+    }
+
     /* Sizes at the scales the search looks at */
     memset(size_at, 0, sizeof(size_at));
     for (s = smaller_fit_stat ? 1 : 8; s <= 64; s += smaller_fit_stat ? 1 : 8) {
       luma_at[s] = code_at(work, 0, s, NULL);
       chroma_at[s] = code_at(work, 1, s, NULL);
-      size_at[s] = RSL_SLICE_HDR_BYTES + luma_at[s] + chroma_at[s];
+      size_at[s] = header_bytes + luma_at[s] + chroma_at[s] + alpha_bytes;
     }
     budget = rsl_rate_budget(&rate);
     if (!smaller_fit_stat) {
@@ -246,7 +259,7 @@ int rsl_encode_ex(const rsl_params *p, const rsl_picture *pic, int max_width,
       for (s = coarse - 7; s < coarse; s++) {
         luma_at[s] = code_at(work, 0, s, NULL);
         chroma_at[s] = code_at(work, 1, s, NULL);
-        size_at[s] = RSL_SLICE_HDR_BYTES + luma_at[s] + chroma_at[s];
+        size_at[s] = header_bytes + luma_at[s] + chroma_at[s] + alpha_bytes;
       }
     }
     chosen = rsl_choose_scale(size_at, budget);
@@ -270,14 +283,20 @@ int rsl_encode_ex(const rsl_params *p, const rsl_picture *pic, int max_width,
     frame[offset] = (uint8_t)chosen;
     frame[offset + 1] = 0;
     put_be(frame + offset + 2, luma_at[chosen], 2);
-    code_at(work, 0, chosen, frame + offset + RSL_SLICE_HDR_BYTES);
-    code_at(work, 1, chosen, frame + offset + RSL_SLICE_HDR_BYTES + luma_at[chosen]);
+    if (p->alpha) put_be(frame + offset + RSL_SLICE_HDR_BYTES, alpha_bytes, 2);
+    code_at(work, 0, chosen, frame + offset + header_bytes);
+    code_at(work, 1, chosen, frame + offset + header_bytes + luma_at[chosen]);
+    if (p->alpha)
+      rsl_alpha_code_slice(work->alpha, sg.mbs, p->bit_depth,
+                           frame + offset + header_bytes + luma_at[chosen] + chroma_at[chosen],
+                           NULL);
 
     r->index[j] = (uint32_t)offset;
     r->scale[j] = (uint8_t)chosen;
     r->size[j] = size_at[chosen];
     r->budget[j] = budget;
     r->luma_bytes[j] = luma_at[chosen];
+    r->alpha_bytes[j] = alpha_bytes;
     rsl_rate_commit(&rate, size_at[chosen]);
     offset += size_at[chosen];
     if (offset <= p->out_size) r->slices_fit = j + 1;
@@ -305,6 +324,7 @@ int rsl_encode_ex(const rsl_params *p, const rsl_picture *pic, int max_width,
   put_be(frame + 16, (uint32_t)offset, 4);
   put_be(frame + 20, g.data_offset, 4);
   memset(frame + 24, 0, 8);
+  frame[24] = (uint8_t)p->alpha;
   memcpy(frame + 32, p->matrix_y, 64);
   memcpy(frame + 96, p->matrix_c, 64);
   memset(frame + RSL_FRAME_HDR_BYTES, 0, g.table_bytes);
@@ -325,10 +345,12 @@ void rsl_result_free(rsl_result *r) {
   free(r->size);
   free(r->budget);
   free(r->luma_bytes);
+  free(r->alpha_bytes);
   r->frame = NULL;
   r->index = NULL;
   r->scale = NULL;
   r->size = NULL;
   r->budget = NULL;
   r->luma_bytes = NULL;
+  r->alpha_bytes = NULL;
 }

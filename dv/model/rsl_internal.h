@@ -21,6 +21,14 @@
 #define RSL_RUN_STATE_INIT 0
 #define RSL_LEVEL_STATE_INIT 0
 
+/* Alpha code families */
+#define RSL_ALPHA_RUN_RICE 2
+#define RSL_ALPHA_VALUE_RICE 3
+#define RSL_ALPHA_ESC_ONES 5
+#define RSL_ALPHA_ESC_RUN_BITS 12
+#define RSL_ALPHA_ESC_VALUE_BITS 12
+#define RSL_ALPHA_STATE_INIT 0
+
 /* Bit writer, most significant bit first */
 typedef struct {
   uint8_t *data; /* NULL only counts */
@@ -53,6 +61,9 @@ int rsl_put_dc(rsl_bit_writer *bw, uint32_t v, int state);
 int rsl_put_token(rsl_bit_writer *bw, uint32_t run, uint32_t level_minus1,
                   int negative, int run_state, int level_state);
 int rsl_put_end_run(rsl_bit_writer *bw, uint32_t run, int run_state);
+int rsl_put_alpha_token(rsl_bit_writer *bw, uint32_t run, uint32_t value_minus1,
+                        int run_state, int value_state);
+int rsl_put_alpha_end_run(rsl_bit_writer *bw, uint32_t run, int run_state);
 
 /* Component decoder: levels in scan order, 0 on success */
 int rsl_decode_component(const uint8_t *data, uint32_t bytes, int n_blocks,
