@@ -10,10 +10,13 @@ static void usage(void) {
   fprintf(stderr,
           "usage: rslenc encode -i in.yuv -W width -H height -f 422|444 -d 10|12\n"
           "                     -s slice_mbs -r low|middle|high|<bpp> [-n frames]\n"
-          "                     -o out.rsl [-q] [-v]\n"
-          "       rslenc decode -i in.rsl -o out.yuv\n"
+          "                     -o out.rsl [-a alpha.yuv | -l] [-q] [-v]\n"
+          "       rslenc decode -i in.rsl -o out.yuv [-a alpha.yuv]\n"
+          "  -a  encode: code an alpha plane read from this file, W x H samples a frame\n"
+          "      decode: write the alpha plane of every frame with alpha to this file\n"
+          "  -l  code the picture's own luma again as its alpha plane\n"
           "  -q  skip the smaller-fit statistic (codes 15 scales a slice, not 64)\n"
-          "  -v  print every slice: scale, budget, size, luma bytes\n");
+          "  -v  print every slice: scale, budget, size, luma and alpha bytes\n");
 }
 
 /* Bits per luma pixel of the named rates, by chroma format */
@@ -31,18 +34,20 @@ static int compare_int(const void *a, const void *b) {
 }
 
 static int encode_clip(int argc, char **argv) {
-  const char *in_name = NULL, *out_name = NULL, *rate_name = NULL;
+  const char *in_name = NULL, *out_name = NULL, *rate_name = NULL, *alpha_name = NULL;
+  int alpha_luma = 0;
   int width = 0, height = 0, format = 422, depth = 10, slice_mbs = 8;
   int max_frames = -1, stat = 1, verbose = 0;
   rsl_params params;
-  FILE *in, *out;
+  FILE *in, *out, *alpha_in = NULL;
   size_t chroma_w, plane_samples[3], frame_samples;
+  uint16_t *alpha = NULL;
   uint16_t *samples;
   uint8_t *raw;
   double rate;
   int frames = 0, i, status = 0;
   uint64_t total_bytes = 0, total_target = 0, total_slices = 0, excluded = 0;
-  uint64_t smaller_fit = 0, over_target = 0, unfit = 0;
+  uint64_t smaller_fit = 0, over_target = 0, unfit = 0, alpha_total = 0;
   double fill_sum = 0.0, worst_ratio = 0.0;
   int fill_frames = 0;
   uint64_t histogram[64];
@@ -59,6 +64,10 @@ static int encode_clip(int argc, char **argv) {
     }
     if (strcmp(arg, "-v") == 0) {
       verbose = 1;
+      continue;
+    }
+    if (strcmp(arg, "-l") == 0) {
+      alpha_luma = 1;
       continue;
     }
     if (!value) {
@@ -84,13 +93,15 @@ static int encode_clip(int argc, char **argv) {
       rate_name = value;
     else if (strcmp(arg, "-n") == 0)
       max_frames = atoi(value);
+    else if (strcmp(arg, "-a") == 0)
+      alpha_name = value;
     else {
       usage();
       return 2;
     }
   }
   if (!in_name || !out_name || !rate_name || width <= 0 || height <= 0 ||
-      (format != 422 && format != 444)) {
+      (format != 422 && format != 444) || (alpha_name && alpha_luma)) {
     usage();
     return 2;
   }
@@ -102,6 +113,7 @@ static int encode_clip(int argc, char **argv) {
   params.chroma444 = format == 444;
   params.bit_depth = depth;
   params.slice_mbs = slice_mbs;
+  params.alpha = alpha_name || alpha_luma;
   for (i = 0; i < 64; i++) {
     int u = i % 8, v = i / 8;
     params.matrix_y[i] = params.matrix_c[i] = (uint8_t)(1 + ((u + v) >> 1));
@@ -113,6 +125,7 @@ static int encode_clip(int argc, char **argv) {
     uint64_t worst;
     rsl_frame_geometry(width, height, slice_mbs, &g);
     worst = g.data_offset + (uint64_t)g.num_slices * (params.chroma444 ? 24580u : 16388u);
+    if (params.alpha) worst += (uint64_t)g.num_slices * (RSL_ALPHA_HDR_BYTES + 8192u);
     params.out_size = worst > 0xFFFFFFFFu ? 0xFFFFFFFFu : (uint32_t)worst;
   }
 
@@ -128,9 +141,18 @@ static int encode_clip(int argc, char **argv) {
     fprintf(stderr, "rslenc: cannot open %s or %s\n", in_name, out_name);
     return 1;
   }
+  if (alpha_name) {
+    alpha = malloc(plane_samples[0] * sizeof(uint16_t));
+    alpha_in = fopen(alpha_name, "rb");
+    if (!alpha || !alpha_in) {
+      fprintf(stderr, "rslenc: cannot open %s\n", alpha_name);
+      return 1;
+    }
+  }
   memset(histogram, 0, sizeof(histogram));
-  printf("encode %s: %dx%d %d %d-bit, slices of %d, target %u bytes (%.3g bpp)\n", in_name,
-         width, height, format, depth, slice_mbs, params.target, rate);
+  printf("encode %s: %dx%d %d %d-bit, slices of %d, target %u bytes (%.3g bpp)%s%s\n",
+         in_name, width, height, format, depth, slice_mbs, params.target, rate,
+         params.alpha ? ", alpha from " : "", alpha_name ? alpha_name : alpha_luma ? "luma" : "");
 
   /* Frames */
   while (max_frames < 0 || frames < max_frames) {
@@ -147,6 +169,24 @@ static int encode_clip(int argc, char **argv) {
     pic.plane[2] = samples + plane_samples[0] + plane_samples[1];
     pic.stride[0] = width;
     pic.stride[1] = pic.stride[2] = (int)chroma_w;
+    pic.plane[3] = NULL;
+    pic.stride[3] = 0;
+
+    /* Alpha plane from its own file or from luma */
+    if (alpha_in) {
+      if (fread(raw, 2, plane_samples[0], alpha_in) != plane_samples[0]) {
+        fprintf(stderr, "rslenc: %s ends before frame %d\n", alpha_name, frames);
+        status = 1;
+        break;
+      }
+      for (k = 0; k < plane_samples[0]; k++)
+        alpha[k] = (uint16_t)(raw[2 * k] | (raw[2 * k + 1] << 8));
+      pic.plane[3] = alpha;
+      pic.stride[3] = width;
+    } else if (alpha_luma) {
+      pic.plane[3] = pic.plane[0];
+      pic.stride[3] = width;
+    }
 
     rsl_encode_ex(&params, &pic, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS, stat, &result);
     if (result.code != RSL_OK) {
@@ -170,8 +210,10 @@ static int encode_clip(int argc, char **argv) {
         excluded++;
       }
       if (verbose)
-        printf("  frame %d slice %u: scale %d budget %lld size %u luma %u\n", frames, j, s,
-               (long long)result.budget[j], result.size[j], result.luma_bytes[j]);
+        printf("  frame %d slice %u: scale %d budget %lld size %u luma %u alpha %u\n", frames,
+               j, s, (long long)result.budget[j], result.size[j], result.luma_bytes[j],
+               result.alpha_bytes[j]);
+      alpha_total += result.alpha_bytes[j];
       if (all_count == all_capacity) {
         all_capacity = all_capacity * 2 + 1024;
         all_scales = realloc(all_scales, all_capacity * sizeof(int));
@@ -197,6 +239,7 @@ static int encode_clip(int argc, char **argv) {
   }
   fclose(in);
   fclose(out);
+  if (alpha_in) fclose(alpha_in);
 
   /* Clip summary */
   if (frames > 0) {
@@ -210,6 +253,9 @@ static int encode_clip(int argc, char **argv) {
            (unsigned long long)total_bytes, (unsigned long long)total_target,
            (double)total_bytes / (double)total_target, worst_ratio,
            (unsigned long long)over_target);
+    if (params.alpha)
+      printf("alpha bytes    %llu (%.4f of all bytes)\n", (unsigned long long)alpha_total,
+             (double)alpha_total / (double)total_bytes);
     if (fill_frames)
       printf("mean fill      %.4f (%.2f%% of slices left out)\n", fill_sum / fill_frames,
              100.0 * (double)excluded / (double)total_slices);
@@ -236,14 +282,15 @@ static int encode_clip(int argc, char **argv) {
     status = 1;
   }
   free(all_scales);
+  free(alpha);
   free(samples);
   free(raw);
   return status;
 }
 
 static int decode_clip(int argc, char **argv) {
-  const char *in_name = NULL, *out_name = NULL;
-  FILE *in, *out;
+  const char *in_name = NULL, *out_name = NULL, *alpha_name = NULL;
+  FILE *in, *out, *alpha_out = NULL;
   uint8_t *data;
   long length;
   uint32_t offset = 0;
@@ -254,6 +301,12 @@ static int decode_clip(int argc, char **argv) {
       in_name = argv[i + 1];
     else if (strcmp(argv[i], "-o") == 0)
       out_name = argv[i + 1];
+    else if (strcmp(argv[i], "-a") == 0)
+      alpha_name = argv[i + 1];
+    else {
+      usage();
+      return 2;
+    }
   }
   if (!in_name || !out_name) {
     usage();
@@ -274,17 +327,18 @@ static int decode_clip(int argc, char **argv) {
   }
   fclose(in);
   out = fopen(out_name, "wb");
-  if (!out) {
-    fprintf(stderr, "rslenc: cannot open %s\n", out_name);
+  if (alpha_name) alpha_out = fopen(alpha_name, "wb");
+  if (!out || (alpha_name && !alpha_out)) {
+    fprintf(stderr, "rslenc: cannot open %s\n", !out ? out_name : alpha_name);
     return 1;
   }
 
   /* Frames back to back */
   while (offset < (uint32_t)length) {
     rsl_header h;
-    uint16_t *planes[3];
-    int stride[3], p, status;
-    size_t samples[3], k;
+    uint16_t *planes[4];
+    int stride[4], p, status;
+    size_t samples[4], k;
     status = rsl_parse_header(data + offset, (uint32_t)length - offset, &h);
     if (status) {
       fprintf(stderr, "rslenc: frame %d: bad header (%d)\n", frames, status);
@@ -292,30 +346,34 @@ static int decode_clip(int argc, char **argv) {
     }
     stride[0] = h.width;
     stride[1] = stride[2] = h.chroma444 ? h.width : (h.width + 1) / 2;
-    for (p = 0; p < 3; p++) {
+    stride[3] = h.width;
+    for (p = 0; p < 4; p++) {
       samples[p] = (size_t)stride[p] * (size_t)h.height;
       planes[p] = calloc(samples[p], sizeof(uint16_t));
     }
-    status = rsl_decode(data + offset, h.frame_bytes, planes, stride);
+    status = rsl_decode_ex(data + offset, h.frame_bytes, planes, stride);
     if (status) {
       fprintf(stderr, "rslenc: frame %d: decode error %d\n", frames, status);
       return 1;
     }
-    for (p = 0; p < 3; p++) {
-      for (k = 0; k < samples[p]; k++) {
+    for (p = 0; p < 4; p++) {
+      FILE *file = p < 3 ? out : alpha_out;
+      for (k = 0; file && (p < 3 || h.alpha) && k < samples[p]; k++) {
         uint8_t pair[2];
         pair[0] = (uint8_t)planes[p][k];
         pair[1] = (uint8_t)(planes[p][k] >> 8);
-        fwrite(pair, 1, 2, out);
+        fwrite(pair, 1, 2, file);
       }
       free(planes[p]);
     }
-    printf("frame %d: %dx%d %s %d-bit, %u slices, %u bytes decoded\n", frames, h.width,
-           h.height, h.chroma444 ? "444" : "422", h.bit_depth, h.num_slices, h.frame_bytes);
+    printf("frame %d: %dx%d %s %d-bit%s, %u slices, %u bytes decoded\n", frames, h.width,
+           h.height, h.chroma444 ? "444" : "422", h.bit_depth, h.alpha ? " with alpha" : "",
+           h.num_slices, h.frame_bytes);
     offset += h.frame_bytes;
     frames++;
   }
   fclose(out);
+  if (alpha_out) fclose(alpha_out);
   free(data);
   printf("decoded %d frames\n", frames);
   return frames > 0 ? 0 : 1;
