@@ -593,13 +593,15 @@ static void reference_rate(const uint32_t *sizes, uint32_t count, uint32_t targe
 static int frame_consistent(const rsl_params *p, const rsl_result *r, char *detail) {
   rsl_header h;
   rsl_geometry g;
-  uint32_t j, offset;
+  uint32_t j, offset, header = p->alpha ? 6u : 4u;
+  uint32_t largest = (p->chroma444 ? 24580u : 16388u) + (p->alpha ? 8194u : 0u);
   rsl_frame_geometry(p->width, p->height, p->slice_mbs, &g);
   if (r->code != RSL_OK) return sprintf(detail, "code %d", r->code), 0;
   if (rsl_parse_header(r->frame, r->frame_bytes, &h)) return sprintf(detail, "header"), 0;
   if (h.width != p->width || h.height != p->height || h.chroma444 != p->chroma444 ||
       h.bit_depth != p->bit_depth || h.slice_mbs != p->slice_mbs || h.frame_bytes != r->frame_bytes ||
-      h.num_slices != g.num_slices || h.data_offset != g.data_offset ||
+      h.num_slices != g.num_slices || h.data_offset != g.data_offset || h.alpha != p->alpha ||
+      r->frame[24] != p->alpha ||
       memcmp(h.matrix_y, p->matrix_y, 64) || memcmp(h.matrix_c, p->matrix_c, 64))
     return sprintf(detail, "header fields"), 0;
   offset = g.data_offset;
@@ -609,12 +611,40 @@ static int frame_consistent(const rsl_params *p, const rsl_result *r, char *deta
     if (r->index[j] != offset || entry != r->size[j] || slice[0] != r->scale[j] ||
         ((uint32_t)slice[2] << 8 | slice[3]) != r->luma_bytes[j])
       return sprintf(detail, "slice %u table, index or header", j), 0;
-    if (r->size[j] > (p->chroma444 ? 24580u : 16388u)) return sprintf(detail, "slice too big"), 0;
+    if (p->alpha && ((uint32_t)slice[4] << 8 | slice[5]) != r->alpha_bytes[j])
+      return sprintf(detail, "slice %u alpha_bytes", j), 0;
+    if (r->size[j] < header + r->luma_bytes[j] + r->alpha_bytes[j] + 1)
+      return sprintf(detail, "slice %u data sizes", j), 0;
+    if (r->size[j] > largest) return sprintf(detail, "slice too big"), 0;
     offset += r->size[j];
   }
   if (offset != r->frame_bytes || r->frame_bytes > p->out_size)
     return sprintf(detail, "frame size"), 0;
   return 1;
+}
+
+/* Coefficients of a slice in scan order, from the forward transform rules */
+static void slice_coefficients(const picture *pic, const rsl_params *params,
+                               const rsl_slice_geom *sg, int *coef_y, int *coef_c) {
+  int component, k;
+  for (component = 0; component < 2; component++) {
+    int n = component ? sg->n_chroma : sg->n_luma;
+    int *dest = component ? coef_c : coef_y;
+    for (k = 0; k < n; k++) {
+      int plane, x0, y0, x, y, in[64], coef[64], pos, pw;
+      int mask = (1 << pic->bit_depth) - 1;
+      rsl_block_origin(component, params->chroma444, sg->first_mb, k, sg->row, &plane, &x0, &y0);
+      pw = pic->stride[plane];
+      for (y = 0; y < 8; y++)
+        for (x = 0; x < 8; x++) {
+          int xx = x0 + x < pw ? x0 + x : pw - 1;
+          int yy = y0 + y < pic->height ? y0 + y : pic->height - 1;
+          in[y * 8 + x] = ((pic->plane[plane][yy * pw + xx] & mask) << (12 - pic->bit_depth)) - 2048;
+        }
+      rsl_fdct(in, coef);
+      for (pos = 0; pos < 64; pos++) dest[pos * n + k] = coef[rsl_zigzag[pos]];
+    }
+  }
 }
 
 static int decode_into(const rsl_result *r, picture *out, char *detail) {
@@ -672,26 +702,9 @@ static void test_pictures(void) {
       sizes = malloc(sizeof(uint32_t) * 64u * g.num_slices);
       for (j = 0; j < g.num_slices; j++) {
         rsl_slice_geom sg;
-        int component, k, s;
+        int s;
         rsl_slice_geometry(&g, params.slice_mbs, params.chroma444, j, &sg);
-        for (component = 0; component < 2; component++) {
-          int n = component ? sg.n_chroma : sg.n_luma;
-          int *dest = component ? coef_c : coef_y;
-          for (k = 0; k < n; k++) {
-            int plane, x0, y0, x, y, in[64], coef[64], pos;
-            int pw = pic.stride[0], mask = (1 << pic.bit_depth) - 1;
-            rsl_block_origin(component, params.chroma444, sg.first_mb, k, sg.row, &plane, &x0, &y0);
-            pw = pic.stride[plane];
-            for (y = 0; y < 8; y++)
-              for (x = 0; x < 8; x++) {
-                int xx = x0 + x < pw ? x0 + x : pw - 1;
-                int yy = y0 + y < pic.height ? y0 + y : pic.height - 1;
-                in[y * 8 + x] = ((pic.plane[plane][yy * pw + xx] & mask) << (12 - pic.bit_depth)) - 2048;
-              }
-            rsl_fdct(in, coef);
-            for (pos = 0; pos < 64; pos++) dest[pos * n + k] = coef[rsl_zigzag[pos]];
-          }
-        }
+        slice_coefficients(&pic, &params, &sg, coef_y, coef_c);
         for (s = 1; s <= 64; s++) {
           uint32_t luma;
           sizes[j * 64 + s - 1] = rsl_slice_bytes(coef_y, sg.n_luma, coef_c, sg.n_chroma,
@@ -990,8 +1003,759 @@ static void test_rising(const char *dump) {
   picture_free(&pic);
 }
 
+/* Independent alpha coder, walking each slice line by line from the rules */
+typedef struct {
+  uint32_t tokens, token_escapes, end_runs, end_escapes, longest;
+} alpha_count;
+
+static void str_alpha_code(bit_string *b, uint32_t run, uint32_t value_minus1, int has_value,
+                           int run_state, int value_state, alpha_count *count) {
+  code_string code;
+  int run_ones, start = b->length;
+  code.length = 0;
+  str_hybrid(&code, run, run_state, 2);
+  run_ones = leading_ones(code.bits, code.length);
+  if (has_value) str_hybrid(&code, value_minus1, value_state, 3);
+  if (run_ones < 5 && (!has_value || code.length <= 32)) {
+    str_append(b, &code);
+  } else {
+    str_ones(b->bits, &b->length, 5);
+    str_value(b->bits, &b->length, run, 12);
+    if (has_value) str_value(b->bits, &b->length, value_minus1, 12);
+    if (has_value)
+      count->token_escapes++;
+    else
+      count->end_escapes++;
+  }
+  if (has_value)
+    count->tokens++;
+  else
+    count->end_runs++;
+  if ((uint32_t)(b->length - start) > count->longest) count->longest = (uint32_t)(b->length - start);
+}
+
+/* Slice of mbs macroblocks at (mb_x, mb_y) of a plane, as lines of 16 * mbs samples */
+static void str_alpha_slice(bit_string *b, const uint16_t *plane, int stride, int width,
+                            int height, int depth, int mb_x, int mb_y, int mbs,
+                            alpha_count *count) {
+  static uint16_t area[16][16 * 8];
+  int range = 1 << depth, run_state = 0, value_state = 0, m, y, x;
+  uint32_t run = 0;
+  b->length = 0;
+  memset(count, 0, sizeof(*count));
+
+  /* Area with the edges replicated */
+  for (y = 0; y < 16; y++)
+    for (x = 0; x < 16 * mbs; x++) {
+      int column = mb_x * 16 + x, line = mb_y * 16 + y;
+      if (column > width - 1) column = width - 1;
+      if (line > height - 1) line = height - 1;
+      area[y][x] = (uint16_t)(plane[line * stride + column] % range);
+    }
+
+  /* Macroblocks, then lines, then samples */
+  for (m = 0; m < mbs; m++)
+    for (y = 0; y < 16; y++)
+      for (x = 0; x < 16; x++) {
+        int column = 16 * m + x, prediction, e;
+        uint32_t v;
+        if (column > 0)
+          prediction = area[y][column - 1];
+        else if (y > 0)
+          prediction = area[y - 1][0];
+        else
+          prediction = range / 2;
+        e = area[y][column] - prediction;
+        if (e >= range / 2) e -= range;
+        if (e < -range / 2) e += range;
+        v = e >= 0 ? (uint32_t)(2 * e) : (uint32_t)(-2 * e - 1);
+        if (v == 0) {
+          run++;
+          continue;
+        }
+        str_alpha_code(b, run, v - 1, 1, run_state, value_state, count);
+        run_state = table_state(run_state, run);
+        value_state = table_state(value_state, v - 1);
+        run = 0;
+      }
+  if (run) str_alpha_code(b, run, 0, 0, run_state, 0, count);
+}
+
+/* Scan order and the slice area as lines of 16 * mbs samples */
+static void scan_to_area(const uint16_t *samples, int mbs, uint16_t *area) {
+  int n;
+  for (n = 0; n < 256 * mbs; n++) area[((n >> 4) & 15) * 16 * mbs + (n >> 8) * 16 + (n & 15)] = samples[n];
+}
+
+static void area_to_scan(const uint16_t *area, int mbs, uint16_t *samples) {
+  int n;
+  for (n = 0; n < 256 * mbs; n++) samples[n] = area[((n >> 4) & 15) * 16 * mbs + (n >> 8) * 16 + (n & 15)];
+}
+
+/* Slice samples whose mapped values are the given sequence */
+static void samples_from_values(const uint32_t *values, int mbs, int depth, uint16_t *samples) {
+  int range = 1 << depth, n;
+  for (n = 0; n < 256 * mbs; n++) {
+    int m = n >> 8, y = (n >> 4) & 15, x = n & 15, prediction, e;
+    if (x > 0)
+      prediction = samples[n - 1];
+    else if (m > 0)
+      prediction = samples[n - 256 + 15];
+    else if (y > 0)
+      prediction = samples[n - 16];
+    else
+      prediction = range / 2;
+    e = (values[n] & 1u) ? -(int)((values[n] + 1u) / 2u) : (int)(values[n] / 2u);
+    samples[n] = (uint16_t)((prediction + e + range) % range);
+  }
+}
+
+/* Code one slice of samples with the library, check against the rules and decode it */
+static int alpha_round_trip(const uint16_t *samples, int mbs, int depth, char *detail,
+                            rsl_alpha_stats *stats_out) {
+  static uint8_t data[16384];
+  static char text[1 << 17];
+  static bit_string expected;
+  static uint16_t decoded[2048], area[2048];
+  rsl_alpha_stats stats;
+  alpha_count count;
+  uint32_t bytes;
+  int i, status;
+  memset(&stats, 0, sizeof(stats));
+  memset(data, 0xA5, sizeof(data));
+  bytes = rsl_alpha_code_slice(samples, mbs, depth, data, &stats);
+  scan_to_area(samples, mbs, area);
+  str_alpha_slice(&expected, area, 16 * mbs, 16 * mbs, 16, depth, 0, 0, mbs, &count);
+  if (stats_out) *stats_out = stats;
+  if (bytes != (uint32_t)(expected.length + 7) / 8 ||
+      bytes != rsl_alpha_code_slice(samples, mbs, depth, NULL, NULL))
+    return sprintf(detail, "%u bytes, rules give %d bits", bytes, expected.length), 0;
+  bytes_to_string(data, expected.length, text);
+  if (memcmp(text, expected.bits, (size_t)expected.length) != 0)
+    return sprintf(detail, "bits differ from the rules"), 0;
+  for (i = expected.length; i < (int)bytes * 8; i++)
+    if ((data[i >> 3] >> (7 - (i & 7))) & 1) return sprintf(detail, "padding not zero"), 0;
+  if (stats.tokens != count.tokens || stats.token_escapes != count.token_escapes ||
+      stats.end_runs != count.end_runs || stats.end_escapes != count.end_escapes ||
+      stats.longest_code != count.longest)
+    return sprintf(detail, "statistics %u/%u/%u/%u/%u, rules give %u/%u/%u/%u/%u", stats.tokens,
+                   stats.token_escapes, stats.end_runs, stats.end_escapes, stats.longest_code,
+                   count.tokens, count.token_escapes, count.end_runs, count.end_escapes,
+                   count.longest), 0;
+  status = rsl_alpha_decode_slice(data, bytes, mbs, depth, decoded);
+  if (status) return sprintf(detail, "decode error %d", status), 0;
+  for (i = 0; i < 256 * mbs; i++)
+    if (decoded[i] != (samples[i] & ((1 << depth) - 1)))
+      return sprintf(detail, "sample %d decoded %u, coded %u", i, decoded[i], samples[i]), 0;
+  return 1;
+}
+
+enum { ALPHA_OPAQUE, ALPHA_CLEAR, ALPHA_HALF, ALPHA_MATTE, ALPHA_NOISE, ALPHA_SOFT, ALPHA_KINDS };
+static const char *const alpha_kind_names[ALPHA_KINDS] = {
+    "flat opaque", "flat transparent", "flat half", "hard-edged matte", "noise", "soft"};
+
+static void alpha_fill(uint16_t *plane, int stride, int width, int height, int depth, int kind) {
+  int top = (1 << depth) - 1, x, y;
+  for (y = 0; y < height; y++)
+    for (x = 0; x < width; x++) {
+      int value;
+      switch (kind) {
+        case ALPHA_OPAQUE: value = top; break;
+        case ALPHA_CLEAR: value = 0; break;
+        case ALPHA_HALF: value = (top + 1) / 2; break;
+        case ALPHA_MATTE:
+          value = (x - width / 3) * (x - width / 3) + (y - height / 2) * (y - height / 2) * 3 <
+                          width * width / 9 ||
+                      (x > width * 3 / 4 && y < height / 2)
+                      ? top
+                      : 0;
+          break;
+        case ALPHA_NOISE: value = rnd_range(0, top); break;
+        default:
+          value = (int)((top + 1) / 2 + (top / 3) * sin(x * 0.07) * cos(y * 0.13)) + rnd_range(-2, 2);
+          if (value < 0) value = 0;
+          if (value > top) value = top;
+      }
+      /* Upper container bits are ignored */
+      plane[y * stride + x] = (uint16_t)(value | (rnd() & (0xFFFFu << depth)));
+    }
+}
+
+static void test_alpha_slices(void) {
+  static uint16_t samples[2048], area[2048];
+  static uint32_t values[2048];
+  rsl_alpha_stats stats;
+  char detail[200] = "", name[160];
+  int depth, mbs, kind, i, ok, trial;
+  printf("alpha slices\n");
+  seed(83);
+
+  /* Directed slices at both depths and every width */
+  for (depth = 10; depth <= 12; depth += 2)
+    for (kind = 0; kind < ALPHA_KINDS; kind++) {
+      ok = 1;
+      for (mbs = 1; mbs <= 8 && ok; mbs *= 2) {
+        alpha_fill(area, 16 * mbs, 16 * mbs, 16, depth, kind);
+        area_to_scan(area, mbs, samples);
+        ok = alpha_round_trip(samples, mbs, depth, detail, &stats);
+        if (ok && kind <= ALPHA_HALF)
+          ok = stats.tokens == (kind == ALPHA_HALF ? 0u : 1u) && stats.end_runs == 1 &&
+               stats.end_escapes == 1;
+      }
+      sprintf(name, "%d-bit %s, slices of 1 to 8", depth, alpha_kind_names[kind]);
+      check(ok, name, detail);
+    }
+
+  /* All-zero values: one escaped end run of 256 mbs, 3 bytes */
+  for (i = 0; i < 2048; i++) samples[i] = 512;
+  ok = alpha_round_trip(samples, 8, 10, detail, &stats) && stats.tokens == 0 &&
+       stats.end_runs == 1 && stats.end_escapes == 1 && rsl_alpha_code_slice(samples, 8, 10, NULL, NULL) == 3;
+  check(ok, "all-zero slice is one end run of 2048 (17 bits)", detail);
+
+  /* Last value nonzero: no end run */
+  samples[2047] = 513;
+  ok = alpha_round_trip(samples, 8, 10, detail, &stats) && stats.tokens == 1 &&
+       stats.token_escapes == 1 && stats.end_runs == 0;
+  check(ok, "last value nonzero, no end run", detail);
+
+  /* Short regular end run after noise */
+  memset(values, 0, sizeof(values));
+  for (i = 0; i < 253; i++) values[i] = (uint32_t)rnd_range(1, 60);
+  samples_from_values(values, 1, 12, samples);
+  ok = alpha_round_trip(samples, 1, 12, detail, &stats) && stats.end_runs == 1 &&
+       stats.end_escapes == 0;
+  check(ok, "regular end run of 3", detail);
+
+  /* Token escape from a long run, at both depths */
+  for (depth = 10; depth <= 12; depth += 2) {
+    memset(values, 0, sizeof(values));
+    values[0] = 5;
+    values[300] = 7;
+    values[301] = 1;
+    samples_from_values(values, 2, depth, samples);
+    ok = alpha_round_trip(samples, 2, depth, detail, &stats) && stats.token_escapes == 1;
+    sprintf(name, "%d-bit token escape from a run of 299", depth);
+    check(ok, name, detail);
+  }
+
+  /*
+   * Token escape from length: runs of 255 raise the run state to 7 while
+   * values of 1 keep the value state at 0, then a long run code and the
+   * largest value exceed 32 bits together.
+   */
+  for (depth = 10; depth <= 12; depth += 2) {
+    int top = (1 << depth) - 1;
+    memset(values, 0, sizeof(values));
+    for (i = 0; i < 3; i++) values[256 * i + 255] = 1;
+    values[768 + 700] = (uint32_t)top;
+    values[768 + 701] = (uint32_t)top;
+    samples_from_values(values, 8, depth, samples);
+    ok = alpha_round_trip(samples, 8, depth, detail, &stats) && stats.token_escapes == 3;
+    sprintf(name, "%d-bit token escape from a run code and value over 32 bits", depth);
+    check(ok, name, detail);
+  }
+
+  /* Regular token of exactly 32 bits, and the escape at 33 */
+  memset(values, 0, sizeof(values));
+  values[255] = 1;
+  values[511] = 4 + 1;    /* run state 6, value state 1 */
+  values[512] = 2052 + 1; /* run code 7 bits, value code 25 bits */
+  samples_from_values(values, 4, 12, samples);
+  ok = alpha_round_trip(samples, 4, 12, detail, &stats) && stats.longest_code == 32 &&
+       stats.token_escapes == 2;
+  check(ok, "32-bit regular alpha token", detail);
+  memset(values, 0, sizeof(values));
+  values[255] = 1;
+  values[511] = 1;
+  values[767] = 4 + 1;    /* regular token, run state 7, value state 1 */
+  values[768] = 2052 + 1; /* 8 + 25 bits, escaped */
+  samples_from_values(values, 4, 12, samples);
+  ok = alpha_round_trip(samples, 4, 12, detail, &stats) && stats.longest_code == 29 &&
+       stats.token_escapes == 3;
+  check(ok, "33-bit alpha token takes the escape", detail);
+
+  /* Alternating 0 and the largest sample gives only values 1 and 2 after the first */
+  for (i = 0; i < 256; i++) samples[i] = (uint16_t)(((i ^ (i >> 4)) & 1) ? 4095 : 0);
+  ok = alpha_round_trip(samples, 1, 12, detail, &stats) &&
+       rsl_alpha_code_slice(samples, 1, 12, NULL, NULL) * 8 < 3 * 256;
+  check(ok, "checkerboard of 0 and 4095 codes below 3 bits a sample", detail);
+
+  /* Random slices, sparse to dense, small to full-range values */
+  for (trial = 0; trial < 4000; trial++) {
+    int density = rnd_range(0, 100), top;
+    depth = (trial & 1) ? 12 : 10;
+    mbs = 1 << rnd_range(0, 3);
+    top = (1 << depth) - 1;
+    if (trial % 3 == 0) {
+      int magnitude = 1 << rnd_range(0, depth);
+      for (i = 0; i < 256 * mbs; i++)
+        values[i] = rnd_range(0, 99) < density ? (uint32_t)rnd_range(1, magnitude < top ? magnitude : top) : 0;
+      samples_from_values(values, mbs, depth, samples);
+    } else {
+      int level = rnd_range(0, top);
+      for (i = 0; i < 256 * mbs; i++) {
+        if (rnd_range(0, 999) < density) level = rnd_range(0, top);
+        samples[i] = (uint16_t)(trial % 3 == 1 ? level : rnd_range(0, top));
+      }
+    }
+    if (!alpha_round_trip(samples, mbs, depth, detail, NULL)) break;
+  }
+  check(trial == 4000, "4000 random slices against the rules", detail);
+}
+
+/* Malformed alpha data must be refused */
+static void test_alpha_malformed(void) {
+  static uint16_t samples[2048], decoded[2048];
+  uint8_t data[16];
+  uint32_t bytes;
+  int i;
+  printf("malformed alpha data\n");
+  for (i = 0; i < 256; i++) samples[i] = 512;
+  samples[5] = 600;
+  bytes = rsl_alpha_code_slice(samples, 1, 10, data, NULL);
+  check(rsl_alpha_decode_slice(data, bytes - 1, 1, 10, decoded) < 0, "truncated data", NULL);
+  check(rsl_alpha_decode_slice(data, bytes + 1, 1, 10, decoded) < 0, "extra byte", NULL);
+  data[bytes - 1] |= 1;
+  check(rsl_alpha_decode_slice(data, bytes, 1, 10, decoded) < 0, "nonzero padding", NULL);
+
+  /* Escaped token of run 0 and value 1, which the regular code carries in 2 bits */
+  memset(data, 0, sizeof(data));
+  data[0] = 0xF8;
+  check(rsl_alpha_decode_slice(data, 4, 1, 10, decoded) < 0,
+        "escape where the regular code applies", NULL);
+
+  /* Escaped token whose value is beyond 10 bits */
+  memset(data, 0, sizeof(data));
+  data[0] = 0xF8;                   /* 5 ones, r = 0 */
+  data[2] = 0x1F;                   /* v - 1 = 1023 in the next 12 bits */
+  data[3] = 0xF8;                   /* then an end run of 255, escaped */
+  data[4] = 0x0F;
+  data[5] = 0xF0;
+  check(rsl_alpha_decode_slice(data, 6, 1, 10, decoded) < 0, "escaped value 1024 at 10 bits",
+        NULL);
+}
+
+/* Alpha frame checks: data against the rules, exact alpha, rate rule with alpha sizes */
+static int alpha_frame_checks(const picture *pic, const uint16_t *alpha, const rsl_params *params,
+                              const rsl_result *result, char *detail) {
+  static bit_string expected;
+  static char text[1 << 17];
+  static int coef_y[64 * 32], coef_c[64 * 64];
+  picture out, plain;
+  uint16_t *planes[4];
+  int strides[4];
+  rsl_geometry g;
+  uint32_t *sizes = NULL, j;
+  uint8_t *scales;
+  int64_t *budgets;
+  int ok, p, x, y, mask = (1 << params->bit_depth) - 1;
+
+  if (!frame_consistent(params, result, detail)) return 0;
+  rsl_frame_geometry(params->width, params->height, params->slice_mbs, &g);
+
+  /* Alpha data of every slice against the independent coder */
+  for (j = 0; j < g.num_slices; j++) {
+    rsl_slice_geom sg;
+    alpha_count count;
+    const uint8_t *data = result->frame + result->index[j] + result->size[j] - result->alpha_bytes[j];
+    rsl_slice_geometry(&g, params->slice_mbs, params->chroma444, j, &sg);
+    str_alpha_slice(&expected, alpha, params->width, params->width, params->height,
+                    params->bit_depth, sg.first_mb, sg.row, sg.mbs, &count);
+    if (result->alpha_bytes[j] != (uint32_t)(expected.length + 7) / 8)
+      return sprintf(detail, "slice %u: %u alpha bytes, rules give %d bits", j,
+                     result->alpha_bytes[j], expected.length), 0;
+    bytes_to_string(data, expected.length, text);
+    if (memcmp(text, expected.bits, (size_t)expected.length))
+      return sprintf(detail, "slice %u: alpha bits differ from the rules", j), 0;
+  }
+
+  /* Decode with and without alpha */
+  picture_alloc(&out, params->width, params->height, params->chroma444, params->bit_depth);
+  picture_alloc(&plain, params->width, params->height, params->chroma444, params->bit_depth);
+  for (p = 0; p < 3; p++) {
+    planes[p] = out.plane[p];
+    strides[p] = out.stride[p];
+  }
+  planes[3] = calloc((size_t)params->width * (size_t)params->height, 2);
+  strides[3] = params->width;
+  ok = rsl_decode_ex(result->frame, result->frame_bytes, planes, strides) == 0;
+  if (!ok) sprintf(detail, "rsl_decode_ex failed");
+  if (ok && rsl_decode(result->frame, result->frame_bytes, plain.plane, plain.stride) != 0)
+    ok = 0, sprintf(detail, "rsl_decode failed on an alpha frame");
+  for (p = 0; ok && p < 3; p++)
+    if (memcmp(out.plane[p], plain.plane[p], (size_t)out.stride[p] * (size_t)out.height * 2))
+      ok = 0, sprintf(detail, "rsl_decode and rsl_decode_ex differ in plane %d", p);
+  for (y = 0; ok && y < params->height; y++)
+    for (x = 0; ok && x < params->width; x++)
+      if (planes[3][y * params->width + x] != (alpha[y * params->width + x] & mask))
+        ok = 0, sprintf(detail, "alpha at (%d, %d) decoded %u, source %u", x, y,
+                        planes[3][y * params->width + x], alpha[y * params->width + x] & mask);
+  free(planes[3]);
+  picture_free(&out);
+  picture_free(&plain);
+  if (!ok) return 0;
+
+  /* Rate control against the independent rule, sizes with header and alpha */
+  sizes = calloc(64u * g.num_slices, sizeof(uint32_t));
+  scales = calloc(g.num_slices, 1);
+  budgets = calloc(g.num_slices, sizeof(int64_t));
+  for (j = 0; j < g.num_slices; j++) {
+    rsl_slice_geom sg;
+    int s;
+    rsl_slice_geometry(&g, params->slice_mbs, params->chroma444, j, &sg);
+    slice_coefficients(pic, params, &sg, coef_y, coef_c);
+    for (s = 1; s <= 64; s++) {
+      uint32_t luma;
+      sizes[j * 64 + s - 1] = rsl_slice_bytes(coef_y, sg.n_luma, coef_c, sg.n_chroma,
+                                              params->matrix_y, params->matrix_c, s, &luma, NULL) +
+                              2 + result->alpha_bytes[j];
+      if (s == result->scale[j] && luma != result->luma_bytes[j]) ok = 0;
+    }
+  }
+  reference_rate(sizes, g.num_slices, params->target, g.data_offset, scales, budgets);
+  for (j = 0; j < g.num_slices; j++)
+    if (scales[j] != result->scale[j] || budgets[j] != result->budget[j] ||
+        sizes[j * 64 + scales[j] - 1] != result->size[j])
+      ok = 0;
+  if (!ok) sprintf(detail, "scales, budgets or sizes differ from the rate rule");
+  free(sizes);
+  free(scales);
+  free(budgets);
+  return ok;
+}
+
+static void test_alpha_frames(void) {
+  static const struct {
+    int width, height, chroma444, depth;
+    double bpp;
+  } formats[] = {{129, 33, 0, 10, 6.0}, {83, 20, 0, 10, 3.0}, {129, 33, 1, 12, 9.0},
+                 {81, 17, 1, 12, 4.5}};
+  int f, slice_mbs, kind;
+  printf("alpha frames\n");
+  seed(89);
+  for (f = 0; f < 4; f++)
+    for (slice_mbs = 1; slice_mbs <= 8; slice_mbs *= 2) {
+      int ok = 1, kinds = 0;
+      char detail[200] = "", name[200];
+      picture pic;
+      uint16_t *alpha;
+      picture_alloc(&pic, formats[f].width, formats[f].height, formats[f].chroma444, formats[f].depth);
+      alpha = malloc((size_t)formats[f].width * (size_t)formats[f].height * 2);
+      for (kind = 0; kind < ALPHA_KINDS && ok; kind++) {
+        rsl_params params;
+        rsl_picture view;
+        rsl_result result;
+        picture_fill(&pic, TEXTURE);
+        alpha_fill(alpha, formats[f].width, formats[f].width, formats[f].height, formats[f].depth,
+                   kind);
+        default_params(&params, &pic, slice_mbs, formats[f].bpp);
+        params.alpha = 1;
+        as_picture(&pic, &view);
+        view.plane[3] = alpha;
+        view.stride[3] = formats[f].width;
+        rsl_encode(&params, &view, &result);
+        ok = alpha_frame_checks(&pic, alpha, &params, &result, detail);
+        if (!ok) {
+          sprintf(name, "%s alpha: %s", alpha_kind_names[kind], detail);
+          strcpy(detail, name);
+        }
+        kinds += ok;
+        rsl_result_free(&result);
+      }
+      sprintf(name, "%dx%d %s %d-bit slices of %d at %.1f bpp, %d alpha kinds exact", formats[f].width,
+              formats[f].height, formats[f].chroma444 ? "444" : "422", formats[f].depth, slice_mbs,
+              formats[f].bpp, kinds);
+      check(ok, name, detail);
+      free(alpha);
+      picture_free(&pic);
+    }
+}
+
+/* Noise alpha larger than every budget: each slice at 64, overrun carried */
+static void test_alpha_overrun(void) {
+  static const struct {
+    int width, height, chroma444, depth, slice_mbs;
+    double bpp;
+  } cases[] = {{128, 64, 0, 10, 1, 1.5}, {136, 48, 1, 12, 8, 2.25}};
+  int c;
+  printf("alpha over the budget\n");
+  seed(97);
+  for (c = 0; c < 2; c++) {
+    picture pic;
+    uint16_t *alpha;
+    rsl_params params;
+    rsl_picture view;
+    rsl_result result;
+    char detail[200] = "", name[200];
+    uint32_t j, over = 0, all64 = 1, budget_ok = 1;
+    int64_t b;
+    int ok;
+    picture_alloc(&pic, cases[c].width, cases[c].height, cases[c].chroma444, cases[c].depth);
+    alpha = malloc((size_t)cases[c].width * (size_t)cases[c].height * 2);
+    picture_fill(&pic, TEXTURE);
+    alpha_fill(alpha, cases[c].width, cases[c].width, cases[c].height, cases[c].depth, ALPHA_NOISE);
+    default_params(&params, &pic, cases[c].slice_mbs, cases[c].bpp);
+    params.alpha = 1;
+    as_picture(&pic, &view);
+    view.plane[3] = alpha;
+    view.stride[3] = cases[c].width;
+    rsl_encode(&params, &view, &result);
+    ok = alpha_frame_checks(&pic, alpha, &params, &result, detail);
+
+    /* Budgets from the rule, every slice at 64 */
+    b = ((int64_t)params.target - result.data_offset) / result.num_slices;
+    for (j = 0; ok && j < result.num_slices; j++) {
+      int64_t a = (int64_t)(j + 1) * b, previous = j ? result.budget[j - 1] : 0;
+      uint32_t i;
+      for (i = 0; i + 2 <= j; i++) a -= result.size[i];
+      a -= previous > 0 ? previous : 0;
+      if (6 + (int64_t)result.alpha_bytes[j] > result.budget[j]) over++;
+      if (result.scale[j] != 64 || (int64_t)result.size[j] <= result.budget[j]) all64 = 0;
+      if (result.budget[j] != (a <= b ? a : b + ((a - b) >> 1))) budget_ok = 0;
+    }
+    sprintf(name, "%dx%d %s %d-bit slices of %d at %.2f bpp: %u of %u slices have alpha over budget",
+            cases[c].width, cases[c].height, cases[c].chroma444 ? "444" : "422", cases[c].depth,
+            cases[c].slice_mbs, cases[c].bpp, over, result.num_slices);
+    check(ok && over == result.num_slices, name, detail);
+    check(ok && all64, "every slice at 64 and over its budget", NULL);
+    check(ok && budget_ok && result.frame_bytes > params.target, "budgets carry the overrun", NULL);
+    rsl_result_free(&result);
+    free(alpha);
+    picture_free(&pic);
+  }
+}
+
+/* Frames without alpha. The sizes and FNV-1a hashes were recorded with the
+   model before alpha support was added. */
+static uint32_t fnv1a(const uint8_t *data, uint32_t bytes) {
+  uint32_t hash = 2166136261u, i;
+  for (i = 0; i < bytes; i++) hash = (hash ^ data[i]) * 16777619u;
+  return hash;
+}
+
+static void test_alpha_off(void) {
+  static const struct {
+    int width, height, chroma444, depth, slice_mbs, kind;
+    double bpp;
+    uint32_t bytes, hash;
+  } cases[] = {
+      {129, 33, 0, 10, 8, TEXTURE, 3.0, 1162, 0xf46435a9u},
+      {83, 20, 0, 10, 1, NOISE, 1.5, 761, 0x4409b1e1u},
+      {129, 33, 1, 12, 2, TEXTURE, 9.0, 4061, 0x3314b81du},
+      {81, 17, 1, 12, 4, GRADIENT, 2.25, 355, 0xcc0779e3u},
+      {64, 32, 0, 12, 8, CHECKER, 6.0, 1512, 0xa59d700bu},
+  };
+  int c;
+  printf("frames without alpha\n");
+  for (c = 0; c < (int)(sizeof(cases) / sizeof(cases[0])); c++) {
+    picture pic;
+    uint16_t garbage[16] = {0xFFFF, 1, 2, 3};
+    rsl_params params;
+    rsl_picture view;
+    rsl_result result, ignored;
+    char detail[200] = "", name[200];
+    uint32_t hash = 0, j, zero = 1;
+    int ok;
+    seed(101 + (uint32_t)c);
+    picture_alloc(&pic, cases[c].width, cases[c].height, cases[c].chroma444, cases[c].depth);
+    picture_fill(&pic, cases[c].kind);
+    default_params(&params, &pic, cases[c].slice_mbs, cases[c].bpp);
+    as_picture(&pic, &view);
+    view.plane[3] = NULL;
+    view.stride[3] = 0;
+    rsl_encode(&params, &view, &result);
+
+    /* The alpha plane fields are ignored with alpha off */
+    view.plane[3] = garbage;
+    view.stride[3] = -7;
+    rsl_encode(&params, &view, &ignored);
+    ok = result.code == RSL_OK && ignored.code == RSL_OK;
+    if (ok) {
+      hash = fnv1a(result.frame, result.frame_bytes);
+      for (j = 0; j < result.num_slices; j++) zero &= result.alpha_bytes[j] == 0;
+      ok = ignored.frame_bytes == result.frame_bytes &&
+           memcmp(ignored.frame, result.frame, result.frame_bytes) == 0 &&
+           result.frame[24] == 0 && zero && frame_consistent(&params, &result, detail);
+    }
+    if (ok && (result.frame_bytes != cases[c].bytes || hash != cases[c].hash))
+      ok = 0, sprintf(detail, "%u bytes hash 0x%08x, recorded %u bytes hash 0x%08x",
+                      result.frame_bytes, hash, cases[c].bytes, cases[c].hash);
+    sprintf(name, "%dx%d %s %d-bit slices of %d: alpha off is the frame without alpha support",
+            cases[c].width, cases[c].height, cases[c].chroma444 ? "444" : "422", cases[c].depth,
+            cases[c].slice_mbs);
+    check(ok, name, detail);
+    rsl_result_free(&result);
+    rsl_result_free(&ignored);
+    picture_free(&pic);
+  }
+}
+
+/*
+ * Largest alpha bits of one slice over every value sequence. The mapping from
+ * a sample to its value is one to one for any prediction, so every value
+ * sequence is the scan of some slice, and a dynamic program over the scan
+ * position and both chain states covers every slice. A token is at most 32
+ * bits, so the run loop stops once 32 bits plus the best of any later
+ * position cannot win.
+ */
+static int alpha_longest_bits(int mbs, int depth) {
+  int total = 256 * mbs, top_value = (1 << depth) - 2;
+  int *best = calloc((size_t)(total + 1) * 64u, sizeof(int));
+  int *later = calloc((size_t)total + 2, sizeof(int));
+  static int value_fit[8][9][33], value_over[8][9][33];
+  int vs, b, cap, pos, rs, r, result;
+  uint32_t v;
+
+  /* Longest value code of each length class that fits a cap, and whether one exceeds it */
+  for (vs = 0; vs < 8; vs++)
+    for (b = 0; b < 9; b++)
+      for (cap = 0; cap <= 32; cap++) {
+        value_fit[vs][b][cap] = -1;
+        value_over[vs][b][cap] = 0;
+      }
+  for (vs = 0; vs < 8; vs++)
+    for (v = 0; v <= (uint32_t)top_value; v++) {
+      int length = rsl_hybrid_len(v, vs, 3);
+      b = str_bitlen(v) > 8 ? 8 : str_bitlen(v);
+      for (cap = 0; cap <= 32; cap++)
+        if (length <= cap) {
+          if (length > value_fit[vs][b][cap]) value_fit[vs][b][cap] = length;
+        } else {
+          value_over[vs][b][cap] = 1;
+        }
+    }
+
+  /* Positions from the end */
+  for (pos = total - 1; pos >= 0; pos--) {
+    int position_best = 0;
+    for (rs = 0; rs < 8; rs++)
+      for (vs = 0; vs < 8; vs++) {
+        int left = total - pos;
+        int choice = rsl_hybrid_ones((uint32_t)left, rs, 2) < 5 ? rsl_hybrid_len((uint32_t)left, rs, 2) : 17;
+        for (r = 0; r < left && 32 + later[pos + r + 1] > choice; r++) {
+          int run_ones = rsl_hybrid_ones((uint32_t)r, rs, 2);
+          int run_len = rsl_hybrid_len((uint32_t)r, rs, 2);
+          int next_rs = table_state(rs, (uint32_t)r);
+          for (b = 0; b < 9; b++) {
+            int token = -1;
+            if (value_fit[vs][b][32] < 0 && !value_over[vs][b][32]) continue;
+            if (run_ones >= 5) {
+              token = 29;
+            } else {
+              cap = run_len > 32 ? 0 : 32 - run_len;
+              if (value_fit[vs][b][cap] >= 0) token = run_len + value_fit[vs][b][cap];
+              if (value_over[vs][b][cap] && token < 29) token = 29;
+            }
+            if (token >= 0 && token + best[(pos + r + 1) * 64 + next_rs * 8 + ((vs + b) >> 1)] > choice)
+              choice = token + best[(pos + r + 1) * 64 + next_rs * 8 + ((vs + b) >> 1)];
+          }
+        }
+        best[pos * 64 + rs * 8 + vs] = choice;
+        if (choice > position_best) position_best = choice;
+      }
+    later[pos] = position_best > later[pos + 1] ? position_best : later[pos + 1];
+  }
+  result = best[0];
+  free(best);
+  free(later);
+  return result;
+}
+
+/* Every sample half the range from its prediction: a checkerboard of 0 and 2^(depth-1) */
+static void alpha_longest_pattern(uint16_t *plane, int stride, int width, int height, int depth) {
+  int x, y;
+  for (y = 0; y < height; y++)
+    for (x = 0; x < width; x++) plane[y * stride + x] = (uint16_t)(((x + y) & 1) << (depth - 1));
+}
+
+static void test_alpha_longest(void) {
+  static const struct {
+    int depth, bits, bytes, longest;
+  } expected[] = {{10, 32779, 4098, 23}, {12, 40971, 5122, 27}};
+  static uint16_t samples[2048], area[2048];
+  static bit_string string;
+  int i, largest_slice = 0;
+  printf("longest alpha codes (8 macroblocks)\n");
+
+  for (i = 0; i < 2; i++) {
+    int depth = expected[i].depth, search;
+    rsl_alpha_stats stats;
+    alpha_count count;
+    uint32_t bytes;
+    char detail[200] = "", name[200];
+    memset(&stats, 0, sizeof(stats));
+    alpha_longest_pattern(area, 128, 128, 16, depth);
+    area_to_scan(area, 8, samples);
+    bytes = rsl_alpha_code_slice(samples, 8, depth, NULL, &stats);
+    str_alpha_slice(&string, area, 128, 128, 16, depth, 0, 0, 8, &count);
+    search = alpha_longest_bits(8, depth);
+    printf("    %d-bit: half-range steps give %d bits, %u bytes, longest code %u bits, "
+           "%u tokens, %u escapes\n",
+           depth, string.length, bytes, stats.longest_code, stats.tokens, stats.token_escapes);
+    printf("    %d-bit: search over every slice gives at most %d bits, %d bytes, bound 8192 "
+           "bytes\n",
+           depth, search, (search + 7) / 8);
+    sprintf(detail, "pattern %d bits, search %d bits", string.length, search);
+    sprintf(name, "%d-bit: the half-range pattern is the largest slice, %d bytes", depth,
+            expected[i].bytes);
+    check(search == string.length && string.length == expected[i].bits &&
+              bytes == (uint32_t)expected[i].bytes && bytes <= 8192 &&
+              stats.longest_code == (uint32_t)expected[i].longest,
+          name, detail);
+  }
+
+  /* Largest 4:4:4 12-bit slice with the pattern, over colour pictures at scale 1 */
+  {
+    static const char *const kinds[3] = {"checkerboard", "uniform noise", "random 0 and 4095"};
+    int kind;
+    seed(103);
+    for (kind = 0; kind < 3; kind++) {
+      picture pic;
+      uint16_t alpha[128 * 16];
+      rsl_params params;
+      rsl_picture view;
+      rsl_result result;
+      int p, x, y;
+      picture_alloc(&pic, 128, 16, 1, 12);
+      for (p = 0; p < 3; p++)
+        for (y = 0; y < 16; y++)
+          for (x = 0; x < 128; x++)
+            pic.plane[p][y * 128 + x] =
+                (uint16_t)(kind == 0 ? ((x + y) & 1) * 4095
+                                     : kind == 1 ? rnd_range(0, 4095) : (int)(rnd() & 1) * 4095);
+      alpha_longest_pattern(alpha, 128, 128, 16, 12);
+      default_params(&params, &pic, 8, 64.0);
+      memset(params.matrix_y, 1, 64);
+      memset(params.matrix_c, 1, 64);
+      params.target = 1u << 20;
+      params.alpha = 1;
+      as_picture(&pic, &view);
+      view.plane[3] = alpha;
+      view.stride[3] = 128;
+      rsl_encode(&params, &view, &result);
+      if (result.code == RSL_OK) {
+        printf("    444 12-bit %s at scale %d: slice %u bytes (luma %u, alpha %u)\n", kinds[kind],
+               result.scale[0], result.size[0], result.luma_bytes[0], result.alpha_bytes[0]);
+        if (result.scale[0] == 1 && (int)result.size[0] > largest_slice)
+          largest_slice = (int)result.size[0];
+      }
+      rsl_result_free(&result);
+      picture_free(&pic);
+    }
+    printf("    largest 444 slice with alpha %d bytes, bound 32774, slice table entry 65535\n",
+           largest_slice);
+    check(largest_slice == 18478 && largest_slice <= 32774,
+          "largest 4:4:4 slice with alpha 18478 bytes, within the bound", NULL);
+  }
+}
+
 int main(int argc, char **argv) {
   const char *dump = NULL;
+  if (argc == 2 && strcmp(argv[1], "--alpha-longest") == 0) {
+    test_alpha_longest();
+    printf("%d passed, %d failed\n", passed, failed);
+    return failed ? 1 : 0;
+  }
   if (argc == 3 && strcmp(argv[1], "--dump-rising") == 0) dump = argv[2];
   test_tables();
   test_quantizer();
@@ -1005,6 +1769,12 @@ int main(int argc, char **argv) {
   test_limits();
   test_extreme_pictures();
   test_rising(dump);
+  test_alpha_slices();
+  test_alpha_malformed();
+  test_alpha_frames();
+  test_alpha_overrun();
+  test_alpha_off();
+  test_alpha_longest();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
