@@ -7,6 +7,8 @@ import shutil
 import subprocess
 import sys
 
+import numpy as np
+
 HERE = os.path.dirname(os.path.abspath(__file__))
 
 # Source, size, format, depth, slice width, rate, frames, PSNR floor (None: decode only)
@@ -18,6 +20,16 @@ CLIPS = [
     ("noise", "360x200", "422", 10, 8, "low", 2, None),
     ("noise", "136x72", "444", 12, 1, "low", 1, None),
     ("mandelbrot", "360x200", "422", 10, 1, "middle", 1, None),
+]
+
+# Alpha clips: colour source, size, format, depth, slice width, rate, frames, alpha source
+ALPHA_CLIPS = [
+    ("testsrc2", "360x200", "422", 10, 8, "middle", 2, "luma"),
+    ("mandelbrot", "232x136", "444", 12, 2, "high", 1, "matte"),
+    ("noise", "136x72", "444", 12, 1, "low", 1, "noise"),
+    ("generated", "185x45", "444", 12, 4, "middle", 1, "matte"),
+    ("generated", "201x33", "422", 10, 8, "low", 2, "noise"),
+    ("generated", "97x18", "422", 10, 2, "high", 1, "steps"),
 ]
 
 
@@ -39,6 +51,214 @@ def make_clip(build, source, size, fmt, depth, frames):
     code, output = run(["ffmpeg", "-hide_banner", "-loglevel", "error", "-y", "-f", "lavfi",
                         "-i", graph, "-frames:v", str(frames), "-f", "rawvideo", path])
     return path if code == 0 else None, output
+
+
+def generate_clip(build, size, fmt, depth, frames, seed):
+    """Smooth colour planes with noise, for sizes that ffmpeg does not make"""
+    width, height = (int(value) for value in size.split("x"))
+    chroma_w = width if fmt == "444" else (width + 1) // 2
+    rng = np.random.default_rng(seed)
+    top = (1 << depth) - 1
+    planes = []
+    for _ in range(frames):
+        for plane_w in (width, chroma_w, chroma_w):
+            x = np.arange(plane_w)[None, :]
+            y = np.arange(height)[:, None]
+            smooth = (top + 1) / 2 + top / 4 * np.sin(x * 0.13 + rng.uniform(0, 6)) * np.cos(y * 0.09)
+            value = np.clip(smooth + rng.integers(-20, 21, (height, plane_w)), 0, top)
+            planes.append(value.astype("<u2").ravel())
+    path = os.path.join(build, f"generated_{size}_{fmt}_{depth}.yuv")
+    np.concatenate(planes).tofile(path)
+    return path
+
+
+def generate_alpha(build, stem, kind, width, height, depth, frames, seed):
+    """Alpha planes with random upper container bits, which the encoder ignores"""
+    rng = np.random.default_rng(seed)
+    top = (1 << depth) - 1
+    x = np.arange(width)[None, :]
+    y = np.arange(height)[:, None]
+    planes = []
+    for frame in range(frames):
+        if kind == "matte":
+            inside = (x - width / 3 - 5 * frame) ** 2 + 3 * (y - height / 2) ** 2 < (width / 4) ** 2
+            value = np.where(inside | ((x > 3 * width // 4) & (y < height // 2)), top, 0)
+        elif kind == "noise":
+            value = rng.integers(0, top + 1, (height, width))
+        else:
+            value = np.broadcast_to((x // 7 * 37 + y // 5 * 101) % (top + 1), (height, width))
+        upper = rng.integers(0, 1 << (16 - depth), (height, width)) << depth
+        planes.append((value | upper).astype("<u2").ravel())
+    path = f"{stem}_alpha_{kind}.yuv"
+    np.concatenate(planes).tofile(path)
+    return path
+
+
+# Independent alpha decoder, written from the bitstream format
+class BitReader:
+    def __init__(self, data):
+        self.bits = "".join(f"{byte:08b}" for byte in data)
+        self.pos = 0
+
+    def read(self, count):
+        if self.pos + count > len(self.bits):
+            raise ValueError("alpha data ends inside a code")
+        value = int(self.bits[self.pos:self.pos + count], 2) if count else 0
+        self.pos += count
+        return value
+
+    def ones(self, limit):
+        """Leading ones up to limit; the zero after fewer ones is read too"""
+        count = 0
+        while count < limit and self.read(1) == 1:
+            count += 1
+        return count
+
+
+def hybrid_rest(reader, ones, k, rice):
+    if ones < rice:
+        return (ones << k) | reader.read(k)
+    n = ones - rice
+    t = (1 << n) | reader.read(n)
+    return (((t - 1) << k) | reader.read(k)) + (rice << k)
+
+
+def next_state(state, value):
+    return (state + min(value.bit_length(), 8)) >> 1
+
+
+def decode_alpha_slice(data, mbs, depth):
+    total = 256 * mbs
+    reader = BitReader(data)
+    values = [0] * total
+    pos = run_state = value_state = 0
+    while pos < total:
+        ones = reader.ones(5)
+        escaped = ones == 5
+        run = reader.read(12) if escaped else hybrid_rest(reader, ones, run_state, 2)
+        if pos + run > total:
+            raise ValueError(f"run of {run} at {pos} passes the slice end")
+        if pos + run == total:
+            break
+        if escaped:
+            value_minus1 = reader.read(12)
+        else:
+            value_minus1 = hybrid_rest(reader, reader.ones(64), value_state, 3)
+        if value_minus1 + 1 >= 1 << depth:
+            raise ValueError(f"value {value_minus1 + 1} beyond {depth} bits")
+        values[pos + run] = value_minus1 + 1
+        run_state = next_state(run_state, run)
+        value_state = next_state(value_state, value_minus1)
+        pos += run + 1
+    if (reader.pos + 7) // 8 != len(data) or "1" in reader.bits[reader.pos:]:
+        raise ValueError("alpha_bytes or padding wrong")
+
+    # Undo the mapping and add each prediction
+    size = 1 << depth
+    samples = [0] * total
+    for n in range(total):
+        m, y, x = n >> 8, (n >> 4) & 15, n & 15
+        if x > 0:
+            prediction = samples[n - 1]
+        elif m > 0:
+            prediction = samples[(m - 1) * 256 + y * 16 + 15]
+        elif y > 0:
+            prediction = samples[(y - 1) * 16]
+        else:
+            prediction = size // 2
+        value = values[n]
+        difference = value // 2 if value % 2 == 0 else -((value + 1) // 2)
+        samples[n] = (prediction + difference) % size
+    return samples
+
+
+def decode_alpha_frames(path):
+    """Alpha plane of every frame of a file of frames"""
+    data = open(path, "rb").read()
+    offset, planes = 0, []
+    while offset < len(data):
+        frame = data[offset:]
+        if frame[:4] != b"RSLV" or frame[24] != 1:
+            raise ValueError(f"frame at {offset}: no alpha flag")
+        depth, slice_mbs = frame[6], 1 << frame[7]
+        width, height = int.from_bytes(frame[8:10], "big"), int.from_bytes(frame[10:12], "big")
+        num_slices = int.from_bytes(frame[12:16], "big")
+        frame_bytes = int.from_bytes(frame[16:20], "big")
+        position = int.from_bytes(frame[20:24], "big")
+        mb_cols = (width + 15) // 16
+        per_row = (mb_cols + slice_mbs - 1) // slice_mbs
+        plane = np.zeros((height, width), dtype=np.int64)
+        for j in range(num_slices):
+            size = int.from_bytes(frame[160 + 2 * j:162 + 2 * j], "big")
+            alpha_bytes = int.from_bytes(frame[position + 4:position + 6], "big")
+            row, first_mb = j // per_row, (j % per_row) * slice_mbs
+            mbs = min(slice_mbs, mb_cols - first_mb)
+            samples = decode_alpha_slice(frame[position + size - alpha_bytes:position + size],
+                                         mbs, depth)
+            for n, sample in enumerate(samples):
+                x = (first_mb + (n >> 8)) * 16 + (n & 15)
+                y = row * 16 + ((n >> 4) & 15)
+                if x < width and y < height:
+                    plane[y, x] = sample
+            position += size
+        if position != frame_bytes:
+            raise ValueError("slice sizes do not add up to the frame size")
+        planes.append(plane)
+        offset += frame_bytes
+    return planes
+
+
+def alpha_clip(build, rslenc, clip_spec, index):
+    """Encode a clip with alpha, decode it with rslenc and with the Python decoder"""
+    source, size, fmt, depth, slice_mbs, rate, frames, kind = clip_spec
+    width, height = (int(value) for value in size.split("x"))
+    if source == "generated":
+        clip, output = generate_clip(build, size, fmt, depth, frames, 200 + index), ""
+    else:
+        clip, output = make_clip(build, source, size, fmt, depth, frames)
+    if clip is None:
+        print(output)
+        return False
+    stem = clip[:-4]
+    if kind == "luma":
+        raw = np.fromfile(clip, dtype="<u2").reshape(frames, -1)
+        source_alpha = raw[:, :width * height]
+        option = ["-l"]
+    else:
+        alpha_path = generate_alpha(build, stem, kind, width, height, depth, frames, 300 + index)
+        source_alpha = np.fromfile(alpha_path, dtype="<u2").reshape(frames, -1)
+        option = ["-a", alpha_path]
+    source_alpha = source_alpha.reshape(frames, height, width) & ((1 << depth) - 1)
+    coded, decoded = f"{stem}_{kind}_{rate}.rsl", f"{stem}_{kind}_{rate}_alpha_dec.yuv"
+    steps = [
+        [rslenc, "encode", "-i", clip, "-W", str(width), "-H", str(height), "-f", fmt, "-d",
+         str(depth), "-s", str(slice_mbs), "-r", rate, "-o", coded] + option,
+        [rslenc, "decode", "-i", coded, "-o", f"{stem}_{kind}_{rate}_dec.yuv", "-a", decoded],
+    ]
+    for step in steps:
+        code, output = run(step)
+        for line in output.splitlines():
+            if re.match(r"(bytes|alpha|mean|scales|decoded)", line):
+                print(f"        {line}")
+        if code != 0:
+            print(output)
+            return False
+    decoded_alpha = np.fromfile(decoded, dtype="<u2")
+    if decoded_alpha.size != source_alpha.size or \
+            not np.array_equal(decoded_alpha.reshape(source_alpha.shape), source_alpha):
+        print("        rslenc decode: alpha differs from the source")
+        return False
+    try:
+        planes = decode_alpha_frames(coded)
+    except (ValueError, IndexError) as error:
+        print(f"        Python alpha decoder: {error}")
+        return False
+    if len(planes) != frames or any(not np.array_equal(plane, source_alpha[frame])
+                                    for frame, plane in enumerate(planes)):
+        print("        Python alpha decoder: alpha differs from the source")
+        return False
+    print(f"        {frames} frames of {width}x{height} alpha exact in both decoders")
+    return True
 
 
 def main():
@@ -100,6 +320,19 @@ def main():
         if not ok and clip is None:
             print(output)
         print(f"  {'pass' if ok else 'FAIL'}  {name}", flush=True)
+        passed += ok
+        failed += not ok
+
+    # Alpha clips, checked by rslenc and by the Python decoder
+    print("alpha clips", flush=True)
+    for index, clip_spec in enumerate(ALPHA_CLIPS):
+        source, size, fmt, depth, slice_mbs, rate, frames, kind = clip_spec
+        if source != "generated" and shutil.which("ffmpeg") is None:
+            ok = False
+        else:
+            ok = alpha_clip(args.build, rslenc, clip_spec, index)
+        print(f"  {'pass' if ok else 'FAIL'}  {source} {size} {fmt} {depth}-bit slices of "
+              f"{slice_mbs} at {rate} rate, {kind} alpha", flush=True)
         passed += ok
         failed += not ok
 
