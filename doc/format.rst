@@ -569,7 +569,8 @@ Alpha plane
 -----------
 
 A frame can carry an alpha plane of W x H samples at the picture's bit
-depth, in 16-bit containers like the other planes. Alpha is coded
+depth, in 16-bit containers like the other planes. As there, a sample uses
+only the low bits of its container and the upper bits are ignored. Alpha is coded
 losslessly. It is not transformed or quantized, and the alpha data of a
 slice does not depend on the slice's scale. A frame without alpha is coded
 exactly as described in the sections above, with the alpha flag at zero and
@@ -691,7 +692,43 @@ The bound is not reached by real pictures, because the chains adapt. The
 pattern that gives the longest codes of this family is given with the
 figures measured by the reference model:
 
-ALPHA_LONGEST_PATTERN
+The longest alpha codes come from a slice in which every sample differs
+from its prediction by half the range, such as a checkerboard of 0 and
+``2^(depth - 1)``. Every value is then ``2^depth - 1``, the largest, and the
+value chain settles at state 7 after three tokens. Alternating 0 and the
+largest sample codes short, because each step is -1 or +1 modulo
+``2^depth`` and gives the values 1 and 2. The reference model measures the
+figures below for a slice of 8 macroblocks, and ``make alpha-longest``
+prints them. A search over every value sequence of such a slice (a dynamic
+program over the scan position and both chain states) finds no slice with
+more alpha bits, so this pattern gives the largest alpha slice.
+
+.. list-table:: Longest alpha codes at 8 macroblocks
+   :header-rows: 1
+
+   * - Figure
+     - 10-bit
+     - 12-bit
+     - Bound
+   * - Alpha bits of the slice
+     - 32,779
+     - 40,971
+     - 65,536
+   * - ``alpha_bytes``
+     - 4,098
+     - 5,122
+     - 8,192
+   * - Longest code in the slice, the first token (bits)
+     - 23
+     - 27
+     - 32
+
+The longest code of any slice is a regular token of exactly 32 bits, for
+example a run of 0 at run state 6 and ``v - 1 = 2052`` at value state 1
+in 12 bits. The largest 4:4:4 12-bit slice with alpha that the model
+measured is 18,478 bytes, a slice of random 0 and 4095 samples coded at
+scale 1 with unit matrices and the alpha pattern above. It is well within
+the 32,774-byte bound and the 65,535 bytes of the slice table entry.
 
 Rate control
 ------------

@@ -13,7 +13,7 @@ MODEL_TOOL := $(MODEL_BUILD)/rslenc
 MODEL_TEST := $(MODEL_BUILD)/rsl_model_test
 MODEL_RATE_TEST := $(MODEL_BUILD)/rsl_rate_test
 
-.PHONY: model-tools test-model fill
+.PHONY: model-tools test-model fill alpha-longest
 
 model-tools: $(MODEL_LIB) $(MODEL_TOOL)
 
@@ -40,3 +40,7 @@ test-model: $(MODEL_TOOL) $(MODEL_TEST) $(MODEL_RATE_TEST)
 # Mean slice fill over the clip set, outside CI
 fill: $(MODEL_TOOL)
 	python3 $(MODEL_DIR)/fill.py --build $(MODEL_BUILD)
+
+# Longest alpha codes and the largest slices with alpha
+alpha-longest: $(MODEL_TEST)
+	$(MODEL_TEST) --alpha-longest
