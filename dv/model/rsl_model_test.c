@@ -1006,6 +1006,7 @@ static void test_rising(const char *dump) {
 /* Independent alpha coder, walking each slice line by line from the rules */
 typedef struct {
   uint32_t tokens, token_escapes, end_runs, end_escapes, longest;
+  uint32_t run_states[8], value_states[8];
 } alpha_count;
 
 static void str_alpha_code(bit_string *b, uint32_t run, uint32_t value_minus1, int has_value,
@@ -1013,6 +1014,8 @@ static void str_alpha_code(bit_string *b, uint32_t run, uint32_t value_minus1, i
   code_string code;
   int run_ones, start = b->length;
   code.length = 0;
+  count->run_states[run_state]++;
+  if (has_value) count->value_states[value_state]++;
   str_hybrid(&code, run, run_state, 2);
   run_ones = leading_ones(code.bits, code.length);
   if (has_value) str_hybrid(&code, value_minus1, value_state, 3);
@@ -1137,7 +1140,9 @@ static int alpha_round_trip(const uint16_t *samples, int mbs, int depth, char *d
     if ((data[i >> 3] >> (7 - (i & 7))) & 1) return sprintf(detail, "padding not zero"), 0;
   if (stats.tokens != count.tokens || stats.token_escapes != count.token_escapes ||
       stats.end_runs != count.end_runs || stats.end_escapes != count.end_escapes ||
-      stats.longest_code != count.longest)
+      stats.longest_code != count.longest ||
+      memcmp(stats.run_states, count.run_states, sizeof(count.run_states)) ||
+      memcmp(stats.value_states, count.value_states, sizeof(count.value_states)))
     return sprintf(detail, "statistics %u/%u/%u/%u/%u, rules give %u/%u/%u/%u/%u", stats.tokens,
                    stats.token_escapes, stats.end_runs, stats.end_escapes, stats.longest_code,
                    count.tokens, count.token_escapes, count.end_runs, count.end_escapes,
@@ -1335,6 +1340,45 @@ static void test_alpha_malformed(void) {
         NULL);
 }
 
+/* Alpha field of the descriptor and alpha flag of the header */
+static void test_alpha_fields(void) {
+  picture pic;
+  rsl_params params;
+  rsl_picture view;
+  rsl_result result;
+  rsl_header h;
+  uint16_t alpha[32 * 16];
+  int ok;
+  printf("alpha descriptor and header fields\n");
+  seed(107);
+  picture_alloc(&pic, 32, 16, 0, 10);
+  picture_fill(&pic, TEXTURE);
+  alpha_fill(alpha, 32, 32, 16, 10, ALPHA_MATTE);
+  default_params(&params, &pic, 1, 6.0);
+  as_picture(&pic, &view);
+  view.plane[3] = alpha;
+  view.stride[3] = 32;
+  params.alpha = 2;
+  check(!rsl_params_valid(&params, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS), "alpha field of 2 is invalid",
+        NULL);
+  params.alpha = 1;
+  rsl_encode(&params, &view, &result);
+  ok = result.code == RSL_OK && rsl_parse_header(result.frame, result.frame_bytes, &h) == 0 &&
+       h.alpha == 1 && result.frame[24] == 1;
+  check(ok, "alpha flag 1 in byte 24 parses", NULL);
+  if (ok) {
+    result.frame[24] = 2;
+    check(rsl_parse_header(result.frame, result.frame_bytes, &h) != 0, "alpha flag 2 is refused",
+          NULL);
+    result.frame[24] = 1;
+    result.frame[25] = 1;
+    check(rsl_parse_header(result.frame, result.frame_bytes, &h) != 0,
+          "nonzero byte after the alpha flag is refused", NULL);
+  }
+  rsl_result_free(&result);
+  picture_free(&pic);
+}
+
 /* Alpha frame checks: data against the rules, exact alpha, rate rule with alpha sizes */
 static int alpha_frame_checks(const picture *pic, const uint16_t *alpha, const rsl_params *params,
                               const rsl_result *result, char *detail) {
@@ -1455,6 +1499,28 @@ static void test_alpha_frames(void) {
         view.stride[3] = formats[f].width;
         rsl_encode(&params, &view, &result);
         ok = alpha_frame_checks(&pic, alpha, &params, &result, detail);
+
+        /* Same frame with the coarse and fine passes alone */
+        if (ok) {
+          rsl_result quick;
+          rsl_encode_ex(&params, &view, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS, 0, &quick);
+          if (quick.code != RSL_OK || quick.frame_bytes != result.frame_bytes ||
+              memcmp(quick.frame, result.frame, result.frame_bytes))
+            ok = 0, sprintf(detail, "frame differs without the smaller-fit statistic");
+          rsl_result_free(&quick);
+        }
+
+        /* Buffer one byte short of the last slice */
+        if (ok) {
+          rsl_result short_buffer;
+          uint32_t last = result.num_slices - 1;
+          params.out_size = result.index[last] + result.size[last] - 1;
+          rsl_encode(&params, &view, &short_buffer);
+          if (short_buffer.code != RSL_OVERFLOW || short_buffer.slices_fit != last ||
+              short_buffer.alpha_bytes[last] != result.alpha_bytes[last])
+            ok = 0, sprintf(detail, "overflow one byte short of the last slice");
+          rsl_result_free(&short_buffer);
+        }
         if (!ok) {
           sprintf(name, "%s alpha: %s", alpha_kind_names[kind], detail);
           strcpy(detail, name);
@@ -1771,6 +1837,7 @@ int main(int argc, char **argv) {
   test_rising(dump);
   test_alpha_slices();
   test_alpha_malformed();
+  test_alpha_fields();
   test_alpha_frames();
   test_alpha_overrun();
   test_alpha_off();
