@@ -688,11 +688,7 @@ general ``1,024 * mbs``. The largest slice of a frame with alpha is
 6 + 8,192 + 16,384 + 8,192 = 32,774 bytes in 4:4:4, within the 16-bit slice
 table entry.
 
-The bound is not reached by real pictures, because the chains adapt. The
-pattern that gives the longest codes of this family is given with the
-figures measured by the reference model:
-
-The longest alpha codes come from a slice in which every sample differs
+The bound is not reached, because the chains adapt. The longest alpha codes come from a slice in which every sample differs
 from its prediction by half the range, such as a checkerboard of 0 and
 ``2^(depth - 1)``. Every value is then ``2^depth - 1``, the largest, and the
 value chain settles at state 7 after three tokens. Alternating 0 and the
