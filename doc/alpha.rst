@@ -298,13 +298,14 @@ record, that sizes and words leave in slice order, that ``idle`` implies
 every buffer free and nothing in flight, and the isolation above.
 
 ``make formal`` runs the proof in formal/alpha on rsl_alpha_buf at
-MAX_SLICE_MB = 1, with data-free RAMs and the coder replaced by assumptions:
-it claims only a free buffer in order, writes only a claimed group, closes
-each group with its one slice of 1 to 32 words, and restarts only an idle
-unit. The proof is unbounded (k-induction of depth 4) and shows that a buffer
-is written only in the fill state, read only in the read state, never both in
-one cycle, released only from the read state, that owners step once around,
-that the slice record and output FIFOs never overflow, and that an idle
-buffer region has every buffer free. A cover task reaches the second use of
-a buffer within 24 cycles. Groups of several slices (MAX_SLICE_MB above 1)
-are covered by the bound checker in simulation only.
+MAX_SLICE_MB 1 and 2, with data-free RAMs and the coder replaced by
+assumptions: it claims only a free buffer in order, writes only a claimed
+group, closes each group after at most MAX_SLICE_MB slices, and restarts only
+an idle unit. Both proofs are unbounded (k-induction of depth 4). They show
+that a buffer is written only in the fill state, read only in the read state,
+never both in one cycle, released only from the read state, that owners step
+once around, that the slice record and output FIFOs never overflow, and that
+an idle buffer region has every buffer free. A cover task at MAX_SLICE_MB 2
+reaches the second use of a buffer and the reading of a group of two slices
+within 24 cycles. Wider groups and the coder itself are covered by the bound
+checker in simulation only.

@@ -1,6 +1,7 @@
 [tasks]
-mb1 proof
-mb1_cover reach
+mb1 proof group1
+mb2 proof group2
+mb2_cover reach group2
 
 [options]
 proof: mode prove
@@ -13,7 +14,8 @@ proof: smtbmc bitwuzla
 reach: smtbmc bitwuzla
 
 [script]
-read_slang -I. rsl_spram_free.sv rsl_fifo.v rsl_fifo_lemma.sv rsl_alpha_out_lemma.sv rsl_alpha_buf.v rsl_alpha_buf_formal.sv --top rsl_alpha_buf_formal
+group1: read_slang -I. -G MAX_SLICE_MB=1 rsl_spram_free.sv rsl_fifo.v rsl_fifo_lemma.sv rsl_alpha_fifo_lemma.sv rsl_alpha_buf.v rsl_alpha_buf_formal.sv --top rsl_alpha_buf_formal
+group2: read_slang -I. -G MAX_SLICE_MB=2 rsl_spram_free.sv rsl_fifo.v rsl_fifo_lemma.sv rsl_alpha_fifo_lemma.sv rsl_alpha_buf.v rsl_alpha_buf_formal.sv --top rsl_alpha_buf_formal
 prep -flatten -top rsl_alpha_buf_formal
 memory_map
 opt_clean
@@ -26,6 +28,6 @@ rtl/rsl_defs.vh
 rtl/rsl_fifo.v
 rtl/rsl_alpha_buf.v
 formal/common/rsl_fifo_lemma.sv
-formal/alpha/rsl_alpha_out_lemma.sv
+formal/alpha/rsl_alpha_fifo_lemma.sv
 formal/alpha/rsl_spram_free.sv
 formal/alpha/rsl_alpha_buf_formal.sv

@@ -1,6 +1,8 @@
 // Alpha group buffer ownership formal wrapper
 
-module rsl_alpha_buf_formal (
+module rsl_alpha_buf_formal #(
+    parameter int MAX_SLICE_MB = 1
+) (
     input logic         clk,
     input logic         rst,
     input logic         flush,
@@ -45,10 +47,15 @@ module rsl_alpha_buf_formal (
   logic [        2:0]      last_in_flight;
   logic [        2:0]      out_last_count;
   logic [        1:0]      expected_owner     [BUFFERS];
+  logic                    fill_slices_reg;
+  logic [BUFFERS-1:0]      two_slices_reg;
+  logic                    reading_first;
+  logic [        7:0]      expected_flags;
+  logic [        3:0]      expected_records;
+  logic                    flags_match;
 
-  // One macroblock per group, so every slice closes its group
   rsl_alpha_buf #(
-      .MAX_SLICE_MB(1)
+      .MAX_SLICE_MB(MAX_SLICE_MB)
   ) u_dut (
       .clk          (clk),
       .rst          (rst),
@@ -82,7 +89,19 @@ module rsl_alpha_buf_formal (
     end
   endgenerate
 
-  // Count groups claimed, filled, started and released, as the coder and the pack see them
+  // Count groups claimed, filled, started and released, as the coder and the pack see them,
+  // and the slices of every group
+  always_ff @(posedge clk) begin
+    if (clear || restart) begin
+      fill_slices_reg <= 1'b0;
+    end else if (wr_valid && wr_last) begin
+      fill_slices_reg <= !wr_group_last;
+    end
+    if (u_dut.fill_end) begin
+      two_slices_reg[u_dut.wr_buffer_reg] <= fill_slices_reg;
+    end
+  end
+
   always_ff @(posedge clk) begin
     started_reg    <= 1'b1;
     owner_prev_reg <= owner;
@@ -105,7 +124,7 @@ module rsl_alpha_buf_formal (
   assign reading = starts_reg - releases_reg;
 
   // The coder claims only a free buffer, writes only a claimed group, closes every group
-  // with its one slice, and restarts only an idle unit
+  // after at most MAX_SLICE_MB slices (1 or 2), and restarts only an idle unit
   always_comb begin
     if (!started_reg) begin
       assume (rst);
@@ -114,10 +133,12 @@ module rsl_alpha_buf_formal (
       assume (free[claims_reg[1:0]] && claims_reg - releases_reg < 3'd4);
     end
     if (wr_valid) begin
-      assume (open != 3'd0 && wr_group_last == wr_last);
+      assume (open != 3'd0 && (!wr_group_last || wr_last));
+      assume (MAX_SLICE_MB == 2 || wr_group_last == wr_last);
+      assume (!wr_last || wr_group_last || !fill_slices_reg);
     end
     if (wr_valid && wr_last) begin
-      assume (wr_words != 9'd0 && wr_words <= 9'd32);
+      assume (wr_words != 9'd0);
     end
     if (restart) begin
       assume (!busy && !claim && !wr_valid);
@@ -153,16 +174,19 @@ module rsl_alpha_buf_formal (
   // Queues never overflow
   a_record_room :
   assert property (@(posedge clk) clear || !started_reg || !u_dut.record_push ||
-      u_dut.record_level < 3'd4);
+      int'(u_dut.record_level) < 4 * MAX_SLICE_MB);
   a_out_room :
   assert property (@(posedge clk) clear || !started_reg || !u_dut.read2_valid_reg ||
       u_dut.out_level < 3'd4);
   a_idle_free :
   assert property (@(posedge clk) clear || !started_reg || busy || free == 4'b1111);
 
-  // Reach the second use of a buffer
+  // Reach the second use of a buffer and the reading of a group of two slices
   c_reuse :
   cover property (@(posedge clk) !clear && started_reg && claim && claims_reg == 3'd4);
+  c_two_slices :
+  cover property (@(posedge clk) !clear && started_reg && u_dut.read_start &&
+      two_slices_reg[u_dut.rd_buffer_reg]);
 
   // Lemmas so that induction closes: the owner of every buffer follows from the counts
   always_comb begin
@@ -181,7 +205,7 @@ module rsl_alpha_buf_formal (
     end
   end
 
-  assign out_last_count = 3'(u_dut.u_out.u_rsl_alpha_out_lemma.group_lasts);
+  assign out_last_count = 3'(u_dut.u_out.u_rsl_alpha_fifo_lemma.group_lasts);
 
   assign last_in_flight = 3'(u_dut.read1_valid_reg && u_dut.read1_group_last_reg) +
       3'(u_dut.read2_valid_reg && u_dut.read2_group_last_reg) + out_last_count;
@@ -207,26 +231,72 @@ module rsl_alpha_buf_formal (
   l_reader_groups :
   assert property (@(posedge clk) clear || !started_reg ||
       reading == 3'(!u_dut.rd_group_start_reg) + last_in_flight);
+  assign reading_first = u_dut.rd_busy_reg && !u_dut.rd_group_last_reg;
+
+  // List the group-last flags that the slice records must hold, oldest first
+  always_comb begin
+    logic [1:0] index;
+    expected_flags   = 8'd0;
+    expected_records = 4'd0;
+    if (reading_first) begin
+      expected_flags[expected_records[2:0]] = 1'b1;
+      expected_records = expected_records + 4'd1;
+    end
+    for (int group = 0; group < BUFFERS; group++) begin
+      index = starts_reg[1:0] + 2'(group);
+      if (3'(group) < full) begin
+        if (two_slices_reg[index]) begin
+          expected_records = expected_records + 4'd1;
+        end
+        expected_flags[expected_records[2:0]] = 1'b1;
+        expected_records = expected_records + 4'd1;
+      end
+    end
+    if (fill_slices_reg) begin
+      expected_records = expected_records + 4'd1;
+    end
+    flags_match = 1'b1;
+    for (int position = 0; position < 4 * MAX_SLICE_MB; position++) begin
+      if (4'(position) < expected_records &&
+          u_dut.u_records.u_rsl_alpha_fifo_lemma.record_flags[position] != expected_flags[position]) begin
+        flags_match = 1'b0;
+      end
+    end
+  end
+
   l_reader_records :
-  assert property (@(posedge clk) clear || !started_reg || 3'(u_dut.record_level) == full);
+  assert property (@(posedge clk) clear || !started_reg ||
+      (int'(u_dut.record_level) == int'(expected_records) && flags_match &&
+       u_dut.u_records.u_rsl_alpha_fifo_lemma.records_have_words));
+  l_group_slices :
+  assert property (@(posedge clk) clear || !started_reg || MAX_SLICE_MB == 2 || !fill_slices_reg);
+  generate
+    for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin : g_slices
+      l_two_slices :
+      assert property (@(posedge clk) clear || !started_reg || MAX_SLICE_MB == 2 ||
+          owner[buffer] != FULL || !two_slices_reg[buffer]);
+    end
+  endgenerate
+  l_fill_slices :
+  assert property (@(posedge clk) clear || !started_reg || !fill_slices_reg || open != 3'd0);
   l_reader_count :
   assert property (@(posedge clk) clear || !started_reg ||
       (u_dut.rd_count_reg <= 3'd4 && u_dut.rd_count_reg == 3'(u_dut.read1_valid_reg) +
        3'(u_dut.read2_valid_reg) + 3'(u_dut.out_level)));
   l_read1 :
   assert property (@(posedge clk) clear || !started_reg || !u_dut.read1_valid_reg ||
-      u_dut.read1_last_reg == u_dut.read1_group_last_reg);
+      ((!u_dut.read1_group_last_reg || u_dut.read1_last_reg) &&
+       (MAX_SLICE_MB == 2 || u_dut.read1_last_reg == u_dut.read1_group_last_reg)));
   l_read2 :
   assert property (@(posedge clk) clear || !started_reg || !u_dut.read2_valid_reg ||
-      u_dut.read2_last_reg == u_dut.read2_group_last_reg);
+      ((!u_dut.read2_group_last_reg || u_dut.read2_last_reg) &&
+       (MAX_SLICE_MB == 2 || u_dut.read2_last_reg == u_dut.read2_group_last_reg)));
   l_left :
   assert property (@(posedge clk) clear || !started_reg || !u_dut.rd_busy_reg ||
-      (u_dut.rd_left_reg != 9'd0 && u_dut.rd_left_reg <= 9'd32 && u_dut.rd_group_last_reg));
+      (u_dut.rd_left_reg != 9'd0 && (MAX_SLICE_MB == 2 || u_dut.rd_group_last_reg)));
   l_out_flags :
   assert property (@(posedge clk) clear || !started_reg ||
-      u_dut.u_out.u_rsl_alpha_out_lemma.flags_agree);
-  l_records :
-  assert property (@(posedge clk) clear || !started_reg ||
-      u_dut.u_records.u_rsl_alpha_out_lemma.records_sane);
+      (u_dut.u_out.u_rsl_alpha_fifo_lemma.group_last_is_last &&
+       (MAX_SLICE_MB == 2 || u_dut.u_out.u_rsl_alpha_fifo_lemma.last_is_group_last)));
 
 endmodule
