@@ -117,7 +117,7 @@ from full buffers to the output FIFO.
      - Codes aligned and merged in pairs, all subtree lengths summed
    * - Merge 2
      - rsl_alpha_pack
-     - Pairs merged into the chunk of the half line (up to 256 bits)
+     - Pairs merged into the chunk of the half line (at most 225 bits)
    * - Word
      - rsl_alpha_word
      - Chunks joined into 256-bit words, the slice padded to a byte and closed on its own word
@@ -137,7 +137,8 @@ The maps of lanes 0 to 3 and 4 to 7 are combined by a two-level prefix in the
 Maps stage. The States stage applies them to the start states in two steps,
 lanes 0 to 3 from the start and lanes 4 to 7 from the state after lane 3, and
 the state after lane 7 is the start of the next half line. That selection of
-two 8-way muxes of 3 bits is the only loop in the coder.
+two 8-way muxes of 3 bits, the 12-bit run carry of the Values stage and the
+fill count of the word stage are the only loops in the coder.
 
 The word stage keeps up to 255 bits that do not yet fill a word. At the end
 of a slice it pads to a byte. When the slice's last chunk completes one word
@@ -274,10 +275,39 @@ Operand isolation
 Timing
 ------
 
-The design follows the pipelining rules of the project. The widest logic of
-one stage is the 512-bit join shifter of the word stage (an 8-bit shift of
-the chunk behind the waiting bits) and the two 128 and 256-bit merges of the
-second merge stage.
+The widest logic of one stage is the 512-bit join shifter of the word stage
+(an 8-bit shift of the chunk behind the waiting bits) and the 128-bit and
+256-bit merges of the second merge stage. Every RAM output is registered
+once more before the output FIFO. ``s_line_ready`` depends on the line tag,
+``cfg_alpha``, the gate enables, ``flush`` and ``rst``, and the activity
+outputs follow ``s_line_valid`` and ``frame_start``. No other input reaches
+an output without passing a register.
+
+``make synth-unit UNIT=rsl_alpha`` synthesizes the default build
+(MAX_SLICE_MB 8) for ASAP7 and times it at the slow corner.
+
+.. list-table:: rsl_alpha after synthesis, WC corner, ``make synth-unit UNIT=rsl_alpha``
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 68,604
+   * - Flops
+     - 7,549
+   * - RAM macros
+     - 4 fakeram7_256x256
+   * - Worst slack, register to register
+     - +1,820 ps
+   * - Worst slack, any path (``flush`` to ``s_line_ready``)
+     - +889 ps
+
+The largest parts are the eight code lanes (15,892 cells), the merge tree
+(11,154), the word stage (8,544), the chains (8,138) and the three flop FIFOs
+of the output words, slice records and size records (5,856, 5,480 and
+5,182). The
+unit has not been placed and routed. At 68,604 cells it is past the 40,000
+cells that the layout flow takes whole.
 
 Verification
 ------------
