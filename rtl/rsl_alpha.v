@@ -67,6 +67,7 @@ module rsl_alpha #(
   localparam LINE_INDEX_W = ALPHA_TAG_LINE_W;
   localparam [LINE_INDEX_W-1:0] LINE_LAST = 4'd15;
   localparam [WORDS_W-1:0] WORDS_ONE = 9'd1;
+  localparam WORD_BYTES_LOG2 = 5;
 
   wire                          coder_clk;
   wire                          buffer_clk;
@@ -344,10 +345,11 @@ module rsl_alpha #(
   end
 
   assign slice_words = slice_words_reg + WORDS_ONE;
-  assign slice_bytes = {slice_words_reg, 5'd0} + {{(ALPHA_BYTES_W - BYTES_W) {1'b0}}, word_bytes};
+  assign slice_bytes = {slice_words_reg, {WORD_BYTES_LOG2{1'b0}}} +
+      {{(ALPHA_BYTES_W - BYTES_W) {1'b0}}, word_bytes};
 
   // Offer the size of each slice once its last word is written
-  assign size_push   = word_valid && word_last;
+  assign size_push = word_valid && word_last;
 
   rsl_fifo #(
       .WIDTH(SIZE_RECORD_W),

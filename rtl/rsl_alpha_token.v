@@ -45,6 +45,8 @@ module rsl_alpha_token (
   localparam [SAMPLE_W-1:0] HALF12 = 12'd2048;
   localparam [SAMPLE_W-1:0] HALF10 = 12'd512;
   localparam [RUN_W-1:0] HALF_LANES = 12'd8;
+  localparam SIGN10 = 9;
+  localparam SIGN12 = 11;
 
   // Line stage
   reg                         line_valid_reg;
@@ -172,7 +174,7 @@ module rsl_alpha_token (
         pred = previous[SAMPLE_W*lane+:SAMPLE_W];
       end
       difference = (current - pred) & mask;
-      sign = depth12_reg ? difference[SAMPLE_W-1] : difference[SAMPLE_W-3];
+      sign = depth12_reg ? difference[SIGN12] : difference[SIGN10];
       mapped = ({difference[SAMPLE_W-2:0], 1'b0} ^ {SAMPLE_W{sign}}) & mask;
       nonzero_next[lane] = |difference;
       value_next[VALUE_W*lane+:VALUE_W] = mapped - 1'b1;

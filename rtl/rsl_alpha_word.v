@@ -31,6 +31,7 @@ module rsl_alpha_word (
   localparam BYTES_W = 6;
   localparam SLICE_W = 18;
   localparam [FILL_W-1:0] FILL_ZERO = 8'd0;
+  localparam BYTE_LOG2 = 3;
   localparam [TOTAL_W-1:0] TOTAL_WORD = 10'd256;
   localparam [TOTAL_W-1:0] BYTE_ROUND = 10'd7;
   localparam [BYTES_W-1:0] BYTES_WORD = 6'd32;
@@ -132,7 +133,7 @@ module rsl_alpha_word (
         end
       end else if (padded <= TOTAL_WORD) begin
         emit            = 1'b1;
-        emit_bytes      = padded[BYTES_W+2:3];
+        emit_bytes      = padded[BYTE_LOG2+:BYTES_W];
         emit_last       = 1'b1;
         emit_group_last = s_group_last;
         fill_next       = FILL_ZERO;
@@ -141,7 +142,7 @@ module rsl_alpha_word (
         res_next              = joined[0+:WORD_W];
         fill_next             = FILL_ZERO;
         drain_next            = 1'b1;
-        drain_bytes_next      = spill[BYTES_W+2:3];
+        drain_bytes_next      = spill[BYTE_LOG2+:BYTES_W];
         drain_group_last_next = s_group_last;
       end
     end

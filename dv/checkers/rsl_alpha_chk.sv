@@ -151,6 +151,10 @@ module rsl_alpha_chk #(
   a_claim_gated :
   assert property (@(posedge clk) claim |-> buffer_gate_en && buffer_active);
 
+  // A frame with alpha starts only on an idle unit, because it restarts the group numbering
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (clear) frame_start && cfg_alpha |-> idle);
+
   // Frames without alpha see no line and leave both regions quiet
   a_no_alpha_line :
   assert property (@(posedge clk) disable iff (clear) !cfg_alpha |-> !s_line_valid);
