@@ -71,10 +71,11 @@ Ports
    * - 31:26
      - Zero
 
-Lines must arrive macroblock by macroblock and line by line, which is the
-alpha scan order, and the slices of a frame in slice-number order. A group's
-first line is the first line after a line 15 with the group-last bit, or the
-first line after ``frame_start``.
+You must present the lines macroblock by macroblock and line by line, which
+is the alpha scan order, and the slices of a frame in slice-number order. A
+group's first line is the first line after a line 15 with the group-last
+bit, or the first line after ``frame_start``. Pulse ``frame_start`` only
+while ``idle`` is high, because it restarts the group numbering.
 
 Pipeline
 --------
@@ -242,11 +243,11 @@ and the output and slice-record FIFOs.
 
 The bits that wait in the word stage for the rest of an open slice, the run
 carry, the chain states and the prediction columns do not keep the coder
-region active. Its gate may close between lines, because gated flops keep
-their values and the next line opens it again. A line is taken only while
-``coder_gate_en`` is high, and the first line of a group also needs
-``buffer_gate_en``. Both gates must be open whenever their region is active,
-as rsl_pwr provides. With ``cfg_alpha`` low no line arrives and both regions
+region active. You can close its gate between lines, because gated flops
+keep their values and the next line opens it again. A line is taken only
+while ``coder_gate_en`` is high, and the first line of a group also needs
+``buffer_gate_en``. You must keep both gates open whenever their region is
+active, as rsl_pwr does. With ``cfg_alpha`` low no line arrives and both regions
 stay inactive.
 
 Operand isolation
@@ -305,15 +306,14 @@ an output without passing a register.
 The largest parts are the eight code lanes (15,892 cells), the merge tree
 (11,154), the word stage (8,544), the chains (8,138) and the three flop FIFOs
 of the output words, slice records and size records (5,856, 5,480 and
-5,182). The
-unit has not been placed and routed. At 68,604 cells it is past the 40,000
-cells that the layout flow takes whole.
+5,182). The unit has not been placed and routed. At 68,604 cells it is past
+the 40,000 cells that the layout flow takes whole.
 
 Verification
 ------------
 
-``make lint-alpha`` runs Verilator -Wall and slang -Wextra on rsl_alpha as
-its own top, at MAX_SLICE_MB 1, 2, 4 and 8, with the bound checker.
+You can check the unit on its own with the targets below. ``make lint-alpha``
+runs Verilator -Wall and slang -Wextra on rsl_alpha as its own top, at MAX_SLICE_MB 1, 2, 4 and 8, with the bound checker.
 ``make elab-alpha``, which ``make elab`` runs, checks the same four builds in
 Yosys for latches, initial values, combinational loops and undriven or
 multiply driven nets.
