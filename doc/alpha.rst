@@ -284,30 +284,38 @@ once more before the output FIFO. ``s_line_ready`` depends on the line tag,
 outputs follow ``s_line_valid`` and ``frame_start``. No other input reaches
 an output without passing a register.
 
-``make synth-unit UNIT=rsl_alpha`` synthesizes the default build
-(MAX_SLICE_MB 8) for ASAP7 and times it at the slow corner.
+``make synth-unit UNIT=rsl_alpha`` synthesizes the default build for ASAP7
+and times it at the slow corner, and ``UNIT_PARAMS="MAX_SLICE_MB=1"`` the
+narrowest one.
 
 .. list-table:: rsl_alpha after synthesis, WC corner, ``make synth-unit UNIT=rsl_alpha``
    :header-rows: 1
 
    * - Figure
-     - Value
+     - MAX_SLICE_MB 8
+     - MAX_SLICE_MB 1
    * - Cells
      - 68,604
+     - 59,379
    * - Flops
      - 7,549
+     - 5,668
    * - RAM macros
      - 4 fakeram7_256x256
+     - 4 fakeram7_64x256
    * - Worst slack, register to register
      - +1,820 ps
-   * - Worst slack, any path (``flush`` to ``s_line_ready``)
-     - +889 ps
+     - +1,820 ps
+   * - Worst slack, any path
+     - +889 ps (``flush`` to ``s_line_ready``)
+     - +865 ps (``buffer_gate_en`` to ``s_line_ready``)
 
 The largest parts are the eight code lanes (15,892 cells), the merge tree
 (11,154), the word stage (8,544), the chains (8,138) and the three flop FIFOs
 of the output words, slice records and size records (5,856, 5,480 and
-5,182). The unit has not been placed and routed. At 68,604 cells it is past
-the 40,000 cells that the layout flow takes whole.
+5,182) in the default build. The unit has not been placed and routed. Even
+at MAX_SLICE_MB 1 it is past the 40,000 cells that the layout flow takes
+whole, because the coder lanes do not shrink with the slice width.
 
 Verification
 ------------
