@@ -184,7 +184,7 @@ module rsl_alpha_chain #(
     end
   end
 
-  // Apply the start states; the start of the next half line is the only loop
+  // Apply the start states, looping only through the start of the next half line
   reg [STATE_W-1:0] run_start;
   reg [STATE_W-1:0] value_start;
   reg [STATE_W-1:0] run_middle;
