@@ -90,6 +90,16 @@ the assumptions leave the interesting cases reachable.
      - 23 s
      - MAX_SLICE_MB = 1, slice width 1, clock gate open, one chroma format
        per run, free coefficient data and tags
+   * - ``alpha_mb1``, ``alpha_mb2``
+     - The alpha group buffers of rsl_alpha: only a buffer's owner writes,
+       reads or releases it, owners step free, fill, full, read and back,
+       a buffer is claimed only when free, no buffer is written and read in
+       the same cycle, the slice record and word queues never overflow, and
+       every buffer is free whenever the unit is not busy.
+     - smtbmc bitwuzla, k-induction depth 4
+     - 13 s, 16 s
+     - The buffer stage alone (rsl_alpha_buf) at MAX_SLICE_MB = 1 and 2,
+       with free word data and a RAM model that returns any value
    * - ``csr_queue8``
      - Results are posted and popped in submit order, exactly one per
        accepted descriptor, and never while the result FIFO is full. With
@@ -120,7 +130,8 @@ The cover tasks (``*_cover``) reach, within their depths: a full FIFO and
 skid buffer with a tracked word leaving, a flush with bursts in flight in
 the write master, a gate closing, a carried chain state, a full fetch
 tracker with the last beat of a tracked burst, the first handover of a slice
-buffer from fill to the coarse pass, and in rsl_csr a rejected descriptor, a
+buffer from fill to the coarse pass, the second use of an alpha group buffer
+and the reading of a group of two alpha slices, and in rsl_csr a rejected descriptor, a
 popped result and a frame with two descriptors queued behind it.
 
 Mutants
