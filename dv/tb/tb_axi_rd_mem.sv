@@ -27,7 +27,9 @@ module tb_axi_rd_mem #(
   localparam int BYTES = DATA_W / 8;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam int STAGE_FIRST = REG_Y_ADDR_LO;
-  localparam int STAGE_WORDS = (REG_TAG - REG_Y_ADDR_LO) / 4 + 1;
+  localparam int STAGE_WORDS = (REG_ALPHA_STRIDE - REG_Y_ADDR_LO) / 4 + 1;
+  localparam int PLANES = 4;
+  localparam int ALPHA_PLANE = 3;
   localparam int MAX_REPORTS = 8;
 
   typedef struct {
@@ -36,23 +38,28 @@ module tb_axi_rd_mem #(
     logic [3:0]      id;
     longint unsigned due;
     int unsigned     number;
+    bit              alpha;
+    bit              alpha_error;
   } burst_t;
 
   burst_t              bursts    [$];
   int unsigned         beat;
   int unsigned         accepted;
+  int unsigned         alpha_accepted;
   int unsigned         completed;
+  logic                beat_alpha;
   logic        [255:0] line;
   logic        [ 39:0] beat_addr;
   bit                  trace;
 
   // Picture planes of every descriptor submitted since reset, taken from the
-  // register writes on the AXI4-Lite port
+  // register writes on the AXI4-Lite port. The alpha plane (3) has no samples
+  // unless the descriptor's alpha enable bit is set.
   typedef struct {
-    longint unsigned low[3];
-    longint unsigned high[3];
-    longint unsigned stride[3];
-    longint unsigned line_bytes[3];
+    longint unsigned low[PLANES];
+    longint unsigned high[PLANES];
+    longint unsigned stride[PLANES];
+    longint unsigned line_bytes[PLANES];
     longint unsigned lines;
   } planes_t;
 
@@ -64,6 +71,7 @@ module tb_axi_rd_mem #(
   int unsigned        active;
   int unsigned        outside_reads;
   int unsigned        outside_reports;
+  int                 burst_plane;
 
   initial trace = $test$plusargs("trace_axi");
   initial outside_reads = 0;
@@ -86,6 +94,7 @@ module tb_axi_rd_mem #(
     longint unsigned width = staging[(REG_SIZE-STAGE_FIRST)/4][15:0];
     longint unsigned height = staging[(REG_SIZE-STAGE_FIRST)/4][31:16];
     bit              chroma444 = staging[(REG_FORMAT-STAGE_FIRST)/4][1:0] == 2'd1;
+    bit              alpha = staging[(REG_FORMAT-STAGE_FIRST)/4][FORMAT_ALPHA];
     longint unsigned chroma_width = chroma444 ? width : (width + 1) / 2;
     planes.low[0] = stage_addr(REG_Y_ADDR_LO - STAGE_FIRST);
     planes.low[1] = stage_addr(REG_CB_ADDR_LO - STAGE_FIRST);
@@ -96,8 +105,11 @@ module tb_axi_rd_mem #(
     planes.line_bytes[0] = beat_round(2 * width);
     planes.line_bytes[1] = beat_round(2 * chroma_width);
     planes.line_bytes[2] = planes.line_bytes[1];
+    planes.low[ALPHA_PLANE] = stage_addr(REG_ALPHA_ADDR_LO - STAGE_FIRST);
+    planes.stride[ALPHA_PLANE] = staging[(REG_ALPHA_STRIDE-STAGE_FIRST)/4][23:0];
+    planes.line_bytes[ALPHA_PLANE] = alpha ? beat_round(2 * width) : 0;
     planes.lines = height;
-    for (int c = 0; c < 3; c++) begin
+    for (int c = 0; c < PLANES; c++) begin
       planes.high[c] = planes.low[c];
       if (height != 0 && width != 0) begin
         planes.high[c] += planes.stride[c] * (height - 1) + planes.line_bytes[c];
@@ -113,7 +125,7 @@ module tb_axi_rd_mem #(
     if ({addr[11:2], 2'b00} == REG_SUBMIT) begin
       submitted.push_back(staged_planes());
       if (trace) begin
-        for (int c = 0; c < 3; c++) begin
+        for (int c = 0; c < PLANES; c++) begin
           $display("[%0d] submit %0d plane %0d 0x%010h to 0x%010h", ctl.cycle,
                    submitted.size() - 1, c, submitted[$].low[c], submitted[$].high[c]);
         end
@@ -127,31 +139,34 @@ module tb_axi_rd_mem #(
 
   function automatic bit inside_planes(planes_t planes, longint unsigned low,
                                        longint unsigned high);
-    for (int c = 0; c < 3; c++) begin
+    for (int c = 0; c < PLANES; c++) begin
+      if (planes.line_bytes[c] == 0) continue;
       if (low >= planes.low[c] && high <= planes.high[c]) return 1'b1;
     end
     return 1'b0;
   endfunction
 
-  // Check one beat against the samples of every line of every plane
+  // Find the plane whose line samples hold one beat, or -1
   // A stride below the line's samples belongs to an invalid descriptor, whose
   // planes hold nothing that may be read.
-  function automatic bit beat_in_samples(planes_t planes, longint unsigned addr);
+  function automatic int beat_plane(planes_t planes, longint unsigned addr);
     longint unsigned offset;
-    for (int c = 0; c < 3; c++) begin
+    for (int c = 0; c < PLANES; c++) begin
       if (planes.stride[c] < planes.line_bytes[c] || planes.line_bytes[c] == 0) continue;
       if (addr < planes.low[c]) continue;
       offset = addr - planes.low[c];
       if (offset / planes.stride[c] >= planes.lines) continue;
-      if (offset % planes.stride[c] + BYTES <= planes.line_bytes[c]) return 1'b1;
+      if (offset % planes.stride[c] + BYTES <= planes.line_bytes[c]) return c;
     end
-    return 1'b0;
+    return -1;
   endfunction
 
-  // Check every beat of a burst
+  // Check every beat of a burst; the plane of its first beat goes to burst_plane
   function automatic bit inside_samples(planes_t planes, longint unsigned low, int unsigned beats);
     for (int unsigned b = 0; b < beats; b++) begin
-      if (!beat_in_samples(planes, low + longint'(b) * BYTES)) return 1'b0;
+      int plane = beat_plane(planes, low + longint'(b) * BYTES);
+      if (plane < 0) return 1'b0;
+      if (b == 0) burst_plane = plane;
     end
     return 1'b1;
   endfunction
@@ -163,6 +178,7 @@ module tb_axi_rd_mem #(
     longint unsigned low = longint'(addr) & ~longint'(BYTES - 1);
     longint unsigned high = low + longint'(beats) * BYTES;
     string           where = "outside the planes of every submitted descriptor";
+    burst_plane = -1;
     for (int i = active; i < submitted.size(); i++) begin
       if (inside_samples(submitted[i], low, beats)) begin
         active = i;
@@ -171,6 +187,7 @@ module tb_axi_rd_mem #(
     end
 
     // Name the nearest miss
+    burst_plane = -1;
     for (int i = 0; i < active && i < submitted.size(); i++) begin
       if (inside_samples(submitted[i], low, beats)) where = "in the planes of a finished frame";
     end
@@ -180,6 +197,7 @@ module tb_axi_rd_mem #(
       end
     end
 
+    burst_plane = -1;
     outside_reads++;
     if (outside_reports < MAX_REPORTS) begin
       outside_reports++;
@@ -215,6 +233,7 @@ module tb_axi_rd_mem #(
       arready <= 1'b0;
       rvalid <= 1'b0;
       rlast <= 1'b0;
+      beat_alpha <= 1'b0;
       rresp <= RESP_OKAY;
       rid <= '0;
       rdata <= '0;
@@ -222,20 +241,29 @@ module tb_axi_rd_mem #(
       ctl.r_beats <= 0;
       ctl.r_bursts <= 0;
       ctl.rd_outstanding <= 0;
+      ctl.alpha_ar_count <= 0;
+      ctl.alpha_r_beats <= 0;
+      ctl.alpha_errors <= 0;
+      alpha_accepted = 0;
     end else begin
       // Take a burst
       if (trace && arvalid && arready) begin
         $display("[%0d] AR 0x%010h len %0d", ctl.cycle, araddr, arlen);
       end
       if (arvalid && arready) begin
+        bit alpha;
         check_burst(araddr, int'(arlen) + 1);
-        bursts.push_back('{araddr, int'(arlen) + 1, arid, ctl.cycle + ctl.rd_latency, accepted});
+        alpha = burst_plane == ALPHA_PLANE;
+        bursts.push_back('{araddr, int'(arlen) + 1, arid, ctl.cycle + ctl.rd_latency, accepted,
+                           alpha, alpha && int'(alpha_accepted) == ctl.rd_error_alpha_burst});
         accepted = accepted + 1;
+        if (alpha) alpha_accepted = alpha_accepted + 1;
       end
 
       // Retire a beat
       if (rvalid && rready && rlast) completed = completed + 1;
       if (rvalid && rready) ctl.r_beats <= ctl.r_beats + 1;
+      if (rvalid && rready && beat_alpha) ctl.alpha_r_beats <= ctl.alpha_r_beats + 1;
 
       // Present the next beat
       if (!rvalid || rready) begin
@@ -247,10 +275,12 @@ module tb_axi_rd_mem #(
           rdata  <= line[DATA_W-1:0];
           rid    <= bursts[0].id;
           rlast  <= beat + 1 == bursts[0].beats;
-          if (int'(bursts[0].number) == ctl.rd_error_burst &&
+          beat_alpha <= bursts[0].alpha;
+          if ((int'(bursts[0].number) == ctl.rd_error_burst || bursts[0].alpha_error) &&
               (beat == ctl.rd_error_beat ||
                (beat + 1 == bursts[0].beats && ctl.rd_error_beat >= bursts[0].beats))) begin
             rresp <= ctl.rd_error_resp;
+            if (bursts[0].alpha) ctl.alpha_errors <= ctl.alpha_errors + 1;
             if (trace)
               $display(
                   "[%0d] R  error %0d on beat %0d of burst %0d",
@@ -275,6 +305,7 @@ module tb_axi_rd_mem #(
 
       arready <= !ctl.ar_hold && ($urandom % 100) < ctl.ar_ready_percent;
       ctl.ar_count <= accepted;
+      ctl.alpha_ar_count <= alpha_accepted;
       ctl.r_bursts <= completed;
       ctl.rd_outstanding <= accepted - completed;
     end

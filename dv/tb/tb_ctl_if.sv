@@ -16,6 +16,7 @@ interface tb_ctl_if (
   int                    rd_error_burst;
   int unsigned           rd_error_beat;
   logic            [1:0] rd_error_resp;
+  int                    rd_error_alpha_burst;
 
   // Write memory knobs
   int unsigned           aw_ready_percent;
@@ -37,6 +38,16 @@ interface tb_ctl_if (
   int unsigned           b_count;
   int unsigned           wr_outside;
   int unsigned           protocol_errors;
+  int unsigned           alpha_ar_count;
+  int unsigned           alpha_r_beats;
+  int unsigned           alpha_errors;
+
+  // Outcome of each checked descriptor, for the cover points
+  int unsigned           result_count;
+  logic            [3:0] result_code;
+  logic                  result_alpha;
+  logic            [3:0] result_format;
+  int                    result_case;
 
   // Signals the tests wait on
   logic                  arvalid;

@@ -111,14 +111,15 @@ static void region_remove_job(int job) {
 
 /* Frame jobs */
 
+/* Planes Y, Cb, Cr and alpha; the alpha plane exists only with params.alpha */
 typedef struct {
   int used;
   rsl_params params;
   rsl_geometry geometry;
-  uint64_t plane_addr[3];
-  uint32_t stride[3]; /* bytes */
-  int plane_width[3];
-  uint16_t *plane[3];
+  uint64_t plane_addr[4];
+  uint32_t stride[4]; /* bytes */
+  int plane_width[4];
+  uint16_t *plane[4];
   uint64_t out_addr;
   uint64_t index_addr;
   int have_buffers;
@@ -274,25 +275,28 @@ static void make_pattern(tb_job *job, const char *kind, uint32_t seed) {
   rng_state = saved;
 }
 
-/* Put the picture in memory with junk in the line padding and the unused
-   high bits of every container, which the format says are ignored. */
-static void store_picture(tb_job *job) {
-  int c, x, y;
+/* Put a plane in memory with junk in the line padding and the unused high
+   bits of every container, which the format says are ignored. */
+static void store_plane(tb_job *job, int c) {
+  int x, y;
+  int pw = job->plane_width[c];
   uint16_t junk_mask = (uint16_t)~((1u << job->params.bit_depth) - 1u);
-  for (c = 0; c < 3; c++) {
-    int pw = job->plane_width[c];
-    for (y = 0; y < job->params.height; y++) {
-      uint64_t line = job->plane_addr[c] + (uint64_t)y * job->stride[c];
-      uint32_t b;
-      for (x = 0; x < pw; x++) {
-        uint16_t v = job->plane[c][(size_t)y * pw + x];
-        v = (uint16_t)(v | (rng_next() & junk_mask));
-        mem_set(line + 2u * x, (uint8_t)v);
-        mem_set(line + 2u * x + 1u, (uint8_t)(v >> 8));
-      }
-      for (b = 2u * pw; b < job->stride[c]; b++) mem_set(line + b, (uint8_t)rng_next());
+  for (y = 0; y < job->params.height; y++) {
+    uint64_t line = job->plane_addr[c] + (uint64_t)y * job->stride[c];
+    uint32_t b;
+    for (x = 0; x < pw; x++) {
+      uint16_t v = job->plane[c][(size_t)y * pw + x];
+      v = (uint16_t)(v | (rng_next() & junk_mask));
+      mem_set(line + 2u * x, (uint8_t)v);
+      mem_set(line + 2u * x + 1u, (uint8_t)(v >> 8));
     }
+    for (b = 2u * pw; b < job->stride[c]; b++) mem_set(line + b, (uint8_t)rng_next());
   }
+}
+
+static void store_picture(tb_job *job) {
+  int c;
+  for (c = 0; c < 3; c++) store_plane(job, c);
 }
 
 int tb_job_picture(int id, const char *kind, const char *path, int seed) {
@@ -303,6 +307,74 @@ int tb_job_picture(int id, const char *kind, const char *path, int seed) {
     make_pattern(job, kind, (uint32_t)seed);
   }
   store_picture(job);
+  return 0;
+}
+
+/* Alpha samples of one kind at one position */
+static uint32_t alpha_sample(const tb_job *job, const char *kind, int x, int y) {
+  int depth = job->params.bit_depth;
+  uint32_t top = (1u << depth) - 1u;
+  uint32_t half = 1u << (depth - 1);
+  int width = job->params.width, height = job->params.height;
+
+  if (!strcmp(kind, "luma")) return job->plane[0][(size_t)y * width + x] & top;
+  if (!strcmp(kind, "opaque")) return top;
+  if (!strcmp(kind, "transparent")) return 0;
+  if (!strcmp(kind, "noise")) return rng_next() & top;
+  if (!strcmp(kind, "ramp")) return (uint32_t)(x * 5 + y * 11) & top;
+  if (!strcmp(kind, "matte")) {
+    /* Opaque disc and diagonal band on a transparent ground, with no soft edge */
+    int dx = 2 * x - width, dy = 2 * y - height;
+    int radius = (width < height ? width : height) * 2 / 3;
+    int band = (x + 2 * y) % 37 < 9;
+    return (dx * dx + dy * dy < radius * radius || band) ? top : 0;
+  }
+  if (!strcmp(kind, "longest")) {
+    /* Checkerboard of 0 and half range, every sample half the range from its prediction */
+    return ((x ^ y) & 1) ? half : 0;
+  }
+  if (!strcmp(kind, "runs")) {
+    /* In each macroblock line a flat run of 0 to 7 samples that grows line by
+       line, then 0 and half range in turn, so each run ends in a half-range step */
+    int column = x & 15;
+    int run = ((y & 15) + (x >> 4)) & 7;
+    if (column < run) return 0;
+    return ((column - run) & 1) ? 0 : half;
+  }
+  return (uint32_t)(((x >> 2) ^ (y >> 3)) * 53u) & top;
+}
+
+/*
+ * Give a job an alpha plane of a kind, at ALPHA_STRIDE of 2W rounded up to
+ * a whole 32-byte unit plus pad_units more (a random 0 to 2 when negative).
+ */
+int tb_job_alpha(int id, const char *kind, int seed, int pad_units) {
+  tb_job *job = job_get(id);
+  int x, y;
+  int width = job->params.width, height = job->params.height;
+  uint32_t line = (uint32_t)width * 2u;
+  uint32_t saved = rng_state;
+  uint32_t pad = RSL_ALIGN * (pad_units < 0 ? rng_next() % 3u : (uint32_t)pad_units);
+
+  free(job->plane[3]);
+  job->plane_width[3] = width;
+  job->stride[3] = ((line + RSL_ALIGN - 1u) & ~(RSL_ALIGN - 1u)) + pad;
+  job->plane_addr[3] = allocate((uint64_t)job->stride[3] * (uint64_t)height);
+  job->plane[3] = (uint16_t *)calloc((size_t)width * (size_t)height, 2);
+  if (!job->plane[3]) {
+    fprintf(stderr, "tb: out of memory for an alpha plane\n");
+    exit(2);
+  }
+  rng_state = (uint32_t)seed * 0x2C1B3C6Du + 0x6A09E667u;
+  if (rng_state == 0) rng_state = 1;
+  for (y = 0; y < height; y++) {
+    for (x = 0; x < width; x++) {
+      job->plane[3][(size_t)y * width + x] = (uint16_t)alpha_sample(job, kind, x, y);
+    }
+  }
+  rng_state = saved;
+  store_plane(job, 3);
+  job->params.alpha = 1;
   return 0;
 }
 
@@ -346,6 +418,8 @@ long long tb_job_addr(int id, int which) {
       return (long long)job->plane_addr[which];
     case 3:
       return (long long)job->out_addr;
+    case 5:
+      return (long long)job->plane_addr[3];
     default:
       return (long long)job->index_addr;
   }
@@ -366,12 +440,18 @@ int tb_job_param(int id, int which) {
       return job->params.slice_mbs;
     case 5:
       return (int)job->params.target;
+    case 7:
+      return job->params.alpha;
     default:
       return (int)job->params.out_size;
   }
 }
 
-int tb_job_stride(int id, int chroma) { return (int)job_get(id)->stride[chroma ? 1 : 0]; }
+/* Line pitch of luma (0), chroma (1) or alpha (2) */
+int tb_job_stride(int id, int which) {
+  return (int)job_get(id)->stride[which >= 2 ? 3 : which ? 1 : 0];
+}
+
 int tb_data_offset(int width, int height, int slice_mbs) {
   rsl_geometry g;
   rsl_frame_geometry(width, height, slice_mbs, &g);
@@ -398,10 +478,18 @@ int tb_job_read_beats(int id) {
   tb_job *job = job_get(id);
   uint64_t bytes = 0;
   int c;
-  for (c = 0; c < 3; c++) {
+  for (c = 0; c < (job->params.alpha ? 4 : 3); c++) {
     bytes += (uint64_t)((job->plane_width[c] * 2 + 31) & ~31) * (uint64_t)job->params.height;
   }
   return (int)(bytes / 32u);
+}
+
+/* 32-byte units of the alpha plane's samples, 0 without alpha */
+int tb_job_alpha_beats(int id) {
+  tb_job *job = job_get(id);
+  if (!job->params.alpha) return 0;
+  return (int)((uint64_t)((job->plane_width[3] * 2 + 31) & ~31) * (uint64_t)job->params.height /
+               32u);
 }
 
 void tb_job_submitted(int id) {
@@ -417,7 +505,7 @@ void tb_job_free(int id) {
   tb_job *job = job_get(id);
   int c;
   region_remove_job(id);
-  for (c = 0; c < 3; c++) free(job->plane[c]);
+  for (c = 0; c < 4; c++) free(job->plane[c]);
   memset(job, 0, sizeof(*job));
 }
 
@@ -452,7 +540,8 @@ int tb_mem_write(long long address, int bytes, const svBitVecVal *data, const sv
 
 /* Comparison against the reference model */
 
-static void describe_offset(const rsl_result *r, uint32_t offset, char *text, size_t size) {
+static void describe_offset(const rsl_result *r, int alpha_frame, uint32_t offset, char *text,
+                            size_t size) {
   uint32_t j;
   if (offset < RSL_FRAME_HDR_BYTES) {
     snprintf(text, size, "frame header byte %u", offset);
@@ -470,9 +559,12 @@ static void describe_offset(const rsl_result *r, uint32_t offset, char *text, si
   for (j = 0; j < r->num_slices; j++) {
     if (offset < r->index[j] + r->size[j]) {
       uint32_t in_slice = offset - r->index[j];
-      const char *part = in_slice < RSL_SLICE_HDR_BYTES ? "header"
-                         : in_slice < RSL_SLICE_HDR_BYTES + r->luma_bytes[j] ? "luma"
-                                                                              : "chroma";
+      uint32_t alpha = r->alpha_bytes ? r->alpha_bytes[j] : 0;
+      uint32_t header = RSL_SLICE_HDR_BYTES + (alpha_frame ? RSL_ALPHA_HDR_BYTES : 0);
+      const char *part = in_slice < header                      ? "header"
+                         : in_slice < header + r->luma_bytes[j] ? "luma"
+                         : in_slice < r->size[j] - alpha        ? "chroma"
+                                                                : "alpha";
       snprintf(text, size, "slice %u (scale %u) byte %u, %s", j, r->scale[j], in_slice, part);
       return;
     }
@@ -482,7 +574,8 @@ static void describe_offset(const rsl_result *r, uint32_t offset, char *text, si
 
 static void picture_view(const tb_job *job, rsl_picture *pic) {
   int c;
-  for (c = 0; c < 3; c++) {
+  memset(pic, 0, sizeof(*pic));
+  for (c = 0; c < (job->params.alpha ? 4 : 3); c++) {
     pic->plane[c] = job->plane[c];
     pic->stride[c] = job->plane_width[c];
   }
@@ -545,6 +638,106 @@ int tb_last_frame_bytes(void) { return (int)last_frame_bytes; }
 /* Slices where the model finds a smaller fitting scale, -1 when not computed */
 int tb_last_smaller_fit(void) { return last_smaller_fit; }
 
+/* Alpha figures of the model's last run */
+static uint32_t last_alpha_max;   /* largest alpha data of a slice */
+static uint32_t last_slice_max;   /* largest slice, header included */
+static uint32_t last_alpha_over;  /* slices whose header and alpha alone exceed B(j) */
+static uint32_t last_scale64;     /* slices coded at scale 64 */
+static uint32_t last_narrow_mbs;  /* macroblocks of the narrowest slice */
+int tb_last_alpha_max(void) { return (int)last_alpha_max; }
+int tb_last_slice_max(void) { return (int)last_slice_max; }
+int tb_last_alpha_over(void) { return (int)last_alpha_over; }
+int tb_last_scale64(void) { return (int)last_scale64; }
+int tb_last_narrow_mbs(void) { return (int)last_narrow_mbs; }
+
+static void alpha_figures(const tb_job *job, const rsl_result *r) {
+  uint32_t j;
+  int alpha_header = RSL_SLICE_HDR_BYTES + RSL_ALPHA_HDR_BYTES;
+  const rsl_geometry *g = &job->geometry;
+  last_alpha_max = 0;
+  last_slice_max = 0;
+  last_alpha_over = 0;
+  last_scale64 = 0;
+  last_narrow_mbs = (uint32_t)job->params.slice_mbs;
+  for (j = 0; j < r->num_slices; j++) {
+    uint32_t alpha = r->alpha_bytes ? r->alpha_bytes[j] : 0;
+    int column = (int)(j % (uint32_t)g->slices_per_row) * job->params.slice_mbs;
+    int mbs = g->mb_cols - column < job->params.slice_mbs ? g->mb_cols - column
+                                                           : job->params.slice_mbs;
+    if ((uint32_t)mbs < last_narrow_mbs) last_narrow_mbs = (uint32_t)mbs;
+    if (alpha > last_alpha_max) last_alpha_max = alpha;
+    if (r->size[j] > last_slice_max) last_slice_max = r->size[j];
+    if (job->params.alpha && (int64_t)(alpha_header + alpha) > r->budget[j]) last_alpha_over++;
+    if (r->scale[j] == RSL_NUM_SCALES) last_scale64++;
+  }
+}
+
+/* Decode the frame as written and compare its alpha plane with the source */
+static int check_alpha_decode(const tb_job *job, uint32_t bytes) {
+  uint8_t *frame = (uint8_t *)malloc(bytes ? bytes : 1u);
+  uint16_t *plane[4] = {NULL, NULL, NULL, NULL};
+  int stride[4];
+  rsl_header h;
+  int width = job->params.width, height = job->params.height;
+  int chroma_width = job->params.chroma444 ? width : (width + 1) / 2;
+  int failures = 0, status, c, x, y;
+  uint32_t i, mismatches = 0;
+
+  if (!frame) {
+    fprintf(stderr, "tb: out of memory for a decode\n");
+    exit(2);
+  }
+  for (i = 0; i < bytes; i++) frame[i] = mem_get(job->out_addr + i);
+  status = rsl_parse_header(frame, bytes, &h);
+  if (status != 0 || h.alpha != 1) {
+    printf("  FAIL written frame header: parse status %d, alpha flag %d, expected 1\n", status,
+           status == 0 ? h.alpha : -1);
+    free(frame);
+    return 1;
+  }
+  for (c = 0; c < 4; c++) {
+    stride[c] = (c == 1 || c == 2) ? chroma_width : width;
+    plane[c] = (uint16_t *)calloc((size_t)stride[c] * (size_t)height, 2);
+    if (!plane[c]) {
+      fprintf(stderr, "tb: out of memory for a decode\n");
+      exit(2);
+    }
+  }
+  status = rsl_decode_ex(frame, bytes, plane, stride);
+  if (status != 0) {
+    printf("  FAIL written frame does not decode (status %d)\n", status);
+    failures++;
+  } else {
+    uint32_t top = (1u << job->params.bit_depth) - 1u;
+    int first_x = 0, first_y = 0;
+    for (y = 0; y < height; y++) {
+      for (x = 0; x < width; x++) {
+        uint32_t seen = plane[3][(size_t)y * width + x];
+        uint32_t expected = job->plane[3][(size_t)y * width + x] & top;
+        if (seen != expected) {
+          if (!mismatches) {
+            first_x = x;
+            first_y = y;
+          }
+          mismatches++;
+        }
+      }
+    }
+    if (mismatches) {
+      printf("  FAIL decoded alpha: %u of %d samples differ, first at (%d, %d): expected %u, seen %u\n",
+             mismatches, width * height, first_x, first_y,
+             job->plane[3][(size_t)first_y * width + first_x] & top,
+             plane[3][(size_t)first_y * width + first_x]);
+      failures++;
+    } else {
+      printf("  decoded alpha: all %d samples equal the source\n", width * height);
+    }
+  }
+  for (c = 0; c < 4; c++) free(plane[c]);
+  free(frame);
+  return failures;
+}
+
 /*
  * Check one descriptor's outcome. expect_code < 0 takes the code from the
  * model and compares the frame and index table on code 0. Returns the
@@ -572,6 +765,7 @@ int tb_job_check(int id, int tag, int result, int result_bytes, int expect_code,
     for (i = 0; i < r.num_slices; i++) {
       if ((int64_t)r.size[i] > r.budget[i]) last_overruns++;
     }
+    alpha_figures(job, &r);
   }
   if (expect_code < 0) expect_code = model_code;
 
@@ -608,7 +802,7 @@ int tb_job_check(int id, int tag, int result, int result_bytes, int expect_code,
     }
     if (mismatches) {
       char where[96];
-      describe_offset(&r, first, where, sizeof(where));
+      describe_offset(&r, job->params.alpha, first, where, sizeof(where));
       printf("  FAIL frame: %u of %u bytes differ, first at 0x%x (%s): expected 0x%02x, seen 0x%02x\n",
              mismatches, r.frame_bytes, first, where, r.frame[first],
              mem_get(job->out_addr + first));
@@ -634,6 +828,14 @@ int tb_job_check(int id, int tag, int result, int result_bytes, int expect_code,
            job->params.target, 100.0 * r.frame_bytes / (job->params.target ? job->params.target : 1),
            r.num_slices);
     report_fill(&r, middle_rate);
+    if (job->params.alpha) {
+      printf("  model: alpha data up to %u bytes a slice, slices up to %u bytes, %u slices over "
+             "budget on header and alpha alone\n",
+             last_alpha_max, last_slice_max, last_alpha_over);
+      failures += check_alpha_decode(job, (uint32_t)result_bytes <= job->params.out_size
+                                              ? (uint32_t)result_bytes
+                                              : r.frame_bytes);
+    }
   } else if (expect_code == 0 && model_code == RSL_OVERFLOW) {
     printf("  model: overflow after %u of %u slices\n", r.slices_fit, r.num_slices);
   }
@@ -724,6 +926,9 @@ long long tb_reg_header(const char *name) {
       {"FORMAT", RSL_FORMAT},
       {"TARGET", RSL_TARGET},
       {"TAG", RSL_TAG},
+      {"ALPHA_ADDR_LO", RSL_ALPHA_ADDR_LO},
+      {"ALPHA_ADDR_HI", RSL_ALPHA_ADDR_HI},
+      {"ALPHA_STRIDE", RSL_ALPHA_STRIDE},
       {"MATRIX_Y", RSL_MATRIX_Y(0)},
       {"MATRIX_C", RSL_MATRIX_C(0)},
       {"ACTIVITY", RSL_ACTIVITY(0)},
@@ -755,6 +960,7 @@ long long tb_reg_header(const char *name) {
       {"ERROR_SUBMIT_FULL", RSL_ERROR_SUBMIT_FULL},
       {"ERROR_POP_EMPTY", RSL_ERROR_POP_EMPTY},
       {"RESULT_INDEX_VALID", RSL_RESULT_INDEX_VALID},
+      {"FORMAT_ALPHA", RSL_FORMAT_ALPHA},
   };
   size_t i;
 

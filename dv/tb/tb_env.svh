@@ -7,6 +7,24 @@ localparam int RATE_MIDDLE = 1;
 localparam int RATE_HIGH = 2;
 localparam int EXPECT_MODEL = -1;
 
+// Directed alpha cases, named in the outcome of each descriptor for the cover points
+typedef enum int {
+  CASE_NONE,
+  CASE_ALPHA_OPAQUE,
+  CASE_ALPHA_TRANSPARENT,
+  CASE_ALPHA_MATTE,
+  CASE_ALPHA_LONGEST,
+  CASE_ALPHA_OVERRUN,
+  CASE_ALPHA_NARROW,
+  CASE_ALPHA_READ_ERROR,
+  CASE_ALPHA_ABORT,
+  CASE_ALPHA_QUEUE,
+  CASE_ALPHA_STRIDE_ZERO,
+  CASE_ALPHA_INVALID,
+  CASE_ALPHA_IGNORED,
+  CASE_ALPHA_LARGE
+} test_case_e;
+
 // One descriptor as software writes it
 class tb_desc;
   longint unsigned        y_addr;
@@ -23,11 +41,22 @@ class tb_desc;
   bit              [31:0] tag;
   bit              [31:0] matrix_y   [16];
   bit              [31:0] matrix_c   [16];
+  longint unsigned        alpha_addr;
+  bit              [31:0] alpha_stride;
+  // The alpha registers are written only when set, so a descriptor without
+  // alpha makes the same AXI4-Lite writes as a driver without alpha support
+  bit                     write_alpha;
 
   function string describe();
     string chroma = format[1:0] == 0 ? "4:2:2" : format[1:0] == 1 ? "4:4:4" : "bad-chroma";
+    string alpha = "";
+    if (format[FORMAT_ALPHA]) begin
+      alpha = $sformatf(", alpha 0x%010h stride %0d", alpha_addr, alpha_stride);
+    end else if (write_alpha) begin
+      alpha = $sformatf(", alpha off with 0x%010h stride %0d", alpha_addr, alpha_stride);
+    end
     return $sformatf(
-        "%0dx%0d %s %0d-bit slice %0d, target %0d, out 0x%010h size %0d, index 0x%010h, tag 0x%04h",
+        "%0dx%0d %s %0d-bit slice %0d, target %0d, out 0x%010h size %0d, index 0x%010h, tag 0x%04h%s",
         size[15:0],
         size[31:16],
         chroma,
@@ -37,7 +66,8 @@ class tb_desc;
         out_addr,
         out_size,
         index_addr,
-        tag[15:0]
+        tag[15:0],
+        alpha
     );
   endfunction
 endclass
@@ -68,6 +98,7 @@ class tb_env;
   bit                last_hang;
   real               block_cycles_sum;
   longint unsigned   blocks_sum;
+  test_case_e        job_case          [int];
 
   function new(virtual tb_axil_if axil, virtual tb_ctl_if ctl, int max_width, int max_slice_mb,
                int data_w);
@@ -86,6 +117,11 @@ class tb_env;
     if (!$value$plusargs("clipdir=%s", clip_dir)) clip_dir = "build/clips";
     tb_setup(seed, max_width, max_slice_mb, $test$plusargs("nostat") ? 0 : 1);
     mem_defaults();
+    ctl.result_count = 0;
+    ctl.result_code = '0;
+    ctl.result_alpha = 1'b0;
+    ctl.result_format = '0;
+    ctl.result_case = CASE_NONE;
     ctl.rst = 1'b1;
   endfunction
 
@@ -117,6 +153,7 @@ class tb_env;
     ctl.rd_error_burst   = -1;
     ctl.rd_error_beat    = 0;
     ctl.rd_error_resp    = 2'b10;
+    ctl.rd_error_alpha_burst = -1;
     ctl.aw_ready_percent = $value$plusargs("wready=%d", value) ? value : 90;
     ctl.w_ready_percent  = ctl.aw_ready_percent;
     ctl.aw_hold          = 1'b0;
@@ -227,11 +264,13 @@ class tb_env;
   // Largest frame the format allows, used for buffers that must never overflow
   function longint unsigned max_frame_bytes(int id, int width, int height, bit chroma444);
     longint unsigned mbs = longint'((width + 15) / 16) * longint'((height + 15) / 16);
-    return longint'(tb_job_data_offset(
+    longint unsigned bytes = longint'(tb_job_data_offset(
         id
     )) + 4 * longint'(tb_job_num_slices(
         id
     )) + mbs * (chroma444 ? 3072 : 2048);
+    if (tb_job_param(id, 7) != 0) bytes += 2 * longint'(tb_job_num_slices(id)) + mbs * 1024;
+    return bytes;
   endfunction
 
   function string clip_path(string source, int width, int height, bit chroma444);
@@ -239,10 +278,11 @@ class tb_env;
                      chroma444 ? "444p12" : "422p10");
   endfunction
 
-  // Make a job; target 0 picks the rate, out_size 0 a buffer that cannot overflow
+  // Make a job; target 0 picks the rate, out_size 0 a buffer that cannot overflow, and a
+  // named alpha kind adds an alpha plane
   function int new_job(string source, int width, int height, bit chroma444, int slice_mbs, int rate,
                        longint unsigned target = 0, longint unsigned out_size = 0,
-                       int picture_seed = 1);
+                       int picture_seed = 1, string alpha = "", int alpha_pad = -1);
     int id = tb_job_create(width, height, int'(chroma444), chroma444 ? 12 : 10, slice_mbs);
     string kind = source;
     string path = "";
@@ -255,6 +295,7 @@ class tb_env;
       tb_job_free(id);
       return -1;
     end
+    if (alpha != "") void'(tb_job_alpha(id, alpha, picture_seed, alpha_pad));
     if (target == 0) target = rate_target(width, height, chroma444, rate);
     if (out_size == 0) out_size = max_frame_bytes(id, width, height, chroma444);
     tb_job_buffers(id, int'(target), int'(out_size));
@@ -282,6 +323,12 @@ class tb_env;
     for (int i = 0; i < 16; i++) begin
       d.matrix_y[i] = tb_job_matrix_word(id, 0, i);
       d.matrix_c[i] = tb_job_matrix_word(id, 1, i);
+    end
+    if (tb_job_param(id, 7) != 0) begin
+      d.format[FORMAT_ALPHA] = 1'b1;
+      d.alpha_addr = tb_job_addr(id, 5);
+      d.alpha_stride = tb_job_stride(id, 2);
+      d.write_alpha = 1'b1;
     end
     d.tag = tag;
     return d;
@@ -330,6 +377,14 @@ class tb_env;
         d.target,
         d.tag
     };
+    if (d.write_alpha) begin
+      addr.push_back(REG_ALPHA_ADDR_LO);
+      data.push_back(d.alpha_addr[31:0]);
+      addr.push_back(REG_ALPHA_ADDR_HI);
+      data.push_back({24'd0, d.alpha_addr[39:32]});
+      addr.push_back(REG_ALPHA_STRIDE);
+      data.push_back(d.alpha_stride);
+    end
     if (with_matrices) begin
       for (int i = 0; i < 16; i++) begin
         addr.push_back(REG_MATRIX_Y + 12'(4 * i));
@@ -423,11 +478,13 @@ class tb_env;
            ctl.b_count
            ));
       reset_block();
+      job_case.delete(id);
       tb_job_free(id);
       return;
     end
     failures = tb_job_check(id, tag, int'(result.word), int'(result.bytes), expect_code,
                             int'(middle_rate));
+    publish_result(id, result.word, failures == 0);
     if (!result.irq) begin
       $display("  FAIL irq stayed low with the done interrupt enabled");
       failures++;
@@ -443,6 +500,23 @@ class tb_env;
           "tag 0x%04h: result 0x%08h, %0d bytes", tag, result.word, result.bytes));
     tb_job_free(id);
   endtask
+
+  // Mark a job as a directed case for the cover points
+  function void mark_case(int id, test_case_e which);
+    if (id >= 0) job_case[id] = which;
+  endfunction
+
+  // Publish a checked result to the cover points; a failed check publishes code 15
+  function void publish_result(int id, bit [31:0] word, bit clean);
+    ctl.result_code = clean ? word[3:0] : 4'hF;
+    ctl.result_alpha = tb_job_param(id, 7) != 0;
+    ctl.result_format = {
+      tb_job_param(id, 2) == 1, tb_job_param(id, 3) == 12, 2'($clog2(tb_job_param(id, 4)))
+    };
+    ctl.result_case = job_case.exists(id) ? job_case[id] : CASE_NONE;
+    ctl.result_count++;
+    job_case.delete(id);
+  endfunction
 
   function void report_speed(int id, longint unsigned frame_cycles);
     int blocks = tb_job_blocks(id);

@@ -22,6 +22,12 @@ package tb_pkg;
     input string path,
     input int seed
   );
+  import "DPI-C" function int tb_job_alpha(
+    input int id,
+    input string kind,
+    input int seed,
+    input int pad_units
+  );
   import "DPI-C" function void tb_job_buffers(
     input int id,
     input int target,
@@ -65,6 +71,7 @@ package tb_pkg;
   import "DPI-C" function int tb_job_blocks(input int id);
   import "DPI-C" function int tb_job_read_beats(input int id);
   import "DPI-C" function int tb_job_model_bytes(input int id);
+  import "DPI-C" function int tb_job_alpha_beats(input int id);
   import "DPI-C" function void tb_job_submitted(input int id);
   import "DPI-C" function void tb_job_free(input int id);
   import "DPI-C" function int tb_job_check(
@@ -78,6 +85,11 @@ package tb_pkg;
   import "DPI-C" function int tb_last_overruns();
   import "DPI-C" function int tb_last_frame_bytes();
   import "DPI-C" function int tb_last_smaller_fit();
+  import "DPI-C" function int tb_last_alpha_max();
+  import "DPI-C" function int tb_last_slice_max();
+  import "DPI-C" function int tb_last_alpha_over();
+  import "DPI-C" function int tb_last_scale64();
+  import "DPI-C" function int tb_last_narrow_mbs();
   import "DPI-C" function void tb_fill_summary();
   import "DPI-C" function void tb_mem_read(
     input longint addr,

@@ -167,6 +167,12 @@ module tb_rsl_venc;
       .ctl    (ctl)
   );
 
+  // Cover points of the directed alpha cases
+  tb_alpha_cover u_alpha_cover (
+      .clk(clk),
+      .ctl(ctl)
+  );
+
   // Signals the tests watch
   assign ctl.irq     = irq;
   assign ctl.arvalid = arvalid;
@@ -221,6 +227,9 @@ module tb_rsl_venc;
         "FORMAT",
         "TARGET",
         "TAG",
+        "ALPHA_ADDR_LO",
+        "ALPHA_ADDR_HI",
+        "ALPHA_STRIDE",
         "MATRIX_Y",
         "MATRIX_C",
         "ACTIVITY",
@@ -244,6 +253,7 @@ module tb_rsl_venc;
         "FORMAT_DEPTH_W",
         "FORMAT_SLICE_MBS_LSB",
         "FORMAT_SLICE_MBS_W",
+        "FORMAT_ALPHA",
         "CHROMA_422",
         "CHROMA_444",
         "SIZE_HEIGHT_LSB",
@@ -286,6 +296,9 @@ module tb_rsl_venc;
         REG_FORMAT,
         REG_TARGET,
         REG_TAG,
+        REG_ALPHA_ADDR_LO,
+        REG_ALPHA_ADDR_HI,
+        REG_ALPHA_STRIDE,
         REG_MATRIX_Y,
         REG_MATRIX_C,
         REG_ACTIVITY,
@@ -309,6 +322,7 @@ module tb_rsl_venc;
         FORMAT_DEPTH_W,
         FORMAT_SLICE_MBS_LSB,
         FORMAT_SLICE_MBS_W,
+        FORMAT_ALPHA,
         CHROMA_422,
         CHROMA_444,
         16,

@@ -215,7 +215,7 @@ class tb_tests extends tb_env;
     reg_write(12'h01C, 32'hFFFFFFFF);
     reg_expect(12'h01C, 32'hFFFFFFFF, 32'h0, "unmapped 0x01C");
     reg_expect(12'h02C, 32'hFFFFFFFF, 32'h0, "unmapped 0x02C");
-    reg_expect(12'h144, 32'hFFFFFFFF, 32'h0, "unmapped 0x144");
+    reg_expect(12'h150, 32'hFFFFFFFF, 32'h0, "unmapped 0x150");
     reg_expect(12'h280, 32'hFFFFFFFF, 32'h0, "unmapped 0x280");
     reg_expect(12'h3FC, 32'hFFFFFFFF, 32'h0, "unmapped 0x3FC");
     reg_expect(12'hFFC, 32'hFFFFFFFF, 32'h0, "unmapped 0xFFC");
