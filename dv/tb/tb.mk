@@ -56,6 +56,10 @@ endif
 
 TB_CI_CLIPS := 128x64 256x48 66x32 512x128:testsrc2:422p10
 TB_LONG_CLIPS := 1920x1080:testsrc2,mandelbrot 8192x4320:testsrc2:422p10
+# 8K 4:4:4 for the throughput tests with alpha, whose alpha is the clip's luma
+TB_LONG_CLIPS += 8192x4320:testsrc2:444p12
+# Set of the test list that test-top-long runs (alpha_long holds the throughput tests with alpha)
+TB_LONG_SET ?= long
 
 TB_CI_SETS := $(foreach build,$(filter-out default,$(TB_CI_BUILDS)),test-top-$(build))
 TB_OTHER_SETS := $(foreach build,$(filter-out default $(TB_CI_BUILDS),$(TB_BUILDS)),test-top-$(build))
@@ -71,9 +75,9 @@ test-top: $(call tb_bin,$(TB_VARIANT)) tb-clips
 		$(call tb_dir,$(TB_VARIANT))/logs-$(TB_SET) $(SIM_RUN_FLAGS) +clipdir=$(TB_CLIPS)
 
 test-top-long: $(call tb_bin,default) tb-clips tb-clips-long
-	@echo "test-top-long: top-level tests with large frames"
-	TB_TIME_LIMIT=5400 TB_TEST_JOBS=$(TB_TEST_JOBS) dv/tb/run_tests.sh $(call tb_bin,default) long $(call tb_dir,default)/logs-long \
-		$(SIM_RUN_FLAGS) +clipdir=$(TB_CLIPS)
+	@echo "test-top-long: top-level tests with large frames, set $(TB_LONG_SET)"
+	TB_TIME_LIMIT=5400 TB_TEST_JOBS=$(TB_TEST_JOBS) dv/tb/run_tests.sh $(call tb_bin,default) $(TB_LONG_SET) \
+		$(call tb_dir,default)/logs-$(TB_LONG_SET) $(SIM_RUN_FLAGS) +clipdir=$(TB_CLIPS)
 
 # Short sets of the builds that make test leaves out
 test-top-builds: $(TB_OTHER_SETS)

@@ -54,7 +54,11 @@ class tb_tests extends tb_env;
       "queue_abort": test_queue_abort();
       "duty": test_duty();
       "idle_counters": test_idle_counters();
-      default: fail($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        run_alpha(name, found);
+        if (!found) fail($sformatf("unknown test %s", name));
+      end
     endcase
   endtask
 
@@ -1099,5 +1103,6 @@ class tb_tests extends tb_env;
 `include "tb_tests_builds.svh"
 `include "tb_tests_rate.svh"
 `include "tb_tests_power.svh"
+`include "tb_tests_alpha.svh"
 
 endclass
