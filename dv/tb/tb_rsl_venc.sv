@@ -372,6 +372,8 @@ module tb_rsl_venc;
         name = {name, names.substr(i, i)};
       end
     end
+    // Let the cover points sample the last published result
+    repeat (2) @(posedge clk);
     tests.test_name = "read samples";
     tests.check(u_rd_mem.outside_reads == 0, $sformatf(
                 "%0d read bursts outside the active frame's picture samples", u_rd_mem.outside_reads

@@ -59,6 +59,11 @@
     run_checked(id, tag);
   endtask
 
+  // The model's figures of the last job are set only when its result was checked
+  function bit model_figures_valid(int id);
+    return id >= 0 && !last_hang && hangs < 2;
+  endfunction
+
   // AXI beats of the job's alpha samples
   function int alpha_axi_beats(int id);
     return tb_job_alpha_beats(id) * 32 / (data_w / 8);
@@ -179,11 +184,10 @@
         for (int picture = 0; picture < 2; picture++) begin
           int id = alpha_job(picture == 0 ? "testsrc2" : "gray", 128, 64, f == 1,
                              widest(picture == 0 ? 8 : 1), RATE_MIDDLE, kinds[k]);
-          int failed_before = failed;
           mark_case(id, cases[k]);
           run_checked(id, tag++);
-          if (id >= 0 && failed == failed_before) begin
-            $display("  %s alpha: %0d bytes of alpha data in the largest slice", kinds[k],
+          if (model_figures_valid(id)) begin
+            $display("  model: %s alpha, %0d bytes of alpha data in the largest slice", kinds[k],
                      tb_last_alpha_max());
           end
         end
@@ -214,16 +218,15 @@
       string pattern = k < 2 ? "longest" : "runs";
       longint unsigned huge = tb_data_offset(width, 32, slice_mbs);
       int id;
-      int failed_before = failed;
       huge += 6 * tb_num_slices(width, 32, slice_mbs) + (width / 16) * 2 * (chroma444 ? 4096 : 3072);
       id = new_job("checker", width, 32, chroma444, slice_mbs, RATE_HIGH, huge, huge, 1, pattern);
       if (id < 0) continue;
       mark_case(id, CASE_ALPHA_LONGEST);
       run_checked(id, tag++);
-      if (failed != failed_before) continue;
-      $display("  %s alpha pattern, largest alpha data of a slice: %0d bytes, format bound %0d (1,024 a macroblock at slice width %0d)",
+      if (!model_figures_valid(id)) continue;
+      $display("  model: %s alpha pattern, largest alpha data of a slice: %0d bytes, format bound %0d (1,024 a macroblock at slice width %0d)",
                pattern, tb_last_alpha_max(), 1024 * slice_mbs, slice_mbs);
-      $display("  largest %s slice with alpha: %0d bytes, slice table entry limit 65,535",
+      $display("  model: largest %s slice with alpha: %0d bytes, slice table entry limit 65,535",
                chroma444 ? "4:4:4" : "4:2:2", tb_last_slice_max());
       check(tb_last_alpha_max() <= 1024 * slice_mbs, $sformatf(
             "alpha data of %0d bytes within %0d", tb_last_alpha_max(), 1024 * slice_mbs));
@@ -239,11 +242,9 @@
       for (int sw = 1; sw <= max_slice_mb; sw *= 8) begin
         int id = alpha_job("noise", 128, 64, f == 1, sw, RATE_LOW, "noise", 0, tag);
         int slices = tb_num_slices(128, 64, sw);
-        int failed_before = failed;
-        if (id < 0) continue;
         mark_case(id, CASE_ALPHA_OVERRUN);
         run_checked(id, tag++);
-        if (failed != failed_before) continue;
+        if (!model_figures_valid(id)) continue;
         $display("  model: %0d of %0d slices over budget on alpha alone, %0d at scale 64, %0d over budget",
                  tb_last_alpha_over(), slices, tb_last_scale64(), tb_last_overruns());
         check(tb_last_alpha_over() > 0 && tb_last_scale64() >= tb_last_alpha_over(), $sformatf(
