@@ -54,7 +54,11 @@ class tb_tests extends tb_env;
       "queue_abort": test_queue_abort();
       "duty": test_duty();
       "idle_counters": test_idle_counters();
-      default: fail($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        run_alpha(name, found);
+        if (!found) fail($sformatf("unknown test %s", name));
+      end
     endcase
   endtask
 
@@ -215,7 +219,7 @@ class tb_tests extends tb_env;
     reg_write(12'h01C, 32'hFFFFFFFF);
     reg_expect(12'h01C, 32'hFFFFFFFF, 32'h0, "unmapped 0x01C");
     reg_expect(12'h02C, 32'hFFFFFFFF, 32'h0, "unmapped 0x02C");
-    reg_expect(12'h144, 32'hFFFFFFFF, 32'h0, "unmapped 0x144");
+    reg_expect(12'h150, 32'hFFFFFFFF, 32'h0, "unmapped 0x150");
     reg_expect(12'h280, 32'hFFFFFFFF, 32'h0, "unmapped 0x280");
     reg_expect(12'h3FC, 32'hFFFFFFFF, 32'h0, "unmapped 0x3FC");
     reg_expect(12'hFFC, 32'hFFFFFFFF, 32'h0, "unmapped 0xFFC");
@@ -1099,5 +1103,6 @@ class tb_tests extends tb_env;
 `include "tb_tests_builds.svh"
 `include "tb_tests_rate.svh"
 `include "tb_tests_power.svh"
+`include "tb_tests_alpha.svh"
 
 endclass
