@@ -97,9 +97,8 @@ static void fill_matte(int x0, int y0, int w, int h) {
 }
 
 /*
- * Steps of half the range after flat runs of random length, so every token
- * carries the largest value (e = -2^(depth-1)) after a run that moves the run
- * state up and down
+ * Steps of half the range, the longest codes: a checkerboard of 0 and
+ * 2^(depth-1), or flat runs of random length between such steps
  */
 static void fill_longest(int x0, int y0, int w, int h) {
   int half = 1 << (plane_depth - 1);
@@ -108,10 +107,13 @@ static void fill_longest(int x0, int y0, int w, int h) {
   int style = random_below(3);
   for (int y = y0; y < y0 + h && y < plane_height; y++) {
     for (int x = x0; x < x0 + w && x < plane_width; x++) {
+      if (style == 0) {
+        *at(x, y) = (uint16_t)(((x + y) & 1) ? half : 0);
+        continue;
+      }
       if (left == 0) {
         value ^= half;
-        if (style == 0) left = 1;
-        else if (style == 1) left = 1 + random_below(4);
+        if (style == 1) left = 1 + random_below(4);
         else left = random_below(4) ? 1 + random_below(3) : 1 + random_below(300);
       }
       left--;
