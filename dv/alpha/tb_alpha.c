@@ -25,7 +25,9 @@ enum {
   KIND_NO_END = 8,
   KIND_MIXED = 9,
   KIND_CHECKER = 10,
-  KIND_LONG_RUNS = 11
+  KIND_LONG_RUNS = 11,
+  KIND_RUN_STATES = 12,
+  KIND_HALF_CHECKER = 13
 };
 
 enum {
@@ -134,6 +136,24 @@ static void fill_sparse(int x0, int y0, int w, int h, int spacing) {
   }
 }
 
+/*
+ * Level changes that hold to the end of their line, spaced 130 to 169 samples
+ * apart in the scan of a slice that is as wide as the picture. Each change is
+ * one token after a run of 128 or more, so the run chain climbs to state 7.
+ */
+static void fill_run_states(void) {
+  int full = (1 << plane_depth) - 1;
+  int spacing = 130 + random_below(40);
+  for (int y = 0; y < plane_height; y++) {
+    int value = 1 << (plane_depth - 1);
+    for (int x = 0; x < plane_width; x++) {
+      int position = (x >> 4) * 256 + (y & 15) * 16 + (x & 15);
+      if (x > 0 && position % spacing == 0) value = (value + 1 + random_below(full)) & full;
+      *at(x, y) = (uint16_t)value;
+    }
+  }
+}
+
 /* Ramps with small noise, a soft matte */
 static void fill_smooth(int x0, int y0, int w, int h) {
   int full = (1 << plane_depth) - 1;
@@ -159,6 +179,14 @@ static void fill_region(int kind, int x0, int y0, int w, int h) {
     case KIND_SPARSE: fill_sparse(x0, y0, w, h, 4 + random_below(400)); break;
     case KIND_LONG_RUNS: fill_sparse(x0, y0, w, h, 150 + random_below(400)); break;
     case KIND_HALF: fill_rect(x0, y0, w, h, 1 << (plane_depth - 1)); break;
+    case KIND_RUN_STATES: fill_run_states(); break;
+    case KIND_HALF_CHECKER:
+      for (int y = y0; y < y0 + h && y < plane_height; y++) {
+        for (int x = x0; x < x0 + w && x < plane_width; x++) {
+          *at(x, y) = (uint16_t)(((x + y) & 1) << (plane_depth - 1));
+        }
+      }
+      break;
     case KIND_CHECKER:
       for (int y = y0; y < y0 + h && y < plane_height; y++) {
         for (int x = x0; x < x0 + w && x < plane_width; x++) {

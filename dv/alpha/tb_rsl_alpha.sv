@@ -54,7 +54,9 @@ module tb_rsl_alpha #(
   localparam int KIND_MIXED = 9;
   localparam int KIND_CHECKER = 10;
   localparam int KIND_LONG_RUNS = 11;
-  localparam int NUM_KINDS = 12;
+  localparam int KIND_RUN_STATES = 12;
+  localparam int KIND_HALF_CHECKER = 13;
+  localparam int NUM_KINDS = 14;
 
   localparam int STAT_SLICES = 0;
   localparam int STAT_TOKENS = 1;
@@ -96,86 +98,89 @@ module tb_rsl_alpha #(
       "no end run",
       "mixed tiles",
       "checkerboard",
-      "long runs"
+      "long runs",
+      "run state climb",
+      "half-range checkerboard"
   };
   string stop_names[4] = '{"mid-slice", "mid-word-stream", "buffer full", "fill waiting"};
 
-  logic                               clk;
-  logic                               rst;
-  logic                               flush;
-  logic                               coder_gate_en;
-  logic                               buffer_gate_en;
-  logic                               coder_active;
-  logic                               buffer_active;
-  logic                               idle;
-  logic                               frame_start;
-  logic                               cfg_alpha;
-  logic                               cfg_depth12;
-  logic                               s_line_valid;
-  logic                               s_line_ready;
-  logic              [    LINE_W-1:0] s_line_data;
-  logic              [ALPHA_TAG_W-1:0] s_line_tag;
-  logic                               m_size_valid;
-  logic                               m_size_ready;
-  logic              [          13:0] m_size_bytes;
-  logic              [          17:0] m_size_slice;
-  logic                               m_word_valid;
-  logic                               m_word_ready;
-  logic              [ALPHA_WORD_W-1:0] m_word_data;
-  logic              [           5:0] m_word_bytes;
-  logic                               m_word_last;
-  logic              [          17:0] m_word_slice;
+  logic clk;
+  logic rst;
+  logic flush;
+  logic coder_gate_en;
+  logic buffer_gate_en;
+  logic coder_active;
+  logic buffer_active;
+  logic idle;
+  logic frame_start;
+  logic cfg_alpha;
+  logic cfg_depth12;
+  logic s_line_valid;
+  logic s_line_ready;
+  logic [LINE_W-1:0] s_line_data;
+  logic [ALPHA_TAG_W-1:0] s_line_tag;
+  logic m_size_valid;
+  logic m_size_ready;
+  logic [13:0] m_size_bytes;
+  logic [17:0] m_size_slice;
+  logic m_word_valid;
+  logic m_word_ready;
+  logic [ALPHA_WORD_W-1:0] m_word_data;
+  logic [5:0] m_word_bytes;
+  logic m_word_last;
+  logic [17:0] m_word_slice;
 
   // Stimulus and expected records
-  line_t                              lines             [$];
-  record_t                            sizes_expected    [$];
-  record_t                            words_expected    [$];
-  int                                 slice_group       [int];
-  int                                 slice_end_cycle   [int];
+  line_t lines[$];
+  record_t sizes_expected[$];
+  record_t words_expected[$];
+  int slice_group[int];
+  int slice_end_cycle[int];
 
   // Traffic shape
-  int                                 gap_percent;
-  int                                 size_ready_percent;
-  int                                 word_ready_percent;
-  int                                 stall_permille;
-  int                                 stall_max;
-  bit                                 word_hold;
-  bit                                 gate_tied;
-  bit                                 reset_offer;
-  bit                                 ready_forced;
-  logic                               line_offer;
-  logic                               size_ready_reg;
-  logic                               word_ready_reg;
-  int                                 size_stall;
-  int                                 word_stall;
-  int                                 coder_hold;
-  int                                 buffer_hold;
+  int gap_percent;
+  int size_ready_percent;
+  int word_ready_percent;
+  int stall_permille;
+  int stall_max;
+  bit word_hold;
+  bit size_hold;
+  bit gate_tied;
+  bit reset_offer;
+  bit ready_forced;
+  logic line_offer;
+  logic size_ready_reg;
+  logic word_ready_reg;
+  int size_stall;
+  int word_stall;
+  int coder_hold;
+  int buffer_hold;
 
   // Progress of the current frame
-  int                                 seed;
-  int                                 frame_count;
-  int                                 frame_slices;
-  int                                 sizes_taken;
-  int                                 words_done;
-  int                                 groups_filled;
-  int                                 word_index;
-  bit                                 slice_bad;
-  bit                                 in_words;
-  bit                                 in_slice;
+  int seed;
+  int frame_count;
+  int frame_slices;
+  int sizes_taken;
+  int words_done;
+  int groups_filled;
+  int word_index;
+  bit slice_bad;
+  bit in_words;
+  bit in_slice;
 
   // Results and measurements
-  int                                 cycle;
-  int                                 passed;
-  int                                 failed;
-  int                                 shown;
-  int                                 lines_accepted;
-  int                                 offer_cycles;
-  int                                 line_wait_run;
-  int                                 line_wait_longest;
-  int                                 size_latency_max;
-  bit                                 measuring;
-  int                                 frames_checked;
-  int                                 slices_checked;
+  int cycle;
+  int passed;
+  int failed;
+  int shown;
+  int lines_accepted;
+  int offer_cycles;
+  int line_wait_run;
+  int line_wait_longest;
+  int size_latency_max;
+  bit measuring;
+  int frames_checked;
+  int slices_checked;
 
   rsl_alpha #(
       .MAX_SLICE_MB(MAX_SLICE_MB)
@@ -215,12 +220,22 @@ module tb_rsl_alpha #(
   // Handshake rules at the ports
   a_size_hold :
   assert property (@(posedge clk) disable iff (rst || flush)
-      m_size_valid && !m_size_ready |=> m_size_valid && $stable(m_size_bytes) &&
-      $stable(m_size_slice));
+      m_size_valid && !m_size_ready |=> m_size_valid && $stable(
+      m_size_bytes
+  ) && $stable(
+      m_size_slice
+  ));
   a_word_hold :
   assert property (@(posedge clk) disable iff (rst || flush)
-      m_word_valid && !m_word_ready |=> m_word_valid && $stable(m_word_data) &&
-      $stable(m_word_bytes) && $stable(m_word_last) && $stable(m_word_slice));
+      m_word_valid && !m_word_ready |=> m_word_valid && $stable(
+      m_word_data
+  ) && $stable(
+      m_word_bytes
+  ) && $stable(
+      m_word_last
+  ) && $stable(
+      m_word_slice
+  ));
   a_no_line_in_reset :
   assert property (@(posedge clk) rst |-> !(s_line_valid && s_line_ready));
   a_quiet_in_reset :
@@ -248,13 +263,13 @@ module tb_rsl_alpha #(
     end
   end
 
-  assign coder_gate_en = gate_tied || coder_active || coder_hold != 0 || rst || flush;
+  assign coder_gate_en  = gate_tied || coder_active || coder_hold != 0 || rst || flush;
   assign buffer_gate_en = gate_tied || buffer_active || buffer_hold != 0 || rst || flush;
 
   // A line is also offered during a reset, which must not take it
-  assign s_line_valid = line_offer || (rst && reset_offer);
-  assign m_size_ready = size_ready_reg || ready_forced;
-  assign m_word_ready = word_ready_reg || ready_forced;
+  assign s_line_valid   = line_offer || (rst && reset_offer);
+  assign m_size_ready   = size_ready_reg || ready_forced;
+  assign m_word_ready   = word_ready_reg || ready_forced;
 
   // Offer queued lines with random gaps, holding each until taken
   always @(posedge clk) begin
@@ -283,8 +298,8 @@ module tb_rsl_alpha #(
     bit words_allowed;
     if (rst || flush) begin
       word_index = 0;
-      slice_bad  = 1'b0;
-      in_words   = 1'b0;
+      slice_bad = 1'b0;
+      in_words = 1'b0;
       line_wait_run = 0;
     end else begin
       if (m_size_valid && m_size_ready) check_size();
@@ -311,9 +326,10 @@ module tb_rsl_alpha #(
       word_stall = 1 + alpha_tb_random(stall_max);
     end
     words_allowed = sizes_taken > words_done;
-    size_ready_reg <= size_stall == 0 && alpha_tb_random(100) < size_ready_percent;
-    word_ready_reg <= !word_hold && word_stall == 0 && words_allowed &&
-        alpha_tb_random(100) < word_ready_percent;
+    size_ready_reg <= !size_hold && size_stall == 0 && alpha_tb_random(100) < size_ready_percent;
+    word_ready_reg <= !word_hold && word_stall == 0 && words_allowed && alpha_tb_random(
+        100
+    ) < word_ready_percent;
   end
 
   task automatic fail_case(input string what);
@@ -328,15 +344,21 @@ module tb_rsl_alpha #(
     record_t expect_item;
     int latency;
     if (sizes_expected.size() == 0) begin
-      fail_case($sformatf("size record of slice %0d (%0d bytes) with none expected", m_size_slice,
-                          m_size_bytes));
+      fail_case(
+          $sformatf(
+          "size record of slice %0d (%0d bytes) with none expected", m_size_slice, m_size_bytes));
       return;
     end
     expect_item = sizes_expected.pop_front();
     sizes_taken++;
     if (int'(m_size_slice) != expect_item.slice || int'(m_size_bytes) != expect_item.bytes) begin
-      fail_case($sformatf("size record slice %0d bytes %0d, expected slice %0d bytes %0d",
-                          m_size_slice, m_size_bytes, expect_item.slice, expect_item.bytes));
+      fail_case($sformatf(
+                "size record slice %0d bytes %0d, expected slice %0d bytes %0d",
+                m_size_slice,
+                m_size_bytes,
+                expect_item.slice,
+                expect_item.bytes
+                ));
     end
     if (measuring && slice_end_cycle.exists(expect_item.slice)) begin
       latency = cycle - slice_end_cycle[expect_item.slice];
@@ -365,17 +387,28 @@ module tb_rsl_alpha #(
           int'(m_word_bytes) != count) begin
         fail_case($sformatf(
                   "word %0d: slice %0d, %0d bytes, last %0d; expected slice %0d, %0d bytes, last %0d",
-                  word_index, m_word_slice, m_word_bytes, m_word_last, expect_item.slice, count,
-                  last));
+                  word_index,
+                  m_word_slice,
+                  m_word_bytes,
+                  m_word_last,
+                  expect_item.slice,
+                  count,
+                  last
+                  ));
         slice_bad = 1'b1;
       end else begin
         for (int k = 0; k < count; k++) begin
           seen   = int'(m_word_data[8*k+:8]);
           wanted = alpha_tb_byte(expect_item.slice, WORD_BYTES * word_index + k);
           if (seen != wanted) begin
-            fail_case($sformatf("slice %0d byte %0d of %0d: expected %02x, seen %02x",
-                                expect_item.slice, WORD_BYTES * word_index + k, expect_item.bytes,
-                                wanted, seen));
+            fail_case($sformatf(
+                      "slice %0d byte %0d of %0d: expected %02x, seen %02x",
+                      expect_item.slice,
+                      WORD_BYTES * word_index + k,
+                      expect_item.bytes,
+                      wanted,
+                      seen
+                      ));
             slice_bad = 1'b1;
             break;
           end
@@ -408,8 +441,9 @@ module tb_rsl_alpha #(
     if (!slice_group.exists(slice)) begin
       fail_case($sformatf("word of slice %0d, which the frame does not have", slice));
     end else if (slice_group[slice] >= groups_filled) begin
-      fail_case($sformatf("word of slice %0d offered before the end of its group %0d", slice,
-                          slice_group[slice]));
+      fail_case(
+          $sformatf(
+          "word of slice %0d offered before the end of its group %0d", slice, slice_group[slice]));
     end
   endtask
 
@@ -434,8 +468,8 @@ module tb_rsl_alpha #(
   endtask
 
   // Queue the lines and expected records of a frame, cut into groups and slices
-  task automatic build_frame(input int kind, input int width, input int height,
-                             input bit depth12, input int slice_log2);
+  task automatic build_frame(input int kind, input int width, input int height, input bit depth12,
+                             input int slice_log2);
     int mb_cols = (width + 15) / 16;
     int mb_rows = (height + 15) / 16;
     int slice_mbs = 1 << slice_log2;
@@ -466,7 +500,8 @@ module tb_rsl_alpha #(
           for (int m = 0; m < mbs; m++) begin
             for (int y = 0; y < 16; y++) begin
               for (int x = 0; x < 16; x++) begin
-                line.data[SAMPLE_W*x+:SAMPLE_W] = SAMPLE_W'(alpha_tb_sample(slice, 256 * m + 16 * y + x));
+                line.data[SAMPLE_W*x+:SAMPLE_W] =
+                    SAMPLE_W'(alpha_tb_sample(slice, 256 * m + 16 * y + x));
               end
               line.tag = '0;
               line.tag[ALPHA_TAG_LINE_LSB+:ALPHA_TAG_LINE_W] = ALPHA_TAG_LINE_W'(y);
@@ -490,8 +525,8 @@ module tb_rsl_alpha #(
   endtask
 
   // Pulse frame_start at the current negedge and queue the frame behind it
-  task automatic begin_frame(input int kind, input int width, input int height,
-                             input bit depth12, input int slice_log2);
+  task automatic begin_frame(input int kind, input int width, input int height, input bit depth12,
+                             input int slice_log2);
     frame_count++;
     sizes_taken = 0;
     words_done = 0;
@@ -512,8 +547,8 @@ module tb_rsl_alpha #(
     sizes_expected.delete();
     words_expected.delete();
     word_index = 0;
-    in_words = 1'b0;
-    slice_bad = 1'b0;
+    in_words   = 1'b0;
+    slice_bad  = 1'b0;
   endtask
 
   // Wait for every record, then for idle and both regions inactive
@@ -528,7 +563,10 @@ module tb_rsl_alpha #(
     if (waited >= limit) begin
       fail_case($sformatf(
                 "frame stalled with %0d lines, %0d size records and %0d slices of words left",
-                lines.size(), sizes_expected.size(), words_expected.size()));
+                lines.size(),
+                sizes_expected.size(),
+                words_expected.size()
+                ));
       recover();
       return;
     end
@@ -544,13 +582,21 @@ module tb_rsl_alpha #(
       waited++;
     end
     if (waited >= IDLE_LIMIT) begin
-      fail_case($sformatf("not idle %0d cycles %s (idle %0d, coder %0d, buffer %0d)", IDLE_LIMIT,
-                          when, idle, coder_active, buffer_active));
+      fail_case($sformatf(
+                "not idle %0d cycles %s (idle %0d, coder %0d, buffer %0d)",
+                IDLE_LIMIT,
+                when,
+                idle,
+                coder_active,
+                buffer_active
+                ));
       recover();
       return;
     end
     ok = 1'b1;
-    if (!gate_tied) begin
+
+    // Half the time start the next frame while the gates are still held open
+    if (!gate_tied && alpha_tb_random(2) == 0) begin
       repeat (GATE_HOLD + 1) @(negedge clk);
       if (coder_gate_en || buffer_gate_en) begin
         fail_case($sformatf("gates open %0d cycles after idle %s", GATE_HOLD + 1, when));
@@ -578,12 +624,14 @@ module tb_rsl_alpha #(
   endtask
 
   task automatic random_traffic();
-    case (alpha_tb_random(4))
+    case (alpha_tb_random(
+        4
+    ))
       0: set_traffic(0, 100, 100, 0, 1);
       1: set_traffic(alpha_tb_random(50), 50 + alpha_tb_random(51), 50 + alpha_tb_random(51), 0, 1);
       2: set_traffic(alpha_tb_random(20), 80, 80, 2, 400);
-      default: set_traffic(alpha_tb_random(30), 30 + alpha_tb_random(71), 30 + alpha_tb_random(71),
-                           1, 3000);
+      default:
+      set_traffic(alpha_tb_random(30), 30 + alpha_tb_random(71), 30 + alpha_tb_random(71), 1, 3000);
     endcase
   endtask
 
@@ -595,8 +643,7 @@ module tb_rsl_alpha #(
     string gates = gate_tied ? "tied high" : "gated";
     begin_frame(kind, width, height, depth12, slice_log2);
     $display("frame %0d %s: %0d x %0d, %0d-bit, slices of %0d, %0d slices, gates %s", frame_count,
-             name, width, height, depth12 ? 12 : 10, 1 << slice_log2, frame_slices,
-             gates);
+             name, width, height, depth12 ? 12 : 10, 1 << slice_log2, frame_slices, gates);
     finish_frame(40000 + 100 * lines.size());
     $display("  %0d passed, %0d failed", passed - before_pass, failed - before_fail);
   endtask
@@ -623,7 +670,7 @@ module tb_rsl_alpha #(
     int busy = 0;
     $display("frame without alpha: %0d cycles", length);
     @(negedge clk);
-    cfg_alpha = 1'b0;
+    cfg_alpha   = 1'b0;
     cfg_depth12 = alpha_tb_random(2);
     frame_start = 1'b1;
     @(negedge clk);
@@ -637,8 +684,8 @@ module tb_rsl_alpha #(
   endtask
 
   // Samples per clock with every line offered at once and no backpressure
-  task automatic measure_rate(input int kind, input int width, input int height,
-                              input bit depth12, input int slice_log2);
+  task automatic measure_rate(input int kind, input int width, input int height, input bit depth12,
+                              input int slice_log2);
     real rate;
     set_traffic(0, 100, 100, 0, 1);
     lines_accepted = 0;
@@ -665,10 +712,10 @@ module tb_rsl_alpha #(
     target = 2 + alpha_tb_random(60);
     lines_accepted = 0;
     @(negedge clk);
-    begin_frame(KIND_NOISE + 9 * alpha_tb_random(2), width, 32 + alpha_tb_random(17),
-                alpha_tb_random(2), slice_log2);
+    begin_frame(stop == STOP_MID_WORDS || alpha_tb_random(2) ? KIND_NOISE : KIND_MIXED, width,
+                32 + alpha_tb_random(17), alpha_tb_random(2), slice_log2);
     reached = 1'b0;
-    while (!reached && waited < 100000) begin
+    while (!reached && waited < 100000 && (lines.size() != 0 || words_expected.size() != 0)) begin
       @(negedge clk);
       waited++;
       case (stop)
@@ -714,6 +761,34 @@ module tb_rsl_alpha #(
     run_random_frame(KIND_MIXED);
   endtask
 
+  // Hold sizes and words until the fill waits, which must be with four whole groups in the
+  // buffers and every one of their size records queued
+  task automatic fill_size_queue(input int slice_log2);
+    int waited = 0;
+    int before_pass = passed;
+    int before_fail = failed;
+    int group_slices = MAX_SLICE_MB >> slice_log2;
+    $display("size queue full: slices of %0d", 1 << slice_log2);
+    set_traffic(0, 100, 100, 0, 1);
+    size_hold = 1'b1;
+    word_hold = 1'b1;
+    @(negedge clk);
+    begin_frame(KIND_MIXED, 16 * MAX_SLICE_MB * 3, 32, alpha_tb_random(2), slice_log2);
+    while (line_wait_run < 300 && waited < 50000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(groups_filled == 4 && sizes_taken == 0 && m_size_valid, $sformatf(
+          "fill waits after four groups with %0d size records queued (%0d groups filled)",
+          4 * group_slices,
+          groups_filled
+          ));
+    size_hold = 1'b0;
+    word_hold = 1'b0;
+    finish_frame(100000);
+    $display("  %0d passed, %0d failed", passed - before_pass, failed - before_fail);
+  endtask
+
   // Counts from the model over the checked slices
   task automatic report_codes();
     int run_missing = 0;
@@ -721,13 +796,15 @@ module tb_rsl_alpha #(
     // A slice of one macroblock holds too few samples for three runs of 128, which run
     // state 7 needs
     int run_states = MAX_SLICE_MB >= 2 ? 8 : 7;
-    $display("codes over %0d checked slices: %0d tokens, %0d token escapes, %0d end runs, %0d end escapes",
-             alpha_tb_stat(STAT_SLICES, 0), alpha_tb_stat(STAT_TOKENS, 0),
-             alpha_tb_stat(STAT_TOKEN_ESCAPES, 0), alpha_tb_stat(STAT_END_RUNS, 0),
-             alpha_tb_stat(STAT_END_ESCAPES, 0));
-    $display("  longest code %0d bits, largest slice %0d bytes, %0d slices with no end run, %0d with only an end run",
-             alpha_tb_stat(STAT_LONGEST, 0), alpha_tb_stat(STAT_MAX_BYTES, 0),
-             alpha_tb_stat(STAT_NO_END_RUN, 0), alpha_tb_stat(STAT_ONLY_END_RUN, 0));
+    $display(
+        "codes over %0d checked slices: %0d tokens, %0d token escapes, %0d end runs, %0d end escapes",
+        alpha_tb_stat(STAT_SLICES, 0), alpha_tb_stat(STAT_TOKENS, 0), alpha_tb_stat(
+        STAT_TOKEN_ESCAPES, 0), alpha_tb_stat(STAT_END_RUNS, 0), alpha_tb_stat(STAT_END_ESCAPES, 0
+        ));
+    $display(
+        "  longest code %0d bits, largest slice %0d bytes, %0d slices with no end run, %0d with only an end run",
+        alpha_tb_stat(STAT_LONGEST, 0), alpha_tb_stat(STAT_MAX_BYTES, 0), alpha_tb_stat(
+        STAT_NO_END_RUN, 0), alpha_tb_stat(STAT_ONLY_END_RUN, 0));
     for (int s = 0; s < 8; s++) begin
       $display("  state %0d: %0d run codes, %0d value codes", s, alpha_tb_stat(STAT_RUN_STATE, s),
                alpha_tb_stat(STAT_VALUE_STATE, s));
@@ -770,6 +847,7 @@ module tb_rsl_alpha #(
     size_stall = 0;
     word_stall = 0;
     word_hold = 1'b0;
+    size_hold = 1'b0;
     gate_tied = 1'b0;
     reset_offer = 1'b0;
     ready_forced = 1'b0;
@@ -795,6 +873,10 @@ module tb_rsl_alpha #(
           width  = 16 * ((width + 15) / 16);
           height = 16 * ((height + 15) / 16);
         end
+        if (kind == KIND_RUN_STATES) begin
+          width = 16 * MAX_SLICE_MB;
+          slice_log2 = MAX_LOG2;
+        end
         random_traffic();
         run_frame(kind_names[kind], kind, width, height, depth12[0], slice_log2);
       end
@@ -803,12 +885,22 @@ module tb_rsl_alpha #(
     // Widest slices of one value, 2048 samples at MAX_SLICE_MB = 8
     set_traffic(10, 90, 90, 0, 1);
     run_frame("widest all-zero slices", KIND_HALF, 16 * MAX_SLICE_MB * 2, 32, 1'b0, MAX_LOG2);
-    run_frame("widest longest-code slices", KIND_LONGEST, 16 * MAX_SLICE_MB * 2, 32, 1'b1,
+    run_frame("widest longest-code slices", KIND_HALF_CHECKER, 16 * MAX_SLICE_MB * 2, 32, 1'b1,
               MAX_LOG2);
+    run_frame("widest longest-code slices", KIND_HALF_CHECKER, 16 * MAX_SLICE_MB * 2, 32, 1'b0,
+              MAX_LOG2);
+
+    // Last groups of every width from one macroblock to MAX_SLICE_MB
+    $display("phase group widths");
+    for (int mbs = 1; mbs <= MAX_SLICE_MB; mbs++) begin
+      random_traffic();
+      run_frame("mixed tiles", KIND_MIXED, 16 * (MAX_SLICE_MB + mbs) - alpha_tb_random(16),
+                1 + alpha_tb_random(40), alpha_tb_random(2), alpha_tb_random(MAX_LOG2 + 1));
+    end
 
     $display("phase throughput");
     measure_rate(KIND_NOISE, 16 * MAX_SLICE_MB * 4, 48, 1'b1, MAX_LOG2);
-    measure_rate(KIND_LONGEST, 16 * MAX_SLICE_MB * 4, 48, 1'b1, 0);
+    measure_rate(KIND_HALF_CHECKER, 16 * MAX_SLICE_MB * 4, 48, 1'b1, 0);
     measure_rate(KIND_MIXED, 16 * MAX_SLICE_MB * 4, 48, 1'b0, MAX_LOG2);
 
     $display("phase random frames, gated");
@@ -818,8 +910,11 @@ module tb_rsl_alpha #(
     $display("phase long stalls");
     set_traffic(0, 100, 100, 20, 3000);
     run_frame("long stalls", KIND_MIXED, 16 * MAX_SLICE_MB * 6, 32, 1'b1, MAX_LOG2);
-    check(line_wait_longest >= 500, $sformatf("fill waited for a buffer, longest wait %0d cycles",
-                                              line_wait_longest));
+    check(line_wait_longest >= 500, $sformatf(
+          "fill waited for a buffer, longest wait %0d cycles", line_wait_longest));
+
+    fill_size_queue(0);
+    fill_size_queue(MAX_LOG2);
 
     $display("phase flush and reset");
     for (int stop = 0; stop < 4; stop++) begin
@@ -838,8 +933,9 @@ module tb_rsl_alpha #(
     gate_tied = 1'b0;
 
     report_codes();
-    $display("size records taken at most %0d cycles after the last line of their slice, with no backpressure",
-             size_latency_max);
+    $display(
+        "size records taken at most %0d cycles after the last line of their slice, with no backpressure",
+        size_latency_max);
     $display("%0d frames and %0d slices checked, %0d passed, %0d failed", frames_checked,
              slices_checked, passed, failed);
     if (failed != 0) begin
