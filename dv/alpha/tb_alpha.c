@@ -137,18 +137,26 @@ static void fill_sparse(int x0, int y0, int w, int h, int spacing) {
 }
 
 /*
- * Level changes that hold to the end of their line, spaced 130 to 169 samples
- * apart in the scan of a slice that is as wide as the picture. Each change is
- * one token after a run of 128 or more, so the run chain climbs to state 7.
+ * Level changes that hold to the end of their line, in a picture as wide as
+ * its slices, so that each change is one token after a chosen run. Runs of
+ * 128 or more move the run chain from 0 to 4, 6 and 7. A slice of one
+ * macroblock has room for runs of 65, 17 and 130, which reach state 6.
  */
 static void fill_run_states(void) {
+  static const int short_changes[] = {65, 83, 214};
   int full = (1 << plane_depth) - 1;
   int spacing = 130 + random_below(40);
   for (int y = 0; y < plane_height; y++) {
     int value = 1 << (plane_depth - 1);
     for (int x = 0; x < plane_width; x++) {
       int position = (x >> 4) * 256 + (y & 15) * 16 + (x & 15);
-      if (x > 0 && position % spacing == 0) value = (value + 1 + random_below(full)) & full;
+      int change = 0;
+      if (plane_width <= 16) {
+        for (int i = 0; i < 3; i++) change |= position == short_changes[i];
+      } else {
+        change = x > 0 && position % spacing == 0;
+      }
+      if (change) value = (value + 1 + random_below(full)) & full;
       *at(x, y) = (uint16_t)value;
     }
   }

@@ -675,9 +675,11 @@ module tb_rsl_alpha #(
     frame_start = 1'b1;
     @(negedge clk);
     frame_start = 1'b0;
-    repeat (length) begin
+
+    // The gates of the last frame may still be held open for GATE_HOLD cycles
+    for (int n = 0; n < length; n++) begin
       if (coder_active || buffer_active || !idle || m_size_valid || m_word_valid) busy++;
-      if (!gate_tied && cycle > 0 && (coder_gate_en || buffer_gate_en) && !rst && !flush) busy++;
+      if (!gate_tied && n > GATE_HOLD && (coder_gate_en || buffer_gate_en)) busy++;
       @(negedge clk);
     end
     check(busy == 0, "no activity, no output and gates closed without alpha");
@@ -709,6 +711,7 @@ module tb_rsl_alpha #(
     $display("%s %s", use_reset ? "reset" : "flush", stop_names[stop]);
     set_traffic(alpha_tb_random(20), 70, 70, 0, 1);
     word_hold = stop == STOP_BUFFER_FULL || stop == STOP_FILL_WAITS;
+    size_hold = stop == STOP_BUFFER_FULL;
     target = 2 + alpha_tb_random(60);
     lines_accepted = 0;
     @(negedge clk);
@@ -734,6 +737,7 @@ module tb_rsl_alpha #(
     reset_offer = use_reset;
     drop_frame();
     word_hold = 1'b0;
+    size_hold = 1'b0;
     repeat (use_reset ? 2 + alpha_tb_random(3) : 1 + alpha_tb_random(3)) @(negedge clk);
     rst = 1'b0;
     flush = 1'b0;
@@ -793,8 +797,7 @@ module tb_rsl_alpha #(
   task automatic report_codes();
     int run_missing = 0;
     int value_missing = 0;
-    // A slice of one macroblock holds too few samples for three runs of 128, which run
-    // state 7 needs
+    // Run state 7 needs three runs of 128 or more, which a slice of one macroblock cannot hold
     int run_states = MAX_SLICE_MB >= 2 ? 8 : 7;
     $display(
         "codes over %0d checked slices: %0d tokens, %0d token escapes, %0d end runs, %0d end escapes",
