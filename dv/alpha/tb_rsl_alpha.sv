@@ -621,6 +621,10 @@ module tb_rsl_alpha #(
     word_ready_percent = word_ready;
     stall_permille = stall_chance;
     stall_max = stall_length;
+
+    // End a stall left running by the last traffic shape
+    size_stall = 0;
+    word_stall = 0;
   endtask
 
   task automatic random_traffic();
@@ -878,6 +882,7 @@ module tb_rsl_alpha #(
         end
         if (kind == KIND_RUN_STATES) begin
           width = 16 * MAX_SLICE_MB;
+          height = 16 * (1 + alpha_tb_random(3));
           slice_log2 = MAX_LOG2;
         end
         random_traffic();
