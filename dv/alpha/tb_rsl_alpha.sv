@@ -680,12 +680,15 @@ module tb_rsl_alpha #(
     @(negedge clk);
     frame_start = 1'b0;
 
-    // The gates of the last frame may still be held open for GATE_HOLD cycles
+    // The gates of the last frame may still be held open for GATE_HOLD cycles, and a flush
+    // in the middle opens them for its own cycle
     for (int n = 0; n < length; n++) begin
       if (coder_active || buffer_active || !idle || m_size_valid || m_word_valid) busy++;
-      if (!gate_tied && n > GATE_HOLD && (coder_gate_en || buffer_gate_en)) busy++;
+      if (!gate_tied && !flush && n > GATE_HOLD && (coder_gate_en || buffer_gate_en)) busy++;
+      flush = n + 1 == length / 2;
       @(negedge clk);
     end
+    flush = 1'b0;
     check(busy == 0, "no activity, no output and gates closed without alpha");
   endtask
 
