@@ -296,6 +296,8 @@ module tb_rsl_alpha #(
   // has decided it.
   always @(posedge clk) begin
     bit words_allowed;
+    int size_roll;
+    int word_roll;
     if (rst || flush) begin
       word_index = 0;
       slice_bad = 1'b0;
@@ -326,10 +328,10 @@ module tb_rsl_alpha #(
       word_stall = 1 + alpha_tb_random(stall_max);
     end
     words_allowed = sizes_taken > words_done;
-    size_ready_reg <= !size_hold && size_stall == 0 && alpha_tb_random(100) < size_ready_percent;
-    word_ready_reg <= !word_hold && word_stall == 0 && words_allowed && alpha_tb_random(
-        100
-    ) < word_ready_percent;
+    size_roll = alpha_tb_random(100);
+    word_roll = alpha_tb_random(100);
+    size_ready_reg <= !size_hold && size_stall == 0 && size_roll < size_ready_percent;
+    word_ready_reg <= !word_hold && word_stall == 0 && words_allowed && word_roll < word_ready_percent;
   end
 
   task automatic fail_case(input string what);
