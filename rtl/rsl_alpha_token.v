@@ -3,9 +3,8 @@ module rsl_alpha_token (
     input wire clk,
     input wire rst,
     input wire flush,
-    input wire ce,
 
-    // Macroblock lines; s_valid only when ce and s_room are high
+    // Macroblock lines; s_valid only while s_room is high
     input  wire             s_valid,
     output wire             s_room,
     input  wire [16*12-1:0] s_line,
@@ -29,7 +28,7 @@ module rsl_alpha_token (
     output wire [    17:0] m_slice
 );
 
-  // Latency 3 cycles of ce from the line
+  // Latency 3 cycles from the line
 
   `include "rsl_defs.vh"
 
@@ -46,6 +45,8 @@ module rsl_alpha_token (
   localparam [SAMPLE_W-1:0] HALF12 = 12'd2048;
   localparam [SAMPLE_W-1:0] HALF10 = 12'd512;
   localparam [RUN_W-1:0] HALF_LANES = 12'd8;
+  localparam SIGN10 = 9;
+  localparam SIGN12 = 11;
 
   // Line stage
   reg                         line_valid_reg;
@@ -92,21 +93,19 @@ module rsl_alpha_token (
   wire                        beat_group_last;
 
   assign s_room = !line_valid_reg || half_reg;
-  assign issue  = ce && line_valid_reg;
+  assign issue  = line_valid_reg;
 
   // Hold each line for its two halves
   always @(posedge clk) begin
     if (rst || flush) begin
       line_valid_reg <= 1'b0;
       half_reg       <= 1'b0;
-    end else if (ce) begin
-      if (s_valid) begin
-        line_valid_reg <= 1'b1;
-        half_reg       <= 1'b0;
-      end else if (line_valid_reg) begin
-        line_valid_reg <= !half_reg;
-        half_reg       <= !half_reg;
-      end
+    end else if (s_valid) begin
+      line_valid_reg <= 1'b1;
+      half_reg       <= 1'b0;
+    end else if (line_valid_reg) begin
+      line_valid_reg <= !half_reg;
+      half_reg       <= !half_reg;
     end
   end
 
@@ -175,7 +174,7 @@ module rsl_alpha_token (
         pred = previous[SAMPLE_W*lane+:SAMPLE_W];
       end
       difference = (current - pred) & mask;
-      sign = depth12_reg ? difference[SAMPLE_W-1] : difference[SAMPLE_W-3];
+      sign = depth12_reg ? difference[SIGN12] : difference[SIGN10];
       mapped = ({difference[SAMPLE_W-2:0], 1'b0} ^ {SAMPLE_W{sign}}) & mask;
       nonzero_next[lane] = |difference;
       value_next[VALUE_W*lane+:VALUE_W] = mapped - 1'b1;
@@ -233,7 +232,7 @@ module rsl_alpha_token (
   always @(posedge clk) begin
     if (rst || flush) begin
       a_valid_reg <= 1'b0;
-    end else if (ce) begin
+    end else begin
       a_valid_reg <= line_valid_reg;
     end
   end
@@ -283,13 +282,13 @@ module rsl_alpha_token (
   always @(posedge clk) begin
     if (rst || flush) begin
       b_valid_reg <= 1'b0;
-    end else if (ce) begin
+    end else begin
       b_valid_reg <= a_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (ce && a_valid_reg) begin
+    if (a_valid_reg) begin
       b_token_reg      <= a_nonzero_reg;
       b_end_reg        <= end_next;
       b_run_reg        <= run_next;

@@ -4,14 +4,13 @@ module rsl_alpha_word (
     input wire rst,
     input wire flush,
 
-    // Half-line chunks, first bit at bit 255
-    input  wire         s_valid,
-    output wire         s_ready,
-    input  wire [255:0] s_chunk,
-    input  wire [  8:0] s_length,
-    input  wire         s_last,
-    input  wire         s_group_last,
-    input  wire [ 17:0] s_slice,
+    // Half-line chunks, first bit at bit 255, every one taken
+    input wire         s_valid,
+    input wire [255:0] s_chunk,
+    input wire [  8:0] s_length,
+    input wire         s_last,
+    input wire         s_group_last,
+    input wire [ 17:0] s_slice,
 
     // Words for the group buffer, byte 0 at bits [7:0], one a cycle with no backpressure
     output wire         m_valid,
@@ -32,6 +31,7 @@ module rsl_alpha_word (
   localparam BYTES_W = 6;
   localparam SLICE_W = 18;
   localparam [FILL_W-1:0] FILL_ZERO = 8'd0;
+  localparam BYTE_LOG2 = 3;
   localparam [TOTAL_W-1:0] TOTAL_WORD = 10'd256;
   localparam [TOTAL_W-1:0] BYTE_ROUND = 10'd7;
   localparam [BYTES_W-1:0] BYTES_WORD = 6'd32;
@@ -103,7 +103,8 @@ module rsl_alpha_word (
     emit_group_last       = 1'b0;
     emit_slice            = s_slice;
 
-    // The next slice may start beside the drained word when it fills no word yet
+    // The next slice starts beside the drained word. A half line codes at most 225 bits,
+    // so its first chunk neither fills a word nor ends the slice.
     if (drain_reg) begin
       emit            = 1'b1;
       emit_bits       = res_reg;
@@ -112,7 +113,7 @@ module rsl_alpha_word (
       emit_group_last = drain_group_last_reg;
       emit_slice      = slice_reg;
       drain_next      = 1'b0;
-      if (s_valid && !s_last && total < TOTAL_WORD) begin
+      if (s_valid) begin
         pop        = 1'b1;
         res_next   = joined[JOIN_W-1-:WORD_W];
         fill_next  = total[FILL_W-1:0];
@@ -132,7 +133,7 @@ module rsl_alpha_word (
         end
       end else if (padded <= TOTAL_WORD) begin
         emit            = 1'b1;
-        emit_bytes      = padded[BYTES_W+2:3];
+        emit_bytes      = padded[BYTE_LOG2+:BYTES_W];
         emit_last       = 1'b1;
         emit_group_last = s_group_last;
         fill_next       = FILL_ZERO;
@@ -141,7 +142,7 @@ module rsl_alpha_word (
         res_next              = joined[0+:WORD_W];
         fill_next             = FILL_ZERO;
         drain_next            = 1'b1;
-        drain_bytes_next      = spill[BYTES_W+2:3];
+        drain_bytes_next      = spill[BYTE_LOG2+:BYTES_W];
         drain_group_last_next = s_group_last;
       end
     end
@@ -187,7 +188,6 @@ module rsl_alpha_word (
     end
   end
 
-  assign s_ready      = pop;
   assign m_valid      = out_valid_reg;
   assign m_data       = out_data_reg;
   assign m_bytes      = out_bytes_reg;
