@@ -148,6 +148,8 @@ module tb_rsl_alpha #(
   bit gate_tied;
   bit reset_offer;
   bit ready_forced;
+  bit offer_after_reset;
+  bit words_free;
   logic line_offer;
   logic size_ready_reg;
   logic word_ready_reg;
@@ -178,6 +180,7 @@ module tb_rsl_alpha #(
   int line_wait_run;
   int line_wait_longest;
   int size_latency_max;
+  int first_wait;
   bit measuring;
   int frames_checked;
   int slices_checked;
@@ -239,7 +242,9 @@ module tb_rsl_alpha #(
   a_no_line_in_reset :
   assert property (@(posedge clk) rst |-> !(s_line_valid && s_line_ready));
   a_quiet_in_reset :
-  assert property (@(posedge clk) rst && $past(rst) |-> !m_size_valid && !m_word_valid);
+  assert property (@(posedge clk) rst || flush |-> !m_size_valid && !m_word_valid);
+  a_no_line_in_flush :
+  assert property (@(posedge clk) flush |-> !(s_line_valid && s_line_ready));
   a_word_bytes :
   assert property (@(posedge clk) disable iff (rst || flush)
       m_word_valid |-> m_word_bytes != 6'd0 && m_word_bytes <= 6'd32 &&
@@ -271,9 +276,14 @@ module tb_rsl_alpha #(
   assign m_size_ready   = size_ready_reg || ready_forced;
   assign m_word_ready   = word_ready_reg || ready_forced;
 
-  // Offer queued lines with random gaps, holding each until taken
+  // Offer queued lines with random gaps, holding each until taken. The first line of a frame
+  // queued during a reset is offered in the first cycle after it.
   always @(posedge clk) begin
-    if (rst || flush) begin
+    if (rst && offer_after_reset && lines.size() != 0) begin
+      line_offer  <= 1'b1;
+      s_line_data <= lines[0].data;
+      s_line_tag  <= lines[0].tag;
+    end else if (rst || flush) begin
       line_offer <= 1'b0;
     end else begin
       if (line_offer && s_line_ready) begin
@@ -308,6 +318,7 @@ module tb_rsl_alpha #(
       if (m_word_valid && m_word_ready) check_word();
       if (m_word_valid) check_word_group();
       if (s_line_valid && s_line_ready) note_line();
+      if (s_line_valid && first_wait < 0) first_wait = s_line_ready ? 0 : 1;
       if (s_line_valid) offer_cycles++;
       if (s_line_valid && !s_line_ready) begin
         line_wait_run++;
@@ -327,7 +338,7 @@ module tb_rsl_alpha #(
     end else if (alpha_tb_random(1000) < stall_permille) begin
       word_stall = 1 + alpha_tb_random(stall_max);
     end
-    words_allowed = sizes_taken > words_done;
+    words_allowed = words_free || sizes_taken > words_done;
     size_roll = alpha_tb_random(100);
     word_roll = alpha_tb_random(100);
     size_ready_reg <= !size_hold && size_stall == 0 && size_roll < size_ready_percent;
@@ -526,9 +537,9 @@ module tb_rsl_alpha #(
     end
   endtask
 
-  // Pulse frame_start at the current negedge and queue the frame behind it
-  task automatic begin_frame(input int kind, input int width, input int height, input bit depth12,
-                             input int slice_log2);
+  // Set the frame's configuration, raise frame_start and queue the frame behind it
+  task automatic prepare_frame(input int kind, input int width, input int height, input bit depth12,
+                               input int slice_log2);
     frame_count++;
     sizes_taken = 0;
     words_done = 0;
@@ -536,10 +547,17 @@ module tb_rsl_alpha #(
     word_index = 0;
     in_words = 1'b0;
     slice_bad = 1'b0;
+    first_wait = -1;
     cfg_alpha = 1'b1;
     cfg_depth12 = depth12;
     frame_start = 1'b1;
     build_frame(kind, width, height, depth12, slice_log2);
+  endtask
+
+  // Pulse frame_start at the current negedge, one cycle ahead of the first line
+  task automatic begin_frame(input int kind, input int width, input int height, input bit depth12,
+                             input int slice_log2);
+    prepare_frame(kind, width, height, depth12, slice_log2);
     @(negedge clk);
     frame_start = 1'b0;
   endtask
@@ -747,28 +765,45 @@ module tb_rsl_alpha #(
     drop_frame();
     word_hold = 1'b0;
     size_hold = 1'b0;
-    repeat (use_reset ? 2 + alpha_tb_random(3) : 1 + alpha_tb_random(3)) @(negedge clk);
-    rst = 1'b0;
-    flush = 1'b0;
-    reset_offer = 1'b0;
+    set_traffic(0, 100, 100, 0, 1);
+    repeat (use_reset ? 1 + alpha_tb_random(3) : alpha_tb_random(3)) @(negedge clk);
 
     if (use_reset) begin
-      // Start the next frame and offer both readies in the first cycle after reset
+      // Queue the next frame in the last reset cycle, then offer its first line and both
+      // readies in the first cycle after reset
+      prepare_frame(KIND_MIXED, 16 * MAX_SLICE_MB + alpha_tb_random(64), 17 + alpha_tb_random(16),
+                    alpha_tb_random(2), slice_log2);
+      offer_after_reset = 1'b1;
+      @(negedge clk);
+      rst = 1'b0;
+      reset_offer = 1'b0;
+      frame_start = 1'b0;
+      offer_after_reset = 1'b0;
       ready_forced = 1'b1;
-      set_traffic(0, 100, 100, 0, 1);
-      begin_frame(KIND_MIXED, 16 * MAX_SLICE_MB + alpha_tb_random(64), 17 + alpha_tb_random(16),
-                  alpha_tb_random(2), slice_log2);
+      @(negedge clk);
       ready_forced = 1'b0;
-      $display("  frame %0d started in the first cycle after reset, %0d slices", frame_count,
-               frame_slices);
+      check(first_wait == 0, "first line taken in the first cycle after reset");
+      $display("  frame %0d, %0d slices", frame_count, frame_slices);
       finish_frame(100000);
     end else begin
+      @(negedge clk);
+      flush = 1'b0;
+      @(negedge clk);
+      check(idle && !m_size_valid && !m_word_valid, "idle in the cycle after the flush");
       check_idle("after the flush", reached);
       repeat (20) begin
         if (m_size_valid || m_word_valid) waited = -1;
         @(negedge clk);
       end
       check(waited >= 0, "nothing offered after the flush");
+
+      // Start a frame at once and expect its first line to be taken when first offered
+      set_traffic(0, 100, 100, 0, 1);
+      begin_frame(KIND_MIXED, 16 * MAX_SLICE_MB + alpha_tb_random(64), 17 + alpha_tb_random(16),
+                  alpha_tb_random(2), slice_log2);
+      @(negedge clk);
+      check(first_wait == 0, "first line after the flush taken when first offered");
+      finish_frame(100000);
     end
     random_traffic();
     run_random_frame(KIND_MIXED);
@@ -799,6 +834,35 @@ module tb_rsl_alpha #(
     size_hold = 1'b0;
     word_hold = 1'b0;
     finish_frame(100000);
+    $display("  %0d passed, %0d failed", passed - before_pass, failed - before_fail);
+  endtask
+
+  // Take words freely while the search holds every size record. The fill must stop at the
+  // first line of a slice once the size FIFO holds 4 x MAX_SLICE_MB records, and lose none.
+  task automatic late_search(input int slice_log2);
+    int waited = 0;
+    int before_pass = passed;
+    int before_fail = failed;
+    int groups_per_row = 4 * (1 << slice_log2) / 2 + 2;
+    $display("late search: slices of %0d", 1 << slice_log2);
+    set_traffic(0, 100, 100, 0, 1);
+    words_free = 1'b1;
+    size_hold  = 1'b1;
+    @(negedge clk);
+    begin_frame(KIND_MIXED, 16 * MAX_SLICE_MB * groups_per_row, 32, alpha_tb_random(2), slice_log2);
+    while (line_wait_run < 300 && waited < 100000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(
+        slice_end_cycle.size() == 4 * MAX_SLICE_MB && sizes_taken == 0 && m_size_valid && !in_slice,
+        $sformatf(
+        "fill waits at a slice start with %0d slices coded and none reported",
+        slice_end_cycle.size()
+        ));
+    size_hold = 1'b0;
+    finish_frame(200000);
+    words_free = 1'b0;
     $display("  %0d passed, %0d failed", passed - before_pass, failed - before_fail);
   endtask
 
@@ -863,6 +927,9 @@ module tb_rsl_alpha #(
     gate_tied = 1'b0;
     reset_offer = 1'b0;
     ready_forced = 1'b0;
+    offer_after_reset = 1'b0;
+    words_free = 1'b0;
+    first_wait = -1;
     in_slice = 1'b0;
     set_traffic(0, 100, 100, 0, 1);
     rst = 1'b1;
@@ -928,6 +995,8 @@ module tb_rsl_alpha #(
 
     fill_size_queue(0);
     fill_size_queue(MAX_LOG2);
+    late_search(0);
+    late_search(MAX_LOG2);
 
     $display("phase flush and reset");
     for (int stop = 0; stop < 4; stop++) begin
