@@ -22,6 +22,14 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
+# Verilator compiles its C++ through ccache when it is installed. The cache sits in
+# the build folder and the mutant copies share it, so a copy recompiles only the
+# files that its fault changes, and the runtime library is compiled once per flag set.
+CCACHE := $(shell command -v ccache 2>/dev/null)
+export OBJCACHE := $(if $(CCACHE),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+
 RTL_LIST := rtl/rsl_venc.f
 MACRO_LIST := rtl/macros.f
 RTL_FILES := $(shell cat $(RTL_LIST))
