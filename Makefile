@@ -412,7 +412,8 @@ clean:
 # below once its unit's tests pass, and rows of other targets are listed as waiting.
 # Every test also runs on an unchanged copy and must pass there. Mutant builds compile
 # their C++ without optimization because the builds take far longer than the runs.
-# One copy runs per CPU, each with a single build job.
+# One copy runs per CPU, and the copies compile under the job server of the make that
+# started them.
 
 MUTANT_TARGETS := test-common test-csr test-dct test-fetch test-sbuf test-rcount test-qsearch \
 	test-ent test-pack test-top-short
@@ -425,7 +426,7 @@ MUTANT_MAKE_ARGS := JOBS= SIM_OPT=-O0 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 C
 .PHONY: mutants
 
 mutants: $(MODEL_LIB)
-	python3 tools/mutants.py run --parallel $(MUTANT_PARALLEL) --make-jobs 1 \
+	python3 tools/mutants.py run --parallel $(MUTANT_PARALLEL) \
 		--make-args "$(MUTANT_MAKE_ARGS)" --targets "$(MUTANT_TARGETS)"
 
 # Formal proofs (SymbiYosys), one folder per proof under formal/, each task under a
