@@ -156,7 +156,9 @@ elab:
 # Tests
 
 TEST_FRAGMENTS := $(sort $(filter-out dv/coverage/%,$(wildcard dv/*/*.mk)))
-TEST_TARGETS := $(foreach fragment,$(TEST_FRAGMENTS),test-$(basename $(notdir $(fragment))))
+# The top-level builds and sets take the longest, so they start first
+TEST_TARGETS := test-tb $(filter-out test-tb,$(foreach fragment,$(TEST_FRAGMENTS),\
+	test-$(basename $(notdir $(fragment)))))
 
 include $(TEST_FRAGMENTS)
 include dv/coverage/coverage.mk

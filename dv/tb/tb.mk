@@ -25,10 +25,8 @@ PARAMS_slice4 ?= MAX_SLICE_MB=4
 PARAMS_axi128 ?= AXI_DATA_W=128
 PARAMS_narrow ?= MAX_WIDTH=512
 
-# Builds whose short set runs in make test. Each other build would add about seven
-# minutes of CPU (build and short set), which the CI budget on two cores does not
-# cover, so they run in make test-top-builds.
-TB_CI_BUILDS ?= default counters4 slice1
+# Builds whose short set runs in make test
+TB_CI_BUILDS ?= $(TB_BUILDS)
 
 # make test-top runs one set of the test list on one build, for example
 # make test-top TB_VARIANT=axi128 TB_SET=builds
@@ -57,7 +55,7 @@ TB_CI_CLIPS := 128x64 256x48 66x32 512x128:testsrc2:422p10
 TB_LONG_CLIPS := 1920x1080:testsrc2,mandelbrot 8192x4320:testsrc2:422p10
 
 TB_CI_SETS := $(foreach build,$(filter-out default,$(TB_CI_BUILDS)),test-top-$(build))
-TB_OTHER_SETS := $(foreach build,$(filter-out default $(TB_CI_BUILDS),$(TB_BUILDS)),test-top-$(build))
+TB_VARIANT_SETS := $(foreach build,$(filter-out default,$(TB_BUILDS)),test-top-$(build))
 
 .PHONY: test-top test-top-long test-top-builds test-tb tb-build tb-clips tb-clips-long \
 	$(foreach build,$(filter-out default,$(TB_BUILDS)),test-top-$(build))
@@ -74,9 +72,9 @@ test-top-long: $(call tb_bin,default) tb-clips tb-clips-long
 	TB_TIME_LIMIT=5400 TB_TEST_JOBS=$(TB_TEST_JOBS) dv/tb/run_tests.sh $(call tb_bin,default) long $(call tb_dir,default)/logs-long \
 		$(SIM_RUN_FLAGS) +clipdir=$(TB_CLIPS)
 
-# Short sets of the builds that make test leaves out
-test-top-builds: $(TB_OTHER_SETS)
-	@echo "test-top-builds: $(words $(TB_OTHER_SETS)) builds outside make test"
+# Short sets of every build other than the default
+test-top-builds: $(TB_VARIANT_SETS)
+	@echo "test-top-builds: short sets of $(words $(TB_VARIANT_SETS)) builds"
 
 $(foreach build,$(filter-out default,$(TB_BUILDS)),test-top-$(build)): test-top-%: \
 		$(BUILD)/tb-%/obj/Vtb_rsl_venc tb-clips
@@ -103,8 +101,13 @@ $(TB_DPI_OBJ): dv/tb/tb_dpi.c dv/model/rsl_model.h sw/rsl_venc_regs.h
 # One Verilator build per shipped build. The default build runs the whole set, so
 # its C++ is optimized (TB_OPT). The other builds run only the short set, which
 # takes less CPU than optimizing would, so they compile without (TB_VARIANT_OPT).
+# make coverage merges the default build's runs only, so the other builds leave
+# out the coverage instrumentation (TB_VARIANT_COVERAGE).
+TB_VARIANT_COVERAGE ?=
+
 define TB_BUILD_RULE
 $(call tb_bin,$(1)): SIM_OPT = $(if $(filter default,$(1)),$(TB_OPT),$(TB_VARIANT_OPT))
+$(call tb_bin,$(1)): COVERAGE_FLAGS := $(if $(filter default,$(1)),$(COVERAGE_FLAGS),$(TB_VARIANT_COVERAGE))
 $(call tb_bin,$(1)): $(TB_DEPS) $(TB_DPI_OBJ) $(TB_MODEL_LIB)
 	@echo "build tb_rsl_venc $(1) ($(or $(PARAMS_$(1)),default parameters))"
 	@mkdir -p $(call tb_dir,$(1))
