@@ -420,6 +420,7 @@ clean:
 MUTANT_TARGETS := test-common test-csr test-dct test-fetch test-sbuf test-rcount test-qsearch \
 	test-ent test-pack test-top-short
 MUTANT_PARALLEL ?= $(NPROC)
+MUTANT_IDS ?=
 MUTANT_MODEL_FLAGS := -CFLAGS -I$(CURDIR)/dv/model
 MUTANT_MAKE_ARGS := JOBS= SIM_OPT=-O0 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 COVERAGE_FLAGS= \
 	'ENT_CFLAGS=$(MUTANT_MODEL_FLAGS)' 'RCOUNT_CFLAGS=$(MUTANT_MODEL_FLAGS)' \
@@ -428,7 +429,7 @@ MUTANT_MAKE_ARGS := JOBS= SIM_OPT=-O0 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 C
 .PHONY: mutants
 
 mutants: $(MODEL_LIB)
-	python3 tools/mutants.py run --parallel $(MUTANT_PARALLEL) \
+	python3 tools/mutants.py run $(MUTANT_IDS) --parallel $(MUTANT_PARALLEL) \
 		--make-args "$(MUTANT_MAKE_ARGS)" --targets "$(MUTANT_TARGETS)"
 
 # Formal proofs (SymbiYosys), one folder per proof under formal/, each task under a
