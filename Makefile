@@ -38,8 +38,9 @@ CHECKER_FILES := $(wildcard dv/checkers/*.sv)
 LINT_WAIVERS := rtl/lint_waivers.vlt
 INCLUDES := -Irtl
 
-# Testbench build and run options shared by every fragment. Every test build carries line,
-# branch and cover-point coverage, and every run names its own data file with coverage_file.
+# Testbench build and run options shared by every fragment. Every unit test build and the
+# default top-level build carry line, branch and cover-point coverage, and every run names
+# its own data file with coverage_file.
 # Code that runs once at start (Verilator's slow files) is compiled without optimization,
 # because the coverage tables make one of its functions take gcc over 20 minutes at -O1.
 COVERAGE_FLAGS ?= --coverage-line --coverage-user

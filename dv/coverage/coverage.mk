@@ -1,8 +1,10 @@
 # Coverage of the RTL over the unit and top-level tests
 #
-# Every test build carries line and cover-point coverage (COVERAGE_FLAGS), and every run
-# leaves its own data file: coverage*.dat in a unit's build folder and <test>.dat beside the
-# log of each top-level test. make coverage merges the files that make test left.
+# Every unit test build and the default top-level build carry line and cover-point coverage
+# (COVERAGE_FLAGS), and every run leaves its own data file: coverage*.dat in a unit's build
+# folder and <test>.dat beside the log of each top-level test. make coverage merges the files
+# of the unit tests and of the default build's ci set. The other top-level builds are not
+# instrumented, as their sets repeat tests of the default build on other parameters.
 
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_UNITS := common csr dct ent fetch front pack qsearch rcount sbuf
