@@ -52,7 +52,7 @@ UNITS = [
 WEIGHT = {"test-top-short": 6, "test-sbuf": 5, "test-rcount": 4, "test-fetch": 3, "test-ent": 3,
           "test-qsearch": 2, "test-pack": 2, "test-csr": 2}
 
-# Lines that are never drawn
+# Line shapes that the draw skips or tracks
 DECLARATION = re.compile(
     r"^(wire|reg|integer|genvar|localparam|parameter|input|output|inout|real|function|task|"
     r"`include|`define|`ifdef|`ifndef|`else|`endif|`timescale)\b")
