@@ -22,6 +22,14 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
+# Verilator compiles its C++ through ccache when it is installed. The cache sits in
+# the build folder and the mutant copies share it, so a copy recompiles only the
+# files that its fault changes, and the runtime library is compiled once per flag set.
+CCACHE := $(shell command -v ccache 2>/dev/null)
+export OBJCACHE := $(if $(CCACHE),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+
 RTL_LIST := rtl/rsl_venc.f
 MACRO_LIST := rtl/macros.f
 RTL_FILES := $(shell cat $(RTL_LIST))
@@ -30,8 +38,9 @@ CHECKER_FILES := $(wildcard dv/checkers/*.sv)
 LINT_WAIVERS := rtl/lint_waivers.vlt
 INCLUDES := -Irtl
 
-# Testbench build and run options shared by every fragment. Every test build carries line,
-# branch and cover-point coverage, and every run names its own data file with coverage_file.
+# Testbench build and run options shared by every fragment. Every unit test build and the
+# default top-level build carry line, branch and cover-point coverage, and every run names
+# its own data file with coverage_file.
 # Code that runs once at start (Verilator's slow files) is compiled without optimization,
 # because the coverage tables make one of its functions take gcc over 20 minutes at -O1.
 COVERAGE_FLAGS ?= --coverage-line --coverage-user
@@ -173,7 +182,9 @@ elab-alpha:
 # Tests
 
 TEST_FRAGMENTS := $(sort $(filter-out dv/coverage/%,$(wildcard dv/*/*.mk)))
-TEST_TARGETS := $(foreach fragment,$(TEST_FRAGMENTS),test-$(basename $(notdir $(fragment))))
+# The top-level builds and sets take the longest, so they start first
+TEST_TARGETS := test-tb $(filter-out test-tb,$(foreach fragment,$(TEST_FRAGMENTS),\
+	test-$(basename $(notdir $(fragment)))))
 
 include $(TEST_FRAGMENTS)
 include dv/coverage/coverage.mk
@@ -429,11 +440,13 @@ clean:
 # below once its unit's tests pass, and rows of other targets are listed as waiting.
 # Every test also runs on an unchanged copy and must pass there. Mutant builds compile
 # their C++ without optimization because the builds take far longer than the runs.
-# One copy runs per CPU, each with a single build job.
+# One copy runs per CPU, and the copies compile under the job server of the make that
+# started them.
 
 MUTANT_TARGETS := test-common test-csr test-dct test-fetch test-sbuf test-rcount test-qsearch \
 	test-ent test-pack test-top-short
 MUTANT_PARALLEL ?= $(NPROC)
+MUTANT_IDS ?=
 MUTANT_MODEL_FLAGS := -CFLAGS -I$(CURDIR)/dv/model
 MUTANT_MAKE_ARGS := JOBS= SIM_OPT=-O0 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 COVERAGE_FLAGS= \
 	'ENT_CFLAGS=$(MUTANT_MODEL_FLAGS)' 'RCOUNT_CFLAGS=$(MUTANT_MODEL_FLAGS)' \
@@ -442,7 +455,7 @@ MUTANT_MAKE_ARGS := JOBS= SIM_OPT=-O0 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 C
 .PHONY: mutants
 
 mutants: $(MODEL_LIB)
-	python3 tools/mutants.py run --parallel $(MUTANT_PARALLEL) --make-jobs 1 \
+	python3 tools/mutants.py run $(MUTANT_IDS) --parallel $(MUTANT_PARALLEL) \
 		--make-args "$(MUTANT_MAKE_ARGS)" --targets "$(MUTANT_TARGETS)"
 
 # Formal proofs (SymbiYosys), one folder per proof under formal/, each task under a
