@@ -46,6 +46,7 @@ UNITS = [
     ("ent", ["rsl_ent*.v"], "test-ent"),
     ("pack", ["rsl_pack*.v"], "test-pack"),
     ("pwr", ["rsl_pwr.v"], "test-top-short"),
+    ("alpha", ["rsl_alpha*.v"], "test-alpha ALPHA_MAX_MBS=8"),
 ]
 
 # Relative run times of the tests, to start the long ones first
@@ -413,7 +414,8 @@ def command_draw(args):
     rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
     pool = [item for item in all_candidates() if (item["file"], item["old"]) not in taken]
-    by_unit = {unit: [item for item in pool if item["unit"] == unit] for unit, _, _ in UNITS}
+    by_unit = {unit: [item for item in pool if item["unit"] == unit] for unit, _, _ in UNITS
+               if not args.units or unit in args.units.split(",")}
     units = [unit for unit in by_unit if by_unit[unit]]
     control_lines = {unit: sum(item["kind"] == "control" for item in by_unit[unit]) for unit in units}
 
@@ -651,6 +653,7 @@ def main():
     draw.add_argument("--control", type=int, default=15)
     draw.add_argument("--datapath", type=int, default=15)
     draw.add_argument("--list", action="store_true", help="list every candidate line, draw none")
+    draw.add_argument("--units", help="draw only from these units, comma-separated")
     draw.set_defaults(handler=command_draw)
 
     run = commands.add_parser("run", help="run mutants against their tests")
