@@ -12,6 +12,37 @@ here. A release has none of the feature or corruption entries.
 
    * - Item
      - Reason
+   * - Alpha plane in rsl_venc
+     - The alpha plane is a feature not yet built at the top level. The
+       bitstream format and the interface document specify it, the
+       reference model encodes and decodes it, and the alpha coder rsl_alpha
+       passes its own testbench, but rsl_venc does not instantiate rsl_alpha
+       yet, and rsl_csr, rsl_fetch, rsl_qsearch, rsl_pack and rsl_pwr have
+       no alpha support. The block therefore ignores FORMAT bit 24, reads
+       ALPHA_ADDR and ALPHA_STRIDE as zero like unmapped addresses, and
+       writes every frame without alpha.
+   * - Top-level alpha tests
+     - The alpha set (``make test-top TB_SET=alpha``) fails 21 of its 23
+       tests on this RTL, because the block codes no alpha: alpha_regs,
+       alpha_clips_422_sw1/2/4/8, alpha_clips_444_sw1/2/4/8, alpha_flat,
+       alpha_matte, alpha_longest, alpha_noise_low, alpha_odd,
+       alpha_read_error, alpha_abort, alpha_reset, alpha_queue,
+       alpha_invalid, alpha_regions and build_alpha. The two alpha-off tests
+       (alpha_stride_zero and alpha_ignored) pass and run in CI. The
+       throughput set with alpha (``make test-top-long
+       TB_LONG_SET=alpha_long``) and the alpha_builds set of the other builds
+       have not been run.
+   * - Alpha closure
+     - Only rsl_alpha's own share is in place: its unit testbench and cover
+       points, six mutant rows drawn on its files, and the ownership proof of
+       its group buffers (rsl_alpha_buf alone). The slice buffer ownership
+       proof does not cover the alpha buffers yet, the top-level alpha cover
+       points (``c_alpha_*``) are not in the coverage check, no mutant is
+       drawn on alpha lines of other units (there are none yet), and
+       ``make synth`` and ``make pnr`` do not include rsl_alpha. It was
+       synthesized alone with ``make synth-unit UNIT=rsl_alpha`` (68,604
+       cells, +889 ps worst setup slack at the slow corner) and has not been
+       laid out.
    * - Layout (``make pnr``)
      - Most blocks have not been laid out. The README's Layout section lists
        every block with its result. rsl_qsearch was taken twice: the first

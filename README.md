@@ -45,6 +45,21 @@ testbench's C side checks its register constants against that header.
 [doc/verification.rst](doc/verification.rst) lists the formal proofs and the
 mutant run.
 
+## Alpha plane (in development)
+
+A frame can carry a lossless alpha plane, coded at fill time with its own
+run-length code and copied after each slice's chroma. The bitstream format
+and the interface document specify it, the reference model encodes and
+decodes it, and the alpha coder rsl_alpha (prediction, tokens, adaptive
+chains, code values, word assembly and four alpha group buffers, 8 samples
+per clock) passes its own testbench against the model at every
+MAX_SLICE_MB (`make test-alpha`). The block does not code alpha yet:
+rsl_alpha is not connected in rsl_venc, and the block ignores the alpha
+enable bit and writes every frame without alpha. The alpha tests of the top
+level are written (`make test-top TB_SET=alpha`) and fail until then. A
+descriptor without alpha is coded as in release 1.0 whatever the alpha
+registers hold, which two tests in `make test` check.
+
 ## Release 1.0
 
 This is version 1.0. It has every feature listed above, and the known
