@@ -145,6 +145,8 @@ module rsl_cover_alpha (
   // Gates
   c_gates_closed :
   cover property (@(posedge clk) disable iff (rst) !coder_gate_en && !buffer_gate_en);
+  c_coder_gated_in_slice :
+  cover property (@(posedge clk) disable iff (rst) !coder_gate_en && slice_open);
   c_words_coder_gated :
   cover property (@(posedge clk) disable iff (rst) !coder_gate_en && word_taken);
 

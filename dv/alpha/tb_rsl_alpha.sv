@@ -154,6 +154,8 @@ module tb_rsl_alpha #(
   logic size_ready_reg;
   logic word_ready_reg;
   int size_stall;
+  int line_pause;
+  int pause_permille;
   int word_stall;
   int coder_hold;
   int buffer_hold;
@@ -289,8 +291,14 @@ module tb_rsl_alpha #(
       if (line_offer && s_line_ready) begin
         void'(lines.pop_front());
       end
+      if (line_offer && s_line_ready && alpha_tb_random(1000) < pause_permille) begin
+        line_pause = 17 + alpha_tb_random(80);
+      end
       if (line_offer && !s_line_ready) begin
         line_offer <= 1'b1;
+      end else if (line_pause != 0) begin
+        line_pause--;
+        line_offer <= 1'b0;
       end else if (lines.size() != 0 && alpha_tb_random(100) >= gap_percent) begin
         line_offer  <= 1'b1;
         s_line_data <= lines[0].data;
@@ -641,21 +649,27 @@ module tb_rsl_alpha #(
     word_ready_percent = word_ready;
     stall_permille = stall_chance;
     stall_max = stall_length;
+    pause_permille = 0;
 
-    // End a stall left running by the last traffic shape
+    // End a stall or pause left running by the last traffic shape
     size_stall = 0;
     word_stall = 0;
+    line_pause = 0;
   endtask
 
   task automatic random_traffic();
-    case (alpha_tb_random(
-        4
-    ))
+    int shape = alpha_tb_random(5);
+    case (shape)
       0: set_traffic(0, 100, 100, 0, 1);
       1: set_traffic(alpha_tb_random(50), 50 + alpha_tb_random(51), 50 + alpha_tb_random(51), 0, 1);
       2: set_traffic(alpha_tb_random(20), 80, 80, 2, 400);
-      default:
+      3:
       set_traffic(alpha_tb_random(30), 30 + alpha_tb_random(71), 30 + alpha_tb_random(71), 1, 3000);
+      default: begin
+        // Pauses between lines long enough to close the coder gate inside a slice
+        set_traffic(0, 90, 90, 0, 1);
+        pause_permille = 20 + alpha_tb_random(100);
+      end
     endcase
   endtask
 
@@ -922,6 +936,8 @@ module tb_rsl_alpha #(
     groups_filled = 0;
     size_stall = 0;
     word_stall = 0;
+    line_pause = 0;
+    pause_permille = 0;
     word_hold = 1'b0;
     size_hold = 1'b0;
     gate_tied = 1'b0;
