@@ -1005,6 +1005,7 @@ module tb_rsl_alpha #(
 
     $display("phase long stalls");
     set_traffic(0, 100, 100, 20, 3000);
+    line_wait_longest = 0;
     run_frame("long stalls", KIND_MIXED, 16 * MAX_SLICE_MB * 6, 32, 1'b1, MAX_LOG2);
     check(line_wait_longest >= 500, $sformatf(
           "fill waited for a buffer, longest wait %0d cycles", line_wait_longest));
