@@ -7,7 +7,8 @@
 # instrumented, as their sets repeat tests of the default build on other parameters.
 
 COVERAGE_DIR := $(BUILD)/coverage
-COVERAGE_UNITS := common csr dct ent fetch front pack qsearch rcount sbuf
+COVERAGE_UNITS := alpha common csr dct ent fetch front pack qsearch rcount sbuf
+COVERAGE_COVER_FILES := dv/checkers/rsl_cover.sv dv/alpha/tb_alpha_cover.sv
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_TARGET := 90
 
@@ -40,4 +41,4 @@ coverage:
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 \
 		$(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/annotate.log
 	python3 dv/coverage/coverage.py $(COVERAGE_DIR)/merged.dat --exclusions $(COVERAGE_EXCLUSIONS) \
-		--target $(COVERAGE_TARGET) | tee $(COVERAGE_DIR)/summary.txt
+		--target $(COVERAGE_TARGET) $(addprefix --cover-file ,$(COVERAGE_COVER_FILES)) | tee $(COVERAGE_DIR)/summary.txt

@@ -64,8 +64,10 @@ def main():
     parser.add_argument("data", help="merged coverage data file")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--target", type=float, default=90.0)
-    parser.add_argument("--cover-file", default="dv/checkers/rsl_cover.sv")
+    parser.add_argument("--cover-file", action="append", dest="cover_files",
+                        help="file of test-plan cover points, repeated for each file")
     args = parser.parse_args()
+    cover_files = args.cover_files or ["dv/checkers/rsl_cover.sv"]
 
     try:
         points, point_lines = read_points(args.data)
@@ -132,13 +134,16 @@ def main():
 
     # Cover points of the test plan, each hit at least once
     covers = collections.Counter()
-    for key, count in points.items():
-        if key[1] == "user" and key[0] == args.cover_file:
-            label = f"{key[3]}.{key[2]}" if key[3] else key[2]
-            covers[label] += count
-    if not covers:
-        print(f"FAIL: no cover points from {args.cover_file} in the data")
-        failed = True
+    for cover_file in cover_files:
+        found = False
+        for key, count in points.items():
+            if key[1] == "user" and key[0] == cover_file:
+                label = f"{key[3]}.{key[2]}" if key[3] else key[2]
+                covers[label] += count
+                found = True
+        if not found:
+            print(f"FAIL: no cover points from {cover_file} in the data")
+            failed = True
     missed = [label for label, count in covers.items() if count == 0]
     print(f"cover points: {len(covers) - len(missed)} of {len(covers)} hit")
     for label in sorted(covers):
