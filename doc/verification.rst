@@ -155,26 +155,26 @@ minutes.
 
 The six alpha rows (m31 to m36) run against ``make test-alpha
 ALPHA_MAX_MBS=8``. In one run with two copies at a time, the baseline passed
-in 86 s and rows m33, m34 and m35 were killed in 129 s, 74 s and 70 s, 230 s
-in all. Rows m31, m32 and m36 survive the testbench and are not yet proved,
-so the mutant run still fails on them.
+in 86 s and rows m33, m34 and m35 were killed in 129 s, 74 s and 70 s.
+Rows m31 and m36 survive the testbench and are proved equivalent, and row
+m32 is waived.
 
 Rows m31 and m36 are in rsl_alpha_chain. Its miter,
 ``dv/mutants/rsl_alpha_chain_miter.sv``, starts both copies from reset,
 compares ``m_valid`` in every cycle and the other outputs while it is high,
 and assumes one documented input rule: the first half line after a reset or
-flush is slice-first. With ``techmap t:$shiftx`` and ``setundef -anyseq``
-added after ``prep``, abc pdr proves both rows in about 5 minutes each (162 s
-and 189 s of CPU, two proofs at a time). Without the input rule, a bounded run
-of the m31 miter finds a difference at step 3, so the rule is what hides the
-reset value. The proof step of ``tools/mutants.py`` does not add the two
-steps, and its AIGER export stops on the undefined bits that the dynamic
-part selects of the state maps leave after mapping. Both rows stay marked
-survived until it does.
+flush is slice-first. The proof step flattens the miter and maps the
+dynamic part selects (``techmap t:$shiftx``, then ``setundef -anyseq``),
+because the state maps' part selects otherwise leave undefined bits that
+stop the AIGER export. abc pdr proved m31 in 222 s and m36 in 204 s, three
+proofs at a time, and m20 still proves with the same steps (84 s). Without
+the input rule, a bounded run of the m31 miter finds a difference at step 3,
+so the rule is what hides the reset value.
 
-Row m32 (rsl_alpha_buf) has no proof. The proof step reads the module's own
-file alone, without rsl_fifo and the RAM wrapper, and the four group RAMs of
-the two copies would start with different free contents, so a word read
-could differ in data alone. The row is expected to be equivalent under the
-rule that no word is written between a reset or flush and the next
-``restart``.
+Row m32 (rsl_alpha_buf) is waived, the only waiver. Every frame with alpha
+starts with ``restart``, which clears the write buffer select and address
+before the frame's first line, and no word is written between a reset or
+flush and the next ``restart``, so the changed reset term cannot be seen at
+the ports. It is not proved, because a proof of rsl_alpha_buf needs rsl_fifo
+and the RAM wrapper and four group RAMs that start with equal contents in
+both copies, which the proof step does not provide.

@@ -537,6 +537,9 @@ rename {module} {module}_mutant
 read_verilog -I{rtl} {os.path.join(ROOT, row["file"])}
 read_verilog -formal {miter}
 prep -top {module}_miter
+flatten
+techmap t:$shiftx
+setundef -anyseq
 """)
     log = os.path.join(destination, "proof.log")
     code = run_bounded(["sby", "-f", "proof.sby"], log, limit, cwd=destination)

@@ -144,7 +144,7 @@ placement come from synthesis only.
 | Line coverage of rtl/, unit and top-level tests merged | at least 90% | 100% (3,354 of 3,354) | `make ci` (coverage) |
 | Branch coverage of rtl/, same tests | at least 90% | 99.87% (1,513 of 1,515) | `make ci` (coverage) |
 | Test-plan cover points hit | all | 42 of 42 | `make ci` (coverage) |
-| Mutants killed or proved equivalent | all 30, at most two waived | 29 killed, 1 proved equivalent, none waived | `make mutants` |
+| Mutants killed or proved equivalent | every row, at most two waived | 36 rows (30 of release 1.0, 6 on the alpha coder): 32 killed, 3 proved equivalent, 1 waived (m32, reason in the table) | `make mutants` |
 | Formal proofs | every task decided | 21 of 21 tasks pass: 10 unbounded proofs, 1 bounded at depth 40, 10 cover tasks | `make formal` |
 | Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models | at least 0 | +1206 ps | `make synth` |
 | Worst setup slack, whole netlist in one OpenSTA run, counters included | at least 0 | +1206 ps (8.8 GB peak) | `make synth SYNTH_FLAT=1` |
