@@ -2,25 +2,25 @@
 """Top level with chosen units as netlists"""
 
 import argparse
+import functools
 import re
 import sys
 from pathlib import Path
 
 CELL_SUFFIX = "_ASAP7_75t_R"
-PREFIX = "nl_"
-
-MODULE_RE = re.compile(r"^module\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
-INSTANCE_RE = re.compile(r"^  (\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
-PARAM_OPEN_RE = re.compile(r"^  (\\\S+|[A-Za-z_][\w$]*)\s+#\($")
-PARAM_CLOSE_RE = re.compile(r"^  \)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
+COUNTER = "rsl_rcount_counter"
+NAME = r"(\\\S+|[A-Za-z_][\w$]*)"
+MODULE_RE = re.compile(rf"^module\s+{NAME}\s*\(")
+INSTANCE_RE = re.compile(rf"^  {NAME}\s+{NAME}\s*\($")
+PARAM_OPEN_RE = re.compile(rf"^  {NAME}\s+#\($")
+PARAM_CLOSE_RE = re.compile(rf"^  \)\s+{NAME}\s*\($")
+RTL_SIMPLE_RE = re.compile(r"^  (rsl_\w+) (u_\w+) \($")
+RTL_OPEN_RE = re.compile(r"^  (rsl_\w+) #\($")
+RTL_CLOSE_RE = re.compile(r"^  \) (u_\w+) \($")
 
 
 def plain(name):
     return name[1:] if name.startswith("\\") else name
-
-
-def local_name(name):
-    return PREFIX + re.sub(r"[^A-Za-z0-9_]", "_", name)
 
 
 def fail(message):
@@ -28,180 +28,113 @@ def fail(message):
     sys.exit(1)
 
 
-def read_lines(files):
-    """Yield (file, line) over every netlist, with Yosys parameter blocks on instances removed"""
+def netlist_lines(files):
+    """Yield (module, header match, line), with Yosys parameter blocks on instances removed"""
     for file in files:
+        module = skipping = None
         with open(file) as handle:
-            skipping = None
             for line in handle:
                 if skipping:
                     close = PARAM_CLOSE_RE.match(line)
                     if close:
-                        yield file, f"  {skipping} {close.group(1)} (\n"
+                        yield module, None, f"  {skipping} {close.group(1)} (\n"
                         skipping = None
                     continue
                 opened = PARAM_OPEN_RE.match(line)
                 if opened and not opened.group(1).endswith(CELL_SUFFIX):
                     skipping = opened.group(1)
                     continue
-                yield file, line
+                start = MODULE_RE.match(line)
+                if start:
+                    module = plain(start.group(1))
+                yield module, start, line
+                if line.startswith("endmodule"):
+                    module = None
 
 
 def scan(files):
-    """Map every module to its file, its instances (name to type) and its cell count"""
+    """Map every module to its instances, name to type"""
     modules = {}
-    current = None
-    for file, line in read_lines(files):
-        start = MODULE_RE.match(line)
+    for module, start, line in netlist_lines(files):
         if start:
-            current = plain(start.group(1))
-            if current in modules:
-                fail(f"module {current} is defined twice")
-            modules[current] = {"file": file, "instances": {}, "cells": 0}
-            continue
-        if current is None:
-            continue
-        if line.startswith("endmodule"):
-            current = None
-            continue
-        instance = INSTANCE_RE.match(line)
-        if instance:
-            kind = plain(instance.group(1))
-            modules[current]["instances"][plain(instance.group(2))] = kind
-            if kind.endswith(CELL_SUFFIX):
-                modules[current]["cells"] += 1
+            if module in modules:
+                fail(f"module {module} is defined twice")
+            modules[module] = {}
+        elif module is not None:
+            instance = INSTANCE_RE.match(line)
+            if instance:
+                modules[module][plain(instance.group(2))] = plain(instance.group(1))
     return modules
 
 
-def total_cells(modules, name, memo):
-    if name not in memo:
-        module = modules[name]
-        count = module["cells"]
-        for kind in module["instances"].values():
-            if kind in modules:
-                count += total_cells(modules, kind, memo)
-        memo[name] = count
-    return memo[name]
+def closure(modules, names):
+    found = set()
+    stack = list(names)
+    while stack:
+        name = stack.pop()
+        if name not in found:
+            found.add(name)
+            stack += [kind for kind in modules[name].values() if kind in modules]
+    return found
 
 
-def closure(modules, name, found):
-    if name in found:
-        return
-    found.add(name)
-    for kind in modules[name]["instances"].values():
-        if kind in modules:
-            closure(modules, kind, found)
-
-
-def write_modules(files, wanted, rename, path):
-    """Copy the wanted modules, with every module name in rename replaced"""
-
-    def renamed(match):
-        name = plain(match.group(1))
-        return rename.get(name, match.group(1))
-
+def write_modules(files, rename, path):
+    """Copy the renamed modules, with every instance of one of them retyped"""
     with open(path, "w") as out:
         out.write("// Generated by dv/netlist/netlist_units.py from the synthesized netlist\n")
-        copying = False
-        for _, line in read_lines(files):
-            start = MODULE_RE.match(line)
+        for module, start, line in netlist_lines(files):
+            if module not in rename:
+                continue
             if start:
-                copying = plain(start.group(1)) in wanted
-                if copying:
-                    line = f"module {rename[plain(start.group(1))]}" + line[start.end(1):]
-            if not copying:
-                continue
-            instance = INSTANCE_RE.match(line)
-            if instance and plain(instance.group(1)) in rename:
-                line = "  " + rename[plain(instance.group(1))] + line[instance.end(1):]
+                line = f"module {rename[module]}" + line[start.end(1):]
+            else:
+                instance = INSTANCE_RE.match(line)
+                if instance and plain(instance.group(1)) in rename:
+                    line = "  " + rename[plain(instance.group(1))] + line[instance.end(1):]
             out.write(line)
-            if line.startswith("endmodule"):
-                copying = False
 
 
-def rtl_instances(rtl_top):
-    """Map every unit instance of the RTL top to its module"""
-    instances = {}
+def rtl_units(lines):
+    """Map every unit instance of the RTL top to its module and its first and last line"""
+    units = {}
     kind = None
-    for line in Path(rtl_top).read_text().splitlines():
-        simple = re.match(r"^  (rsl_\w+) (u_\w+) \($", line)
-        opened = re.match(r"^  (rsl_\w+) #\($", line)
-        closed = re.match(r"^  \) (u_\w+) \($", line)
+    for index, line in enumerate(lines):
+        simple, opened, closed = (pattern.match(line) for pattern in
+                                  (RTL_SIMPLE_RE, RTL_OPEN_RE, RTL_CLOSE_RE))
         if simple:
-            instances[simple.group(2)] = simple.group(1)
+            units[simple.group(2)] = (simple.group(1), index, index)
         elif opened:
-            kind = opened.group(1)
+            kind, first = opened.group(1), index
         elif closed and kind:
-            instances[closed.group(1)] = kind
+            units[closed.group(1)] = (kind, first, index)
             kind = None
-    return instances
-
-
-def retype_top(rtl_top, types, path):
-    """Copy the RTL top with each chosen instance retyped, dropping the parameters of a netlist"""
-    lines = Path(rtl_top).read_text().splitlines(keepends=True)
-    out = []
-    index = 0
-    done = set()
-    while index < len(lines):
-        line = lines[index]
-        simple = re.match(r"^  (rsl_\w+) (u_\w+) \($", line)
-        opened = re.match(r"^  (rsl_\w+) #\($", line)
-        if simple and simple.group(2) in types:
-            out.append(f"  {types[simple.group(2)][0]} {simple.group(2)} (\n")
-            done.add(simple.group(2))
-            index += 1
-            continue
-        if opened:
-            end = index + 1
-            while not re.match(r"^  \) (u_\w+) \($", lines[end]):
-                end += 1
-            name = re.match(r"^  \) (u_\w+) \($", lines[end]).group(1)
-            if name in types:
-                kind, keep_parameters = types[name]
-                if keep_parameters:
-                    out.append(f"  {kind} #(\n")
-                    out += lines[index + 1:end + 1]
-                else:
-                    out.append(f"  {kind} {name} (\n")
-                done.add(name)
-                index = end + 1
-                continue
-        out.append(line)
-        index += 1
-    missing = set(types) - done
-    if missing:
-        fail(f"no instance {' '.join(sorted(missing))} in {rtl_top}")
-    with open(path, "w") as handle:
-        handle.write("// Generated by dv/netlist/netlist_units.py from the RTL top level\n")
-        handle.writelines(out)
+    return units
 
 
 def counter_bank(rtl_bank, index, module, path):
     """Copy the RTL counter bank with one counter behind the netlist selector"""
     text = Path(rtl_bank).read_text()
     header = "module rsl_rcount #("
-    instance = "      rsl_rcount_counter u_counter (\n"
+    instance = f"      {COUNTER} u_counter (\n"
     if text.count(header) != 1 or text.count(instance) != 1:
         fail(f"{rtl_bank} no longer has one counter instance to replace")
     text = text.replace(header, f"module {module} #(")
     text = text.replace(instance, f"      rsl_netlist_counter #(\n"
                         f"          .NETLIST(gcounter == {index})\n"
                         f"      ) u_counter (\n")
-    with open(path, "w") as handle:
-        handle.write("// Generated by dv/netlist/netlist_units.py from the RTL counter bank\n")
-        handle.write(text)
+    Path(path).write_text("// Generated by dv/netlist/netlist_units.py from the RTL counter bank\n"
+                          + text)
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--netlist", nargs="+", required=True, help="netlist files of one synthesis")
+    parser.add_argument("--netlist", nargs="+", required=True, help="netlists of one synthesis")
     parser.add_argument("--top", default="rsl_venc", help="netlist module of the top level")
     parser.add_argument("--units", default="", help="units to replace, by module or instance name")
     parser.add_argument("--rtl-top", default="rtl/rsl_venc.v")
     parser.add_argument("--rtl-bank", default="rtl/rsl_rcount.v")
     parser.add_argument("--selector", default="dv/netlist/rsl_netlist_counter.v")
-    parser.add_argument("--bank", type=int, help="only the RTL counter bank, with this counter a netlist")
+    parser.add_argument("--bank", type=int, help="only the bank, with this counter a netlist")
     parser.add_argument("--out", help="folder for the generated files and their list, netlist.f")
     args = parser.parse_args()
 
@@ -213,84 +146,80 @@ def main():
     if args.top not in modules:
         fail(f"no module {args.top} in the netlist")
     top = modules[args.top]
-    memo = {}
+
+    @functools.cache
+    def cells(name):
+        return sum(cells(kind) if kind in modules else kind.endswith(CELL_SUFFIX)
+                   for kind in modules[name].values())
 
     # List every unit and its cells
-    units = [name for name in top["instances"] if top["instances"][name] in modules]
+    units = [name for name in top if top[name] in modules]
     print("netlist_units: cells per top-level instance")
-    for name in sorted(units, key=lambda unit: -total_cells(modules, top["instances"][unit], memo)):
-        print(f"  {name:12} {total_cells(modules, top['instances'][name], memo):9d}")
-    print(f"  {'whole':12} {total_cells(modules, args.top, memo):9d}")
+    for name in sorted(units, key=lambda unit: -cells(top[unit])):
+        print(f"  {name:12} {cells(top[name]):9d}")
+    print(f"  {'whole':12} {cells(args.top):9d}")
     if args.out is None:
         return
 
     # Count the counters of each bank, so that no counter index falls outside it
-    banks = {}
-    for name in units:
-        below = modules[top["instances"][name]]["instances"].values()
-        count = sum(1 for kind in below if kind == "rsl_rcount_counter")
-        if count:
-            banks[name] = count
+    banks = {name: list(modules[top[name]].values()).count(COUNTER) for name in units}
+    banks = {name: count for name, count in banks.items() if count}
+    out = Path(args.out)
 
-    # Write the counter bank alone, keeping its module name, for the bank's own testbench
+    # Name the chosen units, or only the counter bank for its own testbench. INSTANCE:INDEX
+    # names one counter of a bank.
+    chosen = []
+    counters = []
     if args.bank is not None:
         if not banks or not 0 <= args.bank < min(banks.values()):
             fail(f"no counter {args.bank} in the banks of the netlist")
-        if "rsl_rcount_counter" not in modules:
-            fail("no rsl_rcount_counter in the netlist")
-        wanted = set()
-        closure(modules, "rsl_rcount_counter", wanted)
-        rename = {name: local_name(name) for name in wanted}
-        out = Path(args.out)
-        out.mkdir(parents=True, exist_ok=True)
-        write_modules(args.netlist, wanted, rename, out / "units.v")
+    else:
+        rtl_lines = Path(args.rtl_top).read_text().splitlines(keepends=True)
+        instances = rtl_units(rtl_lines)
+        for unit in args.units.replace(",", " ").split():
+            if ":" in unit:
+                bank, index = unit.split(":")
+                if instances.get(bank, [None])[0] != "rsl_rcount" or not index.isdigit() or \
+                        int(index) >= banks.get(bank, 0):
+                    fail(f"{unit} is not a counter of a bank in {args.rtl_top} and the netlist")
+                counters.append((bank, int(index)))
+                continue
+            named = [unit] if unit in instances else sorted(
+                name for name in instances if instances[name][0] == unit)
+            if not named:
+                fail(f"no unit {unit} in {args.rtl_top}")
+            chosen += [name for name in named if name not in chosen]
+        if len({bank for bank, _ in counters}) != len(counters) or \
+                {bank for bank, _ in counters} & set(chosen):
+            fail("one counter per bank, and not in a bank that is a netlist")
+        for name in chosen:
+            if name not in units:
+                fail(f"no unit instance {name} in {args.top}")
+
+    # Gather the chosen units and every module below them, each under a name of its own
+    roots = [top[name] for name in chosen]
+    if counters or args.bank is not None:
+        if COUNTER not in modules:
+            fail(f"no {COUNTER} in the netlist")
+        roots.append(COUNTER)
+    rename = {name: "nl_" + re.sub(r"[^A-Za-z0-9_]", "_", name) for name in closure(modules, roots)}
+    if len(set(rename.values())) != len(rename):
+        fail("two netlist modules map to one name")
+    out.mkdir(parents=True, exist_ok=True)
+    write_modules(args.netlist, rename, out / "units.v")
+
+    # Write the counter bank alone, keeping its module name
+    if args.bank is not None:
         counter_bank(args.rtl_bank, args.bank, "rsl_rcount", out / "rsl_rcount.v")
         files = [out / "rsl_rcount.v", out / "units.v", Path(args.selector)]
         (out / "netlist.f").write_text("".join(f"{file}\n" for file in files))
         print(f"netlist_units: counter {args.bank} of the bank as a netlist, "
-              f"{total_cells(modules, 'rsl_rcount_counter', memo)} cells, "
-              f"files listed in {out / 'netlist.f'}")
+              f"{cells(COUNTER)} cells, files listed in {out / 'netlist.f'}")
         return
 
-    # Name the instances of the chosen units. INSTANCE:INDEX names one counter of a bank.
-    instances = rtl_instances(args.rtl_top)
-    chosen = []
-    counters = []
-    for unit in args.units.replace(",", " ").split():
-        if ":" in unit:
-            bank, index = unit.split(":")
-            if instances.get(bank) != "rsl_rcount" or not index.isdigit() or \
-                    int(index) >= banks.get(bank, 0):
-                fail(f"{unit} is not a counter of a bank in {args.rtl_top} and the netlist")
-            counters.append((bank, int(index)))
-            continue
-        named = [unit] if unit in instances else sorted(i for i in instances if instances[i] == unit)
-        if not named:
-            fail(f"no unit {unit} in {args.rtl_top}")
-        chosen += [name for name in named if name not in chosen]
-    if len({bank for bank, _ in counters}) != len(counters) or {b for b, _ in counters} & set(chosen):
-        fail("one counter per bank, and not in a bank that is a netlist")
-
-    # Gather the chosen units and every module below them
-    wanted = set()
-    for name in chosen:
-        if name not in units:
-            fail(f"no unit instance {name} in {args.top}")
-        closure(modules, top["instances"][name], wanted)
-    if counters:
-        if "rsl_rcount_counter" not in modules:
-            fail("no rsl_rcount_counter in the netlist")
-        closure(modules, "rsl_rcount_counter", wanted)
-    rename = {name: local_name(name) for name in wanted}
-    if len(set(rename.values())) != len(rename):
-        fail("two netlist modules map to one name")
-
-    # Write the netlist modules, the retyped top and the banks with one counter as a netlist
-    out = Path(args.out)
-    out.mkdir(parents=True, exist_ok=True)
+    # Write the banks with one counter as a netlist
     files = [out / "rsl_venc.v", out / "units.v"]
-    write_modules(args.netlist, wanted, rename, out / "units.v")
-    types = {name: (rename[top["instances"][name]], False) for name in chosen}
+    types = {name: (rename[top[name]], False) for name in chosen}
     for bank, index in counters:
         module = f"rsl_rcount_{bank}"
         counter_bank(args.rtl_bank, index, module, out / f"{module}.v")
@@ -298,14 +227,23 @@ def main():
         files.append(out / f"{module}.v")
     if counters:
         files.append(Path(args.selector))
-    retype_top(args.rtl_top, types, out / "rsl_venc.v")
+
+    # Retype each chosen instance of the RTL top, dropping the parameters of a netlist
+    for name in sorted(types, key=lambda name: -instances[name][1]):
+        _, first, last = instances[name]
+        kind, keep_parameters = types[name]
+        if keep_parameters and last > first:
+            rtl_lines[first] = f"  {kind} #(\n"
+        else:
+            rtl_lines[first:last + 1] = [f"  {kind} {name} (\n"]
+    (out / "rsl_venc.v").write_text(
+        "// Generated by dv/netlist/netlist_units.py from the RTL top level\n" + "".join(rtl_lines))
     (out / "netlist.f").write_text("".join(f"{file}\n" for file in files))
 
-    cells = sum(total_cells(modules, top["instances"][name], memo) for name in chosen)
-    cells += len(counters) * total_cells(modules, "rsl_rcount_counter", memo)
+    total = sum(cells(top[name]) for name in chosen) + len(counters) * cells(COUNTER)
     names = chosen + [f"{bank} counter {index}" for bank, index in counters]
-    print(f"netlist_units: {', '.join(names) or 'nothing'} as netlists, {cells} cells, "
-          f"{len(wanted)} modules, files listed in {out / 'netlist.f'}")
+    print(f"netlist_units: {', '.join(names) or 'nothing'} as netlists, {total} cells, "
+          f"{len(rename)} modules, files listed in {out / 'netlist.f'}")
 
 
 if __name__ == "__main__":
