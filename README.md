@@ -59,15 +59,16 @@ layout is listed there and in the known issues.
 These were not run on this tree:
 
 - `make pnr` on the blocks not marked pass in the Layout section.
+- `make synth SYNTH_FLAT=1`, which times the whole netlist in one OpenSTA
+  run. Its figure comes from the tree before the last two RTL changes (the
+  reset of the slice buffer readers' pair selects and the keep attribute on
+  the counter enable copies).
 - The whole netlist in one simulation, and either counter bank whole as a
   netlist (it fits in neither simulator here).
 - `make netlist-test` in one go (each of its targets was run on its own).
 - `make test-top-builds` on the MAX_SLICE_MB = 2 and 4 and MAX_WIDTH = 512
-  builds (the AXI_DATA_W = 128 set was run), `make region-flops` and
-  `make fill`. Their figures come from the tree before the last two RTL
-  changes (the reset of the slice buffer readers' pair selects and the keep
-  attribute on the counter enable copies). The fill figure comes from the C
-  model alone, which has not changed.
+  builds (the AXI_DATA_W = 128 set was run). Their figures come from the
+  tree before the last two RTL changes.
 - CI on 8 cores. The 8-core time below is from the previous tree.
 
 ## Build and test
@@ -100,7 +101,7 @@ Targets outside CI:
 | `make test-duty-4k` | the clock-enable duty at 4K60 |
 | `make region-flops` | the flops of every clock region, written to dv/tb/region_flops.txt |
 | `make fill` | the reference model's mean slice fill over the clip set |
-| `make synth` | ASAP7 synthesis of the default build and its slow-corner timing (`SYNTH_FLAT=1` also times the whole netlist in one OpenSTA run, which needs about 9 GB) |
+| `make synth` | ASAP7 synthesis of the default build and its slow-corner timing, about 36 minutes at three parts at a time and at most 2.2 GB (`SYNTH_FLAT=1` also times the whole netlist in one OpenSTA run, which needs about 9 GB) |
 | `make synth-unit UNIT=name` | synthesis and timing of one unit |
 | `make netlist-test` | reset and functional tests of the synthesized netlist |
 | `make pnr` | the OpenROAD flow on ASAP7, unit by unit, with power from a traced simulation |
@@ -132,9 +133,9 @@ placement come from synthesis only.
 | Mutants killed or proved equivalent | all 30, at most two waived | 29 killed, 1 proved equivalent, none waived | `make mutants` |
 | Formal proofs | every task decided | 21 of 21 tasks pass: 10 unbounded proofs, 1 bounded at depth 40, 10 cover tasks | `make formal` |
 | Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models | at least 0 | +1206 ps | `make synth` |
-| Worst setup slack, whole netlist in one OpenSTA run, counters included | at least 0 | +1206 ps (8.8 GB peak) | `make synth SYNTH_FLAT=1` |
+| Worst setup slack, whole netlist in one OpenSTA run, counters included (the tree before the last two RTL changes, not re-run) | at least 0 | +1206 ps (8.8 GB peak) | `make synth SYNTH_FLAT=1` |
 | Worst setup slack of one counter on its own, ports at the constraint budgets | at least 0 | +528 ps | `make synth` |
-| Cells, flops and RAM macros of the default build | none | 2,764,602 cells, 196,127 flops, 62 macros | `make synth` |
+| Cells, flops and RAM macros of the default build | none | 2,765,762 cells, 196,127 flops, 62 macros | `make synth` |
 | Worst setup slack per unit at 360 MHz, ASAP7 slow corner, after synthesis (an earlier RTL, not re-run) | at least 0 | +427 ps (rsl_pack) to +1593 ps (rsl_csr) | `make synth-unit UNIT=...` |
 | rsl_code netlist in its own testbench | pass | 207,240 codes, none failed | `make netlist-code` |
 | Counter netlist from unknown state in Icarus | every output known after reset | known | `make netlist-reset-counter` |
@@ -155,7 +156,7 @@ ACTIVITY registers, by the region's flops from dv/tb/region_flops.txt, and
 counts every flop outside the gated regions as enabled in every cycle. The
 whole frame period is simulated, so nothing is extrapolated.
 
-The whole netlist (2.76 million cells) fits in neither Verilator nor Icarus
+The whole netlist (2.77 million cells) fits in neither Verilator nor Icarus
 here, so the netlist tests replace groups of units of the RTL top level by
 their netlists, and take the counter banks one counter at a time. The
 Verilator runs model the two sequential cells of the netlist (DFFHQx4 and
