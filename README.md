@@ -98,7 +98,7 @@ Targets outside CI:
 |---|---|
 | `make test-top-long` | top-level tests with 1080p and 8K frames, including the cycles-per-block target |
 | `make test-top-builds` | the short top-level set on the MAX_SLICE_MB = 2 and 4, AXI_DATA_W = 128 and MAX_WIDTH = 512 builds |
-| `make test-duty-4k` | the clock-enable duty at 4K60 |
+| `make test-duty-4k` | the clock-enable duty at 4K60 (about 90 minutes) |
 | `make region-flops` | the flops of every clock region, written to dv/tb/region_flops.txt |
 | `make fill` | the reference model's mean slice fill over the clip set |
 | `make synth` | ASAP7 synthesis of the default build and its slow-corner timing, about 36 minutes at three parts at a time and at most 2.2 GB (`SYNTH_FLAT=1` also times the whole netlist in one OpenSTA run, which needs about 9 GB) |
@@ -124,7 +124,7 @@ placement come from synthesis only.
 | Mean slice fill at the middle rate, 33 clips at slice widths 8 and 1 | at least 93% | 95.8%, over the 64.3% of slices that the definition counts | `make fill` |
 | Mean slice fill over every slice with a positive budget (not the format's figure) | none | 81.6% | `make fill` |
 | Slices of the clip set where a scale below the chosen one also fits | none | 7 (0.008%) | `make fill` |
-| Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure | at most 35% | 27.18% and 27.09% over two frame periods | `make test-duty-4k` (duty_4k) |
+| Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure | at most 35% | 27.10% and 27.01% over two frame periods, of 181,039 flops | `make test-duty-4k` (duty_4k), weights from `make region-flops` |
 | Region enables after the block goes idle | none after 64 cycles | 0 enabled cycles in every region over about 4.9 million idle cycles per frame | `make test-duty-4k` (duty_4k) |
 | Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4) | `make test-front` |
 | Line coverage of rtl/, unit and top-level tests merged | at least 90% | 100% (3,354 of 3,354) | `make ci` (coverage) |
