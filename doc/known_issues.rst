@@ -61,17 +61,12 @@ here. A release has none of the feature or corruption entries.
        the tree before the last two RTL changes, the counter banks' worst
        path has +1275 ps.
    * - Netlist tests
-     - The whole netlist (2.76 million cells) fits in neither simulator here.
+     - The whole netlist (2.77 million cells) fits in neither simulator here.
        ``make netlist-top`` and ``make netlist-reset`` replace groups of units
        of the RTL top level by their netlists. The two counter banks
        (1.11 million cells each) have run only one counter at a time, never
        whole, and no build has every unit as a netlist at once. A unit that
        runs as a netlist loses its own bound checkers in that build.
-       ``make netlist-test`` has not been run in one go (about an hour); each
-       of its targets has been run on its own. The netlists tested were
-       synthesized before the last two RTL changes (the keep attribute on the
-       counter enable copies and the reset of the slice buffer readers' pair
-       selects).
    * - Cell models in Verilator
      - The netlist builds in Verilator take DFFHQx4 and ICGx1 from behavioural
        models in the testbench, because with the stock UDP models the fetch

@@ -65,7 +65,6 @@ These were not run on this tree:
   the counter enable copies).
 - The whole netlist in one simulation, and either counter bank whole as a
   netlist (it fits in neither simulator here).
-- `make netlist-test` in one go (each of its targets was run on its own).
 - `make test-top-builds` on the MAX_SLICE_MB = 2 and 4 and MAX_WIDTH = 512
   builds (the AXI_DATA_W = 128 set was run). Their figures come from the
   tree before the last two RTL changes.
@@ -103,7 +102,7 @@ Targets outside CI:
 | `make fill` | the reference model's mean slice fill over the clip set |
 | `make synth` | ASAP7 synthesis of the default build and its slow-corner timing, about 36 minutes at three parts at a time and at most 2.2 GB (`SYNTH_FLAT=1` also times the whole netlist in one OpenSTA run, which needs about 9 GB) |
 | `make synth-unit UNIT=name` | synthesis and timing of one unit |
-| `make netlist-test` | reset and functional tests of the synthesized netlist |
+| `make netlist-test` | reset and functional tests of the synthesized netlist, about 2.5 hours while layouts ran and at most 4.4 GB |
 | `make pnr` | the OpenROAD flow on ASAP7, unit by unit, with power from a traced simulation |
 
 ## Measured results
@@ -139,9 +138,10 @@ placement come from synthesis only.
 | Worst setup slack per unit at 360 MHz, ASAP7 slow corner, after synthesis (an earlier RTL, not re-run) | at least 0 | +427 ps (rsl_pack) to +1593 ps (rsl_csr) | `make synth-unit UNIT=...` |
 | rsl_code netlist in its own testbench | pass | 207,240 codes, none failed | `make netlist-code` |
 | Counter netlist from unknown state in Icarus | every output known after reset | known | `make netlist-reset-counter` |
-| Units as netlists in the RTL top level, two bit-exact 128 x 64 frames (4:2:2 10-bit at slice width 8, 4:4:4 12-bit at slice width 1), in groups: rsl_ent, rsl_csr and rsl_pwr; rsl_quant and rsl_dct; rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch; counter 0 of each bank | pass | every group passes | `make netlist-top` (run group by group with `make netlist-top-group`) |
+| Units as netlists in the RTL top level, two bit-exact 128 x 64 frames (4:2:2 10-bit at slice width 8, 4:4:4 12-bit at slice width 1), in groups: rsl_ent, rsl_csr and rsl_pwr; rsl_quant and rsl_dct; rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch; counter 0 of each bank | pass | every group passes | `make netlist-top` |
 | The same groups started from unknown state in Icarus | every VALID, READY and interrupt output known after reset | known in every group | `make netlist-reset` |
 | Counter bank testbench with counter 0 as a netlist | pass | 4,264 checks, none failed | `make netlist-rcount` |
+| Every netlist target above in one run, on the netlists of the last `make synth` | pass | pass in 2 h 29 min: netlist-reset 10 min, netlist-top 2 h 8 min (Verilator builds of 9 to 37 minutes), netlist-reset-counter and netlist-code 1 min each, netlist-rcount 10 min | `make netlist-test` |
 | CI run, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes on 8 cores, under 100 minutes on 2 | 2 cores: 73.1 minutes, one run pinned to two cores of this machine while layout jobs ran on the others; 8 cores: 30.3 minutes, the landing CI run of the tree before the last test additions | `.ci/run` |
 
 The fill figure follows the definition in the bitstream format document: it
