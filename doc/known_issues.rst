@@ -57,9 +57,10 @@ here. A release has none of the feature or corruption entries.
        parasitics and no buffering of nets that cross module boundaries.
        The worst path of one counter on its own (+528 ps) runs from the
        operand enable port through the isolation gate into the multiplier,
-       timed with a 30% input budget. In the whole-netlist run, last made on
-       the tree before the last two RTL changes, the counter banks' worst
-       path has +1275 ps.
+       timed with a 30% input budget. In the whole-netlist run
+       (``SYNTH_FLAT=1``, last made before the keep attribute on the counter
+       enable copies and the reset of the slice buffer readers' pair selects)
+       the counter banks' worst path has +1275 ps.
    * - Netlist tests
      - The whole netlist (2.77 million cells) fits in neither simulator here.
        ``make netlist-top`` and ``make netlist-reset`` replace groups of units
