@@ -74,15 +74,15 @@ layout is listed there and in the known issues.
 These were not run on this tree:
 
 - `make pnr` on the blocks not marked pass in the Layout section.
+- `make synth SYNTH_FLAT=1`, which times the whole netlist in one OpenSTA
+  run. Its figure comes from the tree before the last two RTL changes (the
+  reset of the slice buffer readers' pair selects and the keep attribute on
+  the counter enable copies).
 - The whole netlist in one simulation, and either counter bank whole as a
   netlist (it fits in neither simulator here).
-- `make netlist-test` in one go (each of its targets was run on its own).
 - `make test-top-builds` on the MAX_SLICE_MB = 2 and 4 and MAX_WIDTH = 512
-  builds (the AXI_DATA_W = 128 set was run), `make region-flops` and
-  `make fill`. Their figures come from the tree before the last two RTL
-  changes (the reset of the slice buffer readers' pair selects and the keep
-  attribute on the counter enable copies). The fill figure comes from the C
-  model alone, which has not changed.
+  builds (the AXI_DATA_W = 128 set was run). Their figures come from the
+  tree before the last two RTL changes.
 - CI on 8 cores. The 8-core time below is from the previous tree.
 
 ## Build and test
@@ -112,12 +112,12 @@ Targets outside CI:
 |---|---|
 | `make test-top-long` | top-level tests with 1080p and 8K frames, including the cycles-per-block target |
 | `make test-top-builds` | the short top-level set on the MAX_SLICE_MB = 2 and 4, AXI_DATA_W = 128 and MAX_WIDTH = 512 builds |
-| `make test-duty-4k` | the clock-enable duty at 4K60 |
+| `make test-duty-4k` | the clock-enable duty at 4K60 (about 90 minutes) |
 | `make region-flops` | the flops of every clock region, written to dv/tb/region_flops.txt |
 | `make fill` | the reference model's mean slice fill over the clip set |
-| `make synth` | ASAP7 synthesis of the default build and its slow-corner timing (`SYNTH_FLAT=1` also times the whole netlist in one OpenSTA run, which needs about 9 GB) |
+| `make synth` | ASAP7 synthesis of the default build and its slow-corner timing, about 36 minutes at three parts at a time and at most 2.2 GB (`SYNTH_FLAT=1` also times the whole netlist in one OpenSTA run, which needs about 9 GB) |
 | `make synth-unit UNIT=name` | synthesis and timing of one unit |
-| `make netlist-test` | reset and functional tests of the synthesized netlist |
+| `make netlist-test` | reset and functional tests of the synthesized netlist, about 2.5 hours while layouts ran and at most 4.4 GB |
 | `make pnr` | the OpenROAD flow on ASAP7, unit by unit, with power from a traced simulation |
 
 ## Measured results
@@ -138,7 +138,7 @@ placement come from synthesis only.
 | Mean slice fill at the middle rate, 33 clips at slice widths 8 and 1 | at least 93% | 95.8%, over the 64.3% of slices that the definition counts | `make fill` |
 | Mean slice fill over every slice with a positive budget (not the format's figure) | none | 81.6% | `make fill` |
 | Slices of the clip set where a scale below the chosen one also fits | none | 7 (0.008%) | `make fill` |
-| Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure | at most 35% | 27.18% and 27.09% over two frame periods | `make test-duty-4k` (duty_4k) |
+| Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure | at most 35% | 27.10% and 27.01% over two frame periods, of 181,039 flops | `make test-duty-4k` (duty_4k), weights from `make region-flops` |
 | Region enables after the block goes idle | none after 64 cycles | 0 enabled cycles in every region over about 4.9 million idle cycles per frame | `make test-duty-4k` (duty_4k) |
 | Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4) | `make test-front` |
 | Line coverage of rtl/, unit and top-level tests merged | at least 90% | 100% (3,354 of 3,354) | `make ci` (coverage) |
@@ -147,15 +147,16 @@ placement come from synthesis only.
 | Mutants killed or proved equivalent | every row, at most two waived | 36 rows (30 of release 1.0, 6 on the alpha coder): 32 killed, 3 proved equivalent, 1 waived (m32, reason in the table) | `make mutants` |
 | Formal proofs | every task decided | 21 of 21 tasks pass: 10 unbounded proofs, 1 bounded at depth 40, 10 cover tasks | `make formal` |
 | Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models | at least 0 | +1206 ps | `make synth` |
-| Worst setup slack, whole netlist in one OpenSTA run, counters included | at least 0 | +1206 ps (8.8 GB peak) | `make synth SYNTH_FLAT=1` |
+| Worst setup slack, whole netlist in one OpenSTA run, counters included (the tree before the last two RTL changes, not re-run) | at least 0 | +1206 ps (8.8 GB peak) | `make synth SYNTH_FLAT=1` |
 | Worst setup slack of one counter on its own, ports at the constraint budgets | at least 0 | +528 ps | `make synth` |
-| Cells, flops and RAM macros of the default build | none | 2,764,602 cells, 196,127 flops, 62 macros | `make synth` |
+| Cells, flops and RAM macros of the default build | none | 2,765,762 cells, 196,127 flops, 62 macros | `make synth` |
 | Worst setup slack per unit at 360 MHz, ASAP7 slow corner, after synthesis (an earlier RTL, not re-run) | at least 0 | +427 ps (rsl_pack) to +1593 ps (rsl_csr) | `make synth-unit UNIT=...` |
 | rsl_code netlist in its own testbench | pass | 207,240 codes, none failed | `make netlist-code` |
 | Counter netlist from unknown state in Icarus | every output known after reset | known | `make netlist-reset-counter` |
-| Units as netlists in the RTL top level, two bit-exact 128 x 64 frames (4:2:2 10-bit at slice width 8, 4:4:4 12-bit at slice width 1), in groups: rsl_ent, rsl_csr and rsl_pwr; rsl_quant and rsl_dct; rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch; counter 0 of each bank | pass | every group passes | `make netlist-top` (run group by group with `make netlist-top-group`) |
+| Units as netlists in the RTL top level, two bit-exact 128 x 64 frames (4:2:2 10-bit at slice width 8, 4:4:4 12-bit at slice width 1), in groups: rsl_ent, rsl_csr and rsl_pwr; rsl_quant and rsl_dct; rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch; counter 0 of each bank | pass | every group passes | `make netlist-top` |
 | The same groups started from unknown state in Icarus | every VALID, READY and interrupt output known after reset | known in every group | `make netlist-reset` |
 | Counter bank testbench with counter 0 as a netlist | pass | 4,264 checks, none failed | `make netlist-rcount` |
+| Every netlist target above in one run, on the netlists of the last `make synth` | pass | pass in 2 h 29 min: netlist-reset 10 min, netlist-top 2 h 8 min (Verilator builds of 9 to 37 minutes), netlist-reset-counter and netlist-code 1 min each, netlist-rcount 10 min | `make netlist-test` |
 | CI run, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes on 8 cores, under 100 minutes on 2 | 2 cores: 73.1 minutes, one run pinned to two cores of this machine while layout jobs ran on the others; 8 cores: 30.3 minutes, the landing CI run of the tree before the last test additions | `.ci/run` |
 
 The fill figure follows the definition in the bitstream format document: it
@@ -170,7 +171,7 @@ ACTIVITY registers, by the region's flops from dv/tb/region_flops.txt, and
 counts every flop outside the gated regions as enabled in every cycle. The
 whole frame period is simulated, so nothing is extrapolated.
 
-The whole netlist (2.76 million cells) fits in neither Verilator nor Icarus
+The whole netlist (2.77 million cells) fits in neither Verilator nor Icarus
 here, so the netlist tests replace groups of units of the RTL top level by
 their netlists, and take the counter banks one counter at a time. The
 Verilator runs model the two sequential cells of the netlist (DFFHQx4 and
