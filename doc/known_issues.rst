@@ -103,12 +103,6 @@ here. A release has none of the feature or corruption entries.
      - The 93% target is met over the slices that the format's definition
        counts, which on the 33-clip set is 64.3% of all slices. Over every
        slice with a positive budget the mean fill is 81.6% (see the README).
-   * - Top-level sets outside CI
-     - The short top-level sets of the MAX_SLICE_MB = 2 and 4,
-       AXI_DATA_W = 128 and MAX_WIDTH = 512 builds run in
-       ``make test-top-builds``, not in CI, because each build adds about
-       seven CPU-minutes that the 2-core CI budget does not cover. They last
-       passed when they were added.
    * - Cycles per block of the smaller builds
      - Measured on one 512 x 128 frame, start-up included, so they read
        higher than a full frame would.
@@ -118,8 +112,22 @@ here. A release has none of the feature or corruption entries.
        minutes. The AXI4-Lite write progress check is bounded at depth 40,
        because pdr gave no answer. The slice buffer cover reaches only the
        first handover from fill to the coarse pass.
+   * - CI time on 2 cores (aim under 100 minutes)
+     - Not measured whole on this tree. The one 2-core run was pinned to two
+       cores of the shared 8-core machine while other jobs kept the load
+       average at 12 to 21, so it had only part of those cores: ``make
+       formal`` alone took 18.3 minutes (5 minutes in the 2-core run of the
+       previous tree), and its ``chain_lanes16`` task passed 107 s inside its
+       limit. The run was stopped from outside after 92 minutes, with formal,
+       lint, elaboration and the mutants passed and six of the seven
+       top-level builds made. Its ``make test`` was restarted in the same
+       folder on the same two cores. After 50 minutes the short sets of the
+       six builds other than the default and the common, csr, dct, ent,
+       front and model tests had passed, and the other unit tests and the
+       default build (C++ at -O1 with coverage) were still building. Its
+       ``ci`` set and ``make coverage`` had not run when this was written.
    * - CI time on 8 cores (aim 30 minutes)
      - The landing CI run of the tree before the partial-strobe, padding-read
        and netlist changes took 30.3 minutes (1,815 s) on 8 cores, just over
-       the aim. The current tree has been timed only on 2 cores (73.1
-       minutes).
+       the aim. The current tree, which also runs the short sets of four more
+       top-level builds, has been timed only on 2 cores.

@@ -1,5 +1,74 @@
-Formal proofs and mutants
-=========================
+Verification runs
+=================
+
+Top-level builds
+----------------
+
+``make test`` builds the top-level testbench once for each shipped build and
+runs one set of dv/tb/tests.txt on it. The default build runs the ``ci``
+set, which holds every top-level test of the short run, the ``build_*``
+tests included. Every other build runs the ``builds`` set, the five
+``build_*`` tests: frames in both formats at every slice width the build
+allows, descriptors beyond its limits, an abort and read errors mid-slice,
+and the cycles per block of one larger frame.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 12 16 24
+
+   * - Build
+     - Parameters
+     - Set
+     - C++ optimization
+     - Coverage instrumentation
+   * - default
+     - none
+     - ``ci``
+     - -O1
+     - lines, branches, cover points
+   * - counters4
+     - NUM_COUNTERS = 4
+     - ``builds``
+     - -O0
+     - none
+   * - slice1
+     - MAX_SLICE_MB = 1
+     - ``builds``
+     - -O0
+     - none
+   * - slice2
+     - MAX_SLICE_MB = 2
+     - ``builds``
+     - -O0
+     - none
+   * - slice4
+     - MAX_SLICE_MB = 4
+     - ``builds``
+     - -O0
+     - none
+   * - axi128
+     - AXI_DATA_W = 128
+     - ``builds``
+     - -O0
+     - none
+   * - narrow
+     - MAX_WIDTH = 512
+     - ``builds``
+     - -O0
+     - none
+
+``make coverage`` merges the unit tests and the default build's ``ci``
+runs only, so the other builds are compiled without coverage
+instrumentation, which their runs would not add to the merged figures.
+``TB_VARIANT_COVERAGE`` names their coverage options if you want them
+instrumented. ``make test-top-builds`` runs the ``builds`` set of the six
+builds other than the default on its own.
+
+Verilator compiles its C++ through ccache when ccache is installed, with the
+cache in ``build/ccache``. A build that finds its files in the cache skips
+their compilation, so later builds of the same flags take the Verilator
+runtime library from the cache, and the mutant copies recompile only what
+their fault changes.
 
 Formal proofs
 -------------
@@ -131,13 +200,20 @@ Mutants
 its row, which must fail. A row marked equivalent is instead proved equal
 to the unchanged module at its ports by SymbiYosys with the miter in
 ``dv/mutants/``. Every test also runs once on an unchanged copy and must
-pass there. ``MUTANT_PARALLEL`` copies run at a time (the number of CPUs by
-default), each with a single build job.
+pass there, and the mutants of a test start only after that baseline has
+been built. ``MUTANT_PARALLEL`` copies run at a time (the number of CPUs by
+default) and compile under the job server of the make that started them.
+The copies share the compiler cache, so a mutant build verilates its
+testbench again but compiles only the C++ files that its fault changes.
 
-One run of rows m01 to m29 and their 9 unchanged baselines took 34 minutes
-with two copies at a time on the shared machine, 53 CPU-minutes in all,
-nearly all of it Verilator and C++ builds. Every row was killed or proved
-equivalent. Row m30 (rsl_pwr) runs against ``make test-top-short``, two
-small top-level frames, and is killed by the rsl_pwr checker in cycle 19.
-Its mutant and baseline builds of the whole top level take about 4 and 6
-minutes.
+``make mutants MUTANT_IDS="m05 m12"`` runs a few rows and the baselines of
+their tests, and ``tools/mutants.py draw --list`` shows every line that the
+draw can take, with its fault.
+
+One run of all 30 rows and their 10 unchanged baselines, from an empty
+cache, took 29.8 minutes with two copies at a time on the shared machine
+under a load average of about 20, and used 47 CPU-minutes (2,555 s user and
+268 s system). Most mutants of a unit testbench took 10 to 60 s each, and
+m30 took 336 s. Every row was killed or proved equivalent. Row m30
+(rsl_pwr) runs against ``make test-top-short``, two small top-level frames,
+and is killed by the rsl_pwr checker in cycle 19.

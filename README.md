@@ -42,8 +42,8 @@ The bitstream is specified in [doc/format.rst](doc/format.rst), the ports,
 registers and power control in [doc/interface.rst](doc/interface.rst), and
 the C register header is [sw/rsl_venc_regs.h](sw/rsl_venc_regs.h). The
 testbench's C side checks its register constants against that header.
-[doc/verification.rst](doc/verification.rst) lists the formal proofs and the
-mutant run.
+[doc/verification.rst](doc/verification.rst) lists the top-level builds
+that `make test` runs, the formal proofs and the mutant run.
 
 ## Release 1.0
 
@@ -62,13 +62,16 @@ These were not run on this tree:
 - The whole netlist in one simulation, and either counter bank whole as a
   netlist (it fits in neither simulator here).
 - `make netlist-test` in one go (each of its targets was run on its own).
-- `make test-top-builds` on the MAX_SLICE_MB = 2 and 4 and MAX_WIDTH = 512
-  builds (the AXI_DATA_W = 128 set was run), `make region-flops` and
-  `make fill`. Their figures come from the tree before the last two RTL
-  changes (the reset of the slice buffer readers' pair selects and the keep
-  attribute on the counter enable copies). The fill figure comes from the C
-  model alone, which has not changed.
+- `make region-flops` and `make fill`. Their figures come from the tree
+  before the last two RTL changes (the reset of the slice buffer readers'
+  pair selects and the keep attribute on the counter enable copies). The
+  fill figure comes from the C model alone, which has not changed.
 - CI on 8 cores. The 8-core time below is from the previous tree.
+- A whole `make ci` on 2 cores, and with it `make coverage` and the default
+  build's `ci` set under the changed build of the other top-level builds
+  (see the known issues). `make coverage` merges the same data files as
+  before, those of the unit tests and of the default build's `ci` set, so
+  the coverage figures below come from the previous CI run.
 
 ## Build and test
 
@@ -81,22 +84,27 @@ make -j$(nproc) ci
 It runs the SymbiYosys proofs first (`make formal`), then lint, elaboration,
 every unit and top-level test and the mutants (`make lint elab test
 mutants`) under one job server, and last `make coverage`, which merges the
-coverage data that every test run leaves and fails below 90% of lines or
-branches or on a missed cover point. `make mutants` plants each deliberate
-one-line fault of the mutant table in a copy of the RTL and runs the test
-named in its row, which must fail.
+coverage data of the unit tests and the default build's top-level tests and
+fails below 90% of lines or branches or on a missed cover point. `make test`
+builds the top-level testbench for every shipped build: the default build
+runs the whole short set, and the NUM_COUNTERS = 4, MAX_SLICE_MB = 1, 2 and
+4, AXI_DATA_W = 128 and MAX_WIDTH = 512 builds each run the five `build_*`
+tests. `make mutants` plants each deliberate one-line fault of the mutant
+table in a copy of the RTL and runs the test named in its row, which must
+fail.
 
 `.ci/run` installs the Debian packages it needs (ffmpeg, NumPy, SciPy, a C
-compiler) and runs that command with one job per core. `CI_NPROC` overrides
-the core count. Verilator 5.052, slang, Yosys with read_slang, SymbiYosys
-with its solvers, Icarus and Verible are expected on PATH.
+compiler, ccache) and runs that command with one job per core. `CI_NPROC`
+overrides the core count. Verilator 5.052, slang, Yosys with read_slang,
+SymbiYosys with its solvers, Icarus and Verible are expected on PATH. The
+Verilator builds compile through ccache when it is installed, with the
+cache in build/ccache.
 
 Targets outside CI:
 
 | Target | What it runs |
 |---|---|
 | `make test-top-long` | top-level tests with 1080p and 8K frames, including the cycles-per-block target |
-| `make test-top-builds` | the short top-level set on the MAX_SLICE_MB = 2 and 4, AXI_DATA_W = 128 and MAX_WIDTH = 512 builds |
 | `make test-duty-4k` | the clock-enable duty at 4K60 |
 | `make region-flops` | the flops of every clock region, written to dv/tb/region_flops.txt |
 | `make fill` | the reference model's mean slice fill over the clip set |
@@ -116,7 +124,7 @@ placement come from synthesis only.
 | Cycles per 8x8 block, 8192 x 4320 4:2:2 10-bit frame, slice width 8, 200-cycle read latency, 10% write backpressure | at most 4.4 | 4.29 | `make test-top-long` (perf_8k_sw8) |
 | Cycles per 8x8 block, 3840 x 2160 4:2:2 10-bit frames, slice width 8, 200-cycle read latency, 10% write backpressure | at most 4.4 (stated for 8K 4:2:2) | 4.17 over two frames | `make test-duty-4k` (duty_4k) |
 | Cycles per 8x8 block, 1920 x 1080, 4:2:2 at slice widths 8 and 1, 4:4:4 at width 8 | at most 4.4 (stated for 8K 4:2:2) | 4.29 each | `make test-top-long` (perf_1080_*) |
-| Cycles per 8x8 block of each build, one 512 x 128 4:2:2 frame, start-up included | at most 4.4 for the default build only | default 4.97, NUM_COUNTERS = 4 9.05, MAX_SLICE_MB = 1 4.89, 2 4.79, 4 4.80, AXI_DATA_W = 128 8.83, MAX_WIDTH = 512 4.97 | `make test`, `make test-top-builds` (build_speed) |
+| Cycles per 8x8 block of each build, one 512 x 128 4:2:2 frame, start-up included | at most 4.4 for the default build only | default 4.97, NUM_COUNTERS = 4 9.05, MAX_SLICE_MB = 1 4.89, 2 4.79, 4 4.80, AXI_DATA_W = 128 8.83, MAX_WIDTH = 512 4.97 | `make test` (build_speed) |
 | DCT coefficients within 1 LSB of SciPy's orthonormal dctn, rounded (10,000 blocks) | at least 99.9% | 100% | `make test-dct` |
 | DCT largest error | at most 2 LSB | 1 LSB | `make test-dct` |
 | DCT mean error | within 0.01 LSB | +0.00003 LSB | `make test-dct` |
@@ -141,7 +149,8 @@ placement come from synthesis only.
 | Units as netlists in the RTL top level, two bit-exact 128 x 64 frames (4:2:2 10-bit at slice width 8, 4:4:4 12-bit at slice width 1), in groups: rsl_ent, rsl_csr and rsl_pwr; rsl_quant and rsl_dct; rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch; counter 0 of each bank | pass | every group passes | `make netlist-top` (run group by group with `make netlist-top-group`) |
 | The same groups started from unknown state in Icarus | every VALID, READY and interrupt output known after reset | known in every group | `make netlist-reset` |
 | Counter bank testbench with counter 0 as a netlist | pass | 4,264 checks, none failed | `make netlist-rcount` |
-| CI run, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes on 8 cores, under 100 minutes on 2 | 2 cores: 73.1 minutes, one run pinned to two cores of this machine while layout jobs ran on the others; 8 cores: 30.3 minutes, the landing CI run of the tree before the last test additions | `.ci/run` |
+| CI run on 2 cores, `make -j2 CI_NPROC=2 ci` in a fresh clone with an empty build folder | under 100 minutes on 2 cores | not measured whole: one run, pinned to cores 6 and 7 of this machine while other jobs kept its load average at 12 to 21, was stopped from outside after 92 minutes, and its restarted `make test` had not finished 50 minutes later (see the known issues) | `make ci` |
+| CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | 30.3 minutes, the landing CI run of an earlier tree | `.ci/run` |
 
 The fill figure follows the definition in the bitstream format document: it
 leaves out slices coded at scale 1, which cannot spend more, and slices
