@@ -67,11 +67,11 @@ These were not run on this tree:
   pair selects and the keep attribute on the counter enable copies). The
   fill figure comes from the C model alone, which has not changed.
 - CI on 8 cores. The 8-core time below is from the previous tree.
-- A whole `make ci` on 2 cores, and with it `make coverage` and the default
-  build's `ci` set under the changed build of the other top-level builds
-  (see the known issues). `make coverage` merges the same data files as
-  before, those of the unit tests and of the default build's `ci` set, so
-  the coverage figures below come from the previous CI run.
+- A whole `make ci` on 2 cores, and with it the default build's `ci` set
+  and `make coverage` (see the known issues). `make coverage` merges the
+  same data files as before, those of the unit tests and of the default
+  build's `ci` set, so the coverage figures below come from the previous
+  CI run.
 
 ## Build and test
 
