@@ -45,6 +45,10 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# Leave out the flow's own stage reports to shorten the runs. Sign-off times the final
+# layout again in syn/pnr/signoff.tcl and needs none of them.
+export SKIP_REPORT_METRICS ?= 1
+
 # Repair every setup and hold violation, with a small margin for the router's detours
 export TNS_END_PERCENT ?= 100
 export SETUP_SLACK_MARGIN ?= 20

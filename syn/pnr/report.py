@@ -26,6 +26,9 @@ for kind in ("setup", "hold"):
         LINE_FORMATS[f"{kind}_{total}"] = r"(WC|BC) (-?[\d.]+)"
 for source in ("default", "vcd"):
     LINE_FORMATS[f"power_{source}"] = r"(WC|BC)" + r" (-?[\d.e+-]+)" * 4
+# Clock port or gate, sinks, then earliest and latest arrival at WC and BC
+LINE_FORMATS["clock_tree"] = r"(\S+) (\d+)" + r" (-?[\d.]+)" * 4
+CLOCK_PORTS = ("clk", "gclk")
 REQUIRED = ["block", "cells", "area_um2", "unrouted_nets", "unclocked_pins",
             "unconstrained_endpoints", "clock_gates", "vcd_scope", "vcd_pins", "vcd_flops"]
 
@@ -55,6 +58,12 @@ def read_signoff(path):
     for key in wanted:
         if key not in figures:
             raise Missing(f"{path}: no {key} line")
+    trees = [key[1] for key in figures if isinstance(key, tuple) and key[0] == "clock_tree"]
+    if not any(name in CLOCK_PORTS for name in trees):
+        raise Missing(f"{path}: no clock_tree line for the clock port")
+    gates = [name for name in trees if name not in CLOCK_PORTS]
+    if len(gates) != int(figures["clock_gates"]):
+        raise Missing(f"{path}: {len(gates)} gated clock trees for {figures['clock_gates']} clock gates")
     return figures
 
 
@@ -97,6 +106,7 @@ def main():
         sys.exit("usage: report.py PNR_DIR NAME[:PARAM=VALUE,...] ...")
     pnr_dir, blocks = sys.argv[1], sys.argv[2:]
     rows = []
+    trees = []
     failures = []
     header = ("| block | cells | area (um2) | setup WNS / TNS at WC (ps) | hold WNS at BC (ps) "
               "| worst other corner setup / hold (ps) | DRC | unrouted | power at WC, default "
@@ -135,6 +145,11 @@ def main():
             problems.append("unconstrained endpoints")
         if problems:
             failures.append(block)
+        for key, values in figures.items():
+            if isinstance(key, tuple) and key[0] == "clock_tree":
+                sinks, wc_early, wc_late, bc_early, bc_late = values
+                trees.append(f"| {block} | {key[1]} | {sinks:.0f} | {wc_late:.0f} | {wc_late - wc_early:.0f} "
+                             f"| {bc_late:.0f} | {bc_late - bc_early:.0f} |")
         power_default = figures[("power_default", "WC")][3]
         power_vcd = figures[("power_vcd", "WC")][3]
         rows.append(
@@ -147,8 +162,13 @@ def main():
 
     table = "\n".join([header, "|" + "---|" * 14] + rows)
     print(table)
+    tree_header = ("| block | clock port or gate | sinks | insertion delay at WC (ps) | skew at WC (ps) "
+                   "| insertion delay at BC (ps) | skew at BC (ps) |")
+    tree_table = "\n".join([tree_header, "|" + "---|" * 7] + trees)
+    print("pnr: clock trees, latest arrival from the clock port and its spread over the sinks")
+    print(tree_table)
     with open(os.path.join(pnr_dir, "report.md"), "w") as out:
-        out.write(table + "\n")
+        out.write(table + "\n\n" + tree_table + "\n")
     if failures:
         print(f"pnr: FAIL, {len(failures)} of {len(blocks)} blocks: {' '.join(failures)}")
         sys.exit(1)

@@ -85,6 +85,55 @@ set gates [get_cells -quiet -hierarchical -filter "ref_name =~ ICG*"]
 puts $out "clock_gates [llength $gates]"
 report_clock_skew
 
+# Collect the clock pins fed by a net, through the buffers and inverters of the tree
+proc clock_sinks { nets } {
+  set sinks {}
+  while { [llength $nets] > 0 } {
+    set net [lindex $nets 0]
+    set nets [lrange $nets 1 end]
+    foreach load [get_pins -quiet -of_objects $net -filter "direction == input"] {
+      set cell [get_cells -of_objects $load]
+      if { [regexp {^(BUF|INV|HB|CKINV)} [get_property $cell ref_name]] } {
+        lappend nets {*}[get_nets -quiet -of_objects \
+          [get_pins -of_objects $cell -filter "direction == output"]]
+      } else {
+        lappend sinks $load
+      }
+    }
+  }
+  return $sinks
+}
+
+# Write the earliest and latest clock arrival over a set of pins at each corner
+proc tree_line { name pins } {
+  set line "$name [llength $pins]"
+  foreach corner $::env(CORNERS) {
+    sta::set_cmd_scene [sta::find_scene $corner]
+    set early 1e30
+    set late -1e30
+    foreach pin $pins {
+      set arrival [get_property $pin arrival_max_rise]
+      set early [expr { min($early, $arrival) }]
+      set late [expr { max($late, $arrival) }]
+    }
+    append line [format " %.1f %.1f" $early $late]
+  }
+  return $line
+}
+
+# Insertion delay and skew from the clock port, to the sinks of the free-running tree
+# (the gates included) and to those behind each gate
+foreach port [get_ports -quiet {clk gclk}] {
+  set sinks [clock_sinks [get_nets -of_objects $port]]
+  puts $out "clock_tree [tree_line [get_full_name $port] $sinks]"
+}
+foreach gate $gates {
+  set gate_out [get_pins -of_objects $gate -filter "direction == output"]
+  set sinks [clock_sinks [get_nets -of_objects $gate_out]]
+  puts $out "clock_tree [tree_line [string map {\\ "" / .} [get_full_name $gate]] $sinks]"
+}
+sta::set_cmd_scene [sta::find_scene WC]
+
 # Power at each corner, first with default activity, then from the clip's VCD
 foreach corner $::env(CORNERS) {
   lassign [sta::design_power [sta::find_scene $corner]] internal switching leakage total
