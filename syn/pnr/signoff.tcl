@@ -94,8 +94,11 @@ proc clock_sinks { nets } {
     foreach load [get_pins -quiet -of_objects $net -filter "direction == input"] {
       set cell [get_cells -of_objects $load]
       if { [regexp {^(BUF|INV|HB|CKINV)} [get_property $cell ref_name]] } {
-        lappend nets {*}[get_nets -quiet -of_objects \
-          [get_pins -of_objects $cell -filter "direction == output"]]
+        # Skip the dummy loads of the tree, whose outputs are left open
+        set next [get_nets -quiet -of_objects [get_pins -of_objects $cell -filter "direction == output"]]
+        if { $next != "NULL" } {
+          lappend nets {*}$next
+        }
       } else {
         lappend sinks $load
       }
@@ -104,15 +107,15 @@ proc clock_sinks { nets } {
   return $sinks
 }
 
-# Write the earliest and latest clock arrival over a set of pins at each corner
+# Write the earliest and latest clock arrival over a set of pins at each corner. A pin's
+# latest arrival over both corners is its WC arrival and its earliest is its BC arrival.
 proc tree_line { name pins } {
   set line "$name [llength $pins]"
-  foreach corner $::env(CORNERS) {
-    sta::set_cmd_scene [sta::find_scene $corner]
+  foreach property {arrival_max_rise arrival_min_rise} {
     set early 1e30
     set late -1e30
     foreach pin $pins {
-      set arrival [get_property $pin arrival_max_rise]
+      set arrival [get_property $pin $property]
       set early [expr { min($early, $arrival) }]
       set late [expr { max($late, $arrival) }]
     }
@@ -123,16 +126,18 @@ proc tree_line { name pins } {
 
 # Insertion delay and skew from the clock port, to the sinks of the free-running tree
 # (the gates included) and to those behind each gate
-foreach port [get_ports -quiet {clk gclk}] {
-  set sinks [clock_sinks [get_nets -of_objects $port]]
-  puts $out "clock_tree [tree_line [get_full_name $port] $sinks]"
+foreach port {clk gclk} {
+  set bterm [$block findBTerm $port]
+  if { $bterm != "NULL" } {
+    set sinks [clock_sinks [get_nets [[$bterm getNet] getName]]]
+    puts $out "clock_tree [tree_line $port $sinks]"
+  }
 }
 foreach gate $gates {
   set gate_out [get_pins -of_objects $gate -filter "direction == output"]
   set sinks [clock_sinks [get_nets -of_objects $gate_out]]
   puts $out "clock_tree [tree_line [string map {\\ "" / .} [get_full_name $gate]] $sinks]"
 }
-sta::set_cmd_scene [sta::find_scene WC]
 
 # Power at each corner, first with default activity, then from the clip's VCD
 foreach corner $::env(CORNERS) {
