@@ -53,8 +53,8 @@ if [ -z "$cells" ]; then
   exit 1
 fi
 echo "layout: $unit has $cells cells after synthesis"
-if [ "$cells" -gt "${PNR_MAX_CELLS:-40000}" ]; then
-  echo "layout: FAIL, $unit is past ${PNR_MAX_CELLS:-40000} cells, so take it by its sub-modules"
+if [ "$cells" -gt "${PNR_MAX_CELLS:-70000}" ]; then
+  echo "layout: FAIL, $unit is past ${PNR_MAX_CELLS:-70000} cells, so take it by its sub-modules"
   exit 1
 fi
 

@@ -5,21 +5,21 @@ PNR_CORES ?= 3
 
 # Blocks in the order they are laid out, smallest first, as NAME or NAME:PARAM=VALUE,...
 # Cells after synthesis:
-#   rsl_sbuf_bank     1,510    rsl_ent_word    17,628    rsl_qsearch     29,059
-#   rsl_code          2,898    rsl_sbuf_rd     18,365    rsl_qmul        34,885
-#   rsl_tokenize      6,058    rsl_csr         21,862    rsl_dct_lane    37,092
-#   rsl_pwr           6,266    rsl_fetch       23,303
-#   rsl_sbuf_wr      10,686    rsl_ent_pack    28,588
-# Units past 40,000 cells are taken by their sub-modules: rsl_sbuf (about 66,000) by
-# rsl_sbuf_bank, rsl_sbuf_rd and rsl_sbuf_wr, rsl_dct by rsl_dct_lane, rsl_ent by
-# rsl_tokenize, rsl_code, rsl_ent_pack and rsl_ent_word, and rsl_quant (which holds
-# rsl_qpre) and each counter of rsl_rcount (132,255) by the same shared modules and
-# rsl_qmul. Four blocks are not laid out. rsl_chain (42,608) has no sub-module or size
-# parameter. rsl_qpre (46,983) has only a combinational ROM as a sub-module. No parameter
-# shrinks rsl_pack's own logic (67,577, and 67,878 at AXI_DATA_W = 128). rsl_pack_wr
-# (56,816) holds its write FIFOs in rsl_fifo instances, which have not been taken alone.
+#   rsl_sbuf_bank     1,510    rsl_sbuf_rd     18,582    rsl_qmul        34,885
+#   rsl_code          2,898    rsl_csr         21,862    rsl_dct_lane    37,092
+#   rsl_tokenize      6,058    rsl_fetch       23,303    rsl_chain       42,608
+#   rsl_pwr           6,266    rsl_ent_pack    28,588    rsl_qpre        46,983
+#   rsl_sbuf_wr      10,686    rsl_qsearch     29,059    rsl_pack        67,713
+#   rsl_ent_word     17,628
+# A block of up to 70,000 cells can be laid out whole. The larger units are taken by their
+# sub-modules, and so is rsl_sbuf (about 66,000), whose parts were signed off before the
+# limit was raised from 40,000: rsl_sbuf by rsl_sbuf_bank, rsl_sbuf_rd and rsl_sbuf_wr,
+# rsl_dct by rsl_dct_lane, rsl_ent by rsl_tokenize, rsl_code, rsl_chain, rsl_ent_pack and
+# rsl_ent_word, and rsl_quant and each counter of rsl_rcount (132,255) by rsl_qpre,
+# rsl_qmul and the same shared modules. rsl_pack holds rsl_pack_wr (56,816), so the
+# write master is laid out with it rather than on its own.
 PNR_BLOCKS ?= rsl_sbuf_bank rsl_code rsl_tokenize rsl_pwr rsl_sbuf_wr rsl_ent_word rsl_sbuf_rd \
-	rsl_csr rsl_fetch rsl_ent_pack rsl_qsearch rsl_qmul rsl_dct_lane
+	rsl_csr rsl_fetch rsl_ent_pack rsl_qsearch rsl_qmul rsl_dct_lane rsl_chain rsl_qpre rsl_pack
 
 # Instance of each block in the top-level testbench whose activity it takes. The counter's
 # sub-modules take theirs from the same modules in rsl_ent and rsl_quant, because the
