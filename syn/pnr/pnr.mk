@@ -62,7 +62,7 @@ PNR_ACTIVITY := $(PNR_TB_DIR)/clip_activity.txt
 PNR_TRACE_SCOPES ?= dut.u_csr dut.u_fetch dut.u_dct dut.u_sbuf dut.u_qsearch dut.u_quant \
 	dut.u_ent dut.u_pack dut.u_pwr
 
-.PHONY: pnr pnr-layout pnr-vcd pnr-tb
+.PHONY: pnr pnr-layout pnr-stage pnr-vcd pnr-tb
 
 # Lay out every block, then time and measure each one, and fail unless every figure is met
 pnr: pnr-layout pnr-vcd
@@ -75,6 +75,13 @@ pnr-layout:
 	@for block in $(PNR_BLOCKS); do \
 	  NUM_CORES=$(PNR_CORES) syn/pnr/layout.sh $(PNR_DIR) $$block || echo "pnr: $$block did not finish"; \
 	done
+
+# Time the blocks of a layout that stopped before routing ended, at their last finished step
+pnr-stage:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@status=0; for block in $(PNR_BLOCKS); do \
+	  syn/pnr/stage.sh $(PNR_DIR) $$block || status=1; \
+	done; exit $$status
 
 # Write the trace configuration only when the scope list changes
 pnr-tb:
