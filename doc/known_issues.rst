@@ -13,30 +13,29 @@ here. A release has none of the feature or corruption entries.
    * - Item
      - Reason
    * - Layout (``make pnr``)
-     - Most blocks have not been laid out. The README's Layout section lists
-       every block with its result. rsl_qsearch was taken twice: the first
-       run stopped in clock-tree synthesis when hold repair reached its
-       buffer limit (worst -7.4 ps with 50 ps of hold uncertainty), and the
-       second had +604 ps setup and +29.8 ps hold after global routing and
-       was stopped in detailed routing for lack of time. rsl_ent_word
-       (+314 ps setup after global routing) was also stopped in detailed
-       routing. rsl_qmul and
-       rsl_dct_lane ran to the clock tree only, rsl_fetch, rsl_sbuf_rd and
-       rsl_ent_pack were synthesized only, and rsl_chain (42,608 cells),
-       rsl_qpre (46,983), rsl_pack_wr (56,816) and rsl_pack (67,577) are past
-       40,000 cells with no smaller part to take.
+     - Not every block has been signed off. The README's Layout section
+       lists every block with its result. rsl_ent_word was stopped in detailed routing. rsl_dct_lane and
+       rsl_ent_pack were stopped after global routing, rsl_pack (which holds
+       rsl_pack_wr) in global routing, rsl_qmul after global routing, rsl_chain in placement and rsl_qpre was not
+       started, all for lack of time. rsl_qsearch was not re-run. rsl_fetch
+       stopped in clock-tree synthesis when hold repair reached its buffer
+       limit, with 3,593 endpoints failing hold (worst -485 ps, at the read
+       data register u_rd/wr_data), and was not attempted again. Detailed
+       routing ran on about one core per block on the shared machine, and
+       one detailed route was killed when the machine ran out of memory.
    * - Gated clock trees
-     - Clock-tree synthesis below a clock gate has run only in rsl_dct_lane,
-       up to the clock tree (two trees of 1,075 and 3,614 sinks, 110 ps of
-       setup skew at WC), not through routing. The ICGx1 in rsl_pack that
-       drives 11,520 flops has not been taken through clock-tree synthesis.
-       A sub-module's gated clock input is timed as an ideal clock in phase
+     - The gate of rsl_pack has been through clock-tree synthesis (11,520
+       sinks, 390 ps insertion delay and 37 ps skew at WC) and those of
+       rsl_dct_lane through global routing (3,614 and 1,075 sinks, 344 and
+       327 ps at WC), but neither block through detailed routing. A
+       sub-module's gated clock input is timed as an ideal clock in phase
        with the parent clock, so the parent's gate delay and the skew
        between the two trees are not modelled.
    * - Clock insertion delay against the minimum input delay
      - The SDC's 10% minimum input delay assumes 150 to 300 ps of insertion
-       delay in the neighbouring units. Behind the clock gates of
-       rsl_dct_lane it reached 372 ps at WC after the clock tree.
+       delay in the neighbouring units. Behind the clock gates it reached
+       344 ps at WC in rsl_dct_lane after global routing and 390 ps in
+       rsl_pack after the clock tree.
    * - Hold uncertainty
      - The SDC gives hold 20 ps of clock uncertainty and setup 50 ps. With
        50 ps on hold, repair reached its buffer limit in rsl_qsearch and
@@ -47,11 +46,12 @@ here. A release has none of the feature or corruption entries.
        hold may be timed with slow arcs, which is optimistic for hold. The
        warning comes from the platform's libraries.
    * - Power from VCD activity
-     - Flops take their activity from the VCD by register name. The few that
-       synthesis renamed (4 of 3,778 in rsl_csr) and every combinational net
-       keep OpenSTA's propagated activity. rsl_code and rsl_tokenize take
-       their activity from their instances in rsl_ent, because the counter
-       banks are not traced.
+     - Power is measured only on blocks that finished routing. Flops take
+       their activity from the VCD by register name. The few that synthesis
+       renamed (4 of 3,778 in rsl_csr, 66 of 2,108 in rsl_sbuf_rd) and every
+       combinational net keep OpenSTA's propagated activity. rsl_code and
+       rsl_tokenize take their activity from their instances in rsl_ent,
+       because the counter banks are not traced.
    * - Whole-design timing before placement
      - ``make synth`` times the netlist after synthesis only, with no
        parasitics and no buffering of nets that cross module boundaries.

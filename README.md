@@ -167,49 +167,83 @@ read a netlist flop's new value on the edge that wrote it.
 `make pnr` takes each block through the stock OpenROAD flow on ASAP7 from
 one config (syn/config.mk) and one SDC (syn/constraint.sdc) at 360 MHz,
 with separate minimum and maximum delays on every port, and signs it off at
-the WC and BC corners. A unit past 40,000 cells after synthesis is taken by
-its sub-modules. Power is OpenSTA's total at WC with the activity of a
-128 x 32 4:2:2 testsrc2 clip at slice width 1 (16 slices, 2,821 cycles),
-taken from its VCD at every port and every flop output whose name matches
-the RTL register. Every row that passes has no negative setup or hold slack
-at either corner, no router DRC violation and every net routed.
+the WC and BC corners. A block of up to 70,000 cells after synthesis is
+laid out whole. A larger unit is taken by its sub-modules, and so is
+rsl_sbuf (about 66,000 cells), whose parts were signed off while the limit
+was 40,000. No block is laid out at a reduced size. Power is OpenSTA's
+total at WC with the activity of a 128 x 32 4:2:2 testsrc2 clip at slice
+width 1 (16 slices, 2,821 cycles), taken from its VCD at every port and
+every flop output whose name matches the RTL register. Every row that
+passes has no negative setup or hold slack at either corner, no router DRC
+violation and every net routed.
 
-| Block | Cells after synthesis | Setup WNS at WC (ps) | Hold WNS at BC (ps) | Power at WC (mW) | Result |
-|---|---|---|---|---|---|
-| rsl_sbuf_bank | 1,510 | +1412 | +31 | 13.559 | pass |
-| rsl_code | 2,898 | +1091 | +47 | 0.157 | pass |
-| rsl_pwr | 5,857 | +639 | +31 | 0.784 | pass |
-| rsl_tokenize | 6,058 | +1241 | +23 | 0.754 | pass |
-| rsl_sbuf_wr | 10,686 | +626 | +30 | 1.117 | pass |
-| rsl_csr | 21,862 | +708 | +30 | 3.564 | pass |
-| rsl_ent_word | 17,628 | +314 after global routing | +28.5 at WC after global routing | not measured | stopped in detailed routing |
-| rsl_qsearch | 29,059 | +604 after global routing | +29.8 at WC after global routing | not measured | stopped in detailed routing |
-| rsl_qmul | 34,885 | +514 after the clock tree | +30.7 at WC after the clock tree | not measured | run to the clock tree only |
-| rsl_dct_lane | 37,092 | +209 after the clock tree | +20 at WC after the clock tree | not measured | run to the clock tree only |
-| rsl_sbuf_rd | 18,365 | | | | synthesized only |
-| rsl_fetch | 23,303 | | | | synthesized only |
-| rsl_ent_pack | 28,588 | | | | synthesized only |
-| rsl_chain | 42,608 | | | | not laid out, past 40,000 cells |
-| rsl_qpre | 46,983 | | | | not laid out, past 40,000 cells |
-| rsl_pack_wr | 56,816 | | | | not laid out, past 40,000 cells |
-| rsl_pack | 67,577 | | | | not laid out, past 40,000 cells |
+Detailed routing takes most of the time and memory. rsl_ent_word and
+rsl_sbuf_rd (about 18,000 cells each) peaked at 5.7 and 6.1 GB in it, and a
+block of 60,000 cells needs about 18 GB, so you should route a block past
+40,000 cells with no other layout running. `make pnr-stage PNR_BLOCKS=...` times a layout that stopped
+before routing ended at the last step it finished (placement, clock tree or
+global routing), with the wires estimated from that step.
 
-The figures come from the steps of `make pnr` (syn/pnr/layout.sh,
-signoff.sh and report.py), run block by block. The units are covered as
-follows:
+| Block | Laid out as | Cells after synthesis | Setup WNS at WC (ps) | Hold WNS at BC (ps) | Power at WC (mW) | Result |
+|---|---|---|---|---|---|---|
+| rsl_sbuf_bank | part of rsl_sbuf, whole | 1,510 | +1412 | +31 | 13.559 | pass |
+| rsl_code | part of rsl_ent and of every counter, whole | 2,898 | +1091 | +47 | 0.157 | pass |
+| rsl_pwr | unit, whole | 5,857 | +639 | +31 | 0.784 | pass |
+| rsl_tokenize | part of rsl_ent and of every counter, whole | 6,058 | +1241 | +23 | 0.754 | pass |
+| rsl_sbuf_wr | part of rsl_sbuf, whole | 10,686 | +626 | +30 | 1.117 | pass |
+| rsl_ent_word | part of rsl_ent, whole | 17,628 | +314 after global routing | +28 after global routing | not measured | stopped in detailed routing for lack of time |
+| rsl_sbuf_rd | part of rsl_sbuf, whole | 18,582 | +692 | +30 | 1.519 | pass |
+| rsl_csr | unit, whole | 21,862 | +708 | +30 | 3.564 | pass |
+| rsl_fetch | unit, whole | 23,303 | not reached | -485 at the clock tree, before repair | not measured | stopped in clock-tree synthesis, hold repair reached its buffer limit |
+| rsl_ent_pack | part of rsl_ent, whole | 28,588 | +875 after global routing | +22 after global routing | not measured | stopped after global routing for lack of time |
+| rsl_qsearch | unit, whole | 29,059 | +604 after global routing | +29.8 at WC after global routing | not measured | stopped in detailed routing in the earlier pass, not re-run |
+| rsl_qmul | part of rsl_quant and of every counter, whole | 34,885 | +428 after global routing | +32 after global routing | not measured | stopped after global routing for lack of time |
+| rsl_dct_lane | part of rsl_dct, whole | 37,092 | +204 after global routing | +20 after global routing | not measured | stopped after global routing for lack of time |
+| rsl_chain | part of rsl_ent and of every counter, whole | 42,608 |  |  | not measured | stopped in placement for lack of time |
+| rsl_qpre | part of rsl_quant and rsl_rcount, whole | 46,983 | | | | not started for lack of time |
+| rsl_pack_wr | part of rsl_pack | 56,816 | | | | laid out only within rsl_pack |
+| rsl_pack | unit, whole (holds rsl_pack_wr) | 67,713 | +275 after the clock tree | +32 after the clock tree | not measured | stopped in global routing for lack of time |
 
-- Laid out whole: rsl_csr and rsl_pwr.
-- By sub-module: rsl_sbuf (rsl_sbuf_bank and rsl_sbuf_wr signed off,
-  rsl_sbuf_rd synthesized only), rsl_ent and the counters of rsl_rcount
-  (rsl_code and rsl_tokenize signed off, rsl_ent_word stopped in detailed
-  routing, rsl_ent_pack synthesized only, rsl_qmul to the clock tree,
-  rsl_chain not laid out), rsl_dct (rsl_dct_lane to the clock tree).
-- Not laid out: rsl_fetch and rsl_qsearch (not finished in the time
-  available), rsl_quant and rsl_rcount's own logic (they hold rsl_qpre),
-  and rsl_pack. rsl_chain and rsl_qpre have no sub-module or size parameter
-  that brings them under 40,000 cells, no parameter shrinks rsl_pack's own
-  logic, and rsl_pack_wr holds its write FIFOs in rsl_fifo instances that
-  have not been taken alone.
+Insertion delay is the latest clock arrival at a sink, measured from the
+block's clock port, and skew is the spread of arrivals over the sinks. The
+figures below come from the `clock_tree` lines that `make pnr` and
+`make pnr-stage` write.
+
+| Block | Clock tree | Sinks | Insertion delay at WC (ps) | Skew at WC (ps) | Insertion delay at BC (ps) | Skew at BC (ps) | Measured after |
+|---|---|---|---|---|---|---|---|
+| rsl_dct_lane | behind u_lane_gate | 3,614 | 344 | 35 | 195 | 25 | global routing |
+| rsl_dct_lane | behind u_row_gate | 1,075 | 327 | 25 | 182 | 19 | global routing |
+| rsl_dct_lane | clk to the two gates | 2 | 114 | 32 | 69 | 17 | global routing |
+| rsl_pack | behind u_gate | 11,520 | 390 | 37 | 233 | 30 | the clock tree |
+| rsl_pack | clk to the gate | 1 | 33 | 0 | 30 | 0 | the clock tree |
+| rsl_sbuf_rd | clk | 470 | 125 | 10 | 65 | 8 | routing |
+| rsl_sbuf_rd | gclk | 1,638 | 183 | 21 | 97 | 10 | routing |
+
+The rows of rsl_ent_word, rsl_sbuf_rd, rsl_fetch, rsl_ent_pack, rsl_qmul,
+rsl_dct_lane, rsl_chain, rsl_qpre and rsl_pack come from this pass on the
+release 1.0 RTL (commit c44e1bc). The other rows come from the earlier pass
+and were not re-run. The units are covered as follows.
+
+- Laid out whole: rsl_csr and rsl_pwr (signed off), rsl_fetch (stopped
+  in clock-tree synthesis), rsl_qsearch (stopped in detailed routing in the
+  earlier pass) and rsl_pack with rsl_pack_wr (stopped in global routing).
+- By sub-module: rsl_sbuf (rsl_sbuf_bank, rsl_sbuf_rd and rsl_sbuf_wr
+  signed off), rsl_ent (rsl_code and rsl_tokenize signed off, rsl_ent_word stopped in detailed routing,
+  rsl_ent_pack to global routing, rsl_chain stopped in placement), rsl_dct (rsl_dct_lane to
+  global routing), and rsl_quant and the counters of rsl_rcount (rsl_qmul
+  to global routing, rsl_qpre not started, and the shared rsl_code, rsl_tokenize
+  and rsl_chain).
+- Not laid out: the logic that rsl_ent, rsl_dct, rsl_quant, rsl_rcount
+  and rsl_sbuf hold beside these sub-modules (their clock gates, FIFOs and
+  ROMs).
+
+The runs shared the machine with other jobs, and detailed routing ran on
+about one core per block. rsl_ent_word's first detailed route was killed
+when the machine ran out of memory and was started again. rsl_fetch failed
+at the clock tree on its first attempt: 3,593 endpoints had hold
+violations, the worst -485 ps at the read data register of u_rd
+(u_rd/wr_data), and hold repair stopped after 5,823 buffers. It was not
+attempted a second time.
 
 ## Known issues
 
