@@ -80,10 +80,10 @@ foreach corner $::env(CORNERS) {
 report_checks -path_delay max -corner WC -format full_clock_expanded -fields {fanout cap slew}
 report_checks -path_delay min -corner BC -format full_clock_expanded -fields {fanout cap slew}
 
-# Clock gates and the nets they drive
-set gates [get_cells -quiet -hierarchical -filter "ref_name =~ ICG*"]
-puts $out "clock_gates [llength $gates]"
+# Clock gates, and the insertion delay and skew of each clock tree
+source [file join [file dirname [info script]] clock_trees.tcl]
 report_clock_skew
+write_clock_trees $out
 
 # Power at each corner, first with default activity, then from the clip's VCD
 foreach corner $::env(CORNERS) {
