@@ -76,6 +76,7 @@ help:
 	@echo "make synth-unit UNIT=name   ASAP7 synthesis and timing of one unit (not in CI)"
 	@echo "make region-flops   flops per clock region, written to dv/tb/region_flops.txt"
 	@echo "make pnr      ASAP7 layout of every block, with power from simulation (not in CI)"
+	@echo "make pnr-stage PNR_BLOCKS=...   timing and clock trees of a layout stopped before routing ended"
 
 # Continuous integration. The proofs run first and alone, because each has a wall-clock
 # limit. Lint, elaboration, tests and mutants then share one job server, and coverage

@@ -14,15 +14,17 @@ here. A release has none of the feature or corruption entries.
      - Reason
    * - Layout (``make pnr``)
      - Not every block has been signed off. The README's Layout section
-       lists every block with its result. rsl_ent_word was stopped in detailed routing. rsl_dct_lane and
-       rsl_ent_pack were stopped after global routing, rsl_pack (which holds
-       rsl_pack_wr) in global routing, rsl_qmul after global routing, rsl_chain in placement and rsl_qpre was not
-       started, all for lack of time. rsl_qsearch was not re-run. rsl_fetch
+       lists every block with its result. For lack of time, rsl_ent_word
+       was stopped in detailed routing (1,991 violations in the third
+       iteration), rsl_dct_lane, rsl_ent_pack, rsl_qmul, rsl_chain and
+       rsl_qpre after global routing, and rsl_pack (which holds
+       rsl_pack_wr) in global routing. rsl_qsearch was not re-run. rsl_fetch
        stopped in clock-tree synthesis when hold repair reached its buffer
-       limit, with 3,593 endpoints failing hold (worst -485 ps, at the read
-       data register u_rd/wr_data), and was not attempted again. Detailed
-       routing ran on about one core per block on the shared machine, and
-       one detailed route was killed when the machine ran out of memory.
+       limit, with 3,593 endpoints failing hold (worst -485 ps before
+       repair, at the read data register u_rd/wr_data), and was not
+       attempted again. Detailed routing ran on about one core per block on
+       the shared machine, and one detailed route was killed when the
+       machine ran out of memory.
    * - Gated clock trees
      - The gate of rsl_pack has been through clock-tree synthesis (11,520
        sinks, 390 ps insertion delay and 37 ps skew at WC) and those of

@@ -191,18 +191,18 @@ global routing), with the wires estimated from that step.
 | rsl_pwr | unit, whole | 5,857 | +639 | +31 | 0.784 | pass |
 | rsl_tokenize | part of rsl_ent and of every counter, whole | 6,058 | +1241 | +23 | 0.754 | pass |
 | rsl_sbuf_wr | part of rsl_sbuf, whole | 10,686 | +626 | +30 | 1.117 | pass |
-| rsl_ent_word | part of rsl_ent, whole | 17,628 | +314 after global routing | +28 after global routing | not measured | stopped in detailed routing for lack of time |
+| rsl_ent_word | part of rsl_ent, whole | 17,628 | +314 after global routing | +28 after global routing | not measured | stopped in detailed routing for lack of time, with 1,991 violations in the third iteration |
 | rsl_sbuf_rd | part of rsl_sbuf, whole | 18,582 | +692 | +30 | 1.519 | pass |
 | rsl_csr | unit, whole | 21,862 | +708 | +30 | 3.564 | pass |
 | rsl_fetch | unit, whole | 23,303 | not reached | -485 at the clock tree, before repair | not measured | stopped in clock-tree synthesis, hold repair reached its buffer limit |
 | rsl_ent_pack | part of rsl_ent, whole | 28,588 | +875 after global routing | +22 after global routing | not measured | stopped after global routing for lack of time |
 | rsl_qsearch | unit, whole | 29,059 | +604 after global routing | +29.8 at WC after global routing | not measured | stopped in detailed routing in the earlier pass, not re-run |
-| rsl_qmul | part of rsl_quant and of every counter, whole | 34,885 | +428 after global routing | +32 after global routing | not measured | stopped after global routing for lack of time |
+| rsl_qmul | part of rsl_quant and of every counter, whole | 34,885 | +427 after global routing | +31 after global routing | not measured | stopped after global routing for lack of time |
 | rsl_dct_lane | part of rsl_dct, whole | 37,092 | +204 after global routing | +20 after global routing | not measured | stopped after global routing for lack of time |
-| rsl_chain | part of rsl_ent and of every counter, whole | 42,608 |  |  | not measured | stopped in placement for lack of time |
-| rsl_qpre | part of rsl_quant and rsl_rcount, whole | 46,983 | | | | not started for lack of time |
+| rsl_chain | part of rsl_ent and of every counter, whole | 42,608 | +1130 after global routing | +24 after global routing | not measured | stopped after global routing for lack of time |
+| rsl_qpre | part of rsl_quant and rsl_rcount, whole | 46,983 | +726 after global routing | +31 after global routing | not measured | stopped after global routing for lack of time |
 | rsl_pack_wr | part of rsl_pack | 56,816 | | | | laid out only within rsl_pack |
-| rsl_pack | unit, whole (holds rsl_pack_wr) | 67,713 | +275 after the clock tree | +32 after the clock tree | not measured | stopped in global routing for lack of time |
+| rsl_pack | unit, whole (holds rsl_pack_wr) | 67,713 | +274 after the clock tree | +31 after the clock tree | not measured | stopped in global routing for lack of time |
 
 Insertion delay is the latest clock arrival at a sink, measured from the
 block's clock port, and skew is the spread of arrivals over the sinks. The
@@ -213,11 +213,16 @@ figures below come from the `clock_tree` lines that `make pnr` and
 |---|---|---|---|---|---|---|---|
 | rsl_dct_lane | behind u_lane_gate | 3,614 | 344 | 35 | 195 | 25 | global routing |
 | rsl_dct_lane | behind u_row_gate | 1,075 | 327 | 25 | 182 | 19 | global routing |
-| rsl_dct_lane | clk to the two gates | 2 | 114 | 32 | 69 | 17 | global routing |
+| rsl_dct_lane | clk, to the two gates | 2 | 114 | 32 | 69 | 17 | global routing |
 | rsl_pack | behind u_gate | 11,520 | 390 | 37 | 233 | 30 | the clock tree |
-| rsl_pack | clk to the gate | 1 | 33 | 0 | 30 | 0 | the clock tree |
-| rsl_sbuf_rd | clk | 470 | 125 | 10 | 65 | 8 | routing |
-| rsl_sbuf_rd | gclk | 1,638 | 183 | 21 | 97 | 10 | routing |
+| rsl_pack | clk, to the gate | 1 | 33 | 0 | 30 | 0 | the clock tree |
+| rsl_sbuf_rd | clk | 470 | 125 | 11 | 65 | 8 | routing |
+| rsl_sbuf_rd | gclk | 1,638 | 183 | 21 | 97 | 11 | routing |
+| rsl_ent_word | clk | 1,105 | 168 | 21 | 96 | 18 | global routing |
+| rsl_ent_pack | clk | 1,694 | 222 | 30 | 133 | 19 | global routing |
+| rsl_qmul | clk | 994 | 219 | 20 | 134 | 14 | global routing |
+| rsl_chain | clk | 3,798 | 284 | 32 | 174 | 23 | global routing |
+| rsl_qpre | clk | 1,035 | 210 | 25 | 128 | 18 | global routing |
 
 The rows of rsl_ent_word, rsl_sbuf_rd, rsl_fetch, rsl_ent_pack, rsl_qmul,
 rsl_dct_lane, rsl_chain, rsl_qpre and rsl_pack come from this pass on the
@@ -228,10 +233,10 @@ and were not re-run. The units are covered as follows.
   in clock-tree synthesis), rsl_qsearch (stopped in detailed routing in the
   earlier pass) and rsl_pack with rsl_pack_wr (stopped in global routing).
 - By sub-module: rsl_sbuf (rsl_sbuf_bank, rsl_sbuf_rd and rsl_sbuf_wr
-  signed off), rsl_ent (rsl_code and rsl_tokenize signed off, rsl_ent_word stopped in detailed routing,
-  rsl_ent_pack to global routing, rsl_chain stopped in placement), rsl_dct (rsl_dct_lane to
-  global routing), and rsl_quant and the counters of rsl_rcount (rsl_qmul
-  to global routing, rsl_qpre not started, and the shared rsl_code, rsl_tokenize
+  signed off), rsl_ent (rsl_code and rsl_tokenize signed off,
+  rsl_ent_word stopped in detailed routing, rsl_ent_pack and rsl_chain to
+  global routing), rsl_dct (rsl_dct_lane to global routing), and rsl_quant and the counters of rsl_rcount (rsl_qmul
+  and rsl_qpre to global routing, and the shared rsl_code, rsl_tokenize
   and rsl_chain).
 - Not laid out: the logic that rsl_ent, rsl_dct, rsl_quant, rsl_rcount
   and rsl_sbuf hold beside these sub-modules (their clock gates, FIFOs and
@@ -241,9 +246,9 @@ The runs shared the machine with other jobs, and detailed routing ran on
 about one core per block. rsl_ent_word's first detailed route was killed
 when the machine ran out of memory and was started again. rsl_fetch failed
 at the clock tree on its first attempt: 3,593 endpoints had hold
-violations, the worst -485 ps at the read data register of u_rd
-(u_rd/wr_data), and hold repair stopped after 5,823 buffers. It was not
-attempted a second time.
+violations, the worst -485 ps before repair at the read data register of
+u_rd (u_rd/wr_data), and hold repair stopped after 5,823 buffers. It was
+not attempted a second time.
 
 ## Known issues
 
