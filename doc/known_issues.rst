@@ -15,7 +15,7 @@ here. A release has none of the feature or corruption entries.
    * - Layout (``make pnr``)
      - Not every block has been signed off. The README's Layout section
        lists every block with its result. For lack of time, rsl_ent_word
-       was stopped in detailed routing (1,991 violations in the third
+       was stopped in detailed routing (2,082 violations after the third
        iteration), rsl_dct_lane, rsl_ent_pack, rsl_qmul, rsl_chain and
        rsl_qpre after global routing, and rsl_pack (which holds
        rsl_pack_wr) in global routing. rsl_qsearch was not re-run. rsl_fetch

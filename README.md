@@ -191,7 +191,7 @@ global routing), with the wires estimated from that step.
 | rsl_pwr | unit, whole | 5,857 | +639 | +31 | 0.784 | pass |
 | rsl_tokenize | part of rsl_ent and of every counter, whole | 6,058 | +1241 | +23 | 0.754 | pass |
 | rsl_sbuf_wr | part of rsl_sbuf, whole | 10,686 | +626 | +30 | 1.117 | pass |
-| rsl_ent_word | part of rsl_ent, whole | 17,628 | +314 after global routing | +28 after global routing | not measured | stopped in detailed routing for lack of time, with 1,991 violations in the third iteration |
+| rsl_ent_word | part of rsl_ent, whole | 17,628 | +314 after global routing | +28 after global routing | not measured | stopped in detailed routing for lack of time, with 2,082 violations after the third iteration |
 | rsl_sbuf_rd | part of rsl_sbuf, whole | 18,582 | +692 | +30 | 1.519 | pass |
 | rsl_csr | unit, whole | 21,862 | +708 | +30 | 3.564 | pass |
 | rsl_fetch | unit, whole | 23,303 | not reached | -485 at the clock tree, before repair | not measured | stopped in clock-tree synthesis, hold repair reached its buffer limit |
