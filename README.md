@@ -63,13 +63,16 @@ registers hold, which two tests in `make test` check.
 ## Release 1.0
 
 This is version 1.0. It has every feature listed above, and the known
-issues hold no missing feature, no data corruption and no hang. Its
-sign-off is not complete. `make synth` times the whole design at 360 MHz
-with no negative setup slack at the slow corner, and the netlist tests
-pass on every unit in groups, with each counter bank represented by one
-counter. `make pnr` has signed off only the blocks marked pass in the
-Layout section below. The rest of the
-layout is listed there and in the known issues.
+issues hold no missing feature of this release, no data corruption and no
+hang. The alpha plane, the first later feature, is listed there as not yet
+built at the top level. The sign-off of release 1.0 is not complete.
+`make synth` times the whole design at 360 MHz with no negative setup
+slack at the slow corner, and `make netlist-test` passes on this RTL in one
+run, with the units as netlists in groups and each counter bank represented
+by one counter. `make pnr` has signed off only the blocks marked pass in
+the Layout section below (seven blocks, rsl_sbuf_rd added in this pass).
+The rest of the layout is listed there with its best figure and in the
+known issues.
 
 These were not run on this tree:
 
