@@ -143,21 +143,16 @@ here. A release has none of the feature or corruption entries.
        because pdr gave no answer. The slice buffer cover reaches only the
        first handover from fill to the coarse pass.
    * - CI time on 2 cores (aim under 100 minutes)
-     - Not measured whole on this tree. The one 2-core run was pinned to two
-       cores of the shared 8-core machine while other jobs kept the load
-       average at 12 to 21, so it had only part of those cores: ``make
-       formal`` alone took 18.3 minutes (5 minutes in the 2-core run of the
-       previous tree), and its ``chain_lanes16`` task passed 107 s inside its
-       limit. The run was stopped from outside after 92 minutes, with formal,
-       lint, elaboration and the mutants passed and six of the seven
-       top-level builds made. Its ``make test`` was restarted in the same
-       folder on the same two cores. After 50 minutes the short sets of the
-       six builds other than the default and the common, csr, dct, ent,
-       front and model tests had passed, and the other unit tests and the
-       default build (C++ at -O1 with coverage) were still building. Its
-       ``ci`` set and ``make coverage`` had not run when this was written.
+     - Missed as measured. One ``bash .ci/run`` of this tree (before the
+       last documentation and layout-script merges), pinned to cores 6 and 7
+       with layouts on the other cores, passed in 112.5 minutes (6,751 s).
+       For about its first hour a second CI run shared the same two cores,
+       so the figure overstates a quiet 2-core machine; without it the run
+       would take about 83 minutes, which is an estimate, not a measurement.
+       The default top-level build (C++ at -O1 with coverage) is the longest
+       single job and starts late under make's ordering. Starting it first
+       would shorten the 2-core run.
    * - CI time on 8 cores (aim 30 minutes)
-     - The landing CI run of the tree before the partial-strobe, padding-read
-       and netlist changes took 30.3 minutes (1,815 s) on 8 cores, just over
-       the aim. The current tree, which also runs the short sets of four more
-       top-level builds, has been timed only on 2 cores.
+     - Not measured on this tree. The landing CI run of an earlier tree took
+       30.3 minutes (1,815 s). This tree also runs the short sets of four
+       more top-level builds and the alpha coder's tests.

@@ -83,12 +83,8 @@ These were not run on this tree:
   the counter enable copies).
 - The whole netlist in one simulation, and either counter bank whole as a
   netlist (it fits in neither simulator here).
-- CI on 8 cores. The 8-core time below is from the previous tree.
-- A whole `make ci` on 2 cores, and with it the default build's `ci` set
-  and `make coverage` (see the known issues). `make coverage` merges the
-  same data files as before, those of the unit tests and of the default
-  build's `ci` set, so the coverage figures below come from the previous
-  CI run.
+- CI on 8 cores. The landing CI run of this tree gives that figure.
+- A 2-core CI run on a quiet machine (see the CI rows below).
 
 ## Build and test
 
@@ -151,9 +147,9 @@ placement come from synthesis only.
 | Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure | at most 35% | 27.10% and 27.01% over two frame periods, of 181,039 flops | `make test-duty-4k` (duty_4k), weights from `make region-flops` |
 | Region enables after the block goes idle | none after 64 cycles | 0 enabled cycles in every region over about 4.9 million idle cycles per frame | `make test-duty-4k` (duty_4k) |
 | Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4) | `make test-front` |
-| Line coverage of rtl/, unit and top-level tests merged | at least 90% | 100% (3,354 of 3,354) | `make ci` (coverage) |
-| Branch coverage of rtl/, same tests | at least 90% | 99.87% (1,513 of 1,515) | `make ci` (coverage) |
-| Test-plan cover points hit | all | 42 of 42 | `make ci` (coverage) |
+| Line coverage of rtl/, unit and top-level tests merged, the alpha coder's unit tests included | at least 90% | 100% (3,903 of 3,903) | `make ci` (coverage) |
+| Branch coverage of rtl/, same tests | at least 90% | 99.88% (1,673 of 1,675) | `make ci` (coverage) |
+| Test-plan cover points hit (the top-level `c_alpha_*` points are not in the check yet, see the known issues) | all | 69 of 69 (42 of the top level, 27 of the alpha coder) | `make ci` (coverage) |
 | Mutants killed or proved equivalent | every row, at most two waived | 36 rows (30 of release 1.0, 6 on the alpha coder): 32 killed, 3 proved equivalent, 1 waived (m32, reason in the table) | `make mutants` |
 | Formal proofs | every task decided | 21 of 21 tasks pass: 10 unbounded proofs, 1 bounded at depth 40, 10 cover tasks | `make formal` |
 | Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models | at least 0 | +1206 ps | `make synth` |
@@ -167,8 +163,8 @@ placement come from synthesis only.
 | The same groups started from unknown state in Icarus | every VALID, READY and interrupt output known after reset | known in every group | `make netlist-reset` |
 | Counter bank testbench with counter 0 as a netlist | pass | 4,264 checks, none failed | `make netlist-rcount` |
 | Every netlist target above in one run, on the netlists of the last `make synth` | pass | pass in 2 h 29 min: netlist-reset 10 min, netlist-top 2 h 8 min (Verilator builds of 9 to 37 minutes), netlist-reset-counter and netlist-code 1 min each, netlist-rcount 10 min | `make netlist-test` |
-| CI run on 2 cores, `make -j2 CI_NPROC=2 ci` in a fresh clone with an empty build folder | under 100 minutes on 2 cores | not measured whole: one run, pinned to cores 6 and 7 of this machine while other jobs kept its load average at 12 to 21, was stopped from outside after 92 minutes, and its restarted `make test` had not finished 50 minutes later (see the known issues) | `make ci` |
-| CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | 30.3 minutes, the landing CI run of an earlier tree | `.ci/run` |
+| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, pinned to cores 6 and 7 | under 100 minutes | 112.5 minutes (6,751 s), pass, on the tree before the last documentation and layout-script merges. For about the first hour a second CI run shared the same two cores, and layouts ran on the other six, so the figure overstates a quiet 2-core machine (about 83 minutes without the second run, an estimate). Listed as a miss in the known issues | `.ci/run` |
+| CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | not measured on this tree (30.3 minutes for an earlier tree in its landing CI run) | `.ci/run` |
 
 The fill figure follows the definition in the bitstream format document: it
 leaves out slices coded at scale 1, which cannot spend more, and slices
