@@ -51,6 +51,9 @@ module rsl_csr #(
     output wire [ 31:0] cfg_target,
     output wire [511:0] cfg_matrix_y,
     output wire [511:0] cfg_matrix_c,
+    output wire         cfg_alpha,
+    output wire [ 39:0] cfg_alpha_addr,
+    output wire [ 23:0] cfg_alpha_stride,
 
     // Frame end and errors
     input  wire        units_idle,
@@ -864,5 +867,9 @@ module rsl_csr #(
       end
     end
   end
+
+  assign cfg_alpha = 1'b0;
+  assign cfg_alpha_addr = 40'd0;
+  assign cfg_alpha_stride = 24'd0;
 
 endmodule

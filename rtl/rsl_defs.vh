@@ -108,7 +108,7 @@ localparam SIZE_LUMA_LSB = 0;
 localparam SIZE_CHROMA_LSB = 16;
 
 // Slice information record, search to pack
-localparam INFO_W = 80;
+localparam INFO_W = 96;
 localparam INFO_SLICE_LSB = 0;
 localparam INFO_SCALE_LSB = 18;
 localparam INFO_LUMA_LSB = 25;
@@ -116,6 +116,7 @@ localparam INFO_CHROMA_LSB = 41;
 localparam INFO_BYTES_LSB = 57;
 localparam INFO_FRAME_LAST = 73;
 localparam INFO_OVERRUN = 74;
+localparam INFO_ALPHA_LSB = 75;
 
 // Register map (byte offsets on the AXI4-Lite slave)
 localparam REG_ID = 12'h000;

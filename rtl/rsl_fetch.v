@@ -25,6 +25,11 @@ module rsl_fetch #(
     input  wire [39:0] cfg_cr_addr,
     input  wire [23:0] cfg_y_stride,
     input  wire [23:0] cfg_c_stride,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire        cfg_alpha,
+    input  wire [39:0] cfg_alpha_addr,
+    input  wire [23:0] cfg_alpha_stride,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire        read_error,
 
     // AXI4 read master
@@ -51,7 +56,15 @@ module rsl_fetch #(
     output wire             m_row_valid,
     input  wire             m_row_ready,
     output wire [16*12-1:0] m_row_data,
-    output wire [     31:0] m_row_tag
+    output wire [     31:0] m_row_tag,
+
+    // Alpha lines to the alpha coder
+    output wire             m_alpha_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire             m_alpha_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [16*12-1:0] m_alpha_data,
+    output wire [     31:0] m_alpha_tag
 );
 
   localparam SAMPLE_SHIFT = (AXI_DATA_W == 256) ? 4 : 3;
@@ -477,7 +490,11 @@ module rsl_fetch #(
   );
 
   assign m_row_valid = out_valid && !clear && !rst;
-  assign m_row_data  = out_data[0+:16*12];
-  assign m_row_tag   = out_data[16*12+:32];
+  assign m_row_data = out_data[0+:16*12];
+  assign m_row_tag = out_data[16*12+:32];
+
+  assign m_alpha_valid = 1'b0;
+  assign m_alpha_data = {16 * 12{1'b0}};
+  assign m_alpha_tag = 32'd0;
 
 endmodule

@@ -23,6 +23,9 @@ module rsl_pack #(
     input  wire [ 39:0] cfg_index_addr,
     input  wire [511:0] cfg_matrix_y,
     input  wire [511:0] cfg_matrix_c,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire         cfg_alpha,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire         frame_done,
     output wire [ 31:0] frame_bytes,
     output wire         write_error,
@@ -31,7 +34,9 @@ module rsl_pack #(
     // Slice information from the search
     input  wire        s_info_valid,
     output wire        s_info_ready,
-    input  wire [79:0] s_info_data,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [95:0] s_info_data,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Slice data from the coder
     input  wire         s_word_valid,
@@ -40,6 +45,16 @@ module rsl_pack #(
     input  wire [  5:0] s_word_bytes,
     input  wire         s_word_last,
     input  wire [ 17:0] s_word_slice,
+
+    // Alpha data from the alpha coder
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire         s_alpha_valid,
+    output wire         s_alpha_ready,
+    input  wire [255:0] s_alpha_data,
+    input  wire [  5:0] s_alpha_bytes,
+    input  wire         s_alpha_last,
+    input  wire [ 17:0] s_alpha_slice,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // AXI4 write master
     output wire                    m_axi_awvalid,
@@ -473,5 +488,7 @@ module rsl_pack #(
   // Keep the clock for one more edge so the end pulses clear
   assign active      = (state_reg != ST_IDLE) || !writer_quiet || frame_start || s_info_valid ||
       s_word_valid || done_reg || overflow_reg || write_error;
+
+  assign s_alpha_ready = 1'b0;
 
 endmodule

@@ -12,6 +12,9 @@ module rsl_qsearch #(
     input wire [31:0] cfg_target,
     input wire [31:0] cfg_data_offset,
     input wire [17:0] cfg_num_slices,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire        cfg_alpha,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Coarse bank
     output wire                       m_cscale_valid,
@@ -35,6 +38,16 @@ module rsl_qsearch #(
     input  wire                       s_fsize_round,
     input  wire                       s_fsize_frame_last,
 
+    // Alpha size of every slice
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire        s_asize_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire        s_asize_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [13:0] s_asize_bytes,
+    input  wire [17:0] s_asize_slice,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Chosen scale to the quantizer
     output wire        m_qscale_valid,
     input  wire        m_qscale_ready,
@@ -44,7 +57,7 @@ module rsl_qsearch #(
     // Slice information to the pack
     output wire        m_info_valid,
     input  wire        m_info_ready,
-    output wire [79:0] m_info_data
+    output wire [95:0] m_info_data
 );
 
   // Latency 7 cycles from the last fine record of slice j-2 to the fine scales of slice j
@@ -626,5 +639,7 @@ module rsl_qsearch #(
       .m_data (m_info_data),
       .level  (info_level)
   );
+
+  assign s_asize_ready = 1'b0;
 
 endmodule

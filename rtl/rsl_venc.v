@@ -69,7 +69,7 @@ module rsl_venc #(
     output wire irq
 );
 
-  localparam NUM_REGIONS = 7 + 2 * NUM_COUNTERS;
+  localparam NUM_REGIONS = 9 + 2 * NUM_COUNTERS;
   localparam REGION_FETCH = 0;
   localparam REGION_DCT = 1;
   localparam REGION_SBUF = 3;
@@ -78,6 +78,8 @@ module rsl_venc #(
   localparam REGION_QUANT = 4 + 2 * NUM_COUNTERS;
   localparam REGION_ENT = 5 + 2 * NUM_COUNTERS;
   localparam REGION_PACK = 6 + 2 * NUM_COUNTERS;
+  localparam REGION_ALPHA = 7 + 2 * NUM_COUNTERS;
+  localparam REGION_ALPHA_BUF = 8 + 2 * NUM_COUNTERS;
 
   // Active descriptor
   wire                       frame_start;
@@ -101,6 +103,9 @@ module rsl_venc #(
   wire [               31:0] cfg_target;
   wire [              511:0] cfg_matrix_y;
   wire [              511:0] cfg_matrix_c;
+  wire                       cfg_alpha;
+  wire [               39:0] cfg_alpha_addr;
+  wire [               23:0] cfg_alpha_stride;
 
   // Frame control
   wire                       flush;
@@ -118,6 +123,7 @@ module rsl_venc #(
   wire                       quant_idle;
   wire                       ent_idle;
   wire                       pack_idle;
+  wire                       alpha_idle;
 
   // Power control
   wire [    NUM_REGIONS-1:0] region_active;
@@ -130,6 +136,24 @@ module rsl_venc #(
   wire                       row_ready;
   wire [          16*12-1:0] row_data;
   wire [               31:0] row_tag;
+
+  // Fetch to alpha coder
+  wire                       alpha_valid;
+  wire                       alpha_ready;
+  wire [          16*12-1:0] alpha_data;
+  wire [               31:0] alpha_tag;
+
+  // Alpha coder to search and pack
+  wire                       asize_valid;
+  wire                       asize_ready;
+  wire [               13:0] asize_bytes;
+  wire [               17:0] asize_slice;
+  wire                       aword_valid;
+  wire                       aword_ready;
+  wire [              255:0] aword_data;
+  wire [                5:0] aword_bytes;
+  wire                       aword_last;
+  wire [               17:0] aword_slice;
 
   // DCT to sbuf
   wire                       coef_valid;
@@ -177,7 +201,7 @@ module rsl_venc #(
   wire [               17:0] qscale_slice;
   wire                       info_valid;
   wire                       info_ready;
-  wire [               79:0] info_data;
+  wire [               95:0] info_data;
 
   // Quantizer to coder to pack
   wire                       level_valid;
@@ -193,64 +217,67 @@ module rsl_venc #(
 
   // Every unit idle
   assign units_idle = fetch_idle & ~|region_active[REGION_DCT+:2] & sbuf_idle & coarse_idle &
-      fine_idle & qsearch_idle & quant_idle & ent_idle & pack_idle;
+      fine_idle & qsearch_idle & quant_idle & ent_idle & pack_idle & alpha_idle;
 
   rsl_csr #(
       .MAX_WIDTH(MAX_WIDTH),
       .MAX_SLICE_MB(MAX_SLICE_MB)
   ) u_csr (
-      .clk            (clk),
-      .rst            (rst),
-      .s_axil_awvalid (s_axil_awvalid),
-      .s_axil_awready (s_axil_awready),
-      .s_axil_awaddr  (s_axil_awaddr),
-      .s_axil_awprot  (s_axil_awprot),
-      .s_axil_wvalid  (s_axil_wvalid),
-      .s_axil_wready  (s_axil_wready),
-      .s_axil_wdata   (s_axil_wdata),
-      .s_axil_wstrb   (s_axil_wstrb),
-      .s_axil_bvalid  (s_axil_bvalid),
-      .s_axil_bready  (s_axil_bready),
-      .s_axil_bresp   (s_axil_bresp),
-      .s_axil_arvalid (s_axil_arvalid),
-      .s_axil_arready (s_axil_arready),
-      .s_axil_araddr  (s_axil_araddr),
-      .s_axil_arprot  (s_axil_arprot),
-      .s_axil_rvalid  (s_axil_rvalid),
-      .s_axil_rready  (s_axil_rready),
-      .s_axil_rdata   (s_axil_rdata),
-      .s_axil_rresp   (s_axil_rresp),
-      .irq            (irq),
-      .frame_start    (frame_start),
-      .cfg_width      (cfg_width),
-      .cfg_height     (cfg_height),
-      .cfg_chroma444  (cfg_chroma444),
-      .cfg_depth12    (cfg_depth12),
-      .cfg_slice_log2 (cfg_slice_log2),
-      .cfg_mb_cols    (cfg_mb_cols),
-      .cfg_mb_rows    (cfg_mb_rows),
-      .cfg_num_slices (cfg_num_slices),
-      .cfg_data_offset(cfg_data_offset),
-      .cfg_y_addr     (cfg_y_addr),
-      .cfg_cb_addr    (cfg_cb_addr),
-      .cfg_cr_addr    (cfg_cr_addr),
-      .cfg_y_stride   (cfg_y_stride),
-      .cfg_c_stride   (cfg_c_stride),
-      .cfg_out_addr   (cfg_out_addr),
-      .cfg_out_size   (cfg_out_size),
-      .cfg_index_addr (cfg_index_addr),
-      .cfg_target     (cfg_target),
-      .cfg_matrix_y   (cfg_matrix_y),
-      .cfg_matrix_c   (cfg_matrix_c),
-      .units_idle     (units_idle),
-      .frame_done     (frame_done),
-      .frame_bytes    (frame_bytes),
-      .read_error     (read_error),
-      .write_error    (write_error),
-      .overflow       (overflow),
-      .flush          (flush),
-      .count_sel      (count_sel),
-      .count_value    (count_value)
+      .clk             (clk),
+      .rst             (rst),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awprot   (s_axil_awprot),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arprot   (s_axil_arprot),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .irq             (irq),
+      .frame_start     (frame_start),
+      .cfg_width       (cfg_width),
+      .cfg_height      (cfg_height),
+      .cfg_chroma444   (cfg_chroma444),
+      .cfg_depth12     (cfg_depth12),
+      .cfg_slice_log2  (cfg_slice_log2),
+      .cfg_mb_cols     (cfg_mb_cols),
+      .cfg_mb_rows     (cfg_mb_rows),
+      .cfg_num_slices  (cfg_num_slices),
+      .cfg_data_offset (cfg_data_offset),
+      .cfg_y_addr      (cfg_y_addr),
+      .cfg_cb_addr     (cfg_cb_addr),
+      .cfg_cr_addr     (cfg_cr_addr),
+      .cfg_y_stride    (cfg_y_stride),
+      .cfg_c_stride    (cfg_c_stride),
+      .cfg_out_addr    (cfg_out_addr),
+      .cfg_out_size    (cfg_out_size),
+      .cfg_index_addr  (cfg_index_addr),
+      .cfg_target      (cfg_target),
+      .cfg_matrix_y    (cfg_matrix_y),
+      .cfg_matrix_c    (cfg_matrix_c),
+      .cfg_alpha       (cfg_alpha),
+      .cfg_alpha_addr  (cfg_alpha_addr),
+      .cfg_alpha_stride(cfg_alpha_stride),
+      .units_idle      (units_idle),
+      .frame_done      (frame_done),
+      .frame_bytes     (frame_bytes),
+      .read_error      (read_error),
+      .write_error     (write_error),
+      .overflow        (overflow),
+      .flush           (flush),
+      .count_sel       (count_sel),
+      .count_value     (count_value)
   );
 
   rsl_fetch #(
@@ -258,45 +285,82 @@ module rsl_venc #(
       .MAX_SLICE_MB(MAX_SLICE_MB),
       .AXI_DATA_W(AXI_DATA_W)
   ) u_fetch (
+      .clk             (clk),
+      .rst             (rst),
+      .flush           (flush),
+      .gate_en         (gate_en[REGION_FETCH]),
+      .active          (region_active[REGION_FETCH]),
+      .idle            (fetch_idle),
+      .frame_start     (frame_start),
+      .cfg_width       (cfg_width),
+      .cfg_height      (cfg_height),
+      .cfg_chroma444   (cfg_chroma444),
+      .cfg_depth12     (cfg_depth12),
+      .cfg_slice_log2  (cfg_slice_log2),
+      .cfg_mb_cols     (cfg_mb_cols),
+      .cfg_mb_rows     (cfg_mb_rows),
+      .cfg_y_addr      (cfg_y_addr),
+      .cfg_cb_addr     (cfg_cb_addr),
+      .cfg_cr_addr     (cfg_cr_addr),
+      .cfg_y_stride    (cfg_y_stride),
+      .cfg_c_stride    (cfg_c_stride),
+      .cfg_alpha       (cfg_alpha),
+      .cfg_alpha_addr  (cfg_alpha_addr),
+      .cfg_alpha_stride(cfg_alpha_stride),
+      .read_error      (read_error),
+      .m_axi_arvalid   (m_axi_arvalid),
+      .m_axi_arready   (m_axi_arready),
+      .m_axi_araddr    (m_axi_araddr),
+      .m_axi_arlen     (m_axi_arlen),
+      .m_axi_arsize    (m_axi_arsize),
+      .m_axi_arburst   (m_axi_arburst),
+      .m_axi_arid      (m_axi_arid),
+      .m_axi_arcache   (m_axi_arcache),
+      .m_axi_arprot    (m_axi_arprot),
+      .m_axi_rvalid    (m_axi_rvalid),
+      .m_axi_rready    (m_axi_rready),
+      .m_axi_rdata     (m_axi_rdata),
+      .m_axi_rresp     (m_axi_rresp),
+      .m_axi_rlast     (m_axi_rlast),
+      .m_axi_rid       (m_axi_rid),
+      .m_row_valid     (row_valid),
+      .m_row_ready     (row_ready),
+      .m_row_data      (row_data),
+      .m_row_tag       (row_tag),
+      .m_alpha_valid   (alpha_valid),
+      .m_alpha_ready   (alpha_ready),
+      .m_alpha_data    (alpha_data),
+      .m_alpha_tag     (alpha_tag)
+  );
+
+  rsl_alpha #(
+      .MAX_SLICE_MB(MAX_SLICE_MB)
+  ) u_alpha (
       .clk           (clk),
       .rst           (rst),
       .flush         (flush),
-      .gate_en       (gate_en[REGION_FETCH]),
-      .active        (region_active[REGION_FETCH]),
-      .idle          (fetch_idle),
+      .coder_gate_en (gate_en[REGION_ALPHA]),
+      .buffer_gate_en(gate_en[REGION_ALPHA_BUF]),
+      .coder_active  (region_active[REGION_ALPHA]),
+      .buffer_active (region_active[REGION_ALPHA_BUF]),
+      .idle          (alpha_idle),
       .frame_start   (frame_start),
-      .cfg_width     (cfg_width),
-      .cfg_height    (cfg_height),
-      .cfg_chroma444 (cfg_chroma444),
+      .cfg_alpha     (cfg_alpha),
       .cfg_depth12   (cfg_depth12),
-      .cfg_slice_log2(cfg_slice_log2),
-      .cfg_mb_cols   (cfg_mb_cols),
-      .cfg_mb_rows   (cfg_mb_rows),
-      .cfg_y_addr    (cfg_y_addr),
-      .cfg_cb_addr   (cfg_cb_addr),
-      .cfg_cr_addr   (cfg_cr_addr),
-      .cfg_y_stride  (cfg_y_stride),
-      .cfg_c_stride  (cfg_c_stride),
-      .read_error    (read_error),
-      .m_axi_arvalid (m_axi_arvalid),
-      .m_axi_arready (m_axi_arready),
-      .m_axi_araddr  (m_axi_araddr),
-      .m_axi_arlen   (m_axi_arlen),
-      .m_axi_arsize  (m_axi_arsize),
-      .m_axi_arburst (m_axi_arburst),
-      .m_axi_arid    (m_axi_arid),
-      .m_axi_arcache (m_axi_arcache),
-      .m_axi_arprot  (m_axi_arprot),
-      .m_axi_rvalid  (m_axi_rvalid),
-      .m_axi_rready  (m_axi_rready),
-      .m_axi_rdata   (m_axi_rdata),
-      .m_axi_rresp   (m_axi_rresp),
-      .m_axi_rlast   (m_axi_rlast),
-      .m_axi_rid     (m_axi_rid),
-      .m_row_valid   (row_valid),
-      .m_row_ready   (row_ready),
-      .m_row_data    (row_data),
-      .m_row_tag     (row_tag)
+      .s_line_valid  (alpha_valid),
+      .s_line_ready  (alpha_ready),
+      .s_line_data   (alpha_data),
+      .s_line_tag    (alpha_tag),
+      .m_size_valid  (asize_valid),
+      .m_size_ready  (asize_ready),
+      .m_size_bytes  (asize_bytes),
+      .m_size_slice  (asize_slice),
+      .m_word_valid  (aword_valid),
+      .m_word_ready  (aword_ready),
+      .m_word_data   (aword_data),
+      .m_word_bytes  (aword_bytes),
+      .m_word_last   (aword_last),
+      .m_word_slice  (aword_slice)
   );
 
   rsl_dct #(
@@ -413,6 +477,7 @@ module rsl_venc #(
       .cfg_target        (cfg_target),
       .cfg_data_offset   (cfg_data_offset),
       .cfg_num_slices    (cfg_num_slices),
+      .cfg_alpha         (cfg_alpha),
       .m_cscale_valid    (cscale_valid),
       .m_cscale_ready    (cscale_ready),
       .m_cscale_data     (cscale_data),
@@ -431,6 +496,10 @@ module rsl_venc #(
       .s_fsize_slice     (fsize_slice),
       .s_fsize_round     (fsize_round),
       .s_fsize_frame_last(fsize_frame_last),
+      .s_asize_valid     (asize_valid),
+      .s_asize_ready     (asize_ready),
+      .s_asize_bytes     (asize_bytes),
+      .s_asize_slice     (asize_slice),
       .m_qscale_valid    (qscale_valid),
       .m_qscale_ready    (qscale_ready),
       .m_qscale_data     (qscale_data),
@@ -504,6 +573,7 @@ module rsl_venc #(
       .cfg_index_addr (cfg_index_addr),
       .cfg_matrix_y   (cfg_matrix_y),
       .cfg_matrix_c   (cfg_matrix_c),
+      .cfg_alpha      (cfg_alpha),
       .frame_done     (frame_done),
       .frame_bytes    (frame_bytes),
       .write_error    (write_error),
@@ -517,6 +587,12 @@ module rsl_venc #(
       .s_word_bytes   (word_bytes),
       .s_word_last    (word_last),
       .s_word_slice   (word_slice),
+      .s_alpha_valid  (aword_valid),
+      .s_alpha_ready  (aword_ready),
+      .s_alpha_data   (aword_data),
+      .s_alpha_bytes  (aword_bytes),
+      .s_alpha_last   (aword_last),
+      .s_alpha_slice  (aword_slice),
       .m_axi_awvalid  (m_axi_awvalid),
       .m_axi_awready  (m_axi_awready),
       .m_axi_awaddr   (m_axi_awaddr),

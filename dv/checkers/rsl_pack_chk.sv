@@ -8,7 +8,7 @@ module rsl_pack_chk (
     input logic [ 17:0] cfg_num_slices,
     input logic         s_info_valid,
     input logic         s_info_ready,
-    input logic [ 79:0] s_info_data,
+    input logic [ 95:0] s_info_data,
     input logic         s_word_valid,
     input logic         s_word_ready,
     input logic [  5:0] s_word_bytes,

@@ -29,14 +29,14 @@ module rsl_qsearch_chk #(
     input logic [               17:0] m_qscale_slice,
     input logic                       m_info_valid,
     input logic                       m_info_ready,
-    input logic [               79:0] m_info_data,
+    input logic [               95:0] m_info_data,
     input logic                       decide,
     input logic [              127:0] fine_bytes_reg,
     input logic [               15:0] context_coarse,
     input logic [                6:0] context_top,
     input logic [               17:0] context_slice,
     input logic [                6:0] chosen_scale,
-    input logic [               79:0] info,
+    input logic [               95:0] info,
     input logic                       coarse_push,
     input logic                       coarse_s_ready
 );

@@ -71,7 +71,7 @@ module tb_rsl_qsearch #(
   logic        [               17:0] m_qscale_slice;
   logic                              m_info_valid;
   logic                              m_info_ready;
-  logic        [               79:0] m_info_data;
+  logic        [               95:0] m_info_data;
 
   pass_t                             coarse_out         [$];
   pass_t                             fine_out           [$];
