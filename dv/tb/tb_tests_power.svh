@@ -16,7 +16,16 @@
   endfunction
 
   function int num_regions();
+    return 9 + 2 * num_counters();
+  endfunction
+
+  // First of the two alpha regions, the alpha coder, followed by the alpha group buffers
+  function int alpha_region();
     return 7 + 2 * num_counters();
+  endfunction
+
+  function bit is_alpha_region(int region);
+    return region == alpha_region() || region == alpha_region() + 1;
   endfunction
 
   // Region names in the order of the clock regions table of the interface
@@ -29,7 +38,9 @@
     if (region < 4 + 2 * counters) return $sformatf("fine%0d", region - 4 - counters);
     if (region == 4 + 2 * counters) return "quant";
     if (region == 5 + 2 * counters) return "coder";
-    return "pack";
+    if (region == 6 + 2 * counters) return "pack";
+    if (region == 7 + 2 * counters) return "alpha";
+    return "alphabuf";
   endfunction
 
   // Pad to a column width, on the left for a positive width and on the right for a negative one
@@ -159,6 +170,15 @@
     end
   endfunction
 
+  // Check that neither alpha region was enabled between two reads
+  function void check_alpha_closed(activity_t first, activity_t last, string what);
+    for (int r = alpha_region(); r < alpha_region() + 2; r++) begin
+      check(activity_delta(last, first, r) == 0, $sformatf(
+            "%s, alpha off: region %0d (%s) enabled %0d cycles", what, r, region_name(r),
+            activity_delta(last, first, r)));
+    end
+  endfunction
+
   function void print_deltas(activity_t first, activity_t last, string what);
     string text = "";
     for (int r = 0; r < num_regions(); r++) begin
@@ -188,6 +208,7 @@
     // period in test-duty-4k
     int busy_permille = plus_int("busy_permille", 181);
     int duty_target = plus_int("duty_target", 0);
+    string alpha = plus_string("alpha", "");
     bit ok;
     activity_t idle_start, idle_again;
 
@@ -207,7 +228,7 @@
     end
 
     for (int f = 0; f < frames; f++) begin
-      int id = new_job(source, width, height, chroma444, slice_mbs, rate);
+      int id = new_job(source, width, height, chroma444, slice_mbs, rate, 0, 0, 1, alpha);
       longint unsigned period_start, submitted, busy, frame_period, remaining;
       activity_t start, idle_first, idle_last;
       tb_result_t result;
@@ -217,6 +238,7 @@
       longint unsigned extrapolated_cycles = 0;
       int beyond_window = 0;
       int never_enabled = 0;
+      int alpha_opened = 0;
       int out_of_range = 0;
       string remark = "";
       if (id < 0) return;
@@ -271,7 +293,11 @@
         period_enabled = real'(enabled) + idle_rate * real'(rest);
         fraction = period_enabled / real'(frame_period);
         if (enabled > elapsed) beyond_window++;
-        if (enabled == 0) never_enabled++;
+        if (is_alpha_region(r) && alpha == "") begin
+          if (enabled != 0) alpha_opened++;
+        end else if (enabled == 0) begin
+          never_enabled++;
+        end
         if (fraction < 0.0 || fraction > 1.0) out_of_range++;
         $display("  %s %s %s %s %s %s", pad($sformatf("%0d", r), 2), pad(region_name(r), -8), pad(
                  $sformatf("%0.0f", period_enabled), 12), pad($sformatf("%0d", frame_period), 10),
@@ -284,7 +310,15 @@
           "frame %0d: no region counts more enabled cycles than elapsed (%0d do)", f, beyond_window
           ));
       check(never_enabled == 0, $sformatf(
-            "frame %0d: every region enabled during the frame (%0d never)", f, never_enabled));
+            "frame %0d: every region that the frame uses enabled during it (%0d never)", f,
+            never_enabled));
+
+      // Frames without alpha leave both alpha regions closed for the whole period
+      if (alpha == "") begin
+        check(alpha_opened == 0, $sformatf(
+              "frame %0d without alpha: alpha regions %0d and %0d never enabled (%0d were)", f,
+              alpha_region(), alpha_region() + 1, alpha_opened));
+      end
       check(out_of_range == 0, $sformatf(
             "frame %0d: every enabled fraction within 0 to 1 (%0d outside)", f, out_of_range));
 
@@ -333,12 +367,13 @@
       string what = "WREADY held low";
       longint unsigned start;
       tb_result_t result;
-      activity_t first, last;
+      activity_t at_submit, first, last, at_result;
       int unsigned waited = 0;
       int unsigned reads, writes;
       bit reached;
       if (id < 0) return;
       if (kind == 1) what = "ARREADY held low";
+      read_activity(at_submit);
       start_job(id, tag, start);
 
       // Stall once the pipeline is full: at the first write beat, or after a third of the reads
@@ -377,5 +412,9 @@
       wait_result(frame_limit(id), result);
       finish_job(id, tag++, EXPECT_MODEL, 1'b0, start, result, 1'b0);
       mem_defaults();
+
+      // Check that the frame without alpha left both alpha regions closed
+      read_activity(at_result);
+      check_alpha_closed(at_submit, at_result, $sformatf("frame with %s", what));
     end
   endtask
