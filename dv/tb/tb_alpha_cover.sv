@@ -55,12 +55,12 @@ module tb_alpha_cover (
   cover property (@(posedge clk) done_alpha && ctl.result_case == CASE_ALPHA_MATTE);
   c_alpha_longest :
   cover property (@(posedge clk) done_alpha && ctl.result_case == CASE_ALPHA_LONGEST);
+  c_alpha_steps :
+  cover property (@(posedge clk) done_alpha && ctl.result_case == CASE_ALPHA_STEPS);
   c_alpha_overrun :
   cover property (@(posedge clk) done_alpha && ctl.result_case == CASE_ALPHA_OVERRUN);
   c_alpha_narrow_slice :
   cover property (@(posedge clk) done_alpha && ctl.result_case == CASE_ALPHA_NARROW);
-  c_alpha_large_frame :
-  cover property (@(posedge clk) done_alpha && ctl.result_case == CASE_ALPHA_LARGE);
 
   // Errors and aborts that meet the alpha plane
   c_alpha_read_error :
@@ -69,9 +69,15 @@ module tb_alpha_cover (
   c_alpha_abort :
   cover property (@(posedge clk) result && ctl.result_code == RESULT_ABORTED &&
                   ctl.result_case == CASE_ALPHA_ABORT);
+  c_alpha_after_reset :
+  cover property (@(posedge clk) done_alpha && ctl.result_case == CASE_ALPHA_RESET);
   c_alpha_invalid :
   cover property (@(posedge clk) result && ctl.result_code == RESULT_INVALID && ctl.result_alpha &&
                   ctl.result_case == CASE_ALPHA_INVALID);
+
+  // Alpha frame whose two clock regions were read around it
+  c_alpha_regions :
+  cover property (@(posedge clk) done_alpha && ctl.result_case == CASE_ALPHA_REGIONS);
 
   // Alpha switched between two frames that follow each other
   c_alpha_switch_on :

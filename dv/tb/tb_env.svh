@@ -22,7 +22,10 @@ typedef enum int {
   CASE_ALPHA_STRIDE_ZERO,
   CASE_ALPHA_INVALID,
   CASE_ALPHA_IGNORED,
-  CASE_ALPHA_LARGE
+  CASE_ALPHA_LARGE,
+  CASE_ALPHA_STEPS,
+  CASE_ALPHA_RESET,
+  CASE_ALPHA_REGIONS
 } test_case_e;
 
 // One descriptor as software writes it

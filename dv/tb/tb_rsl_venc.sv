@@ -172,6 +172,10 @@ module tb_rsl_venc;
       .clk(clk),
       .ctl(ctl)
   );
+  tb_alpha_long_cover u_alpha_long_cover (
+      .clk(clk),
+      .ctl(ctl)
+  );
 
   // Signals the tests watch
   assign ctl.irq     = irq;

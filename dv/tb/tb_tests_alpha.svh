@@ -221,7 +221,7 @@
       huge += 6 * tb_num_slices(width, 32, slice_mbs) + (width / 16) * 2 * (chroma444 ? 4096 : 3072);
       id = new_job("checker", width, 32, chroma444, slice_mbs, RATE_HIGH, huge, huge, 1, pattern);
       if (id < 0) continue;
-      mark_case(id, CASE_ALPHA_LONGEST);
+      mark_case(id, k < 2 ? CASE_ALPHA_LONGEST : CASE_ALPHA_STEPS);
       run_checked(id, tag++);
       if (!model_figures_valid(id)) continue;
       $display("  model: %s alpha pattern, largest alpha data of a slice: %0d bytes, format bound %0d (1,024 a macroblock at slice width %0d)",
@@ -358,6 +358,7 @@
       check(access == ACCESS_OK && first_cycle, "access in the first cycle after reset");
       reg_expect(REG_STATUS, 32'h0000FF0F, 32'h00000001, "no result for the frame cut by reset");
       id = alpha_job("mandelbrot", 128, 64, kind == 0, max_slice_mb, RATE_MIDDLE, "matte");
+      mark_case(id, CASE_ALPHA_RESET);
       run_checked(id, tag++);
     end
   endtask
@@ -538,13 +539,13 @@
 
   // Enabled cycles of the alpha coder and alpha group buffer regions
   task read_alpha_regions(output bit [31:0] counts[2]);
-    int coder = 7 + 2 * num_counters();
+    int coder = alpha_region();
     for (int k = 0; k < 2; k++) reg_read(REG_ACTIVITY + 12'(4 * (coder + k)), counts[k]);
   endtask
 
   task test_alpha_regions();
     string names[2] = '{"alpha coder", "alpha group buffers"};
-    int coder = 7 + 2 * num_counters();
+    int coder = alpha_region();
     bit [31:0] at_start[2], after_off[2], after_on[2], idle[2], at_end[2];
     int id;
 
@@ -557,6 +558,7 @@
     run_checked(id, 16'h7F00);
     read_alpha_regions(after_off);
     id = alpha_job("testsrc2", 128, 64, 1'b0, 8, RATE_MIDDLE, "luma");
+    mark_case(id, CASE_ALPHA_REGIONS);
     run_checked(id, 16'h7F01);
     read_alpha_regions(after_on);
 
@@ -569,6 +571,8 @@
     for (int k = 0; k < 2; k++) begin
       $display("  region %0d (%s): %0d enabled cycles in the frame without alpha, %0d in the frame with alpha",
                coder + k, names[k], after_off[k] - at_start[k], after_on[k] - after_off[k]);
+      check(after_off[k] == at_start[k], $sformatf(
+            "region %0d (%s) closed during the frame without alpha", coder + k, names[k]));
       check(after_on[k] != after_off[k], $sformatf(
             "region %0d (%s) enabled during the alpha frame", coder + k, names[k]));
       check(at_end[k] == idle[k], $sformatf(
