@@ -70,6 +70,96 @@ their compilation, so later builds of the same flags take the Verilator
 runtime library from the cache, and the mutant copies recompile only what
 their fault changes.
 
+Alpha plane tests
+-----------------
+
+Every alpha test codes its frames with the reference model as well,
+compares the written bitstream and index table byte for byte, and decodes
+the written frame to check that its alpha plane equals the source sample
+for sample. The pictures take their alpha from the luma of the testsrc2,
+mandelbrot and noise clips or from a generated pattern. Each directed case
+publishes its outcome to a cover point in dv/tb/tb_alpha_cover.sv once its
+frame has been checked, so the point is hit only by a frame that passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - Case
+     - Tests
+     - Cover points
+   * - Alpha from the clips' luma, 4:2:2 10-bit and 4:4:4 12-bit at slice
+       widths 1, 2, 4 and 8, with read gaps, write backpressure and latency
+     - ``alpha_clips_422_sw*``, ``alpha_clips_444_sw*``
+     - ``c_alpha_422_10_sw*``, ``c_alpha_444_12_sw*``
+   * - Flat opaque and flat transparent alpha
+     - ``alpha_flat``
+     - ``c_alpha_opaque``, ``c_alpha_transparent``
+   * - Hard-edged matte
+     - ``alpha_matte``
+     - ``c_alpha_matte``
+   * - Longest alpha codes, a checkerboard of 0 and half the range beside
+       luma and chroma at scale 1
+     - ``alpha_longest``
+     - ``c_alpha_longest``
+   * - Largest steps after flat runs
+     - ``alpha_longest``
+     - ``c_alpha_steps``
+   * - Noise alpha at the low rate, alpha alone over the budget
+     - ``alpha_noise_low``
+     - ``c_alpha_overrun``
+   * - Odd sizes with a narrow last slice column
+     - ``alpha_odd``
+     - ``c_alpha_narrow_slice``
+   * - SLVERR and DECERR on an alpha burst, then a clean frame
+     - ``alpha_read_error``, ``build_alpha``
+     - ``c_alpha_read_error``
+   * - Abort while the alpha plane of a middle slice is read
+     - ``alpha_abort``
+     - ``c_alpha_abort``
+   * - Reset with alpha reads outstanding, then an alpha frame
+     - ``alpha_reset``
+     - ``c_alpha_after_reset``
+   * - Queued descriptors that switch alpha on and off
+     - ``alpha_queue``
+     - ``c_alpha_switch_on``, ``c_alpha_switch_off``
+   * - Release 1.0 descriptor with the alpha fields at zero
+     - ``alpha_stride_zero``
+     - ``c_alpha_off_stride_zero``
+   * - Alpha off with any value in the alpha fields
+     - ``alpha_ignored``
+     - ``c_alpha_off_ignored``
+   * - Alpha address or stride that breaks the alignment rules
+     - ``alpha_invalid``
+     - ``c_alpha_invalid``
+   * - Alpha clock regions enabled by an alpha frame, closed without alpha
+       and 64 cycles after the block goes idle
+     - ``alpha_regions``, ``duty_alpha``
+     - ``c_alpha_regions``
+   * - Alpha staging registers, reset values and write orders
+     - ``alpha_regs``
+     - none, register checks only
+   * - Alpha frames at every slice width and the widest picture of a build
+     - ``build_alpha``
+     - none, the other builds are not instrumented
+   * - 8K alpha frames, cycles per colour block
+     - ``perf_8k_alpha_*``
+     - ``c_alpha_large_frame`` in dv/tb/tb_alpha_long_cover.sv, outside the
+       coverage check, which merges only the short runs
+
+A frame without alpha must leave the two alpha clock regions closed. The
+power tests (``duty_short``, ``idle_counters``, ``duty_4k``) and
+``alpha_regions`` check that the ACTIVITY counts of regions 7 + 2N and
+8 + 2N do not move over such a frame. An abort or a reset enables every
+region, because a flush needs clock edges, so those tests read the counts
+only around frames that end normally.
+
+The throughput figure with alpha divides a frame's cycles by its 8 x 8 luma
+and chroma blocks, leaving the alpha samples out. Its targets, 6.6 cycles in
+4:2:2 and 5.87 in 4:4:4, are the 4.4 of the main target scaled by the read
+beats of a macroblock with and without alpha (48 against 32 in 4:2:2, 64
+against 48 in 4:4:4).
+
 Formal proofs
 -------------
 
