@@ -604,7 +604,7 @@
 
     // Read error on the alpha plane, then a clean frame
     begin
-      int id = alpha_job("testsrc2", width, 64, 1'b0, max_slice_mb, RATE_MIDDLE, "luma");
+      int id = alpha_job("testsrc2", width, 48, 1'b0, max_slice_mb, RATE_MIDDLE, "luma");
       if (id >= 0) begin
         ctl.rd_error_alpha_burst = ctl.alpha_ar_count + alpha_axi_beats(id) / 32;
         mark_case(id, CASE_ALPHA_READ_ERROR);
