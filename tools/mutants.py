@@ -400,6 +400,18 @@ def largest_remainder(weights, total, floor, ceiling):
     return shares
 
 
+def added_lines(revision, path, cache={}):
+    """Line numbers of path that git shows as added or changed since revision."""
+    if path not in cache:
+        diff = subprocess.run(["git", "diff", "-U0", revision, "--", path], cwd=ROOT,
+                              capture_output=True, text=True, check=True).stdout
+        numbers = set()
+        for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, flags=re.M):
+            numbers.update(range(int(start), int(start) + int(count or 1)))
+        cache[path] = numbers
+    return cache[path]
+
+
 def command_draw(args):
     if args.list:
         pool = all_candidates()
@@ -414,6 +426,8 @@ def command_draw(args):
     rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
     pool = [item for item in all_candidates() if (item["file"], item["old"]) not in taken]
+    if args.since:
+        pool = [item for item in pool if item["line"] in added_lines(args.since, item["file"])]
     by_unit = {unit: [item for item in pool if item["unit"] == unit] for unit, _, _ in UNITS
                if not args.units or unit in args.units.split(",")}
     units = [unit for unit in by_unit if by_unit[unit]]
@@ -657,6 +671,7 @@ def main():
     draw.add_argument("--datapath", type=int, default=15)
     draw.add_argument("--list", action="store_true", help="list every candidate line, draw none")
     draw.add_argument("--units", help="draw only from these units, comma-separated")
+    draw.add_argument("--since", help="draw only lines added or changed since this git revision")
     draw.set_defaults(handler=command_draw)
 
     run = commands.add_parser("run", help="run mutants against their tests")
