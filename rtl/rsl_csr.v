@@ -120,6 +120,9 @@ module rsl_csr #(
   localparam [9:0] WORD_FORMAT = REG_FORMAT[11:2];
   localparam [9:0] WORD_TARGET = REG_TARGET[11:2];
   localparam [9:0] WORD_TAG = REG_TAG[11:2];
+  localparam [9:0] WORD_ALPHA_ADDR_LO = REG_ALPHA_ADDR_LO[11:2];
+  localparam [9:0] WORD_ALPHA_ADDR_HI = REG_ALPHA_ADDR_HI[11:2];
+  localparam [9:0] WORD_ALPHA_STRIDE = REG_ALPHA_STRIDE[11:2];
   localparam [5:0] PAGE_MATRIX_Y = REG_MATRIX_Y[11:6];
   localparam [5:0] PAGE_MATRIX_C = REG_MATRIX_C[11:6];
   localparam [4:0] PAGE_ACTIVITY = REG_ACTIVITY[11:7];
@@ -164,6 +167,9 @@ module rsl_csr #(
   reg  [               3:0] stage_slice_mbs_reg;
   reg  [              31:0] stage_target_reg;
   reg  [              15:0] stage_tag_reg;
+  reg                       stage_alpha_reg;
+  reg  [              39:0] stage_alpha_addr_reg;
+  reg  [              23:0] stage_alpha_stride_reg;
   reg  [      MATRIX_W-1:0] stage_matrix_y_reg;
   reg  [      MATRIX_W-1:0] stage_matrix_c_reg;
 
@@ -225,6 +231,9 @@ module rsl_csr #(
   reg  [               3:0] shadow_slice_mbs_reg;
   reg  [              31:0] shadow_target_reg;
   reg  [              15:0] shadow_tag_reg;
+  reg                       shadow_alpha_reg;
+  reg  [              39:0] shadow_alpha_addr_reg;
+  reg  [              23:0] shadow_alpha_stride_reg;
   reg  [      MATRIX_W-1:0] shadow_matrix_y_reg;
   reg  [      MATRIX_W-1:0] shadow_matrix_c_reg;
   wire                      descriptor_ok;
@@ -317,21 +326,24 @@ module rsl_csr #(
   // Write staging registers by byte lane
   always @(posedge clk) begin
     if (rst) begin
-      stage_y_addr_reg     <= 40'd0;
-      stage_cb_addr_reg    <= 40'd0;
-      stage_cr_addr_reg    <= 40'd0;
-      stage_y_stride_reg   <= 24'd0;
-      stage_c_stride_reg   <= 24'd0;
-      stage_out_addr_reg   <= 40'd0;
-      stage_out_size_reg   <= 32'd0;
-      stage_index_addr_reg <= 40'd0;
-      stage_width_reg      <= 16'd0;
-      stage_height_reg     <= 16'd0;
-      stage_chroma_reg     <= 2'd0;
-      stage_depth_reg      <= 4'd0;
-      stage_slice_mbs_reg  <= 4'd0;
-      stage_target_reg     <= 32'd0;
-      stage_tag_reg        <= 16'd0;
+      stage_y_addr_reg       <= 40'd0;
+      stage_cb_addr_reg      <= 40'd0;
+      stage_cr_addr_reg      <= 40'd0;
+      stage_y_stride_reg     <= 24'd0;
+      stage_c_stride_reg     <= 24'd0;
+      stage_out_addr_reg     <= 40'd0;
+      stage_out_size_reg     <= 32'd0;
+      stage_index_addr_reg   <= 40'd0;
+      stage_width_reg        <= 16'd0;
+      stage_height_reg       <= 16'd0;
+      stage_chroma_reg       <= 2'd0;
+      stage_depth_reg        <= 4'd0;
+      stage_slice_mbs_reg    <= 4'd0;
+      stage_target_reg       <= 32'd0;
+      stage_tag_reg          <= 16'd0;
+      stage_alpha_reg        <= 1'b0;
+      stage_alpha_addr_reg   <= 40'd0;
+      stage_alpha_stride_reg <= 24'd0;
     end else if (write_go) begin
       case (aw_word_reg)
         WORD_Y_ADDR_LO: stage_y_addr_reg[31:0] <= (stage_y_addr_reg[31:0] & keep_mask) | write_bits;
@@ -362,9 +374,15 @@ module rsl_csr #(
           if (w_strb_reg[1]) stage_depth_reg <= w_data_reg[FORMAT_DEPTH_LSB+:FORMAT_DEPTH_W];
           if (w_strb_reg[2])
             stage_slice_mbs_reg <= w_data_reg[FORMAT_SLICE_MBS_LSB+:FORMAT_SLICE_MBS_W];
+          if (w_strb_reg[3]) stage_alpha_reg <= w_data_reg[FORMAT_ALPHA];
         end
         WORD_TARGET: stage_target_reg <= (stage_target_reg & keep_mask) | write_bits;
         WORD_TAG: stage_tag_reg <= (stage_tag_reg & keep_mask[15:0]) | write_bits[15:0];
+        WORD_ALPHA_ADDR_LO:
+        stage_alpha_addr_reg[31:0] <= (stage_alpha_addr_reg[31:0] & keep_mask) | write_bits;
+        WORD_ALPHA_ADDR_HI: if (w_strb_reg[0]) stage_alpha_addr_reg[39:32] <= w_data_reg[7:0];
+        WORD_ALPHA_STRIDE:
+        stage_alpha_stride_reg <= (stage_alpha_stride_reg & keep_mask[23:0]) | write_bits[23:0];
         default: begin
         end
       endcase
@@ -456,7 +474,10 @@ module rsl_csr #(
       };
       3'd1:
       copy_data = {
-        134'd0,
+        69'd0,
+        stage_alpha_stride_reg,
+        stage_alpha_addr_reg,
+        stage_alpha_reg,
         stage_tag_reg,
         stage_slice_mbs_reg,
         stage_depth_reg,
@@ -553,23 +574,26 @@ module rsl_csr #(
   // Capture the head entry into the shadow
   always @(posedge clk) begin
     if (rst) begin
-      shadow_y_addr_reg     <= 40'd0;
-      shadow_cb_addr_reg    <= 40'd0;
-      shadow_cr_addr_reg    <= 40'd0;
-      shadow_y_stride_reg   <= 24'd0;
-      shadow_c_stride_reg   <= 24'd0;
-      shadow_out_addr_reg   <= 40'd0;
-      shadow_index_addr_reg <= 40'd0;
-      shadow_out_size_reg   <= 32'd0;
-      shadow_target_reg     <= 32'd0;
-      shadow_width_reg      <= 16'd0;
-      shadow_height_reg     <= 16'd0;
-      shadow_chroma_reg     <= 2'd0;
-      shadow_depth_reg      <= 4'd0;
-      shadow_slice_mbs_reg  <= 4'd0;
-      shadow_tag_reg        <= 16'd0;
-      shadow_matrix_y_reg   <= {MATRIX_W{1'b0}};
-      shadow_matrix_c_reg   <= {MATRIX_W{1'b0}};
+      shadow_y_addr_reg       <= 40'd0;
+      shadow_cb_addr_reg      <= 40'd0;
+      shadow_cr_addr_reg      <= 40'd0;
+      shadow_y_stride_reg     <= 24'd0;
+      shadow_c_stride_reg     <= 24'd0;
+      shadow_out_addr_reg     <= 40'd0;
+      shadow_index_addr_reg   <= 40'd0;
+      shadow_out_size_reg     <= 32'd0;
+      shadow_target_reg       <= 32'd0;
+      shadow_width_reg        <= 16'd0;
+      shadow_height_reg       <= 16'd0;
+      shadow_chroma_reg       <= 2'd0;
+      shadow_depth_reg        <= 4'd0;
+      shadow_slice_mbs_reg    <= 4'd0;
+      shadow_tag_reg          <= 16'd0;
+      shadow_alpha_reg        <= 1'b0;
+      shadow_alpha_addr_reg   <= 40'd0;
+      shadow_alpha_stride_reg <= 24'd0;
+      shadow_matrix_y_reg     <= {MATRIX_W{1'b0}};
+      shadow_matrix_c_reg     <= {MATRIX_W{1'b0}};
     end else if (capture_valid_reg) begin
       case (capture_word_reg)
         3'd0: begin
@@ -582,14 +606,17 @@ module rsl_csr #(
           shadow_index_addr_reg <= ram_rdata[247:208];
         end
         3'd1: begin
-          shadow_out_size_reg  <= ram_rdata[31:0];
-          shadow_target_reg    <= ram_rdata[63:32];
-          shadow_width_reg     <= ram_rdata[79:64];
-          shadow_height_reg    <= ram_rdata[95:80];
-          shadow_chroma_reg    <= ram_rdata[97:96];
-          shadow_depth_reg     <= ram_rdata[101:98];
-          shadow_slice_mbs_reg <= ram_rdata[105:102];
-          shadow_tag_reg       <= ram_rdata[121:106];
+          shadow_out_size_reg     <= ram_rdata[31:0];
+          shadow_target_reg       <= ram_rdata[63:32];
+          shadow_width_reg        <= ram_rdata[79:64];
+          shadow_height_reg       <= ram_rdata[95:80];
+          shadow_chroma_reg       <= ram_rdata[97:96];
+          shadow_depth_reg        <= ram_rdata[101:98];
+          shadow_slice_mbs_reg    <= ram_rdata[105:102];
+          shadow_tag_reg          <= ram_rdata[121:106];
+          shadow_alpha_reg        <= ram_rdata[122];
+          shadow_alpha_addr_reg   <= ram_rdata[162:123];
+          shadow_alpha_stride_reg <= ram_rdata[186:163];
         end
         3'd2: shadow_matrix_y_reg[255:0] <= ram_rdata;
         3'd3: shadow_matrix_y_reg[511:256] <= ram_rdata;
@@ -622,6 +649,9 @@ module rsl_csr #(
       }),
       .y_stride(shadow_y_stride_reg),
       .c_stride(shadow_c_stride_reg),
+      .alpha(shadow_alpha_reg),
+      .alpha_low_bits({shadow_alpha_addr_reg[4:0], shadow_alpha_stride_reg[4:0]}),
+      .alpha_stride(shadow_alpha_stride_reg),
       .out_size(shadow_out_size_reg),
       .target(shadow_target_reg),
       .matrix_y(shadow_matrix_y_reg),
@@ -650,6 +680,9 @@ module rsl_csr #(
   assign cfg_target = shadow_target_reg;
   assign cfg_matrix_y = shadow_matrix_y_reg;
   assign cfg_matrix_c = shadow_matrix_c_reg;
+  assign cfg_alpha = shadow_alpha_reg;
+  assign cfg_alpha_addr = shadow_alpha_addr_reg;
+  assign cfg_alpha_stride = shadow_alpha_stride_reg;
 
   // Pick the first flush cause, hardware errors ahead of an abort
   assign abort_write = write_go && (aw_word_reg == WORD_CONTROL) && w_strb_reg[0] &&
@@ -828,9 +861,13 @@ module rsl_csr #(
         read_value[FORMAT_CHROMA_LSB+:FORMAT_CHROMA_W] = stage_chroma_reg;
         read_value[FORMAT_DEPTH_LSB+:FORMAT_DEPTH_W] = stage_depth_reg;
         read_value[FORMAT_SLICE_MBS_LSB+:FORMAT_SLICE_MBS_W] = stage_slice_mbs_reg;
+        read_value[FORMAT_ALPHA] = stage_alpha_reg;
       end
       WORD_TARGET: read_value = stage_target_reg;
       WORD_TAG: read_value[15:0] = stage_tag_reg;
+      WORD_ALPHA_ADDR_LO: read_value = stage_alpha_addr_reg[31:0];
+      WORD_ALPHA_ADDR_HI: read_value[7:0] = stage_alpha_addr_reg[39:32];
+      WORD_ALPHA_STRIDE: read_value[23:0] = stage_alpha_stride_reg;
       default: begin
         if (read_word_reg[9:4] == PAGE_MATRIX_Y) begin
           read_value = stage_matrix_y_reg[read_word_reg[3:0]*32+:32];
@@ -867,9 +904,5 @@ module rsl_csr #(
       end
     end
   end
-
-  assign cfg_alpha = 1'b0;
-  assign cfg_alpha_addr = 40'd0;
-  assign cfg_alpha_stride = 24'd0;
 
 endmodule

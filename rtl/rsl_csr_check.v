@@ -16,6 +16,9 @@ module rsl_csr_check #(
     input wire [ 34:0] low_bits,
     input wire [ 23:0] y_stride,
     input wire [ 23:0] c_stride,
+    input wire         alpha,
+    input wire [  9:0] alpha_low_bits,
+    input wire [ 23:0] alpha_stride,
     input wire [ 31:0] out_size,
     input wire [ 31:0] target,
     input wire [511:0] matrix_y,
@@ -106,7 +109,7 @@ module rsl_csr_check #(
           ((depth == DEPTH_10) || (depth == DEPTH_12)) &&
           ((slice_mbs == 4'd1) || (slice_mbs == 4'd2) || (slice_mbs == 4'd4) ||
            (slice_mbs == 4'd8)) && (slice_mbs <= SLICE_MAX);
-      align_ok_reg <= ~|low_bits;
+      align_ok_reg <= ~|low_bits && !(alpha && |alpha_low_bits);
     end
   end
 
@@ -140,7 +143,8 @@ module rsl_csr_check #(
     end else begin
       slices_per_row_reg <= (mb_cols_reg + {{(MB_W - 5) {1'b0}}, slice_mask}) >> slice_log2_reg;
       stride_ok_reg <= ({7'd0, y_stride} >= {14'd0, luma_bytes}) &&
-          ({7'd0, c_stride} >= {14'd0, chroma_bytes_reg});
+          ({7'd0, c_stride} >= {14'd0, chroma_bytes_reg}) &&
+          (!alpha || ({7'd0, alpha_stride} >= {14'd0, luma_bytes}));
       matrix_ok_reg <= ~|group_zero_reg;
     end
   end

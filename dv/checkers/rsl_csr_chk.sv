@@ -40,7 +40,11 @@ module rsl_csr_chk (
     input logic [  15:0] head_tag,
     input logic [   2:0] irq_status,
     input logic [   2:0] irq_enable,
-    input logic [1435:0] cfg_bits
+    input logic [  13:0] cfg_width,
+    input logic          cfg_alpha,
+    input logic [  39:0] cfg_alpha_addr,
+    input logic [  23:0] cfg_alpha_stride,
+    input logic [1500:0] cfg_bits
 );
 
   localparam int QUEUE_DEPTH = 8;
@@ -116,6 +120,12 @@ module rsl_csr_chk (
   // Shadow holds while a frame runs
   a_shadow_stable :
   assert property (@(posedge clk) disable iff (rst) active && $past(active) |-> $stable(cfg_bits));
+
+  // An alpha frame starts only with an aligned alpha plane whose stride covers the line
+  a_alpha_rules :
+  assert property (@(posedge clk) disable iff (rst) frame_start && cfg_alpha |->
+      cfg_alpha_addr[4:0] == 5'd0 && cfg_alpha_stride[4:0] == 5'd0 &&
+      cfg_alpha_stride >= {9'd0, cfg_width, 1'b0});
 
   // Results are never dropped
   a_result_room :
@@ -214,6 +224,10 @@ bind rsl_csr rsl_csr_chk u_rsl_csr_chk (
     .head_tag(result_head[RESULT_TAG_LSB+:16]),
     .irq_status(irq_status_reg),
     .irq_enable(irq_enable_reg),
+    .cfg_width(cfg_width),
+    .cfg_alpha(cfg_alpha),
+    .cfg_alpha_addr(cfg_alpha_addr),
+    .cfg_alpha_stride(cfg_alpha_stride),
     .cfg_bits({
       cfg_width,
       cfg_height,
@@ -234,6 +248,9 @@ bind rsl_csr rsl_csr_chk u_rsl_csr_chk (
       cfg_index_addr,
       cfg_target,
       cfg_matrix_y,
-      cfg_matrix_c
+      cfg_matrix_c,
+      cfg_alpha,
+      cfg_alpha_addr,
+      cfg_alpha_stride
     })
 );
