@@ -1,6 +1,6 @@
 [tasks]
-regions23 proof
-regions23_cover reach
+regions25 proof
+regions25_cover reach
 
 [options]
 proof: mode prove

@@ -1,7 +1,7 @@
 // Clock-enable control formal wrapper
 
 module rsl_pwr_formal #(
-    parameter int NUM_REGIONS = 23
+    parameter int NUM_REGIONS = 25
 ) (
     input logic                   clk,
     input logic                   rst,
