@@ -4,7 +4,10 @@ module tb_rsl_csr;
 
   localparam int MAX_WIDTH = 8192;
   localparam int MAX_SLICE_MB = 8;
-  localparam int NUM_REGIONS = 23;
+  localparam int NUM_REGIONS = 25;
+  localparam int NUM_REGIONS_SMALL = 17;
+  localparam int HOLD_CYCLES = 16;
+  localparam int ACTIVITY_WORDS = 32;
 
   // Register offsets and codes, from the interface document
   localparam logic [11:0] ID = 12'h000;
@@ -29,6 +32,8 @@ module tb_rsl_csr;
   localparam logic [11:0] FORMAT = 12'h138;
   localparam logic [11:0] TARGET = 12'h13C;
   localparam logic [11:0] TAG = 12'h140;
+  localparam logic [11:0] ALPHA_ADDR = 12'h144;
+  localparam logic [11:0] ALPHA_STRIDE = 12'h14C;
   localparam logic [11:0] MATRIX_Y = 12'h200;
   localparam logic [11:0] MATRIX_C = 12'h240;
   localparam logic [11:0] ACTIVITY = 12'h400;
@@ -58,6 +63,10 @@ module tb_rsl_csr;
     int unsigned tag;
     logic [511:0] matrix_y;
     logic [511:0] matrix_c;
+    bit alpha;
+    bit write_alpha;
+    longint unsigned alpha_addr;
+    int unsigned alpha_stride;
   } descriptor_t;
 
   // DUT ports
@@ -102,6 +111,9 @@ module tb_rsl_csr;
   logic [31:0] cfg_target;
   logic [511:0] cfg_matrix_y;
   logic [511:0] cfg_matrix_c;
+  logic cfg_alpha;
+  logic [39:0] cfg_alpha_addr;
+  logic [23:0] cfg_alpha_stride;
   logic units_idle;
   logic frame_done;
   logic [31:0] frame_bytes;
@@ -111,6 +123,17 @@ module tb_rsl_csr;
   logic flush;
   logic [4:0] count_sel;
   logic [31:0] count_value;
+  logic [31:0] fixed_value;
+  int count_source;
+  logic [NUM_REGIONS-1:0] region_active;
+  logic [NUM_REGIONS-1:0] gate_en;
+  logic [NUM_REGIONS_SMALL-1:0] gate_en_small;
+  logic [31:0] pwr_value;
+  logic [31:0] pwr_value_small;
+
+  // Staged alpha fields, as software last wrote them
+  longint unsigned staged_alpha_addr;
+  int unsigned staged_alpha_stride;
 
   // Unit model controls
   int frame_cycles;
@@ -139,58 +162,61 @@ module tb_rsl_csr;
       .MAX_WIDTH   (MAX_WIDTH),
       .MAX_SLICE_MB(MAX_SLICE_MB)
   ) u_dut (
-      .clk            (clk),
-      .rst            (rst),
-      .s_axil_awvalid (awvalid),
-      .s_axil_awready (awready),
-      .s_axil_awaddr  (awaddr),
-      .s_axil_awprot  (3'd0),
-      .s_axil_wvalid  (wvalid),
-      .s_axil_wready  (wready),
-      .s_axil_wdata   (wdata),
-      .s_axil_wstrb   (wstrb),
-      .s_axil_bvalid  (bvalid),
-      .s_axil_bready  (bready),
-      .s_axil_bresp   (bresp),
-      .s_axil_arvalid (arvalid),
-      .s_axil_arready (arready),
-      .s_axil_araddr  (araddr),
-      .s_axil_arprot  (3'd0),
-      .s_axil_rvalid  (rvalid),
-      .s_axil_rready  (rready),
-      .s_axil_rdata   (rdata),
-      .s_axil_rresp   (rresp),
-      .irq            (irq),
-      .frame_start    (frame_start),
-      .cfg_width      (cfg_width),
-      .cfg_height     (cfg_height),
-      .cfg_chroma444  (cfg_chroma444),
-      .cfg_depth12    (cfg_depth12),
-      .cfg_slice_log2 (cfg_slice_log2),
-      .cfg_mb_cols    (cfg_mb_cols),
-      .cfg_mb_rows    (cfg_mb_rows),
-      .cfg_num_slices (cfg_num_slices),
-      .cfg_data_offset(cfg_data_offset),
-      .cfg_y_addr     (cfg_y_addr),
-      .cfg_cb_addr    (cfg_cb_addr),
-      .cfg_cr_addr    (cfg_cr_addr),
-      .cfg_y_stride   (cfg_y_stride),
-      .cfg_c_stride   (cfg_c_stride),
-      .cfg_out_addr   (cfg_out_addr),
-      .cfg_out_size   (cfg_out_size),
-      .cfg_index_addr (cfg_index_addr),
-      .cfg_target     (cfg_target),
-      .cfg_matrix_y   (cfg_matrix_y),
-      .cfg_matrix_c   (cfg_matrix_c),
-      .units_idle     (units_idle),
-      .frame_done     (frame_done),
-      .frame_bytes    (frame_bytes),
-      .read_error     (read_error),
-      .write_error    (write_error),
-      .overflow       (overflow),
-      .flush          (flush),
-      .count_sel      (count_sel),
-      .count_value    (count_value)
+      .clk             (clk),
+      .rst             (rst),
+      .s_axil_awvalid  (awvalid),
+      .s_axil_awready  (awready),
+      .s_axil_awaddr   (awaddr),
+      .s_axil_awprot   (3'd0),
+      .s_axil_wvalid   (wvalid),
+      .s_axil_wready   (wready),
+      .s_axil_wdata    (wdata),
+      .s_axil_wstrb    (wstrb),
+      .s_axil_bvalid   (bvalid),
+      .s_axil_bready   (bready),
+      .s_axil_bresp    (bresp),
+      .s_axil_arvalid  (arvalid),
+      .s_axil_arready  (arready),
+      .s_axil_araddr   (araddr),
+      .s_axil_arprot   (3'd0),
+      .s_axil_rvalid   (rvalid),
+      .s_axil_rready   (rready),
+      .s_axil_rdata    (rdata),
+      .s_axil_rresp    (rresp),
+      .irq             (irq),
+      .frame_start     (frame_start),
+      .cfg_width       (cfg_width),
+      .cfg_height      (cfg_height),
+      .cfg_chroma444   (cfg_chroma444),
+      .cfg_depth12     (cfg_depth12),
+      .cfg_slice_log2  (cfg_slice_log2),
+      .cfg_mb_cols     (cfg_mb_cols),
+      .cfg_mb_rows     (cfg_mb_rows),
+      .cfg_num_slices  (cfg_num_slices),
+      .cfg_data_offset (cfg_data_offset),
+      .cfg_y_addr      (cfg_y_addr),
+      .cfg_cb_addr     (cfg_cb_addr),
+      .cfg_cr_addr     (cfg_cr_addr),
+      .cfg_y_stride    (cfg_y_stride),
+      .cfg_c_stride    (cfg_c_stride),
+      .cfg_out_addr    (cfg_out_addr),
+      .cfg_out_size    (cfg_out_size),
+      .cfg_index_addr  (cfg_index_addr),
+      .cfg_target      (cfg_target),
+      .cfg_matrix_y    (cfg_matrix_y),
+      .cfg_matrix_c    (cfg_matrix_c),
+      .cfg_alpha       (cfg_alpha),
+      .cfg_alpha_addr  (cfg_alpha_addr),
+      .cfg_alpha_stride(cfg_alpha_stride),
+      .units_idle      (units_idle),
+      .frame_done      (frame_done),
+      .frame_bytes     (frame_bytes),
+      .read_error      (read_error),
+      .write_error     (write_error),
+      .overflow        (overflow),
+      .flush           (flush),
+      .count_sel       (count_sel),
+      .count_value     (count_value)
   );
 
   initial begin
@@ -205,9 +231,78 @@ module tb_rsl_csr;
     return rng;
   endfunction
 
-  // Activity counters answer one cycle after the select
+  // Activity counters answer one cycle after the select, from a fixed pattern or from rsl_pwr
   always @(posedge clk) begin
-    count_value <= 32'hA500_0000 + 32'(count_sel) * 32'h101;
+    fixed_value <= 32'hA500_0000 + 32'(count_sel) * 32'h101;
+  end
+
+  assign count_value = (count_source == 1) ? pwr_value :
+      (count_source == 2) ? pwr_value_small : fixed_value;
+
+  rsl_pwr #(
+      .NUM_REGIONS(NUM_REGIONS),
+      .HOLD_CYCLES(HOLD_CYCLES)
+  ) u_pwr (
+      .clk        (clk),
+      .rst        (rst),
+      .flush      (flush),
+      .active     (region_active),
+      .gate_en    (gate_en),
+      .count_sel  (count_sel),
+      .count_value(pwr_value)
+  );
+
+  rsl_pwr #(
+      .NUM_REGIONS(NUM_REGIONS_SMALL),
+      .HOLD_CYCLES(HOLD_CYCLES)
+  ) u_pwr_small (
+      .clk        (clk),
+      .rst        (rst),
+      .flush      (flush),
+      .active     (region_active[NUM_REGIONS_SMALL-1:0]),
+      .gate_en    (gate_en_small),
+      .count_sel  (count_sel),
+      .count_value(pwr_value_small)
+  );
+
+  // Count enabled cycles as the interface document defines them: while active, for
+  // HOLD_CYCLES cycles after, and while reset or flush is asserted, from the end of reset
+  int unsigned region_count[NUM_REGIONS];
+  int unsigned region_idle[NUM_REGIONS];
+  int unsigned region_snapshot;
+  logic read_taken;
+  logic [4:0] read_region;
+
+  always @(posedge clk) begin
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      if (rst) begin
+        region_count[r] <= 0;
+      end else if (region_active[r] || flush || (region_idle[r] >= 1 && region_idle[r] <= HOLD_CYCLES)) begin
+        region_count[r] <= region_count[r] + 1;
+      end
+      if (rst) begin
+        region_idle[r] <= HOLD_CYCLES + 1;
+      end else if (region_active[r]) begin
+        region_idle[r] <= 1;
+      end else if (region_idle[r] <= HOLD_CYCLES) begin
+        region_idle[r] <= region_idle[r] + 1;
+      end
+    end
+
+    // Take the count as it stands in the cycle after the read address is accepted
+    read_taken  <= !rst && arvalid && arready;
+    read_region <= araddr[6:2];
+    if (read_taken) begin
+      region_snapshot <= (read_region < NUM_REGIONS) ? region_count[read_region] : 0;
+    end
+  end
+
+  // Track the staged alpha fields through reset
+  always @(posedge clk) begin
+    if (rst) begin
+      staged_alpha_addr   <= 0;
+      staged_alpha_stride <= 0;
+    end
   end
 
   // Units: run a frame, inject errors, drain on flush
@@ -393,6 +488,10 @@ module tb_rsl_csr;
       d.matrix_y[i*8+:8] = 8'(1 + ((i * 7 + tag) % 255));
       d.matrix_c[i*8+:8] = 8'(1 + ((i * 13 + 2 * tag) % 255));
     end
+    d.alpha = 0;
+    d.write_alpha = 0;
+    d.alpha_addr = 0;
+    d.alpha_stride = 0;
     return d;
   endfunction
 
@@ -421,8 +520,20 @@ module tb_rsl_csr;
     if (d.y_stride % 32 != 0 || d.c_stride % 32 != 0) return 0;
     if (d.y_stride < 2 * d.width || d.c_stride < 2 * chroma_width) return 0;
     if (d.target < expected_offset(d) || d.out_size < expected_offset(d)) return 0;
+    if (d.alpha && (d.alpha_addr % 32 != 0 || d.alpha_stride % 32 != 0 ||
+                    d.alpha_stride < 2 * d.width)) begin
+      return 0;
+    end
     return 1;
   endfunction
+
+  task automatic write_alpha_fields(input longint unsigned address, input int unsigned stride);
+    axil_write(ALPHA_ADDR, address[31:0]);
+    axil_write(ALPHA_ADDR + 4, {24'd0, address[39:32]});
+    axil_write(ALPHA_STRIDE, stride);
+    staged_alpha_addr   = address & 64'hFF_FFFF_FFFF;
+    staged_alpha_stride = stride & 32'hFF_FFFF;
+  endtask
 
   task automatic program_descriptor(input descriptor_t d);
     axil_write(Y_ADDR, d.y_addr[31:0]);
@@ -439,9 +550,13 @@ module tb_rsl_csr;
     axil_write(INDEX_ADDR, d.index_addr[31:0]);
     axil_write(INDEX_ADDR + 4, {24'd0, d.index_addr[39:32]});
     axil_write(SIZE, {d.height[15:0], d.width[15:0]});
-    axil_write(FORMAT, {12'd0, d.slice_mbs[3:0], 4'd0, d.depth[3:0], 6'd0, d.chroma[1:0]});
+    axil_write(FORMAT, {
+               7'd0, d.alpha, 4'd0, d.slice_mbs[3:0], 4'd0, d.depth[3:0], 6'd0, d.chroma[1:0]});
     axil_write(TARGET, d.target);
     axil_write(TAG, d.tag);
+    if (d.write_alpha) begin
+      write_alpha_fields(d.alpha_addr, d.alpha_stride);
+    end
     for (int i = 0; i < 16; i++) begin
       axil_write(MATRIX_Y + 12'(4 * i), d.matrix_y[i*32+:32]);
       axil_write(MATRIX_C + 12'(4 * i), d.matrix_c[i*32+:32]);
@@ -475,6 +590,16 @@ module tb_rsl_csr;
         cfg_c_stride !== 24'(d.c_stride) || cfg_out_size !== d.out_size ||
         cfg_target !== d.target || cfg_matrix_y !== d.matrix_y || cfg_matrix_c !== d.matrix_c) begin
       $display("FAIL: shadow fields for tag %0d", d.tag);
+      errors++;
+    end
+    if (!d.write_alpha) begin
+      d.alpha_addr   = staged_alpha_addr;
+      d.alpha_stride = staged_alpha_stride;
+    end
+    if (cfg_alpha !== d.alpha || cfg_alpha_addr !== 40'(d.alpha_addr) ||
+        cfg_alpha_stride !== 24'(d.alpha_stride)) begin
+      $display("FAIL: shadow alpha fields for tag %0d: enable %0d address %h stride %h", d.tag,
+               cfg_alpha, cfg_alpha_addr, cfg_alpha_stride);
       errors++;
     end
   endtask
@@ -544,10 +669,11 @@ module tb_rsl_csr;
     expect_read(ERROR, 0, "error");
     expect_read(RESULT, 0, "empty result");
     expect_read(RESULT_BYTES, 0, "empty result bytes");
-    for (int offset = 'h100; offset <= 'h140; offset += 4) begin
+    for (int offset = 'h100; offset <= 'h14C; offset += 4) begin
       expect_read(12'(offset), 0, "staging after reset");
     end
     expect_read(12'h0FC, 0, "unmapped");
+    expect_read(12'h150, 0, "unmapped after the alpha stride");
     axil_read(12'h7F0, value);
     if (value != 0) begin
       $display("FAIL: unmapped read %h", value);
@@ -567,7 +693,21 @@ module tb_rsl_csr;
     axil_write(Y_STRIDE, 32'hFFFF_FFFF);
     expect_read(Y_STRIDE, 32'h00FF_FFFF, "stride width");
     axil_write(FORMAT, 32'hFFFF_FFFF);
-    expect_read(FORMAT, 32'h000F_0F03, "format fields");
+    expect_read(FORMAT, 32'h010F_0F03, "format fields");
+    axil_write(FORMAT, 32'h0000_0000);
+    expect_read(FORMAT, 32'h0000_0000, "format cleared");
+    write_alpha_fields(64'hFF_FFFF_FFFF, 32'hFFFF_FFFF);
+    expect_read(ALPHA_ADDR, 32'hFFFF_FFFF, "alpha addr low");
+    expect_read(ALPHA_ADDR + 4, 32'h0000_00FF, "alpha addr high keeps bits 39:32");
+    expect_read(ALPHA_STRIDE, 32'h00FF_FFFF, "alpha stride width");
+    axil_write(12'h150, 32'hFFFF_FFFF);
+    expect_read(12'h150, 32'h0, "unmapped 0x150 after a write");
+    write_alpha_fields(64'h12_3456_7880, 32'h0001_2340);
+    expect_read(ALPHA_ADDR, 32'h3456_7880, "alpha addr low pattern");
+    expect_read(ALPHA_ADDR + 4, 32'h0000_0012, "alpha addr high pattern");
+    expect_read(ALPHA_STRIDE, 32'h0001_2340, "alpha stride pattern");
+    expect_read(Y_ADDR + 4, 32'h0000_00FF, "y addr high after alpha writes");
+    write_alpha_fields(0, 0);
     axil_write(TAG, 32'hFFFF_FFFF);
     expect_read(TAG, 32'h0000_FFFF, "tag width");
     axil_write(SIZE, 32'h10E0_1F40);
@@ -587,10 +727,17 @@ module tb_rsl_csr;
   endtask
 
   task automatic test_partial_strobes();
-    logic [11:0] high_words[5];
+    logic [11:0] high_words[6];
     logic [31:0] value;
     $display("test partial byte strobes");
-    high_words = '{Y_ADDR + 4, CB_ADDR + 4, CR_ADDR + 4, OUT_ADDR + 4, INDEX_ADDR + 4};
+    high_words = '{
+        Y_ADDR + 4,
+        CB_ADDR + 4,
+        CR_ADDR + 4,
+        OUT_ADDR + 4,
+        INDEX_ADDR + 4,
+        ALPHA_ADDR + 4
+    };
 
     // Write the high address words without and with byte 0
     foreach (high_words[i]) begin
@@ -607,18 +754,31 @@ module tb_rsl_csr;
     // Write FORMAT and Y_STRIDE one byte at a time
     axil_write(FORMAT, 32'h0000_0000);
     axil_write(FORMAT, 32'hFFFF_FFFF, 4'b1000);
-    expect_read(FORMAT, 32'h0000_0000, "format byte 3");
+    expect_read(FORMAT, 32'h0100_0000, "format byte 3");
     axil_write(FORMAT, 32'hFFFF_FFFF, 4'b0100);
-    expect_read(FORMAT, 32'h000F_0000, "format byte 2");
+    expect_read(FORMAT, 32'h010F_0000, "format byte 2");
     axil_write(FORMAT, 32'hFFFF_FFFF, 4'b0010);
-    expect_read(FORMAT, 32'h000F_0F00, "format byte 1");
+    expect_read(FORMAT, 32'h010F_0F00, "format byte 1");
     axil_write(FORMAT, 32'hFFFF_FFFF, 4'b0001);
-    expect_read(FORMAT, 32'h000F_0F03, "format byte 0");
+    expect_read(FORMAT, 32'h010F_0F03, "format byte 0");
+    axil_write(FORMAT, 32'h0000_0000, 4'b0111);
+    expect_read(FORMAT, 32'h0100_0000, "format bytes 2:0 leave the alpha bit");
+    axil_write(FORMAT, 32'hFEFF_FFFF, 4'b1000);
+    expect_read(FORMAT, 32'h0000_0000, "format byte 3 clears the alpha bit");
     axil_write(Y_STRIDE, 32'h0000_0000);
     axil_write(Y_STRIDE, 32'hFFFF_FFFF, 4'b1000);
     expect_read(Y_STRIDE, 32'h0000_0000, "stride byte 3");
     axil_write(Y_STRIDE, 32'hFFFF_FFFF, 4'b0100);
     expect_read(Y_STRIDE, 32'h00FF_0000, "stride byte 2");
+    axil_write(ALPHA_STRIDE, 32'hFFFF_FFFF, 4'b1000);
+    expect_read(ALPHA_STRIDE, 32'h0000_0000, "alpha stride byte 3");
+    axil_write(ALPHA_STRIDE, 32'h1234_5678, 4'b0010);
+    expect_read(ALPHA_STRIDE, 32'h0000_5600, "alpha stride byte 1");
+    axil_write(ALPHA_STRIDE, 32'hFFFF_FFFF, 4'b0101);
+    expect_read(ALPHA_STRIDE, 32'h00FF_56FF, "alpha stride bytes 2 and 0");
+    axil_write(ALPHA_ADDR, 32'h1234_5678, 4'b1010);
+    expect_read(ALPHA_ADDR, 32'h1200_5600, "alpha addr bytes 3 and 1");
+    write_alpha_fields(0, 0);
 
     // Leave CONTROL and IRQ_ENABLE alone without byte 0
     axil_write(IRQ_ENABLE, 32'hFFFF_FFFF, 4'b1110);
@@ -949,7 +1109,318 @@ module tb_rsl_csr;
       expect_read(ACTIVITY + 12'(4 * region), 32'hA500_0000 + 32'(region) * 32'h101, $sformatf(
                   "activity %0d", region));
     end
+
+    // The whole page reaches the counters, also past the last region
+    for (int word = NUM_REGIONS; word < ACTIVITY_WORDS; word++) begin
+      expect_read(ACTIVITY + 12'(4 * word), 32'hA500_0000 + 32'(word) * 32'h101, $sformatf(
+                  "activity select %0d", word));
+    end
     finish_test("activity counters");
+  endtask
+
+  // Read every ACTIVITY word of one rsl_pwr build and compare with the enable model
+  task automatic read_activity_page(input int regions, input string what);
+    logic [31:0] value;
+    for (int word = 0; word < ACTIVITY_WORDS; word++) begin
+      axil_read(ACTIVITY + 12'(4 * word), value);
+      if (word < regions && value !== region_snapshot) begin
+        $display("FAIL: %s: region %0d reads %0d, expected %0d", what, word, value,
+                 region_snapshot);
+        errors++;
+      end
+      if (word >= regions && value !== 0) begin
+        $display("FAIL: %s: ACTIVITY %0d past the last region reads %0d", what, word, value);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic test_activity_counters(input int source, input int regions);
+    bit seen;
+    string what;
+    what = $sformatf("%0d regions", regions);
+    $display("test activity counters of rsl_pwr with %s", what);
+    count_source = source;
+
+    // Read while every region switches at its own rate
+    for (int cycle = 0; cycle < 3; cycle++) begin
+      fork
+        begin
+          for (int i = 0; i < 2000; i++) begin
+            @(posedge clk);
+            #2;
+            for (int r = 0; r < NUM_REGIONS; r++) begin
+              if (next_random() % (r + 2) == 0) region_active[r] = ~region_active[r];
+            end
+          end
+        end
+        read_activity_page(regions, $sformatf("%s while active", what));
+      join_any
+      disable fork;
+      #2;
+      region_active = '0;
+    end
+
+    // Read during a flushed frame, which opens every gate
+    frame_cycles = 400;
+    flush_cycles = 60;
+    submit(make_descriptor(256, 128, 0, 10, 4, 950 + regions));
+    wait_frame_start(200, seen);
+    axil_write(CONTROL, 32'h1);
+    read_activity_page(regions, $sformatf("%s during a flush", what));
+    wait_cycles(100);
+    expect_result(950 + regions, CODE_ABORTED, 0, 0, "flushed frame");
+    axil_write(IRQ_STATUS, 32'h7);
+
+    // Idle past 64 cycles, then every counter holds
+    wait_cycles(80);
+    read_activity_page(regions, $sformatf("%s idle", what));
+    for (int r = 0; r < regions; r++) begin
+      logic [31:0] first;
+      logic [31:0] second;
+      axil_read(ACTIVITY + 12'(4 * r), first);
+      wait_cycles(200);
+      axil_read(ACTIVITY + 12'(4 * r), second);
+      if (first !== second) begin
+        $display("FAIL: %s: region %0d counted %0d cycles while idle", what, r, second - first);
+        errors++;
+      end
+    end
+    count_source = 0;
+    finish_test($sformatf("activity counters of rsl_pwr with %s", what));
+  endtask
+
+  // Alpha descriptor fields
+
+  function automatic descriptor_t make_alpha_descriptor(
+      input int unsigned width, input int unsigned height, input int unsigned chroma,
+      input int unsigned slice_mbs, input int unsigned tag);
+    descriptor_t d;
+    d = make_descriptor(width, height, chroma, 10, slice_mbs, tag);
+    d.alpha = 1;
+    d.write_alpha = 1;
+    d.alpha_addr = 64'hE1_0000_0000 + 64'(tag) * 64'h100_0000 + 64'h20;
+    d.alpha_stride = ceil_div(2 * width, 32) * 32 + 32 * (tag % 2);
+    return d;
+  endfunction
+
+  task automatic test_alpha_frames();
+    descriptor_t d;
+    $display("test alpha frames");
+    d = make_alpha_descriptor(1920, 1080, 0, 8, 20);
+    test_frame(d, "alpha 1080p frame, stride twice the width");
+    d = make_alpha_descriptor(1917, 1079, 1, 2, 21);
+    test_frame(d, "alpha odd size frame, stride rounded up and one beat over");
+    d = make_alpha_descriptor(8192, 4320, 0, 1, 22);
+    d.alpha_addr = 64'hFF_FFFF_FFE0;
+    d.alpha_stride = 24'hFF_FFE0;
+    test_frame(d, "alpha at the top of the address space, largest stride");
+    d = make_alpha_descriptor(16, 16, 1, 1, 23);
+    d.alpha_addr = 0;
+    test_frame(d, "alpha smallest picture at address zero");
+  endtask
+
+  task automatic test_alpha_invalid();
+    descriptor_t d;
+    descriptor_t base;
+    int starts;
+    $display("test invalid alpha fields");
+    base   = make_alpha_descriptor(1920, 1080, 0, 8, 30);
+    starts = frame_starts;
+    if (!expected_valid(base) || base.alpha_stride != 2 * 1920) begin
+      $display("FAIL: the alpha base descriptor is not valid at a stride of twice the width");
+      errors++;
+    end
+    for (int rule = 0; rule < 12; rule++) begin
+      d = base;
+      d.tag = 130 + rule;
+      case (rule)
+        0: d.alpha_addr = d.alpha_addr + 16;
+        1: d.alpha_addr = d.alpha_addr + 1;
+        2: d.alpha_addr = d.alpha_addr + 2;
+        3: d.alpha_addr = d.alpha_addr + 4;
+        4: d.alpha_addr = 64'h01_0000_0008;
+        5: d.alpha_stride = d.alpha_stride + 16;
+        6: d.alpha_stride = d.alpha_stride + 1;
+        7: d.alpha_stride = 2 * 1920 - 32;
+        8: d.alpha_stride = 0;
+        9: d.alpha_stride = 1;
+        10: begin
+          d.alpha_addr   = d.alpha_addr + 8;
+          d.alpha_stride = 32;
+        end
+        default: d.alpha_stride = 24'hFF_FFFF;
+      endcase
+      if (expected_valid(d)) begin
+        $display("FAIL: alpha rule %0d left the descriptor valid", rule);
+        errors++;
+      end
+      submit(d);
+      wait_cycles(30);
+      expect_result(d.tag, CODE_INVALID, 0, 0, $sformatf("invalid alpha rule %0d", rule));
+    end
+    if (frame_starts != starts) begin
+      $display("FAIL: an invalid alpha descriptor started a frame");
+      errors++;
+    end
+    expect_read(IRQ_STATUS, 32'h3, "invalid alpha sets done and error");
+    expect_read(ERROR, 32'h0, "no sticky error for an invalid descriptor");
+    axil_write(IRQ_STATUS, 32'h7);
+
+    // An alpha descriptor that breaks a luma rule too is still one invalid result
+    d = base;
+    d.tag = 150;
+    d.y_stride = 32;
+    d.alpha_stride = 32;
+    submit(d);
+    wait_cycles(30);
+    expect_result(d.tag, CODE_INVALID, 0, 0, "luma and alpha stride both short");
+    axil_write(IRQ_STATUS, 32'h7);
+    finish_test("invalid alpha fields");
+  endtask
+
+  task automatic test_alpha_ignored();
+    descriptor_t d;
+    string name;
+    $display("test alpha fields ignored with the alpha bit clear");
+    for (int rule = 0; rule < 7; rule++) begin
+      d = make_alpha_descriptor(1920, 1080, 0, 8, 160 + rule);
+      d.alpha = 0;
+      case (rule)
+        0: begin
+          d.alpha_addr = d.alpha_addr + 1;
+          d.alpha_stride = 2 * 1920 + 3;
+          name = "misaligned address and stride";
+        end
+        1: begin
+          d.alpha_addr = 64'hC3_0000_0010;
+          d.alpha_stride = 0;
+          name = "stride zero, address bits 39:32 set";
+        end
+        2: begin
+          d.alpha_stride = 32;
+          name = "stride below twice the width";
+        end
+        3: begin
+          d.alpha_addr = 64'hFF_FFFF_FFFF;
+          d.alpha_stride = 24'hFF_FFFF;
+          name = "every bit set";
+        end
+        4: begin
+          d.alpha_addr = 0;
+          d.alpha_stride = 0;
+          name = "both zero";
+        end
+        5: begin
+          d.alpha_stride = 1;
+          name = "stride 1";
+        end
+        default: begin
+          name = "valid alpha fields";
+        end
+      endcase
+      test_frame(d, $sformatf("alpha off with %s", name));
+    end
+    finish_test("alpha fields ignored with the alpha bit clear");
+  endtask
+
+  // A driver written for release 1.0 never touches the alpha registers
+  task automatic test_release10_descriptor();
+    descriptor_t d;
+    longint submit_cycle;
+    longint start_cycle;
+    int latency[2];
+    $display("test release 1.0 descriptor");
+    reset_block();
+    for (int pass = 0; pass < 2; pass++) begin
+      d = (pass == 0) ? make_descriptor(1920, 1080, 0, 10, 8, 170) :
+          make_alpha_descriptor(1920, 1080, 0, 8, 171);
+      frame_cycles = 40;
+      program_descriptor(d);
+      submit_cycle = -1;
+      start_cycle  = -1;
+      fork
+        axil_write(SUBMIT, 32'd1);
+        for (int cycle = 0; cycle < 100 && start_cycle < 0; cycle++) begin
+          @(negedge clk);
+          if (u_dut.submit_write && submit_cycle < 0) submit_cycle = cycle;
+          if (frame_start) start_cycle = cycle;
+        end
+      join
+      latency[pass] = int'(start_cycle - submit_cycle);
+      if (submit_cycle < 0 || start_cycle < 0) begin
+        $display("FAIL: pass %0d: submit at %0d, start at %0d", pass, submit_cycle, start_cycle);
+        errors++;
+      end
+      wait_cycles(2);
+      check_shadow(d);
+      if (pass == 0 && (cfg_alpha_addr !== 0 || cfg_alpha_stride !== 0)) begin
+        $display("FAIL: alpha fields of a release 1.0 descriptor are not zero");
+        errors++;
+      end
+      wait_cycles(60);
+      expect_result(d.tag, CODE_OK, 0, 0, "release 1.0 and alpha descriptors");
+      axil_write(IRQ_STATUS, 32'h7);
+    end
+    $display("  submit to frame start: %0d cycles without alpha, %0d with alpha", latency[0],
+             latency[1]);
+    if (latency[0] != latency[1]) begin
+      $display("FAIL: the alpha fields change the start latency");
+      errors++;
+    end
+    write_alpha_fields(0, 0);
+    finish_test("release 1.0 descriptor");
+  endtask
+
+  // Queue descriptors that switch alpha on and off, then run them back to back
+  task automatic test_alpha_queue();
+    descriptor_t queued[8];
+    descriptor_t d;
+    bit seen;
+    $display("test queued descriptors switching alpha");
+    frame_cycles = 30;
+    axil_write(CONTROL, 32'h2);
+    for (int i = 0; i < 8; i++) begin
+      d = make_alpha_descriptor(64 + 32 * i, 48, i % 2, 1 << (i % 4), 180 + i);
+      d.alpha = (i % 3) != 1;
+      if (i == 5) begin
+        d.alpha_stride = 32;
+      end
+      if (i == 4) begin
+        d.alpha_addr = d.alpha_addr + 4;
+      end
+      queued[i] = d;
+      submit(d);
+    end
+    expect_read(STATUS, 32'h0000_0805, "eight queued");
+
+    // Overwrite the staging registers so only the queue holds the descriptors
+    write_alpha_fields(64'hFF_FFFF_FFFF, 32'hFFFF_FFFF);
+    axil_write(FORMAT, 32'h0100_0000);
+    axil_write(CONTROL, 32'h0);
+    for (int i = 0; i < 8; i++) begin
+      if (!expected_valid(queued[i])) begin
+        continue;
+      end
+      wait_frame_start(300, seen);
+      if (!seen) begin
+        $display("FAIL: queued descriptor %0d did not start", i);
+        errors++;
+        break;
+      end
+      for (int cycle = 0; cycle < 20; cycle++) begin
+        wait_cycles(1);
+        check_shadow(queued[i]);
+      end
+    end
+    wait_cycles(100);
+    for (int i = 0; i < 8; i++) begin
+      expect_result(queued[i].tag, expected_valid(queued[i]) ? CODE_OK : CODE_INVALID, 0, 0,
+                    $sformatf("queued alpha descriptor %0d", i));
+    end
+    axil_write(IRQ_STATUS, 32'h7);
+    write_alpha_fields(0, 0);
+    finish_test("queued descriptors switching alpha");
   endtask
 
   task automatic test_reset_mid_frame();
@@ -1114,7 +1585,7 @@ module tb_rsl_csr;
     finish_test("submit in the cycle a full queue starts its head");
   endtask
 
-  task automatic test_random(input int descriptors);
+  task automatic test_random(input int descriptors, input bit alpha);
     descriptor_t d;
     int unsigned expected_tags[$];
     int expected_codes[$];
@@ -1122,7 +1593,11 @@ module tb_rsl_csr;
     logic [31:0] status;
     int submitted;
     int checked;
-    $display("test random traffic, %0d descriptors", descriptors);
+    if (alpha) begin
+      $display("test random traffic with alpha, %0d descriptors", descriptors);
+    end else begin
+      $display("test random traffic, %0d descriptors", descriptors);
+    end
     submitted = 0;
     checked   = 0;
     while (checked < descriptors) begin
@@ -1136,6 +1611,24 @@ module tb_rsl_csr;
             1000 + submitted
         );
         if (next_random() % 4 == 0) d.y_stride = 32;
+        if (alpha) begin
+          d.alpha = next_random() % 2;
+          d.write_alpha = next_random() % 4 != 0;
+          if (d.write_alpha) begin
+            d.alpha_addr   = {next_random(), next_random()} & 64'hFF_FFFF_FFE0;
+            d.alpha_stride = ceil_div(2 * d.width, 32) * 32 + 32 * (next_random() % 3);
+            case (next_random() % 6)
+              0: d.alpha_addr = d.alpha_addr | 64'(1 << (next_random() % 5));
+              1: d.alpha_stride = d.alpha_stride | (1 << (next_random() % 5));
+              2: d.alpha_stride = 32 * (next_random() % 4);
+              default: begin
+              end
+            endcase
+          end else begin
+            d.alpha_addr   = staged_alpha_addr;
+            d.alpha_stride = staged_alpha_stride;
+          end
+        end
         frame_cycles = 5 + next_random() % 60;
         idle_lag = next_random() % 4;
         axil_read(STATUS, status);
@@ -1168,7 +1661,7 @@ module tb_rsl_csr;
     idle_lag = 0;
     expect_read(ERROR, 0, "no errors in random traffic");
     axil_write(IRQ_STATUS, 32'h7);
-    finish_test("random traffic");
+    finish_test(alpha ? "random traffic with alpha" : "random traffic");
   endtask
 
   initial begin
@@ -1184,6 +1677,10 @@ module tb_rsl_csr;
     done_on_control = 1'b0;
     idle_in_frame = 1'b0;
     finish_now = 1'b0;
+    count_source = 0;
+    region_active = '0;
+    staged_alpha_addr = 0;
+    staged_alpha_stride = 0;
     frame_number = 0;
     frame_starts = 0;
     flushes = 0;
@@ -1221,10 +1718,18 @@ module tb_rsl_csr;
     test_stop_active();
     test_pop_empty();
     test_activity();
+    test_activity_counters(1, NUM_REGIONS);
+    test_activity_counters(2, NUM_REGIONS_SMALL);
+    test_alpha_frames();
+    test_alpha_invalid();
+    test_alpha_ignored();
+    test_alpha_queue();
     test_abort_units_idle();
     test_stop_after_submit();
-    test_random(60);
+    test_random(60, 0);
+    test_random(60, 1);
     test_submit_at_start();
+    test_release10_descriptor();
     test_reset_mid_frame();
 
     $display("%0d passed, %0d failed", passed, failed);
