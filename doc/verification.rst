@@ -128,12 +128,12 @@ the assumptions leave the interesting cases reachable.
      - smtbmc boolector, k-induction depth 2
      - 12 s, 12 s
      - A write slave with at most 16 bursts outstanding
-   * - ``pwr_regions23``
+   * - ``pwr_regions25``
      - Every clock enable of rsl_pwr is on during reset, flush and activity
        and off after 64 idle cycles.
      - abc pdr, unbounded
-     - 56 s
-     -
+     - 39 s
+     - 25 regions, the default build
    * - ``chain_lanes16``
      - The adaptation chain of 16 lanes gives every token the state of the
        rule applied in order, and restarts at each component.
@@ -184,6 +184,18 @@ the assumptions leave the interesting cases reachable.
      - smtbmc bitwuzla, bmc depth 40
      - 86 s
      - Bounded: only the first 40 cycles after reset are checked
+   * - ``csr_check_alpha``
+     - With the alpha enable bit clear, the descriptor check gives the same
+       verdict and geometry whatever ALPHA_ADDR and ALPHA_STRIDE hold. With
+       it set, the verdict is that of the same descriptor without alpha and
+       the alpha rules of the interface document.
+     - smtbmc bitwuzla, bmc depth 12
+     - 10 s
+     - Bounded, with one descriptor held from reset on as the shadow holds
+       it. The check is three register stages deep, so depth 12 reaches
+       every state that such a descriptor can give. The comparison needs
+       three copies of the check, so the bound checker of rsl_csr asserts
+       only the alpha rules of every alpha frame that starts
 
 Each time is one task's wall-clock time on a shared 8-core machine, most of
 them with two tasks at a time under a load average of 20 to 30. The chain
@@ -201,7 +213,8 @@ the write master, a gate closing, a carried chain state, a full fetch
 tracker with the last beat of a tracked burst, the first handover of a slice
 buffer from fill to the coarse pass, the second use of an alpha group buffer
 and the reading of a group of two alpha slices, and in rsl_csr a rejected descriptor, a
-popped result and a frame with two descriptors queued behind it.
+popped result, a frame with two descriptors queued behind it, a valid alpha
+descriptor and one that only its alpha fields make invalid.
 
 Mutants
 -------
