@@ -12,9 +12,7 @@ module rsl_qsearch #(
     input wire [31:0] cfg_target,
     input wire [31:0] cfg_data_offset,
     input wire [17:0] cfg_num_slices,
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire        cfg_alpha,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Coarse bank
     output wire                       m_cscale_valid,
@@ -39,14 +37,10 @@ module rsl_qsearch #(
     input  wire                       s_fsize_frame_last,
 
     // Alpha size of every slice
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire        s_asize_valid,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire        s_asize_ready,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [13:0] s_asize_bytes,
     input  wire [17:0] s_asize_slice,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Chosen scale to the quantizer
     output wire        m_qscale_valid,
@@ -75,7 +69,8 @@ module rsl_qsearch #(
   localparam BRACKET_BYTES_W = BRACKET * BYTES_W;
   localparam SCALES_W = NUM_COUNTERS * SCALE_W;
   localparam COARSE_DEPTH = 16;
-  localparam CONTEXT_W = BUDGET_W + SCALE_W + BYTES_W + SLICE_W;
+  localparam EXTRA_W = ALPHA_BYTES_W + 1;
+  localparam CONTEXT_W = BUDGET_W + SCALE_W + BYTES_W + SLICE_W + ALPHA_BYTES_W + EXTRA_W;
   localparam CONTEXT_DEPTH = 2;
   localparam SIZE_DEPTH = 2;
   localparam OUT_DEPTH = 16;
@@ -83,6 +78,7 @@ module rsl_qsearch #(
   localparam INDEX_W = 3;
   localparam [SCALE_W-1:0] COARSE_STEP = 7'd8;
   localparam [BYTES_W-1:0] HEADER_BYTES = SLICE_HDR_BYTES;
+  localparam [EXTRA_W-1:0] ALPHA_HEADER_BYTES = ALPHA_HDR_BYTES;
   localparam [STEP_W-1:0] DIVIDE_STEPS = DIVIDEND_W;
 
   // Issue states
@@ -114,6 +110,7 @@ module rsl_qsearch #(
   wire                       fsize_round;
   wire                       fsize_frame_last;
   wire [        BYTES_W-1:0] context_coarse;
+  wire [        SLICE_W-1:0] asize_slice;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Frame
@@ -122,7 +119,15 @@ module rsl_qsearch #(
   reg  [        SLICE_W-1:0] num_slices_reg;
   reg  [        COUNT_W-1:0] qscale_sent_reg;
   reg  [        COUNT_W-1:0] info_sent_reg;
+  reg                        alpha_frame_reg;
   wire                       frame_clear;
+
+  // Alpha size of the slice being issued
+  reg                        alpha_held_reg;
+  reg  [  ALPHA_BYTES_W-1:0] alpha_bytes_reg;
+  reg  [        EXTRA_W-1:0] alpha_extra_reg;
+  wire                       alpha_take;
+  wire                       alpha_pop;
 
   // Base budget divider
   reg                        divide_busy_reg;
@@ -150,6 +155,11 @@ module rsl_qsearch #(
   reg  [       BUDGET_W-1:0] remain_reg;
   reg  [       BUDGET_W-1:0] excess_reg;
   reg  [       BUDGET_W-1:0] budget_reg;
+  // The alpha bytes and the longer header are taken off the budget instead of
+  // being added to every count, which keeps an adder off the compare paths
+  reg  [       BUDGET_W-1:0] base_fit_reg;
+  reg  [       BUDGET_W-1:0] remain_fit_reg;
+  reg  [       BUDGET_W-1:0] fit_budget_reg;
   reg  [        SCALE_W-1:0] bracket_top_reg;
   reg                        fscale_round_reg;
   wire                       context_push;
@@ -182,6 +192,7 @@ module rsl_qsearch #(
   assign fsize_slice = s_fsize_slice;
   assign fsize_round = s_fsize_round;
   assign fsize_frame_last = s_fsize_frame_last;
+  assign asize_slice = s_asize_slice;
 
   // Latch the frame one cycle after its start, when the shadow is settled
   always @(posedge clk) begin
@@ -206,6 +217,14 @@ module rsl_qsearch #(
   end
 
   always @(posedge clk) begin
+    if (rst || flush) begin
+      alpha_frame_reg <= 1'b0;
+    end else if (start_reg) begin
+      alpha_frame_reg <= cfg_alpha;
+    end
+  end
+
+  always @(posedge clk) begin
     if (frame_clear) begin
       qscale_sent_reg <= {COUNT_W{1'b0}};
       info_sent_reg   <= {COUNT_W{1'b0}};
@@ -219,7 +238,32 @@ module rsl_qsearch #(
     end
   end
 
-  assign idle = !frame_active_reg && !frame_start && !start_reg;
+  assign idle = !frame_active_reg && !frame_start && !start_reg && !alpha_held_reg;
+
+  // Hold one alpha size until its slice is issued
+  assign s_asize_ready = alpha_frame_reg && frame_active_reg && !frame_clear && !alpha_held_reg;
+  assign alpha_take = s_asize_valid && s_asize_ready;
+
+  always @(posedge clk) begin
+    if (frame_clear) begin
+      alpha_held_reg <= 1'b0;
+    end else if (alpha_take) begin
+      alpha_held_reg <= 1'b1;
+    end else if (alpha_pop) begin
+      alpha_held_reg <= 1'b0;
+    end
+  end
+
+  // Clear the size at every frame start, so a frame without alpha adds zero
+  always @(posedge clk) begin
+    if (frame_clear) begin
+      alpha_bytes_reg <= {ALPHA_BYTES_W{1'b0}};
+      alpha_extra_reg <= {EXTRA_W{1'b0}};
+    end else if (alpha_take) begin
+      alpha_bytes_reg <= s_asize_bytes;
+      alpha_extra_reg <= {1'b0, s_asize_bytes} + ALPHA_HEADER_BYTES;
+    end
+  end
 
   // Divide the frame's data bytes by the slice count, one bit a cycle
   reg [SLICE_W:0] trial;
@@ -387,7 +431,7 @@ module rsl_qsearch #(
     integer counter;
     integer entry;
     for (entry = 0; entry < BRACKET; entry = entry + 1) begin
-      coarse_fits[entry] = fits_budget(coarse_bytes[BYTES_W*entry+:BYTES_W], budget_reg);
+      coarse_fits[entry] = fits_budget(coarse_bytes[BYTES_W*entry+:BYTES_W], fit_budget_reg);
     end
     coarse_choice = first_fit(coarse_fits);
     bracket_base  = bracket_top_reg - 7'd7;
@@ -409,7 +453,8 @@ module rsl_qsearch #(
       ISSUE_TOTAL: issue_state_next = ISSUE_CARRY;
       ISSUE_CARRY: issue_state_next = ISSUE_WAIT;
       ISSUE_WAIT: begin
-        if (coarse_valid && context_s_ready && (issue_slice_reg < 2 || size_valid)) begin
+        if (coarse_valid && context_s_ready && (issue_slice_reg < 2 || size_valid) &&
+            (!alpha_frame_reg || alpha_held_reg)) begin
           issue_state_next = ISSUE_SUM;
         end
       end
@@ -455,14 +500,20 @@ module rsl_qsearch #(
           if (issue_slice_reg >= 2) begin
             sum_reg <= sum_reg + {{(BUDGET_W - BYTES_W) {1'b0}}, size_head};
           end
+          base_fit_reg <= base - {{(BUDGET_W - EXTRA_W) {1'b0}}, alpha_extra_reg};
         end
         ISSUE_REMAIN: remain_reg <= carry_reg - sum_reg;
-        ISSUE_EXCESS: excess_reg <= remain_reg - base;
+        ISSUE_EXCESS: begin
+          excess_reg <= remain_reg - base;
+          remain_fit_reg <= remain_reg - {{(BUDGET_W - EXTRA_W) {1'b0}}, alpha_extra_reg};
+        end
         ISSUE_GRANT: begin
           if (excess_reg[BUDGET_W-1] || excess_reg == {BUDGET_W{1'b0}}) begin
             budget_reg <= remain_reg;
+            fit_budget_reg <= remain_fit_reg;
           end else begin
             budget_reg <= base + {1'b0, excess_reg[BUDGET_W-1:1]};
+            fit_budget_reg <= base_fit_reg + {1'b0, excess_reg[BUDGET_W-1:1]};
           end
         end
         ISSUE_BRACKET: begin
@@ -486,6 +537,7 @@ module rsl_qsearch #(
   end
 
   assign coarse_pop = issue_state_reg == ISSUE_BRACKET;
+  assign alpha_pop = coarse_pop && alpha_frame_reg;
   assign size_pop = issue_state_reg == ISSUE_SUM && issue_slice_reg >= 2;
   assign context_push = coarse_pop;
   assign m_fscale_valid = issue_state_reg == ISSUE_EMIT;
@@ -501,10 +553,12 @@ module rsl_qsearch #(
       .s_valid(context_push),
       .s_ready(context_s_ready),
       .s_data({
+        alpha_extra_reg,
+        alpha_bytes_reg,
         issue_slice_reg,
         coarse_bytes[BYTES_W*coarse_choice[INDEX_W-1:0]+:BYTES_W],
         COARSE_STEP * ({4'd0, coarse_choice[INDEX_W-1:0]} + 1'b1),
-        budget_reg
+        fit_budget_reg
       }),
       .m_valid(context_valid),
       .m_ready(context_pop),
@@ -516,13 +570,16 @@ module rsl_qsearch #(
   wire [BUDGET_W-1:0] context_budget;
   wire [SCALE_W-1:0] context_top;
   wire [SLICE_W-1:0] context_slice;
+  wire [ALPHA_BYTES_W-1:0] context_alpha;
+  wire [EXTRA_W-1:0] context_extra;
   wire [NUM_COUNTERS*BYTES_W-1:0] fsize_bytes;
   reg [BRACKET_BYTES_W-1:0] fine_bytes_next;
   reg [BRACKET_BYTES_W-1:0] fine_luma_next;
   reg [BRACKET_BYTES_W-1:0] fine_chroma_next;
   reg [BRACKET-1:0] fine_fits_next;
 
-  assign {context_slice, context_coarse, context_top, context_budget} = context_data;
+  assign {context_extra, context_alpha, context_slice, context_coarse, context_top, context_budget} =
+      context_data;
   assign fsize_bytes = record_bytes(s_fsize_data);
   assign fine_take = s_fsize_valid && s_fsize_ready;
   assign s_fsize_ready = !frame_clear && !fine_full_reg && context_valid;
@@ -568,6 +625,7 @@ module rsl_qsearch #(
   reg [INDEX_W-1:0] chosen_index;
   reg [SCALE_W-1:0] chosen_scale;
   reg [BYTES_W-1:0] chosen_bytes;
+  reg [BYTES_W-1:0] slice_bytes;
   reg [BYTES_W-1:0] chosen_luma;
   reg [BYTES_W-1:0] chosen_chroma;
   reg [ INFO_W-1:0] info;
@@ -578,14 +636,16 @@ module rsl_qsearch #(
     chosen_bytes = fine_bytes_reg[BYTES_W*chosen_index+:BYTES_W];
     chosen_luma = fine_luma_reg[BYTES_W*chosen_index+:BYTES_W];
     chosen_chroma = fine_chroma_reg[BYTES_W*chosen_index+:BYTES_W];
+    slice_bytes = chosen_bytes + {{(BYTES_W - EXTRA_W) {1'b0}}, context_extra};
     info = {INFO_W{1'b0}};
     info[INFO_SLICE_LSB+:SLICE_W] = context_slice;
     info[INFO_SCALE_LSB+:SCALE_W] = chosen_scale;
     info[INFO_LUMA_LSB+:HALF_W] = chosen_luma;
     info[INFO_CHROMA_LSB+:HALF_W] = chosen_chroma;
-    info[INFO_BYTES_LSB+:BYTES_W] = chosen_bytes;
+    info[INFO_BYTES_LSB+:BYTES_W] = slice_bytes;
     info[INFO_FRAME_LAST] = context_slice == num_slices_reg - 1'b1;
     info[INFO_OVERRUN] = !fine_choice[INDEX_W];
+    info[INFO_ALPHA_LSB+:ALPHA_BYTES_W] = context_alpha;
   end
 
   assign decide = fine_full_reg && qscale_s_ready && info_s_ready && size_s_ready;
@@ -600,7 +660,7 @@ module rsl_qsearch #(
       .rst    (frame_clear),
       .s_valid(size_push),
       .s_ready(size_s_ready),
-      .s_data (chosen_bytes),
+      .s_data (slice_bytes),
       .m_valid(size_valid),
       .m_ready(size_pop),
       .m_data (size_head),
@@ -639,7 +699,5 @@ module rsl_qsearch #(
       .m_data (m_info_data),
       .level  (info_level)
   );
-
-  assign s_asize_ready = 1'b0;
 
 endmodule
