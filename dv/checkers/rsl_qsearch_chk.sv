@@ -38,15 +38,35 @@ module rsl_qsearch_chk #(
     input logic [                6:0] chosen_scale,
     input logic [               95:0] info,
     input logic                       coarse_push,
-    input logic                       coarse_s_ready
+    input logic                       coarse_s_ready,
+    input logic                       s_asize_valid,
+    input logic                       s_asize_ready,
+    input logic [               13:0] s_asize_bytes,
+    input logic [               17:0] s_asize_slice,
+    input logic                       frame_active,
+    input logic                       start,
+    input logic                       alpha_frame,
+    input logic                       alpha_held,
+    input logic                       alpha_pop,
+    input logic                       bracket,
+    input logic [               14:0] alpha_extra,
+    input logic [               17:0] issue_slice,
+    input logic [               39:0] budget,
+    input logic [               39:0] fit_budget,
+    input logic [               15:0] chosen_bytes,
+    input logic [               14:0] context_extra
 );
 
   localparam int ROUNDS = 8 / NUM_COUNTERS;
   localparam int INFO_SCALE_LSB = 18;
+  localparam int INFO_BYTES_LSB = 57;
   localparam int INFO_OVERRUN = 74;
+  localparam int INFO_ALPHA_LSB = 75;
 
   int coarse_expected;
   int fine_expected;
+  int alpha_expected;
+  logic [17:0] held_slice;
 
   // Every stream holds its offer
   a_cscale_hold :
@@ -82,6 +102,42 @@ module rsl_qsearch_chk #(
       s_fsize_data
   ));
 
+  a_asize_hold :
+  assert property (@(posedge clk) disable iff (rst || flush)
+      s_asize_valid && !s_asize_ready |=> s_asize_valid && $stable(
+      s_asize_bytes
+  ) && $stable(
+      s_asize_slice
+  ));
+
+  // Alpha sizes come only in frames with alpha, one per slice and never zero
+  a_asize_alpha_frame :
+  assert property (@(posedge clk) disable iff (rst || flush)
+      frame_active && !start && !alpha_frame |-> !s_asize_valid);
+  a_asize_nonzero :
+  assert property (@(posedge clk) disable iff (rst || flush)
+      s_asize_valid && s_asize_ready |-> s_asize_bytes != 14'd0);
+  a_alpha_pop_held :
+  assert property (@(posedge clk) disable iff (rst || flush) alpha_pop |-> alpha_held);
+
+  // The budget that the counts are compared with is the slice budget less
+  // the alpha bytes and the header growth, or the budget itself without alpha
+  a_fit_budget :
+  assert property (@(posedge clk) disable iff (rst || flush)
+      bracket |-> fit_budget == budget - {25'd0, alpha_extra});
+  a_extra_off :
+  assert property (@(posedge clk) disable iff (rst || flush)
+      bracket && !alpha_frame |-> alpha_extra == 15'd0);
+
+  // The slice size in the record holds the alpha bytes and the longer header
+  a_info_bytes :
+  assert property (@(posedge clk) disable iff (rst || flush)
+      decide |-> info[INFO_BYTES_LSB+:16] == chosen_bytes + {1'b0, context_extra});
+  a_info_alpha :
+  assert property (@(posedge clk) disable iff (rst || flush)
+      decide |-> (context_extra == 15'd0 ? info[INFO_ALPHA_LSB+:14] == 14'd0 :
+                  {1'b0, info[INFO_ALPHA_LSB+:14]} + 15'd2 == context_extra));
+
   // The fine count at the bracket top is the coarse count there
   a_fine_matches_coarse :
   assert property (@(posedge clk) disable iff (rst || flush)
@@ -107,7 +163,16 @@ module rsl_qsearch_chk #(
     if (rst || frame_clear) begin
       coarse_expected <= 0;
       fine_expected   <= 0;
+      alpha_expected  <= 0;
     end else begin
+      if (s_asize_valid && s_asize_ready) begin
+        a_alpha_order : assert (int'(s_asize_slice) == alpha_expected);
+        alpha_expected <= alpha_expected + 1;
+        held_slice <= s_asize_slice;
+      end
+      if (alpha_pop) begin
+        a_alpha_slice : assert (held_slice == issue_slice);
+      end
       if (s_csize_valid && s_csize_ready) begin
         a_coarse_order :
         assert (int'(s_csize_slice) == coarse_expected / ROUNDS &&
@@ -164,5 +229,21 @@ bind rsl_qsearch rsl_qsearch_chk #(
     .chosen_scale  (chosen_scale),
     .info          (info),
     .coarse_push   (coarse_push),
-    .coarse_s_ready(coarse_s_ready)
+    .coarse_s_ready(coarse_s_ready),
+    .s_asize_valid (s_asize_valid),
+    .s_asize_ready (s_asize_ready),
+    .s_asize_bytes (s_asize_bytes),
+    .s_asize_slice (asize_slice),
+    .frame_active  (frame_active_reg),
+    .start         (start_reg),
+    .alpha_frame   (alpha_frame_reg),
+    .alpha_held    (alpha_held_reg),
+    .alpha_pop     (alpha_pop),
+    .bracket       (coarse_pop),
+    .alpha_extra   (alpha_extra_reg),
+    .issue_slice   (issue_slice_reg),
+    .budget        (budget_reg),
+    .fit_budget    (fit_budget_reg),
+    .chosen_bytes  (chosen_bytes),
+    .context_extra (context_extra)
 );
