@@ -9,10 +9,13 @@ extern "C" {
 #include "rsl_model.h"
 
 enum { MODE_SMOOTH, MODE_BUMPY, MODE_OVERRUN, MODE_TINY, MODE_HALVES, MODE_MIXED, MODE_COUNT };
+enum { ALPHA_OFF, ALPHA_RANDOM, ALPHA_SPIKY, ALPHA_HEAVY, ALPHA_MAX, ALPHA_COUNT };
 
 static int table_mode;
 static uint32_t table_seed;
 static uint32_t table_slices;
+static int alpha_mode;
+static uint32_t alpha_limit;
 static rsl_rate_state rate;
 static uint32_t expect_next;
 static int *expect_scale;
@@ -54,9 +57,25 @@ int tb_rate_part(int j, int s, int chroma) {
   return (int)bytes;
 }
 
-static uint32_t slice_bytes(uint32_t j, int s) {
-  return RSL_SLICE_HDR_BYTES + (uint32_t)tb_rate_part((int)j, s, 0) +
-         (uint32_t)tb_rate_part((int)j, s, 1);
+/* Alpha bytes of slice j, 1 to 1024 per macroblock, or 0 without alpha */
+int tb_rate_alpha(int j) {
+  uint32_t h = hash(table_seed, (uint32_t)j, 5);
+  switch (alpha_mode) {
+    case ALPHA_RANDOM: return (int)(1 + h % alpha_limit);
+    case ALPHA_SPIKY: return (int)(h % 8 == 0 ? alpha_limit : 1 + (h >> 3) % 64);
+    case ALPHA_HEAVY: return (int)(alpha_limit / 2 + h % (alpha_limit / 2 + 1));
+    case ALPHA_MAX: return (int)alpha_limit;
+    default: return 0;
+  }
+}
+
+/* Whole slice size, with the longer header and the alpha bytes in a frame with alpha */
+static uint32_t slice_bytes(uint32_t j, int s, int with_alpha) {
+  uint32_t bytes = RSL_SLICE_HDR_BYTES + (uint32_t)tb_rate_part((int)j, s, 0) +
+                   (uint32_t)tb_rate_part((int)j, s, 1);
+  if (alpha_mode != ALPHA_OFF && with_alpha)
+    bytes += RSL_ALPHA_HDR_BYTES + (uint32_t)tb_rate_alpha((int)j);
+  return bytes;
 }
 
 void tb_rate_setup(int mode, int seed, int num_slices, int target, int data_offset) {
@@ -73,11 +92,17 @@ void tb_rate_setup(int mode, int seed, int num_slices, int target, int data_offs
   expect_next = 0;
 }
 
+/* Alpha of the next frame, set before its table */
+void tb_rate_alpha_setup(int mode, int slice_mbs) {
+  alpha_mode = mode;
+  alpha_limit = 1024u * (uint32_t)slice_mbs;
+}
+
 /* Frame byte target whose base budget sits near a slice's size at a scale */
-int tb_rate_target(int num_slices, int data_offset, int scale) {
+int tb_rate_target(int num_slices, int data_offset, int scale, int with_alpha) {
   uint64_t total = 0;
   uint32_t j;
-  for (j = 0; j < (uint32_t)num_slices; j++) total += slice_bytes(j, scale);
+  for (j = 0; j < (uint32_t)num_slices; j++) total += slice_bytes(j, scale, with_alpha);
   total += (uint64_t)data_offset;
   return total > 0xFFFFFFFFu ? (int)0xFFFFFFFFu : (int)total;
 }
@@ -89,7 +114,7 @@ static void advance(uint32_t j) {
     int s, top = 64;
     int64_t budget = rsl_rate_budget(&rate);
     size_at[0] = 0;
-    for (s = 1; s <= 64; s++) size_at[s] = slice_bytes(expect_next, s);
+    for (s = 1; s <= 64; s++) size_at[s] = slice_bytes(expect_next, s, 1);
     for (s = 8; s <= 64; s += 8)
       if ((int64_t)size_at[s] <= budget) {
         top = s;

@@ -20,8 +20,14 @@ module tb_rsl_qsearch #(
   import "DPI-C" function int tb_rate_target(
     input int num_slices,
     input int data_offset,
-    input int scale
+    input int scale,
+    input int with_alpha
   );
+  import "DPI-C" function void tb_rate_alpha_setup(
+    input int mode,
+    input int slice_mbs
+  );
+  import "DPI-C" function int tb_rate_alpha(input int j);
   import "DPI-C" function int tb_rate_part(
     input int j,
     input int s,
@@ -47,6 +53,7 @@ module tb_rsl_qsearch #(
   logic        [               31:0] cfg_target;
   logic        [               31:0] cfg_data_offset;
   logic        [               17:0] cfg_num_slices;
+  logic                              cfg_alpha;
   logic                              m_cscale_valid;
   logic                              m_cscale_ready;
   logic        [ NUM_COUNTERS*7-1:0] m_cscale_data;
@@ -72,6 +79,10 @@ module tb_rsl_qsearch #(
   logic                              m_info_valid;
   logic                              m_info_ready;
   logic        [               95:0] m_info_data;
+  logic                              s_asize_valid;
+  logic                              s_asize_ready;
+  logic        [               13:0] s_asize_bytes;
+  logic        [               17:0] s_asize_slice;
 
   pass_t                             coarse_out         [$];
   pass_t                             fine_out           [$];
@@ -95,6 +106,21 @@ module tb_rsl_qsearch #(
   bit                                count_stalls;
   int unsigned                       rng;
 
+  // Alpha sizes of the frame and when each is offered
+  int                                frame_alpha;
+  int                                frame_mbs;
+  int                                alpha_timing;
+  int                                alpha_target;
+  bit                                asize_live;
+  int                                asize_next;
+  bit          [               13:0] asize_value;
+  bit                                asize_late;
+  int                                asize_gap;
+  longint                            asize_taken_cycle;
+  int                                alpha_over;
+  int                                alpha_frames;
+  int                                plain_issue;
+
   rsl_qsearch #(
       .NUM_COUNTERS(NUM_COUNTERS)
   ) u_dut (
@@ -106,6 +132,7 @@ module tb_rsl_qsearch #(
       .cfg_target        (cfg_target),
       .cfg_data_offset   (cfg_data_offset),
       .cfg_num_slices    (cfg_num_slices),
+      .cfg_alpha         (cfg_alpha),
       .m_cscale_valid    (m_cscale_valid),
       .m_cscale_ready    (m_cscale_ready),
       .m_cscale_data     (m_cscale_data),
@@ -124,6 +151,10 @@ module tb_rsl_qsearch #(
       .s_fsize_slice     (s_fsize_slice),
       .s_fsize_round     (s_fsize_round),
       .s_fsize_frame_last(s_fsize_frame_last),
+      .s_asize_valid     (s_asize_valid),
+      .s_asize_ready     (s_asize_ready),
+      .s_asize_bytes     (s_asize_bytes),
+      .s_asize_slice     (s_asize_slice),
       .m_qscale_valid    (m_qscale_valid),
       .m_qscale_ready    (m_qscale_ready),
       .m_qscale_data     (m_qscale_data),
@@ -296,6 +327,57 @@ module tb_rsl_qsearch #(
     end
   end
 
+  // Offer one alpha size per slice, soon after the last one was taken or a
+  // while after the slice's coarse counts have been taken
+  function automatic bit draw_late();
+    if (alpha_timing == 1) return 1'b1;
+    if (alpha_timing == 2) return chance(50);
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst || flush) begin
+      asize_live <= 1'b0;
+      asize_next <= 0;
+    end else if (frame_start) begin
+      asize_live <= frame_alpha != 0;
+      asize_next <= 0;
+      asize_taken_cycle <= cycle;
+      if (frame_alpha != 0) begin
+        asize_value <= 14'(tb_rate_alpha(0));
+        asize_late  <= draw_late();
+        asize_gap   <= pick(0, 3);
+      end
+    end else if (s_asize_valid && s_asize_ready) begin
+      bit late;
+      late = draw_late();
+      asize_live <= asize_next + 1 < frame_slices;
+      asize_next <= asize_next + 1;
+      asize_value <= 14'(tb_rate_alpha(asize_next + 1));
+      asize_late <= late;
+      asize_gap <= late ? pick(0, 60) : pick(0, 3);
+      asize_taken_cycle <= cycle;
+    end
+  end
+
+  always @(*) begin
+    s_asize_valid = 1'b0;
+    s_asize_bytes = '0;
+    s_asize_slice = '0;
+    if (!rst && !flush && asize_live && asize_next < frame_slices) begin
+      if (asize_late) begin
+        s_asize_valid = coarse_done_cycle.exists(asize_next) &&
+            cycle >= coarse_done_cycle[asize_next] + longint'(asize_gap);
+      end else begin
+        s_asize_valid = cycle >= asize_taken_cycle + longint'(asize_gap);
+      end
+    end
+    if (s_asize_valid) begin
+      s_asize_bytes = asize_value;
+      s_asize_slice = 18'(asize_next);
+    end
+  end
+
   // Check every chosen scale and slice information against the model
   always @(posedge clk) begin
     if (rst || flush || frame_start) begin
@@ -331,13 +413,20 @@ module tb_rsl_qsearch #(
     int luma;
     int chroma;
     int bytes;
+    int alpha;
     bit overrun;
     scale = tb_rate_scale(slice);
     luma = tb_rate_part(slice, scale, 0);
     chroma = tb_rate_part(slice, scale, 1);
-    bytes = 4 + luma + chroma;
+    alpha = frame_alpha != 0 ? tb_rate_alpha(slice) : 0;
+    bytes = 4 + luma + chroma + (frame_alpha != 0 ? 2 + alpha : 0);
     overrun = longint'(bytes) > tb_rate_budget(slice);
     if (overrun) overruns++;
+    if (frame_alpha != 0 && longint'(6 + alpha) > tb_rate_budget(slice)) begin
+      alpha_over++;
+      checks++;
+      if (scale != 64 || !overrun) fail($sformatf("slice %0d alpha alone over budget", slice));
+    end
     checks++;
     if (int'(m_info_data[INFO_SLICE_LSB+:SLICE_W]) != slice ||
         int'(m_info_data[INFO_SCALE_LSB+:SCALE_W]) != scale ||
@@ -345,14 +434,16 @@ module tb_rsl_qsearch #(
         int'(m_info_data[INFO_CHROMA_LSB+:16]) != chroma ||
         int'(m_info_data[INFO_BYTES_LSB+:16]) != bytes ||
         m_info_data[INFO_FRAME_LAST] != (slice == frame_slices - 1) ||
-        m_info_data[INFO_OVERRUN] != overrun) begin
+        m_info_data[INFO_OVERRUN] != overrun ||
+        int'(m_info_data[INFO_ALPHA_LSB+:ALPHA_BYTES_W]) != alpha) begin
       fail($sformatf(
-           "info %h for slice %0d, expected scale %0d luma %0d chroma %0d bytes %0d overrun %0d",
+           "info %h for slice %0d, expected scale %0d luma %0d chroma %0d alpha %0d bytes %0d overrun %0d",
            m_info_data,
            slice,
            scale,
            luma,
            chroma,
+           alpha,
            bytes,
            overrun
            ));
@@ -381,7 +472,8 @@ module tb_rsl_qsearch #(
     int target;
     int waited;
     data_offset = 160 + 32 * ((2 * slices + 31) / 32);
-    target = tb_rate_target(slices, data_offset, target_scale);
+    tb_rate_alpha_setup(frame_alpha, frame_mbs);
+    target = tb_rate_target(slices, data_offset, target_scale, alpha_target);
     if (target_scale == 0) target = data_offset + pick(0, slices);
     tb_rate_setup(mode, pick(1, 1 << 30), slices, target, data_offset);
     frame_slices = slices;
@@ -392,6 +484,7 @@ module tb_rsl_qsearch #(
     cfg_target = target;
     cfg_data_offset = data_offset;
     cfg_num_slices = 18'(slices);
+    cfg_alpha = frame_alpha != 0;
     frame_start = 1'b1;
     @(posedge clk);
     #1;
@@ -417,6 +510,10 @@ module tb_rsl_qsearch #(
       return;
     end
     if (!idle) fail($sformatf("frame of %0d slices never finished", slices));
+    if (frame_alpha != 0) alpha_frames++;
+    if (asize_next != (frame_alpha != 0 ? slices : 0)) begin
+      fail($sformatf("frame of %0d slices took %0d alpha sizes", slices, asize_next));
+    end
     if (qscales_checked != slices || infos_checked != slices) begin
       fail($sformatf(
            "frame of %0d slices gave %0d scales and %0d records",
@@ -442,6 +539,13 @@ module tb_rsl_qsearch #(
     cfg_target = '0;
     cfg_data_offset = '0;
     cfg_num_slices = '0;
+    cfg_alpha = 1'b0;
+    frame_alpha = 0;
+    frame_mbs = 1;
+    alpha_timing = 0;
+    alpha_target = 1;
+    alpha_over = 0;
+    alpha_frames = 0;
     pass_cycles = 32;
     ready_percent = 100;
     repeat (4) @(posedge clk);
@@ -479,6 +583,67 @@ module tb_rsl_qsearch #(
       run_frame(pick(0, 5), pick(2, 40), pick(8, 56), -1, 1'b1);
     end
     $display("interrupted frames: %0d checks, %0d failures", checks, failures);
+
+    // Short frames with alpha
+    for (int slices = 1; slices <= 4; slices++) begin
+      for (int alpha = 1; alpha <= 4; alpha++) begin
+        frame_alpha = alpha;
+        frame_mbs = 1 << pick(0, 3);
+        alpha_timing = pick(0, 2);
+        run_frame(pick(0, 5), slices, pick(8, 56), -1);
+      end
+    end
+    $display("short alpha frames: %0d checks, %0d failures", checks, failures);
+
+    // Alpha sizes ahead of the counts at steady throughput cost no cycle
+    plain_issue = max_issue;
+    max_issue = 0;
+    count_stalls = 1'b1;
+    alpha_timing = 0;
+    for (int mode = 0; mode < 6; mode++) begin
+      frame_alpha = 1 + mode % 4;
+      frame_mbs   = 1 << (mode % 4);
+      run_frame(mode, 120, pick(4, 60), -1);
+    end
+    count_stalls = 1'b0;
+    $display("full rate with alpha: %0d checks, %0d failures, %0d stall cycles", checks, failures,
+             record_stalls);
+    if (record_stalls != 0) fail("the fine bank waited for scale records in a frame with alpha");
+    $display("largest issue latency after a fine record: %0d cycles without alpha, %0d with",
+             plain_issue, max_issue);
+    if (max_issue > plain_issue) fail("alpha frames issue later than frames without alpha");
+    if (plain_issue > max_issue) max_issue = plain_issue;
+
+    // Every alpha shape with early, late and mixed sizes, targets with and
+    // without the alpha bytes, and random backpressure
+    for (int frame = 0; frame < 36; frame++) begin
+      frame_alpha   = 1 + frame % 4;
+      alpha_timing  = (frame / 4) % 3;
+      alpha_target  = frame % 5 != 0;
+      frame_mbs     = 1 << pick(0, 3);
+      ready_percent = pick(40, 100);
+      pass_cycles   = pick(4, 80);
+      run_frame(pick(0, 5), pick(1, 200), frame % 6 == 0 ? 0 : pick(1, 64), -1);
+    end
+    alpha_target  = 1;
+    ready_percent = 100;
+    pass_cycles   = 32;
+    $display("random alpha frames: %0d checks, %0d failures, %0d slices with alpha over budget",
+             checks, failures, alpha_over);
+    if (alpha_over == 0) fail("no slice had alpha alone over its budget");
+
+    // Frames with and without alpha in turn, flushed or reset part way
+    for (int frame = 0; frame < 8; frame++) begin
+      frame_alpha  = frame % 2 == 0 ? pick(1, 4) : 0;
+      frame_mbs    = 1 << pick(0, 3);
+      alpha_timing = pick(0, 2);
+      run_frame(pick(0, 5), pick(10, 60), pick(8, 56), pick(0, 9));
+      frame_alpha = frame % 2 == 0 ? 0 : pick(1, 4);
+      run_frame(pick(0, 5), pick(2, 40), pick(8, 56), -1, 1'b1);
+    end
+    frame_alpha = 0;
+    $display("interrupted alpha frames: %0d checks, %0d failures, %0d frames with alpha", checks,
+             failures, alpha_frames);
 
     // The largest frame's base budget, checked on its first slices
     run_frame(0, 138240, 64, 40);
