@@ -12,8 +12,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_csr.v" -match "*'s_axil_a?prot'*"
 // Registers are whole words, so the byte offset within a word is ignored.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_csr.v" -match "*'s_axil_a?addr'?1:0?*"
 
-// The pack's slice number and the coder's slice tag are compared by the bound checker only.
+// The pack's slice number and the slice tags of the coders are compared by the bound checker only.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_pack.v" -match "*'s_word_slice'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_pack.v" -match "*'s_alpha_slice'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_pack.v" -match "*'slice_reg'*"
 
 // Only bit 1 of BRESP tells an error apart, and the write master uses one ID.

@@ -23,9 +23,7 @@ module rsl_pack #(
     input  wire [ 39:0] cfg_index_addr,
     input  wire [511:0] cfg_matrix_y,
     input  wire [511:0] cfg_matrix_c,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire         cfg_alpha,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire         frame_done,
     output wire [ 31:0] frame_bytes,
     output wire         write_error,
@@ -34,9 +32,7 @@ module rsl_pack #(
     // Slice information from the search
     input  wire        s_info_valid,
     output wire        s_info_ready,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [95:0] s_info_data,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Slice data from the coder
     input  wire         s_word_valid,
@@ -47,14 +43,12 @@ module rsl_pack #(
     input  wire [ 17:0] s_word_slice,
 
     // Alpha data from the alpha coder
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire         s_alpha_valid,
     output wire         s_alpha_ready,
     input  wire [255:0] s_alpha_data,
     input  wire [  5:0] s_alpha_bytes,
     input  wire         s_alpha_last,
     input  wire [ 17:0] s_alpha_slice,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // AXI4 write master
     output wire                    m_axi_awvalid,
@@ -96,73 +90,83 @@ module rsl_pack #(
   localparam [3:0] ST_FRAME_HDR = 4'd10;
   localparam [3:0] ST_HDR_DRAIN = 4'd11;
   localparam [3:0] ST_HALT = 4'd12;
+  localparam [3:0] ST_ALPHA = 4'd13;
 
-  wire                gclk;
+  wire                     gclk;
 
-  reg  [         3:0] state_reg;
-  reg  [         3:0] state_next;
+  reg  [              3:0] state_reg;
+  reg  [              3:0] state_next;
 
   // Current slice
-  reg  [        17:0] slice_reg;
-  reg  [         6:0] scale_reg;
-  reg  [        15:0] luma_bytes_reg;
-  reg  [        15:0] slice_bytes_reg;
-  reg                 frame_last_reg;
-  reg  [        15:0] data_count_reg;
+  reg  [             17:0] slice_reg;
+  reg  [              6:0] scale_reg;
+  reg  [             15:0] luma_bytes_reg;
+  reg  [             15:0] slice_bytes_reg;
+  reg                      frame_last_reg;
+  reg  [             15:0] data_count_reg;
+
+  // Alpha of the frame and slice
+  reg                      alpha_reg;
+  reg  [ALPHA_BYTES_W-1:0] alpha_bytes_reg;
 
   // Frame position
-  reg  [        31:0] offset_reg;
-  reg  [        18:0] table_pos_reg;
-  reg  [        39:0] index_addr_reg;
-  reg  [         2:0] index_lane_reg;
-  reg  [  BEAT_W-1:0] index_beat_reg;
-  reg  [         2:0] hdr_beat_reg;
-  reg                 done_reg;
-  reg                 overflow_reg;
+  reg  [             31:0] offset_reg;
+  reg  [             18:0] table_pos_reg;
+  reg  [             39:0] index_addr_reg;
+  reg  [              2:0] index_lane_reg;
+  reg  [       BEAT_W-1:0] index_beat_reg;
+  reg  [              2:0] hdr_beat_reg;
+  reg                      done_reg;
+  reg                      overflow_reg;
 
   // Byte assembler
-  reg  [  BEAT_W-1:0] window_reg;
-  reg  [         4:0] fill_reg;
-  wire                chunk_valid;
-  wire [  BEAT_W-1:0] chunk_data;
-  wire [         5:0] chunk_bytes;
-  wire                chunk_take;
-  wire [  BEAT_W-1:0] chunk_masked;
-  wire [2*BEAT_W-1:0] merged;
-  wire [         5:0] merged_fill;
-  wire                merged_full;
+  reg  [       BEAT_W-1:0] window_reg;
+  reg  [              4:0] fill_reg;
+  wire                     header_sel;
+  wire                     data_sel;
+  wire                     alpha_sel;
+  wire [              5:0] header_bytes;
+  wire                     chunk_valid;
+  wire [       BEAT_W-1:0] chunk_data;
+  wire [              5:0] chunk_bytes;
+  wire                     chunk_take;
+  wire [       BEAT_W-1:0] chunk_masked;
+  wire [     2*BEAT_W-1:0] merged;
+  wire [              5:0] merged_fill;
+  wire                     merged_full;
 
   // Writer interface
-  wire                beat_valid;
-  wire                beat_ready;
-  wire [  BEAT_W-1:0] beat_data;
-  wire                beat_partial;
-  wire [  STRB_W-1:0] beat_strb;
-  wire                data_final;
-  reg                 single_valid;
-  wire                single_ready;
-  reg  [        39:0] single_addr;
-  reg  [  BEAT_W-1:0] single_data;
-  reg  [  STRB_W-1:0] single_strb;
-  wire                writer_quiet;
+  wire                     beat_valid;
+  wire                     beat_ready;
+  wire [       BEAT_W-1:0] beat_data;
+  wire                     beat_partial;
+  wire [       STRB_W-1:0] beat_strb;
+  wire                     data_final;
+  reg                      single_valid;
+  wire                     single_ready;
+  reg  [             39:0] single_addr;
+  reg  [       BEAT_W-1:0] single_data;
+  reg  [       STRB_W-1:0] single_strb;
+  wire                     writer_quiet;
 
   // Slice arithmetic
-  wire [        31:0] info_end;
-  wire                info_overflow;
-  wire [        31:0] index_value;
-  wire [         4:0] table_lane;
-  wire [        39:0] table_addr;
-  wire [        39:0] pad_addr;
-  wire [  STRB_W-1:0] pad_strb;
-  wire [  STRB_W-1:0] index_strb;
-  wire [  STRB_W-1:0] fill_strb;
-  wire [        31:0] slice_header;
-  wire [  BEAT_W-1:0] hdr_beat0;
-  wire [  BEAT_W-1:0] hdr_beat_data;
-  wire [         7:0] depth_value;
-  wire                info_take;
-  wire                word_take;
-  wire                single_take;
+  wire [             31:0] info_end;
+  wire                     info_overflow;
+  wire [             31:0] index_value;
+  wire [              4:0] table_lane;
+  wire [             39:0] table_addr;
+  wire [             39:0] pad_addr;
+  wire [       STRB_W-1:0] pad_strb;
+  wire [       STRB_W-1:0] index_strb;
+  wire [       STRB_W-1:0] fill_strb;
+  wire [             47:0] slice_header;
+  wire [       BEAT_W-1:0] hdr_beat0;
+  wire [       BEAT_W-1:0] hdr_beat_data;
+  wire [              7:0] depth_value;
+  wire                     info_take;
+  wire                     word_take;
+  wire                     alpha_take;
+  wire                     single_take;
 
   rsl_clkgate u_gate (
       .clk (clk),
@@ -179,12 +183,24 @@ module rsl_pack #(
   assign pad_strb = {STRB_W{1'b1}} << table_lane;
   assign index_strb = {STRB_W{1'b1}} >> (6'd32 - {1'b0, index_lane_reg, 2'b00});
   assign fill_strb = {STRB_W{1'b1}} >> (6'd32 - {1'b0, fill_reg});
-  assign slice_header = {luma_bytes_reg[7:0], luma_bytes_reg[15:8], 8'd0, 1'b0, scale_reg};
+  assign slice_header = {
+    alpha_bytes_reg[7:0],
+    {(16 - ALPHA_BYTES_W) {1'b0}},
+    alpha_bytes_reg[ALPHA_BYTES_W-1:8],
+    luma_bytes_reg[7:0],
+    luma_bytes_reg[15:8],
+    8'd0,
+    1'b0,
+    scale_reg
+  };
+  assign header_bytes = alpha_reg ? 6'd6 : 6'd4;
   assign depth_value = cfg_depth12 ? 8'd12 : 8'd10;
 
   // Frame header fields, big-endian, byte i at bits [8i +: 8]
   assign hdr_beat0 = {
-    64'd0,
+    56'd0,
+    7'd0,
+    alpha_reg,
     cfg_data_offset[7:0],
     cfg_data_offset[15:8],
     cfg_data_offset[23:16],
@@ -221,11 +237,16 @@ module rsl_pack #(
       (hdr_beat_reg == 3'd2) ? cfg_matrix_y[511:256] :
       (hdr_beat_reg == 3'd3) ? cfg_matrix_c[255:0] : cfg_matrix_c[511:256];
 
-  // Select the next byte chunk: the slice header, then the coder's words
-  assign chunk_valid = (state_reg == ST_SLICE_HDR) || ((state_reg == ST_DATA) && s_word_valid);
-  assign chunk_data = (state_reg == ST_SLICE_HDR) ? {224'd0, slice_header} : s_word_data;
+  // Select the next byte chunk: the slice header, the coder's words, then the alpha words
+  assign header_sel = (state_reg == ST_SLICE_HDR);
+  assign data_sel = (state_reg == ST_DATA);
+  assign alpha_sel = (state_reg == ST_ALPHA);
+  assign chunk_valid = header_sel || (data_sel && s_word_valid) || (alpha_sel && s_alpha_valid);
+  assign chunk_data = ({BEAT_W{header_sel}} & {208'd0, slice_header}) |
+      ({BEAT_W{data_sel}} & s_word_data) | ({BEAT_W{alpha_sel}} & s_alpha_data);
   // A chunk of no bytes while none is offered keeps the merge shifter still
-  assign chunk_bytes = (state_reg == ST_SLICE_HDR) ? 6'd4 : (chunk_valid ? s_word_bytes : 6'd0);
+  assign chunk_bytes = ({6{header_sel}} & header_bytes) |
+      ({6{data_sel && s_word_valid}} & s_word_bytes) | ({6{alpha_sel && s_alpha_valid}} & s_alpha_bytes);
   assign chunk_take = chunk_valid && beat_ready;
   assign chunk_masked = chunk_data & ({BEAT_W{1'b1}} >> {(6'd32 - chunk_bytes), 3'b000});
   assign merged = {{BEAT_W{1'b0}}, window_reg} | ({{BEAT_W{1'b0}}, chunk_masked} << {fill_reg, 3'b000});
@@ -241,11 +262,13 @@ module rsl_pack #(
   assign data_final = (state_reg == ST_FINAL) && ((fill_reg == 5'd0) || beat_ready);
 
   assign info_take = (state_reg == ST_INFO) && s_info_valid;
-  assign word_take = (state_reg == ST_DATA) && chunk_take;
+  assign word_take = data_sel && chunk_take;
+  assign alpha_take = alpha_sel && chunk_take;
   assign single_take = single_valid && single_ready;
 
   assign s_info_ready = info_take || flush;
   assign s_word_ready = word_take || flush;
+  assign s_alpha_ready = alpha_take;
 
   // Single-beat writes by state
   always @(*) begin
@@ -314,6 +337,11 @@ module rsl_pack #(
       end
       ST_DATA: begin
         if (word_take && s_word_last) begin
+          state_next = alpha_reg ? ST_ALPHA : (frame_last_reg ? ST_FINAL : ST_INFO);
+        end
+      end
+      ST_ALPHA: begin
+        if (alpha_take && s_alpha_last) begin
           state_next = frame_last_reg ? ST_FINAL : ST_INFO;
         end
       end
@@ -369,12 +397,14 @@ module rsl_pack #(
       luma_bytes_reg  <= 16'd0;
       slice_bytes_reg <= 16'd0;
       frame_last_reg  <= 1'b0;
+      alpha_bytes_reg <= {ALPHA_BYTES_W{1'b0}};
     end else if (info_take) begin
       slice_reg       <= s_info_data[INFO_SLICE_LSB+:SLICE_W];
       scale_reg       <= s_info_data[INFO_SCALE_LSB+:SCALE_W];
       luma_bytes_reg  <= s_info_data[INFO_LUMA_LSB+:16];
       slice_bytes_reg <= s_info_data[INFO_BYTES_LSB+:16];
       frame_last_reg  <= s_info_data[INFO_FRAME_LAST];
+      alpha_bytes_reg <= s_info_data[INFO_ALPHA_LSB+:ALPHA_BYTES_W];
     end
   end
 
@@ -384,6 +414,15 @@ module rsl_pack #(
       data_count_reg <= 16'd0;
     end else if (word_take) begin
       data_count_reg <= data_count_reg + {10'd0, s_word_bytes};
+    end
+  end
+
+  // Hold the alpha flag for the frame
+  always @(posedge gclk) begin
+    if (rst) begin
+      alpha_reg <= 1'b0;
+    end else if (frame_start) begin
+      alpha_reg <= cfg_alpha;
     end
   end
 
@@ -487,8 +526,6 @@ module rsl_pack #(
   assign idle = (state_reg == ST_IDLE) && writer_quiet && !frame_start;
   // Keep the clock for one more edge so the end pulses clear
   assign active      = (state_reg != ST_IDLE) || !writer_quiet || frame_start || s_info_valid ||
-      s_word_valid || done_reg || overflow_reg || write_error;
-
-  assign s_alpha_ready = 1'b0;
+      s_word_valid || s_alpha_valid || done_reg || overflow_reg || write_error;
 
 endmodule
