@@ -14,6 +14,13 @@ module rsl_pack_chk (
     input logic [  5:0] s_word_bytes,
     input logic         s_word_last,
     input logic [ 17:0] s_word_slice,
+    input logic         s_alpha_valid,
+    input logic         s_alpha_ready,
+    input logic [255:0] s_alpha_data,
+    input logic [  5:0] s_alpha_bytes,
+    input logic         s_alpha_last,
+    input logic [ 17:0] s_alpha_slice,
+    input logic         alpha_reg,
     input logic         m_axi_awvalid,
     input logic         m_axi_awready,
     input logic [ 39:0] m_axi_awaddr,
@@ -31,6 +38,27 @@ module rsl_pack_chk (
   int word_slice_expected;
   int coded_bytes;
   int counted_bytes[$];
+  int alpha_slice_expected;
+  int alpha_bytes;
+  int alpha_counted[$];
+
+  // Alpha words are offered like the coder's words and taken only in a frame with alpha
+  a_alpha_hold :
+  assert property (@(posedge clk) disable iff (rst || flush)
+      s_alpha_valid && !s_alpha_ready |=> s_alpha_valid && $stable(
+      s_alpha_data
+  ) && $stable(
+      s_alpha_bytes
+  ) && $stable(
+      s_alpha_last
+  ) && $stable(
+      s_alpha_slice
+  ));
+  a_alpha_word_bytes :
+  assert property (@(posedge clk) disable iff (rst || flush)
+      s_alpha_valid |-> s_alpha_bytes != 6'd0 && s_alpha_bytes <= 6'd32);
+  a_alpha_ready :
+  assert property (@(posedge clk) disable iff (rst) s_alpha_ready |-> s_alpha_valid && alpha_reg);
 
   // The merge shifter is isolated while no chunk is offered
   a_chunk_isolated :
@@ -65,6 +93,9 @@ module rsl_pack_chk (
       word_slice_expected <= 0;
       coded_bytes         <= 0;
       counted_bytes.delete();
+      alpha_slice_expected <= 0;
+      alpha_bytes          <= 0;
+      alpha_counted.delete();
     end else begin
       if (s_info_valid && s_info_ready) begin
         a_info_order :
@@ -73,6 +104,25 @@ module rsl_pack_chk (
         a_info_count : assert (info_count < int'(cfg_num_slices));
         info_count <= info_count + 1;
         counted_bytes.push_back(int'(s_info_data[40:25]) + int'(s_info_data[56:41]));
+        alpha_counted.push_back(int'(s_info_data[88:75]));
+        a_info_size :
+        assert (int'(s_info_data[72:57]) == (alpha_reg ? 6 : 4) + int'(s_info_data[40:25]) +
+            int'(s_info_data[56:41]) + int'(s_info_data[88:75]))
+        else
+          $error(
+              "slice %0d of %0d bytes, its parts add up differently",
+              s_info_data[17:0],
+              s_info_data[72:57]
+          );
+        a_info_alpha :
+        assert (alpha_reg ? s_info_data[88:75] != '0 : s_info_data[88:75] == '0)
+        else
+          $error(
+              "slice %0d has %0d alpha bytes, alpha flag %0d",
+              s_info_data[17:0],
+              s_info_data[88:75],
+              alpha_reg
+          );
       end
       if (s_word_valid && s_word_ready) begin
         a_word_order :
@@ -98,6 +148,38 @@ module rsl_pack_chk (
           coded_bytes <= coded_bytes + int'(s_word_bytes);
         end
       end
+      if (s_alpha_valid && s_alpha_ready) begin
+        a_alpha_order :
+        assert (int'(s_alpha_slice) == alpha_slice_expected)
+        else $error("alpha words of slice %0d, expected %0d", s_alpha_slice, alpha_slice_expected);
+        a_alpha_after_chroma :
+        assert (word_slice_expected == int'(s_alpha_slice) + 1)
+        else
+          $error(
+              "alpha word of slice %0d taken with the coder words at slice %0d",
+              s_alpha_slice,
+              word_slice_expected
+          );
+        if (s_alpha_last) begin
+          if (alpha_counted.size() != 0) begin
+            a_alpha_size :
+            assert (alpha_bytes + int'(s_alpha_bytes) == alpha_counted[0])
+            else
+              $error(
+                  "slice %0d has %0d alpha bytes, its information says %0d",
+                  s_alpha_slice,
+                  alpha_bytes + int'(s_alpha_bytes),
+                  alpha_counted[0]
+              );
+            void'(alpha_counted.pop_front());
+          end
+          alpha_bytes          <= 0;
+          alpha_slice_expected <= alpha_slice_expected + 1;
+        end else begin
+          a_alpha_full_word : assert (s_alpha_bytes == 6'd32);
+          alpha_bytes <= alpha_bytes + int'(s_alpha_bytes);
+        end
+      end
     end
   end
 
@@ -106,6 +188,11 @@ module rsl_pack_chk (
   assert property (@(posedge clk) disable iff (rst || flush)
       frame_done |-> info_count == int'(cfg_num_slices))
   else $error("frame done after %0d of %0d slices", info_count, cfg_num_slices);
+  a_done_alpha :
+  assert property (@(posedge clk) disable iff (rst || flush)
+      frame_done && alpha_reg |-> alpha_slice_expected == int'(cfg_num_slices))
+  else
+    $error("frame done after the alpha of %0d of %0d slices", alpha_slice_expected, cfg_num_slices);
 
 endmodule
 
