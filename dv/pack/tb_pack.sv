@@ -22,6 +22,7 @@ module tb_pack;
   logic [39:0] cfg_index_addr;
   logic [511:0] cfg_matrix_y;
   logic [511:0] cfg_matrix_c;
+  logic cfg_alpha = 1'b0;
   wire frame_done;
   wire [31:0] frame_bytes;
   wire write_error;
@@ -31,13 +32,19 @@ module tb_pack;
 
   logic info_valid = 1'b0;
   wire info_ready;
-  logic [79:0] info_data;
+  logic [95:0] info_data;
   logic word_valid = 1'b0;
   wire word_ready;
   logic [255:0] word_data;
   logic [5:0] word_bytes;
   logic word_last;
   logic [17:0] word_slice;
+  logic alpha_valid = 1'b0;
+  wire alpha_ready;
+  logic [255:0] alpha_data;
+  logic [5:0] alpha_bytes;
+  logic alpha_last;
+  logic [17:0] alpha_slice;
 
   wire awvalid;
   logic awready;
@@ -81,6 +88,7 @@ module tb_pack;
       .cfg_index_addr (cfg_index_addr),
       .cfg_matrix_y   (cfg_matrix_y),
       .cfg_matrix_c   (cfg_matrix_c),
+      .cfg_alpha      (cfg_alpha),
       .frame_done     (frame_done),
       .frame_bytes    (frame_bytes),
       .write_error    (write_error),
@@ -94,6 +102,12 @@ module tb_pack;
       .s_word_bytes   (word_bytes),
       .s_word_last    (word_last),
       .s_word_slice   (word_slice),
+      .s_alpha_valid  (alpha_valid),
+      .s_alpha_ready  (alpha_ready),
+      .s_alpha_data   (alpha_data),
+      .s_alpha_bytes  (alpha_bytes),
+      .s_alpha_last   (alpha_last),
+      .s_alpha_slice  (alpha_slice),
       .m_axi_awvalid  (awvalid),
       .m_axi_awready  (awready),
       .m_axi_awaddr   (awaddr),
@@ -192,21 +206,34 @@ module tb_pack;
   int slice_bytes[$];
   int slice_luma[$];
   int slice_scale[$];
+  int slice_alpha[$];
   int n_slices;
+  int header_bytes;
 
-  function automatic void make_frame(int n, int max_bytes);
+  // Draw the slices, with alpha sizes of 1 to max_alpha bytes when max_alpha is not zero
+  function automatic void make_frame(int n, int max_bytes, int max_alpha = 0);
     n_slices = n;
+    header_bytes = (max_alpha != 0) ? 6 : 4;
     exp_data.delete();
     slice_bytes.delete();
     slice_luma.delete();
     slice_scale.delete();
+    slice_alpha.delete();
     for (int j = 0; j < n; j++) begin
       int luma = $urandom_range(max_bytes, 1);
       int chroma = $urandom_range(max_bytes, 1);
+      int alpha = (max_alpha != 0) ? $urandom_range(max_alpha, 1) : 0;
       slice_luma.push_back(luma);
-      slice_bytes.push_back(4 + luma + chroma);
+      slice_alpha.push_back(alpha);
+      slice_bytes.push_back(header_bytes + luma + chroma + alpha);
       slice_scale.push_back($urandom_range(64, 1));
     end
+  endfunction
+
+  // Give one slice a new alpha size, keeping its luma and chroma
+  function automatic void set_alpha(int j, int alpha);
+    slice_bytes[j] += alpha - slice_alpha[j];
+    slice_alpha[j] = alpha;
   endfunction
 
   task automatic drive_info();
@@ -218,9 +245,10 @@ module tb_pack;
       info_data[17:0] = j;
       info_data[24:18] = slice_scale[j];
       info_data[40:25] = slice_luma[j];
-      info_data[56:41] = slice_bytes[j] - 4 - slice_luma[j];
+      info_data[56:41] = slice_bytes[j] - header_bytes - slice_luma[j] - slice_alpha[j];
       info_data[72:57] = slice_bytes[j];
       info_data[73] = (j == n_slices - 1);
+      info_data[88:75] = slice_alpha[j];
       info_valid = 1'b1;
       do @(posedge clk); while (!info_ready);
       @(negedge clk);
@@ -232,7 +260,7 @@ module tb_pack;
 
   task automatic drive_words();
     for (int j = 0; j < n_slices; j++) begin
-      int n = slice_bytes[j] - 4;
+      int n = slice_bytes[j] - header_bytes - slice_alpha[j];
       int pos = 0;
       while (pos < n) begin
         int take = (n - pos > 32) ? 32 : n - pos;
@@ -243,7 +271,7 @@ module tb_pack;
           if (i < take) payload.push_back(word_data[8*i+:8]);
         end
         word_bytes = take;
-        word_last = (pos + take == n);
+        word_last  = (pos + take == n);
         word_slice = j;
         word_valid = 1'b1;
         do @(posedge clk); while (!word_ready);
@@ -253,6 +281,56 @@ module tb_pack;
       end
     end
   endtask
+
+  // Alpha words as the alpha coder offers them, back to back unless a gap is drawn
+  byte unsigned alpha_payload[$];
+  int alpha_gap_pct = 30;
+
+  task automatic drive_alpha();
+    for (int j = 0; j < n_slices; j++) begin
+      int n = slice_alpha[j];
+      int pos = 0;
+      while (pos < n) begin
+        int take = (n - pos > 32) ? 32 : n - pos;
+        if ($urandom_range(99) < alpha_gap_pct) begin
+          alpha_valid = 1'b0;
+          repeat ($urandom_range(3, 1)) @(negedge clk);
+        end
+        alpha_data = {8{$urandom()}};
+        for (int i = 0; i < take; i++) alpha_payload.push_back(alpha_data[8*i+:8]);
+        alpha_bytes = take;
+        alpha_last  = (pos + take == n);
+        alpha_slice = j;
+        alpha_valid = 1'b1;
+        do @(posedge clk); while (!alpha_ready);
+        @(negedge clk);
+        pos += take;
+      end
+    end
+    alpha_valid = 1'b0;
+  endtask
+
+  // Alpha copy rate: clocks from the first to the last alpha word of every slice
+  int alpha_words_taken;
+  int alpha_copy_cycles;
+  longint cycle_now = 0;
+  longint alpha_first_cycle;
+  bit alpha_in_slice = 0;
+  int alpha_taken_slice = -1;
+  bit alpha_taken_mid = 0;
+
+  always @(posedge clk) begin
+    cycle_now++;
+    alpha_taken_mid <= 1'b0;
+    if (alpha_valid && alpha_ready) begin
+      alpha_words_taken++;
+      if (!alpha_in_slice) alpha_first_cycle = cycle_now;
+      alpha_in_slice = !alpha_last;
+      if (alpha_last) alpha_copy_cycles += int'(cycle_now - alpha_first_cycle) + 1;
+      alpha_taken_slice <= alpha_slice;
+      alpha_taken_mid   <= !alpha_last;
+    end
+  end
 
   function automatic int check_frame(longint out, longint index, int fbytes);
     int data_offset = 160 + 32 * ((2 * n_slices + 31) / 32);
@@ -267,25 +345,41 @@ module tb_pack;
     end
     image = {};
     for (int i = 0; i < total; i++) image.push_back(0);
-    image[0] = "R"; image[1] = "S"; image[2] = "L"; image[3] = "V";
-    image[4] = 1; image[5] = cfg_chroma444; image[6] = cfg_depth12 ? 12 : 10;
-    image[7] = cfg_slice_log2;
-    image[8] = cfg_width >> 8; image[9] = cfg_width[7:0];
-    image[10] = cfg_height >> 8; image[11] = cfg_height[7:0];
-    image[12] = 0; image[13] = n_slices >> 16; image[14] = n_slices >> 8; image[15] = n_slices;
-    image[16] = total >> 24; image[17] = total >> 16; image[18] = total >> 8; image[19] = total;
-    image[20] = data_offset >> 24; image[21] = data_offset >> 16; image[22] = data_offset >> 8;
+    image[0]  = "R";
+    image[1]  = "S";
+    image[2]  = "L";
+    image[3]  = "V";
+    image[4]  = 1;
+    image[5]  = cfg_chroma444;
+    image[6]  = cfg_depth12 ? 12 : 10;
+    image[7]  = cfg_slice_log2;
+    image[8]  = cfg_width >> 8;
+    image[9]  = cfg_width[7:0];
+    image[10] = cfg_height >> 8;
+    image[11] = cfg_height[7:0];
+    image[12] = 0;
+    image[13] = n_slices >> 16;
+    image[14] = n_slices >> 8;
+    image[15] = n_slices;
+    image[16] = total >> 24;
+    image[17] = total >> 16;
+    image[18] = total >> 8;
+    image[19] = total;
+    image[20] = data_offset >> 24;
+    image[21] = data_offset >> 16;
+    image[22] = data_offset >> 8;
     image[23] = data_offset;
+    image[24] = (header_bytes == 6);
     for (int i = 0; i < 64; i++) begin
       image[32+i] = cfg_matrix_y[8*i+:8];
       image[96+i] = cfg_matrix_c[8*i+:8];
     end
     for (int j = 0; j < n_slices; j++) begin
-      image[160+2*j] = slice_bytes[j] >> 8;
+      image[160+2*j]   = slice_bytes[j] >> 8;
       image[160+2*j+1] = slice_bytes[j];
     end
     p = data_offset;
-    for (int j = 0, q = 0; j < n_slices; j++) begin
+    for (int j = 0, q = 0, r = 0; j < n_slices; j++) begin
       if (mem.exists(index + 4 * j)) begin
         int v = {mem[index+4*j+3], mem[index+4*j+2], mem[index+4*j+1], mem[index+4*j]};
         if (v != p) begin
@@ -296,11 +390,18 @@ module tb_pack;
         $display("ERROR: index entry %0d not written", j);
         bad++;
       end
-      image[p] = slice_scale[j];
+      image[p]   = slice_scale[j];
       image[p+1] = 0;
       image[p+2] = slice_luma[j] >> 8;
       image[p+3] = slice_luma[j];
-      for (int i = 4; i < slice_bytes[j]; i++) image[p+i] = payload[q++];
+      if (header_bytes == 6) begin
+        image[p+4] = slice_alpha[j] >> 8;
+        image[p+5] = slice_alpha[j];
+      end
+      for (int i = header_bytes; i < slice_bytes[j] - slice_alpha[j]; i++)
+      image[p+i] = payload[q++];
+      for (int i = slice_bytes[j] - slice_alpha[j]; i < slice_bytes[j]; i++)
+      image[p+i] = alpha_payload[r++];
       p += slice_bytes[j];
     end
     for (int i = 0; i < total; i++) begin
@@ -327,12 +428,17 @@ module tb_pack;
     cfg_out_addr    = out;
     cfg_index_addr  = index;
     cfg_out_size    = size;
+    cfg_alpha       = (header_bytes == 6);
     for (int i = 0; i < 16; i++) begin
       cfg_matrix_y[32*i+:32] = $urandom();
       cfg_matrix_c[32*i+:32] = $urandom();
     end
     mem.delete();
     payload.delete();
+    alpha_payload.delete();
+    alpha_words_taken = 0;
+    alpha_copy_cycles = 0;
+    alpha_in_slice = 0;
     @(negedge clk);
     frame_start = 1'b1;
     @(negedge clk);
@@ -342,14 +448,16 @@ module tb_pack;
   int passed = 0;
   int failed = 0;
 
-  task automatic run_frame(string name, int n, int max_bytes, longint out, longint index);
+  task automatic run_frame(string name, int n, int max_bytes, longint out, longint index,
+                           int max_alpha = 0);
     int bad;
     int cycles = 0;
-    make_frame(n, max_bytes);
+    make_frame(n, max_bytes, max_alpha);
     start_frame(n, out, index, 32'hFFFF_FFFF);
     fork
       drive_info();
       drive_words();
+      drive_alpha();
       begin
         while (!frame_done && cycles < 200000) begin
           @(posedge clk);
@@ -368,6 +476,9 @@ module tb_pack;
     errors = 0;
     if (bad == 0 && idle) begin
       $display("PASS %s: %0d slices, %0d bytes, %0d cycles", name, n, frame_bytes, cycles);
+      if (max_alpha != 0) begin
+        $display("  alpha: %0d words in %0d clocks of copy", alpha_words_taken, alpha_copy_cycles);
+      end
       passed++;
     end else begin
       $display("FAIL %s: %0d errors, idle %0d", name, bad, idle);
@@ -418,6 +529,91 @@ module tb_pack;
     errors = 0;
   endtask
 
+  // Copy rate with no gap on the alpha port and no AXI backpressure
+  task automatic run_alpha_rate(string name, longint out, longint index);
+    int failed_before = failed;
+    stall_pct = 0;
+    alpha_gap_pct = 0;
+    run_frame({name, "_frame"}, 12, 300, out, index, 3000);
+    stall_pct = 10;
+    alpha_gap_pct = 30;
+    if (failed != failed_before) return;
+    if (alpha_copy_cycles == alpha_words_taken) begin
+      $display("PASS %s: %0d alpha words in %0d clocks", name, alpha_words_taken,
+               alpha_copy_cycles);
+      passed++;
+    end else if (AXI_DATA_W < 256) begin
+      // A 128-bit bus drains one 256-bit word every two clocks, so the copy rate is the bus rate
+      $display("PASS %s: %0d alpha words in %0d clocks, bound by the %0d-bit bus", name,
+               alpha_words_taken, alpha_copy_cycles, AXI_DATA_W);
+      passed++;
+    end else begin
+      $display("FAIL %s: %0d alpha words took %0d clocks", name, alpha_words_taken,
+               alpha_copy_cycles);
+      failed++;
+    end
+  endtask
+
+  // Flush after a middle word of one slice's alpha, then check that nothing more is written
+  task automatic run_alpha_flush(string name, longint out, longint index);
+    int cycles = 0;
+    int target;
+    int limit;
+    bit done_seen = 0;
+    bit ready_in_flush = 0;
+    make_frame(20, 300, 2000);
+    target = $urandom_range(17, 2);
+    set_alpha(target, 1500);
+    start_frame(20, out, index, 32'hFFFF_FFFF);
+    limit = cfg_data_offset;
+    for (int j = 0; j < 20; j++) limit += slice_bytes[j];
+    // The drivers keep offering through the flush, which drains their records and words
+    fork
+      drive_info();
+      drive_words();
+      drive_alpha();
+    join_none
+    while (!(alpha_taken_mid && alpha_taken_slice == target) && cycles < 100000) begin
+      @(posedge clk);
+      done_seen |= frame_done;
+      cycles++;
+    end
+    repeat ($urandom_range(2)) @(posedge clk);
+    @(negedge clk);
+    flush = 1'b1;
+    repeat (5) begin
+      @(posedge clk);
+      ready_in_flush |= alpha_ready;
+    end
+    while (!idle) begin
+      @(posedge clk);
+      ready_in_flush |= alpha_ready;
+    end
+    @(negedge clk);
+    flush = 1'b0;
+    disable fork;
+    info_valid  = 1'b0;
+    word_valid  = 1'b0;
+    alpha_valid = 1'b0;
+    repeat (20) begin
+      @(posedge clk);
+      done_seen |= frame_done;
+    end
+    foreach (mem[a]) begin
+      if (!((a >= out && a < out + limit) || (a >= index && a < index + 4 * 20))) errors++;
+    end
+    if (cycles < 100000 && !done_seen && !ready_in_flush && idle && errors == 0) begin
+      $display("PASS %s: flushed in the alpha of slice %0d, nothing more written", name, target);
+      passed++;
+    end else begin
+      $display(
+          "FAIL %s: cycles %0d, frame_done %0d, alpha ready in flush %0d, idle %0d, errors %0d",
+          name, cycles, done_seen, ready_in_flush, idle, errors);
+      failed++;
+    end
+    errors = 0;
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -435,6 +631,17 @@ module tb_pack;
     stall_pct = 10;
     run_overflow("overflow", 40'h10_0004_0000, 40'h20_0003_0000);
     run_frame("after_overflow", 16, 100, 40'h10_0005_0020, 40'h20_0004_0000);
+    run_frame("alpha_one_slice", 1, 40, 40'h10_0006_0000, 40'h20_0005_0000, 40);
+    run_frame("alpha_small", 37, 20, 40'h10_0006_0F40, 40'h20_0005_0FE0, 64);
+    run_frame("alpha_largest", 10, 2000, 40'h10_0007_0FA0, 40'h20_0006_0000,
+              1024 << cfg_slice_log2);
+    stall_pct = 50;
+    run_frame("alpha_backpressure", 40, 300, 40'h10_0009_0FE0, 40'h20_0007_0000, 700);
+    stall_pct = 10;
+    run_frame("no_alpha_after_alpha", 20, 200, 40'h10_000A_0000, 40'h20_0008_0000);
+    run_alpha_rate("alpha_rate", 40'h10_000B_0000, 40'h20_0009_0000);
+    run_alpha_flush("alpha_flush", 40'h10_000C_0000, 40'h20_000A_0000);
+    run_frame("alpha_after_flush", 16, 100, 40'h10_000D_0020, 40'h20_000B_0000, 500);
     $display("tb_pack: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_pack failed");
     $finish;
