@@ -262,8 +262,9 @@ module rsl_pack #(
   assign data_final = (state_reg == ST_FINAL) && ((fill_reg == 5'd0) || beat_ready);
 
   assign info_take = (state_reg == ST_INFO) && s_info_valid;
-  assign word_take = data_sel && chunk_take;
-  assign alpha_take = alpha_sel && chunk_take;
+  // Each ready follows its own valid only, so no path runs from one input port to the other
+  assign word_take = data_sel && s_word_valid && beat_ready;
+  assign alpha_take = alpha_sel && s_alpha_valid && beat_ready;
   assign single_take = single_valid && single_ready;
 
   assign s_info_ready = info_take || flush;
