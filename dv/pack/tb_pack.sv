@@ -617,7 +617,7 @@ module tb_pack;
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    process::self().srandom(seed);
     $display("tb_pack: AXI_DATA_W %0d, seed %0d", AXI_DATA_W, seed);
     repeat (5) @(posedge clk);
     @(negedge clk);
