@@ -25,11 +25,9 @@ module rsl_fetch #(
     input  wire [39:0] cfg_cr_addr,
     input  wire [23:0] cfg_y_stride,
     input  wire [23:0] cfg_c_stride,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire        cfg_alpha,
     input  wire [39:0] cfg_alpha_addr,
     input  wire [23:0] cfg_alpha_stride,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire        read_error,
 
     // AXI4 read master
@@ -60,9 +58,7 @@ module rsl_fetch #(
 
     // Alpha lines to the alpha coder
     output wire             m_alpha_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire             m_alpha_ready,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire [16*12-1:0] m_alpha_data,
     output wire [     31:0] m_alpha_tag
 );
@@ -100,32 +96,33 @@ module rsl_fetch #(
 
   wire                    gclk;
   wire                    start;
+  wire                    alpha_start;
   wire                    clear;
   wire [            13:0] c_width;
   wire [             5:0] c_tile_mbs;
 
-  wire [             2:0] walk_running;
-  wire [             2:0] slot_free;
-  wire [             2:0] tile_alloc;
-  wire [             2:0] tile_ready;
-  wire [             2:0] tile_filled;
-  wire [             2:0] req_valid;
-  wire [             2:0] req_ready;
-  wire [        3*40-1:0] req_addr;
-  wire [         3*4-1:0] req_len;
-  wire [         3*2-1:0] req_slot;
-  wire [         3*4-1:0] req_line;
-  wire [         3*4-1:0] req_beat;
-  wire [             2:0] req_tile_last;
-  wire [         3*9-1:0] req_row;
-  wire [        3*10-1:0] req_mb;
+  wire [             3:0] walk_running;
+  wire [             3:0] slot_free;
+  wire [             3:0] tile_alloc;
+  wire [             3:0] tile_ready;
+  wire [             3:0] tile_filled;
+  wire [             3:0] req_valid;
+  wire [             3:0] req_ready;
+  wire [        4*40-1:0] req_addr;
+  wire [         4*4-1:0] req_len;
+  wire [         4*2-1:0] req_slot;
+  wire [         4*4-1:0] req_line;
+  wire [         4*4-1:0] req_beat;
+  wire [             3:0] req_tile_last;
+  wire [         4*9-1:0] req_row;
+  wire [        4*10-1:0] req_mb;
 
   wire                    issue_en;
-  wire [             2:0] wr_en;
+  wire [             3:0] wr_en;
   wire [             1:0] wr_slot;
   wire [             7:0] wr_addr;
   wire [  AXI_DATA_W-1:0] wr_data;
-  wire [             2:0] filled;
+  wire [             3:0] filled;
   wire                    error_beat;
   wire                    rd_busy;
 
@@ -141,6 +138,14 @@ module rsl_fetch #(
   wire [  AXI_DATA_W-1:0] y_data;
   wire [  AXI_DATA_W-1:0] cb_data;
   wire [  AXI_DATA_W-1:0] cr_data;
+  wire                    alpha_running;
+  wire                    alpha_frame_done;
+  wire                    alpha_busy;
+  wire                    alpha_done;
+  wire                    alpha_rd_en;
+  wire [             7:0] alpha_rd_addr;
+  wire [  AXI_DATA_W-1:0] alpha_data;
+  wire                    frame_end;
 
   wire                    op_valid;
   wire                    op_luma;
@@ -170,9 +175,11 @@ module rsl_fetch #(
       .gclk(gclk)
   );
 
-  // Track the frame
+  // Track the frame until both sequencers are through
   assign start = frame_start && !flush;
+  assign alpha_start = start && cfg_alpha;
   assign clear = flush || clear_hold_reg;
+  assign frame_end = (frame_done || !seq_running) && (alpha_frame_done || !alpha_running);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -184,7 +191,7 @@ module rsl_fetch #(
     end else begin
       if (start) begin
         busy_reg <= 1'b1;
-      end else if (frame_done) begin
+      end else if (frame_end) begin
         busy_reg <= 1'b0;
       end
       if (error_beat && busy_reg) begin
@@ -205,14 +212,14 @@ module rsl_fetch #(
 
   assign read_error = error_reg;
   assign active = busy_reg || (|walk_running) || seq_running || rd_busy || fmt_busy || out_valid ||
-      clear_hold_reg;
+      alpha_running || alpha_busy || clear_hold_reg;
   assign idle = !active;
 
   // Derive the chroma plane shape
   assign c_width = cfg_chroma444 ? cfg_width : ((cfg_width + 14'd1) >> 1);
   assign c_tile_mbs = cfg_chroma444 ? TILE_MBS : TILE_MBS_422;
 
-  // Walk the three planes
+  // Walk the four planes
   rsl_fetch_walk #(
       .AXI_DATA_W(AXI_DATA_W)
   ) u_walk_y (
@@ -297,6 +304,34 @@ module rsl_fetch #(
       .m_req_mb       (req_mb[20+:10])
   );
 
+  rsl_fetch_walk #(
+      .AXI_DATA_W(AXI_DATA_W)
+  ) u_walk_alpha (
+      .clk            (clk),
+      .rst            (rst),
+      .start          (alpha_start),
+      .stop           (flush),
+      .cfg_addr       (cfg_alpha_addr),
+      .cfg_stride     (cfg_alpha_stride),
+      .cfg_width      (cfg_width),
+      .cfg_height     (cfg_height),
+      .cfg_mb_rows    (cfg_mb_rows),
+      .cfg_tile_mbs   (TILE_MBS),
+      .slot_free      (slot_free[3]),
+      .tile_alloc     (tile_alloc[3]),
+      .running        (walk_running[3]),
+      .m_req_valid    (req_valid[3]),
+      .m_req_ready    (req_ready[3]),
+      .m_req_addr     (req_addr[120+:40]),
+      .m_req_len      (req_len[12+:4]),
+      .m_req_slot     (req_slot[6+:2]),
+      .m_req_line     (req_line[12+:4]),
+      .m_req_beat     (req_beat[12+:4]),
+      .m_req_tile_last(req_tile_last[3]),
+      .m_req_row      (req_row[27+:9]),
+      .m_req_mb       (req_mb[30+:10])
+  );
+
   // Issue bursts and route beats
   assign issue_en = busy_reg && !error_reg && !error_beat && !flush;
 
@@ -341,7 +376,7 @@ module rsl_fetch #(
   assign m_axi_arprot  = 3'd0;
 
   // A tile counts only when it arrived whole and clean in a running frame
-  assign tile_filled = (busy_reg && !error_reg && !error_beat) ? filled : 3'b000;
+  assign tile_filled = (busy_reg && !error_reg && !error_beat) ? filled : 4'b0000;
 
   // Store tiles in the rings
   rsl_fetch_ring #(
@@ -405,6 +440,27 @@ module rsl_fetch #(
       .rd_en      (c_rd_en),
       .rd_addr    (c_rd_addr),
       .rd_data    (cr_data)
+  );
+
+  rsl_fetch_ring #(
+      .AXI_DATA_W(AXI_DATA_W)
+  ) u_ring_alpha (
+      .clk        (clk),
+      .gclk       (gclk),
+      .rst        (rst),
+      .start      (start),
+      .tile_alloc (tile_alloc[3]),
+      .tile_filled(tile_filled[3]),
+      .tile_done  (alpha_done),
+      .slot_free  (slot_free[3]),
+      .tile_ready (tile_ready[3]),
+      .wr_en      (wr_en[3]),
+      .wr_slot    (wr_slot),
+      .wr_addr    (wr_addr),
+      .wr_data    (wr_data),
+      .rd_en      (alpha_rd_en),
+      .rd_addr    (alpha_rd_addr),
+      .rd_data    (alpha_data)
   );
 
   // Read the rings in macroblock order
@@ -490,11 +546,39 @@ module rsl_fetch #(
   );
 
   assign m_row_valid = out_valid && !clear && !rst;
-  assign m_row_data = out_data[0+:16*12];
-  assign m_row_tag = out_data[16*12+:32];
+  assign m_row_data  = out_data[0+:16*12];
+  assign m_row_tag   = out_data[16*12+:32];
 
-  assign m_alpha_valid = 1'b0;
-  assign m_alpha_data = {16 * 12{1'b0}};
-  assign m_alpha_tag = 32'd0;
+  // Read the alpha ring in macroblock order, on its own stream
+  rsl_fetch_alpha #(
+      .AXI_DATA_W  (AXI_DATA_W),
+      .MAX_SLICE_MB(MAX_SLICE_MB)
+  ) u_alpha (
+      .clk           (clk),
+      .gclk          (gclk),
+      .rst           (rst),
+      .start         (alpha_start),
+      .stop          (flush),
+      .clear         (clear),
+      .gate_en       (gate_en),
+      .cfg_depth12   (cfg_depth12),
+      .cfg_slice_log2(cfg_slice_log2),
+      .cfg_mb_cols   (cfg_mb_cols),
+      .cfg_mb_rows   (cfg_mb_rows),
+      .cfg_height    (cfg_height),
+      .cfg_width     (cfg_width),
+      .running       (alpha_running),
+      .frame_done    (alpha_frame_done),
+      .busy          (alpha_busy),
+      .tile_ready    (tile_ready[3]),
+      .tile_done     (alpha_done),
+      .rd_en         (alpha_rd_en),
+      .rd_addr       (alpha_rd_addr),
+      .rd_data       (alpha_data),
+      .m_valid       (m_alpha_valid),
+      .m_ready       (m_alpha_ready),
+      .m_data        (m_alpha_data),
+      .m_tag         (m_alpha_tag)
+  );
 
 endmodule

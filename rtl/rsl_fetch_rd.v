@@ -8,17 +8,17 @@ module rsl_fetch_rd #(
     input wire rst,
     input wire issue_en,
 
-    // Walker requests, luma in slot 0, Cb in 1, Cr in 2
-    input  wire [     2:0] s_req_valid,
-    output wire [     2:0] s_req_ready,
-    input  wire [3*40-1:0] s_req_addr,
-    input  wire [ 3*4-1:0] s_req_len,
-    input  wire [ 3*2-1:0] s_req_slot,
-    input  wire [ 3*4-1:0] s_req_line,
-    input  wire [ 3*4-1:0] s_req_beat,
-    input  wire [     2:0] s_req_tile_last,
-    input  wire [ 3*9-1:0] s_req_row,
-    input  wire [3*10-1:0] s_req_mb,
+    // Walker requests, luma in slot 0, Cb in 1, Cr in 2, alpha in 3
+    input  wire [     3:0] s_req_valid,
+    output wire [     3:0] s_req_ready,
+    input  wire [4*40-1:0] s_req_addr,
+    input  wire [ 4*4-1:0] s_req_len,
+    input  wire [ 4*2-1:0] s_req_slot,
+    input  wire [ 4*4-1:0] s_req_line,
+    input  wire [ 4*4-1:0] s_req_beat,
+    input  wire [     3:0] s_req_tile_last,
+    input  wire [ 4*9-1:0] s_req_row,
+    input  wire [4*10-1:0] s_req_mb,
 
     // AXI4 read master
     output wire                  m_axi_arvalid,
@@ -31,15 +31,16 @@ module rsl_fetch_rd #(
     input  wire [           1:0] m_axi_rresp,
 
     // Ring writes
-    output wire [           2:0] wr_en,
+    output wire [           3:0] wr_en,
     output wire [           1:0] wr_slot,
     output wire [           7:0] wr_addr,
     output wire [AXI_DATA_W-1:0] wr_data,
-    output wire [           2:0] filled,
+    output wire [           3:0] filled,
     output wire                  error_beat,
     output wire                  busy
 );
 
+  localparam PLANES = 4;
   localparam ENTRY_W = 2 + 2 + 4 + 4 + 4 + 1;
   localparam BURSTS = 16;
   localparam [1:0] RESP_SLVERR = 2'b10;
@@ -55,8 +56,7 @@ module rsl_fetch_rd #(
   reg  [                 3:0] beat_count_reg;
   reg  [                 3:0] beat_count_next;
 
-  wire [                 2:0] earlier;
-  wire [                 2:0] grant;
+  wire [          PLANES-1:0] grant;
   wire                        load;
   wire [                 1:0] grant_comp;
   wire [         ENTRY_W-1:0] entry_in;
@@ -84,25 +84,41 @@ module rsl_fetch_rd #(
     end
   endfunction
 
-  // Serve the tile needed first, luma on a tie
-  assign earlier[0] = needed_first(
-      s_req_row[9+:9], s_req_mb[10+:10], s_req_row[0+:9], s_req_mb[0+:10]
-  );
-  assign earlier[1] = needed_first(
-      s_req_row[18+:9], s_req_mb[20+:10], s_req_row[0+:9], s_req_mb[0+:10]
-  );
-  assign earlier[2] = needed_first(
-      s_req_row[18+:9], s_req_mb[20+:10], s_req_row[9+:9], s_req_mb[10+:10]
-  );
+  // Serve the tile needed first, the lower plane on a tie
+  genvar plane;
+  genvar other;
+  generate
+    for (plane = 0; plane < PLANES; plane = plane + 1) begin : g_grant
+      wire [PLANES-1:0] beaten;
 
-  assign grant[0] = s_req_valid[0] && !(s_req_valid[1] && earlier[0]) &&
-      !(s_req_valid[2] && earlier[1]);
-  assign grant[1] = s_req_valid[1] && !grant[0] && !(s_req_valid[2] && earlier[2]);
-  assign grant[2] = s_req_valid[2] && !grant[0] && !grant[1];
-  assign grant_comp = grant[2] ? 2'd2 : (grant[1] ? 2'd1 : 2'd0);
+      for (other = 0; other < PLANES; other = other + 1) begin : g_other
+        if (other < plane) begin : g_lower
+          assign beaten[other] = s_req_valid[other] && !needed_first(
+              s_req_row[plane*9+:9],
+              s_req_mb[plane*10+:10],
+              s_req_row[other*9+:9],
+              s_req_mb[other*10+:10]
+          );
+        end else if (other > plane) begin : g_higher
+          assign beaten[other] = s_req_valid[other] && needed_first(
+              s_req_row[other*9+:9],
+              s_req_mb[other*10+:10],
+              s_req_row[plane*9+:9],
+              s_req_mb[plane*10+:10]
+          );
+        end else begin : g_self
+          assign beaten[other] = 1'b0;
+        end
+      end
+
+      assign grant[plane] = s_req_valid[plane] && !(|beaten);
+    end
+  endgenerate
+
+  assign grant_comp = {grant[3] || grant[2], grant[3] || grant[1]};
 
   assign load = issue_en && (|s_req_valid) && (!arvalid_reg || m_axi_arready) && entry_room;
-  assign s_req_ready = load ? grant : 3'b000;
+  assign s_req_ready = load ? grant : 4'b0000;
 
   // Hold the address until accepted, low in reset
   always @(posedge clk) begin
@@ -193,11 +209,11 @@ module rsl_fetch_rd #(
     end
   end
 
-  assign wr_en = beat_write ? (3'b001 << head_comp) : 3'b000;
+  assign wr_en = beat_write ? (4'b0001 << head_comp) : 4'b0000;
   assign wr_slot = head_slot;
   assign wr_addr = {head_line, head_beat + beat_count_reg};
   assign wr_data = beat_data_reg;
-  assign filled = (burst_end && head_tile_last) ? (3'b001 << head_comp) : 3'b000;
+  assign filled = (burst_end && head_tile_last) ? (4'b0001 << head_comp) : 4'b0000;
   assign error_beat = beat_error_reg;
   assign busy = arvalid_reg || beat_valid_reg || (burst_level != 0);
 

@@ -20,6 +20,7 @@ rtl/rsl_fetch_seq.v
 rtl/rsl_fetch_rd.v
 rtl/rsl_fetch_ring.v
 rtl/rsl_fetch_fmt.v
+rtl/rsl_fetch_alpha.v
 rtl/rsl_fetch.v
 rtl/rsl_dct_row.v
 rtl/rsl_dct_col.v

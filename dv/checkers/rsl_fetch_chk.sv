@@ -11,6 +11,7 @@ module rsl_fetch_chk #(
     input logic             frame_start,
     input logic             read_error,
     input logic             busy_reg,
+    input logic             cfg_alpha,
     input logic             m_axi_arvalid,
     input logic             m_axi_arready,
     input logic [     39:0] m_axi_araddr,
@@ -23,10 +24,15 @@ module rsl_fetch_chk #(
     input logic             m_row_ready,
     input logic [16*12-1:0] m_row_data,
     input logic [     31:0] m_row_tag,
-    input logic [      2:0] wr_en,
+    input logic             m_alpha_valid,
+    input logic             m_alpha_ready,
+    input logic [16*12-1:0] m_alpha_data,
+    input logic [     31:0] m_alpha_tag,
+    input logic [      3:0] wr_en,
     input logic             fmt_push,
     input logic             y_rd_en,
-    input logic             c_rd_en
+    input logic             c_rd_en,
+    input logic             alpha_rd_en
 );
 
   localparam int BEAT_BYTES = AXI_DATA_W / 8;
@@ -62,7 +68,7 @@ module rsl_fetch_chk #(
 
   // No VALID while in reset
   a_reset_quiet :
-  assert property (@(posedge clk) rst |-> !m_axi_arvalid && !m_row_valid);
+  assert property (@(posedge clk) rst |-> !m_axi_arvalid && !m_row_valid && !m_alpha_valid);
 
   // Beats arrive for issued bursts only, and rlast ends each burst
   always @(posedge clk) begin
@@ -122,9 +128,62 @@ module rsl_fetch_chk #(
   a_gate_beat :
   assert property (@(posedge clk) disable iff (rst) r_take || (|wr_en) |-> gate_en);
   a_gate_read :
-  assert property (@(posedge clk) disable iff (rst) y_rd_en || c_rd_en || fmt_push |-> gate_en);
+  assert property (@(posedge clk) disable iff (rst) y_rd_en || c_rd_en || alpha_rd_en || fmt_push
+      |-> gate_en);
   a_gate_row :
   assert property (@(posedge clk) disable iff (rst) m_row_valid && m_row_ready |-> gate_en);
+  a_gate_alpha :
+  assert property (@(posedge clk) disable iff (rst) m_alpha_valid && m_alpha_ready |-> gate_en);
+
+  // Alpha stream holds its offer except through a flush
+  a_alpha_hold :
+  assert property (@(posedge clk) disable iff (rst || flush) m_alpha_valid && !m_alpha_ready |=>
+      flush || (m_alpha_valid && $stable(
+      m_alpha_data
+  ) && $stable(
+      m_alpha_tag
+  )));
+
+  // Nothing of the alpha plane moves in a frame without alpha
+  a_alpha_off_read :
+  assert property (@(posedge clk) disable iff (rst) wr_en[3] |-> cfg_alpha);
+  a_alpha_off_line :
+  assert property (@(posedge clk) disable iff (rst) m_alpha_valid |-> cfg_alpha);
+
+  // Alpha tags in scan order: lines 0 to 15, slices numbered on, flags of whole macroblocks
+  logic        alpha_take;
+  logic        alpha_seen;
+  logic        alpha_ended;
+  logic [31:0] alpha_last_tag;
+
+  assign alpha_take = m_alpha_valid && m_alpha_ready;
+
+  always @(posedge clk) begin
+    if (rst || flush || frame_start) begin
+      alpha_seen  = 1'b0;
+      alpha_ended = 1'b0;
+    end else if (alpha_take) begin
+      a_alpha_zero : assert (m_alpha_tag[31:26] == 6'd0);
+      a_alpha_group_slice : assert (!m_alpha_tag[6] || m_alpha_tag[5]);
+      a_alpha_after_end : assert (!alpha_ended);
+      if (!alpha_seen) begin
+        a_alpha_first :
+        assert (m_alpha_tag[3:0] == 4'd0 && m_alpha_tag[4] && m_alpha_tag[25:8] == 18'd0);
+      end else if (alpha_last_tag[3:0] != 4'd15) begin
+        a_alpha_line :
+        assert (m_alpha_tag[3:0] == alpha_last_tag[3:0] + 4'd1 &&
+                m_alpha_tag[25:4] == alpha_last_tag[25:4]);
+      end else begin
+        a_alpha_macroblock :
+        assert (m_alpha_tag[3:0] == 4'd0 && m_alpha_tag[4] == alpha_last_tag[5] &&
+                m_alpha_tag[25:8] == alpha_last_tag[25:8] + 18'(alpha_last_tag[5]) &&
+                (!alpha_last_tag[7] || m_alpha_tag[7]));
+      end
+      alpha_seen = 1'b1;
+      alpha_ended = m_alpha_tag[3:0] == 4'd15 && m_alpha_tag[6] && m_alpha_tag[7];
+      alpha_last_tag = m_alpha_tag;
+    end
+  end
 
 endmodule
 
@@ -168,20 +227,20 @@ module rsl_fetch_rd_chk #(
 ) (
     input logic                  clk,
     input logic                  rst,
-    input logic [           2:0] s_req_ready,
-    input logic [       3*4-1:0] s_req_len,
-    input logic [       3*2-1:0] s_req_slot,
-    input logic [       3*4-1:0] s_req_line,
-    input logic [       3*4-1:0] s_req_beat,
-    input logic [           2:0] s_req_tile_last,
+    input logic [           3:0] s_req_ready,
+    input logic [       4*4-1:0] s_req_len,
+    input logic [       4*2-1:0] s_req_slot,
+    input logic [       4*4-1:0] s_req_line,
+    input logic [       4*4-1:0] s_req_beat,
+    input logic [           3:0] s_req_tile_last,
     input logic                  m_axi_rvalid,
     input logic                  m_axi_rready,
     input logic [AXI_DATA_W-1:0] m_axi_rdata,
-    input logic [           2:0] wr_en,
+    input logic [           3:0] wr_en,
     input logic [           1:0] wr_slot,
     input logic [           7:0] wr_addr,
     input logic [AXI_DATA_W-1:0] wr_data,
-    input logic [           2:0] filled
+    input logic [           3:0] filled
 );
 
   typedef struct {
@@ -215,15 +274,15 @@ module rsl_fetch_rd_chk #(
       bursts.delete();
       beat_index = 0;
     end else begin
-      if (wr_en != 3'b000) begin
+      if (wr_en != 4'b0000) begin
         a_burst_known : assert (bursts.size() != 0);
         if (bursts.size() != 0) begin
           a_route :
-          assert (wr_en == (3'b001 << bursts[0].comp) && wr_slot == bursts[0].slot &&
+          assert (wr_en == (4'b0001 << bursts[0].comp) && wr_slot == bursts[0].slot &&
                   wr_addr == {bursts[0].line, bursts[0].beat + 4'(beat_index)});
           a_filled :
           assert (filled == ((beat_index == int'(bursts[0].len) && bursts[0].tile_last) ?
-                             (3'b001 << bursts[0].comp) : 3'b000));
+                             (4'b0001 << bursts[0].comp) : 4'b0000));
           if (beat_index == int'(bursts[0].len)) begin
             void'(bursts.pop_front());
             beat_index = 0;
@@ -232,9 +291,9 @@ module rsl_fetch_rd_chk #(
           end
         end
       end else begin
-        a_filled_idle : assert (filled == 3'b000);
+        a_filled_idle : assert (filled == 4'b0000);
       end
-      for (int comp = 0; comp < 3; comp++) begin
+      for (int comp = 0; comp < 4; comp++) begin
         if (s_req_ready[comp]) begin
           burst_t burst;
           burst.comp = comp;
@@ -263,6 +322,7 @@ bind rsl_fetch rsl_fetch_chk #(
     .frame_start  (frame_start),
     .read_error   (read_error),
     .busy_reg     (busy_reg),
+    .cfg_alpha    (cfg_alpha),
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
     .m_axi_araddr (m_axi_araddr),
@@ -275,10 +335,15 @@ bind rsl_fetch rsl_fetch_chk #(
     .m_row_ready  (m_row_ready),
     .m_row_data   (m_row_data),
     .m_row_tag    (m_row_tag),
+    .m_alpha_valid(m_alpha_valid),
+    .m_alpha_ready(m_alpha_ready),
+    .m_alpha_data (m_alpha_data),
+    .m_alpha_tag  (m_alpha_tag),
     .wr_en        (wr_en),
     .fmt_push     (fmt_push),
     .y_rd_en      (y_rd_en),
-    .c_rd_en      (c_rd_en)
+    .c_rd_en      (c_rd_en),
+    .alpha_rd_en  (alpha_rd_en)
 );
 
 bind rsl_fetch_ring rsl_fetch_ring_chk u_rsl_fetch_ring_chk (

@@ -2,7 +2,7 @@
 
 FETCH_DIR := $(BUILD)/fetch
 FETCH_RTL := rtl/rsl_fetch_walk.v rtl/rsl_fetch_ring.v rtl/rsl_fetch_seq.v rtl/rsl_fetch_fmt.v \
-	rtl/rsl_fetch_rd.v rtl/rsl_fetch.v
+	rtl/rsl_fetch_alpha.v rtl/rsl_fetch_rd.v rtl/rsl_fetch.v
 FETCH_CHECKERS := dv/checkers/rsl_fetch_chk.sv dv/checkers/rsl_fifo_chk.sv
 FETCH_TB := dv/fetch/tb_fetch_pkg.sv dv/fetch/tb_fetch_mem.sv dv/fetch/tb_fetch.sv
 
