@@ -32,6 +32,9 @@ module tb_fetch
   logic [          39:0] cfg_cr_addr;
   logic [          23:0] cfg_y_stride;
   logic [          23:0] cfg_c_stride;
+  logic                  cfg_alpha;
+  logic [          39:0] cfg_alpha_addr;
+  logic [          23:0] cfg_alpha_stride;
   logic                  read_error;
 
   logic                  arvalid;
@@ -55,50 +58,62 @@ module tb_fetch
   logic [     16*12-1:0] row_data;
   logic [          31:0] row_tag;
 
+  logic                  alpha_valid;
+  logic                  alpha_ready;
+  logic [     16*12-1:0] alpha_data;
+  logic [          31:0] alpha_tag;
+
   rsl_fetch #(
       .MAX_WIDTH   (8192),
       .MAX_SLICE_MB(MAX_SLICE_MB),
       .AXI_DATA_W  (AXI_DATA_W)
   ) dut (
-      .clk           (clk),
-      .rst           (rst),
-      .flush         (flush),
-      .gate_en       (gate_en),
-      .active        (active),
-      .idle          (idle),
-      .frame_start   (frame_start),
-      .cfg_width     (cfg_width),
-      .cfg_height    (cfg_height),
-      .cfg_chroma444 (cfg_chroma444),
-      .cfg_depth12   (cfg_depth12),
-      .cfg_slice_log2(cfg_slice_log2),
-      .cfg_mb_cols   (cfg_mb_cols),
-      .cfg_mb_rows   (cfg_mb_rows),
-      .cfg_y_addr    (cfg_y_addr),
-      .cfg_cb_addr   (cfg_cb_addr),
-      .cfg_cr_addr   (cfg_cr_addr),
-      .cfg_y_stride  (cfg_y_stride),
-      .cfg_c_stride  (cfg_c_stride),
-      .read_error    (read_error),
-      .m_axi_arvalid (arvalid),
-      .m_axi_arready (arready),
-      .m_axi_araddr  (araddr),
-      .m_axi_arlen   (arlen),
-      .m_axi_arsize  (arsize),
-      .m_axi_arburst (arburst),
-      .m_axi_arid    (arid),
-      .m_axi_arcache (arcache),
-      .m_axi_arprot  (arprot),
-      .m_axi_rvalid  (rvalid),
-      .m_axi_rready  (rready),
-      .m_axi_rdata   (rdata),
-      .m_axi_rresp   (rresp),
-      .m_axi_rlast   (rlast),
-      .m_axi_rid     (rid),
-      .m_row_valid   (row_valid),
-      .m_row_ready   (row_ready),
-      .m_row_data    (row_data),
-      .m_row_tag     (row_tag)
+      .clk             (clk),
+      .rst             (rst),
+      .flush           (flush),
+      .gate_en         (gate_en),
+      .active          (active),
+      .idle            (idle),
+      .frame_start     (frame_start),
+      .cfg_width       (cfg_width),
+      .cfg_height      (cfg_height),
+      .cfg_chroma444   (cfg_chroma444),
+      .cfg_depth12     (cfg_depth12),
+      .cfg_slice_log2  (cfg_slice_log2),
+      .cfg_mb_cols     (cfg_mb_cols),
+      .cfg_mb_rows     (cfg_mb_rows),
+      .cfg_y_addr      (cfg_y_addr),
+      .cfg_cb_addr     (cfg_cb_addr),
+      .cfg_cr_addr     (cfg_cr_addr),
+      .cfg_y_stride    (cfg_y_stride),
+      .cfg_c_stride    (cfg_c_stride),
+      .cfg_alpha       (cfg_alpha),
+      .cfg_alpha_addr  (cfg_alpha_addr),
+      .cfg_alpha_stride(cfg_alpha_stride),
+      .read_error      (read_error),
+      .m_axi_arvalid   (arvalid),
+      .m_axi_arready   (arready),
+      .m_axi_araddr    (araddr),
+      .m_axi_arlen     (arlen),
+      .m_axi_arsize    (arsize),
+      .m_axi_arburst   (arburst),
+      .m_axi_arid      (arid),
+      .m_axi_arcache   (arcache),
+      .m_axi_arprot    (arprot),
+      .m_axi_rvalid    (rvalid),
+      .m_axi_rready    (rready),
+      .m_axi_rdata     (rdata),
+      .m_axi_rresp     (rresp),
+      .m_axi_rlast     (rlast),
+      .m_axi_rid       (rid),
+      .m_row_valid     (row_valid),
+      .m_row_ready     (row_ready),
+      .m_row_data      (row_data),
+      .m_row_tag       (row_tag),
+      .m_alpha_valid   (alpha_valid),
+      .m_alpha_ready   (alpha_ready),
+      .m_alpha_data    (alpha_data),
+      .m_alpha_tag     (alpha_tag)
   );
 
   initial begin
@@ -127,9 +142,10 @@ module tb_fetch
   // Frame geometry seen by the slave and the expected-beat generator
   int          pic_width;
   int          pic_height;
-  int          plane_width      [3];
-  logic [39:0] plane_base       [3];
-  int          plane_stride     [3];
+  int          planes;
+  int          plane_width      [4];
+  logic [39:0] plane_base       [4];
+  int          plane_stride     [4];
 
   // AXI read memory
   int          slave_latency;
@@ -137,10 +153,12 @@ module tb_fetch
   int          r_valid_percent;
   logic        ar_block;
   int          inject_burst;
+  logic        inject_alpha;
   int          inject_beat;
   logic [ 1:0] inject_resp;
   logic        clear_counts;
   int          bursts_accepted;
+  int          alpha_bursts;
   int          beats_delivered;
   int          slave_errors;
   int          outstanding;
@@ -152,6 +170,7 @@ module tb_fetch
       .clk             (clk),
       .rst             (rst),
       .pic_height      (pic_height),
+      .planes          (planes),
       .plane_width     (plane_width),
       .plane_base      (plane_base),
       .plane_stride    (plane_stride),
@@ -160,10 +179,12 @@ module tb_fetch
       .r_valid_percent (r_valid_percent),
       .ar_block        (ar_block),
       .inject_burst    (inject_burst),
+      .inject_alpha    (inject_alpha),
       .inject_beat     (inject_beat),
       .inject_resp     (inject_resp),
       .clear_counts    (clear_counts),
       .bursts_accepted (bursts_accepted),
+      .alpha_bursts    (alpha_bursts),
       .beats_delivered (beats_delivered),
       .errors          (slave_errors),
       .outstanding     (outstanding),
@@ -216,6 +237,49 @@ module tb_fetch
     tag[30:13] = 18'(first_slice);
     return tag;
   endfunction
+
+  // Expected alpha lines, in the alpha scan of the bitstream format
+  row_beat_t alpha_expected[$];
+
+  function automatic logic [11:0] alpha_at(int x, int y, bit depth12);
+    int xx = (x < pic_width) ? x : pic_width - 1;
+    int yy = (y < pic_height) ? y : pic_height - 1;
+    logic [15:0] c = container_at(plane_base[3] + 40'(yy * plane_stride[3] + 2 * xx), SEED);
+    return depth12 ? c[11:0] : {2'b00, c[9:0]};
+  endfunction
+
+  function automatic logic [31:0] alpha_tag_of(int line, int col, int row, int mb_cols, int mb_rows,
+                                               int slice_mbs);
+    int group_start = (col / MAX_SLICE_MB) * MAX_SLICE_MB;
+    int group_mbs = (mb_cols - group_start < MAX_SLICE_MB) ? mb_cols - group_start : MAX_SLICE_MB;
+    int slices_per_row = (mb_cols + slice_mbs - 1) / slice_mbs;
+    logic [31:0] tag = 32'd0;
+    tag[3:0] = 4'(line);
+    tag[4] = (col % slice_mbs == 0);
+    tag[5] = (col % slice_mbs == slice_mbs - 1) || (col == mb_cols - 1);
+    tag[6] = (col == group_start + group_mbs - 1);
+    tag[7] = (row == mb_rows - 1) && (group_start + group_mbs == mb_cols);
+    tag[25:8] = 18'(row * slices_per_row + col / slice_mbs);
+    return tag;
+  endfunction
+
+  task automatic build_alpha_expected(bit depth12, int slice_mbs);
+    int mb_cols = (pic_width + 15) / 16;
+    int mb_rows = (pic_height + 15) / 16;
+    row_beat_t line;
+    alpha_expected.delete();
+    for (int row = 0; row < mb_rows; row++) begin
+      for (int col = 0; col < mb_cols; col++) begin
+        for (int y = 0; y < 16; y++) begin
+          for (int i = 0; i < 16; i++) begin
+            line.data[i*12+:12] = alpha_at(16 * col + i, 16 * row + y, depth12);
+          end
+          line.tag = alpha_tag_of(y, col, row, mb_cols, mb_rows, slice_mbs);
+          alpha_expected.push_back(line);
+        end
+      end
+    end
+  endtask
 
   task automatic build_expected(bit chroma444, bit depth12, int slice_mbs);
     int mb_cols = (pic_width + 15) / 16;
@@ -298,6 +362,49 @@ module tb_fetch
     end
   end
 
+  // Alpha check, at most one line every two clocks as the alpha coder takes them
+  bit     alpha_on;
+  bit     alpha_hold;
+  int     alpha_ready_percent;
+  int     alpha_checked;
+  int     alpha_errors;
+  int     alpha_unexpected;
+  longint last_alpha_cycle;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      alpha_ready <= 1'b0;
+    end else begin
+      if (!alpha_on) begin
+        alpha_ready <= 1'b1;
+      end else if (alpha_hold || (alpha_valid && alpha_ready)) begin
+        alpha_ready <= 1'b0;
+      end else begin
+        alpha_ready <= ($urandom_range(99) < alpha_ready_percent);
+      end
+      if (alpha_valid && alpha_ready) begin
+        last_alpha_cycle = cycle;
+        if (!alpha_on || alpha_expected.size() == 0) begin
+          alpha_unexpected++;
+          if (alpha_unexpected <= 4) $display("  unexpected alpha line at cycle %0d", cycle);
+        end else begin
+          row_beat_t want;
+          want = alpha_expected.pop_front();
+          if (want.data !== alpha_data || want.tag !== alpha_tag) begin
+            alpha_errors++;
+            if (alpha_errors <= 3) begin
+              $display("  alpha line %0d at cycle %0d: tag %h want %h", alpha_checked, cycle,
+                       alpha_tag, want.tag);
+              $display("    got  %h", alpha_data);
+              $display("    want %h", want.data);
+            end
+          end
+        end
+        alpha_checked++;
+      end
+    end
+  end
+
   // Test cases
   int passed;
   int failed;
@@ -315,6 +422,8 @@ module tb_fetch
     int    ar_percent;
     int    r_percent;
     int    ready_percent;
+    bit    alpha;
+    int    alpha_percent;
   } frame_t;
 
   function automatic frame_t frame(string name, int width, int height, bit chroma444, bit depth12,
@@ -332,6 +441,15 @@ module tb_fetch
     f.ar_percent = 80;
     f.r_percent = 85;
     f.ready_percent = 90;
+    f.alpha = 1'b0;
+    f.alpha_percent = 90;
+    return f;
+  endfunction
+
+  function automatic frame_t alpha_frame(string name, int width, int height, bit chroma444,
+                                         bit depth12, int slice_log2);
+    frame_t f = frame(name, width, height, chroma444, depth12, slice_log2);
+    f.alpha = 1'b1;
     return f;
   endfunction
 
@@ -345,13 +463,18 @@ module tb_fetch
     int c_width = f.chroma444 ? f.width : (f.width + 1) / 2;
     pic_width = f.width;
     pic_height = f.height;
+    planes = f.alpha ? 4 : 3;
     plane_width[0] = f.width;
     plane_width[1] = c_width;
     plane_width[2] = c_width;
-    for (int p = 0; p < 3; p++) begin
+    plane_width[3] = f.width;
+    for (int p = 0; p < 4; p++) begin
       plane_base[p]   = f.base + PLANE_SPACING * p + 40'(32 * p * f.stride_pad);
       plane_stride[p] = ((2 * plane_width[p] + 31) / 32 + f.stride_pad) * 32;
     end
+    alpha_on = f.alpha;
+    alpha_hold = 1'b0;
+    alpha_ready_percent = f.alpha_percent;
     slave_latency = f.latency;
     ar_ready_percent = f.ar_percent;
     r_valid_percent = f.r_percent;
@@ -368,10 +491,23 @@ module tb_fetch
     cfg_cr_addr <= plane_base[2];
     cfg_y_stride <= 24'(plane_stride[0]);
     cfg_c_stride <= 24'(plane_stride[1]);
+
+    // Point the ignored alpha registers at luma when alpha is off, so a read shows as a repeat
+    cfg_alpha <= f.alpha;
+    cfg_alpha_addr <= f.alpha ? plane_base[3] : plane_base[0];
+    cfg_alpha_stride <= f.alpha ? 24'(plane_stride[3]) : 24'(plane_stride[0]);
     build_expected(f.chroma444, f.depth12, 1 << f.slice_log2);
+    if (f.alpha) begin
+      build_alpha_expected(f.depth12, 1 << f.slice_log2);
+    end else begin
+      alpha_expected.delete();
+    end
     beats_checked = 0;
     beat_errors = 0;
     beats_unexpected = 0;
+    alpha_checked = 0;
+    alpha_errors = 0;
+    alpha_unexpected = 0;
     clear_counts <= 1'b1;
     @(posedge clk);
     clear_counts <= 1'b0;
@@ -379,7 +515,7 @@ module tb_fetch
 
   function automatic int read_beats_expected(frame_t f);
     int total = 0;
-    for (int p = 0; p < 3; p++) begin
+    for (int p = 0; p < planes; p++) begin
       total += f.height * ((plane_width[p] + BEAT_SAMPLES - 1) / BEAT_SAMPLES);
     end
     return total;
@@ -431,20 +567,25 @@ module tb_fetch
     @(posedge clk);
     wait_idle(limit, timed_out);
     ok = !timed_out && expected.size() == 0 && beat_errors == 0 && beats_unexpected == 0 &&
+        alpha_expected.size() == 0 && alpha_errors == 0 && alpha_unexpected == 0 &&
         slave_errors == 0 && !read_error && beats_delivered == read_beats_expected(f);
     report(f.name, ok, $sformatf(
-           "(%0dx%0d %0s %0d-bit, slice %0d, %0d beats, %0d bursts, %0d read beats of %0d, timeout %0d)",
+           "(%0dx%0d %0s %0d-bit, slice %0d, %0d beats, %0s%0d bursts, %0d read beats of %0d, %0d cycles, timeout %0d)",
            f.width,
            f.height,
            f.chroma444 ? "4:4:4" : "4:2:2",
            f.depth12 ? 12 : 10,
            1 << f.slice_log2,
            beats_checked,
+           f.alpha ? $sformatf(
+               "%0d alpha lines, ", alpha_checked
+           ) : "",
            bursts_accepted,
            beats_delivered,
            read_beats_expected(
                f
            ),
+           last_beat_cycle - start_cycle,
            timed_out
            ));
     if (print_rate && ok) begin
@@ -457,23 +598,73 @@ module tb_fetch
     end
 
     // Hold the rate that 4.4 cycles per block leaves, scaled to the bus width
-    if (print_rate && ok) begin
+    if (print_rate && ok && !f.alpha) begin
       real steady_rate = real'(beats_checked) / real'(last_beat_cycle - first_beat_cycle + 1);
       real rate_floor = (4.0 / 4.4) * real'(AXI_DATA_W) / 256.0;
       report({f.name, " rate"}, steady_rate >= rate_floor, $sformatf(
              "(%0.3f beats per clock from the first beat, at least %0.3f)", steady_rate, rate_floor
              ));
     end
+
+    // With alpha, hold the rate that the alpha figure of cycles per colour block leaves
+    if (print_rate && ok && f.alpha) begin
+      real steady_rate = real'(beats_checked) / real'(last_beat_cycle - first_beat_cycle + 1);
+      real block_target = f.chroma444 ? 5.87 : 6.6;
+      real rate_floor = (f.chroma444 ? 48.0 / 12.0 : 32.0 / 8.0) / block_target *
+          real'(AXI_DATA_W) / 256.0;
+      real block_cycles = real'(last_beat_cycle - first_beat_cycle + 1) /
+          real'(beats_checked) * (f.chroma444 ? 48.0 / 12.0 : 32.0 / 8.0);
+      report({f.name, " rate"}, steady_rate >= rate_floor, $sformatf(
+             "(%0.3f beats per clock from the first beat, at least %0.3f, %0.2f cycles per block)",
+             steady_rate,
+             rate_floor,
+             block_cycles * 256.0 / real'(AXI_DATA_W)
+             ));
+    end
+  endtask
+
+  // Alpha held back until every row beat is out, then let go
+  task automatic run_alpha_stall(frame_t f);
+    int total;
+    int waited;
+    bit rows_done;
+    bit timed_out;
+    bit ok;
+    program_frame(f);
+    total = expected.size();
+    alpha_hold = 1'b1;
+    @(posedge clk);
+    pulse_start();
+    waited = 0;
+    while (expected.size() != 0 && waited < 20000 + total * 40) begin
+      @(posedge clk);
+      waited++;
+    end
+    rows_done  = (expected.size() == 0) && alpha_checked == 0;
+    alpha_hold = 1'b0;
+    wait_idle(20000 + total * 40, timed_out);
+    ok = rows_done && !timed_out && beat_errors == 0 && beats_unexpected == 0 &&
+        alpha_expected.size() == 0 && alpha_errors == 0 && alpha_unexpected == 0 &&
+        slave_errors == 0 && !read_error && beats_delivered == read_beats_expected(f);
+    report(f.name, ok, $sformatf(
+           "(%0dx%0d, every row beat out with alpha held: %0d, %0d alpha lines after, timeout %0d)",
+           f.width,
+           f.height,
+           rows_done,
+           alpha_checked,
+           timed_out
+           ));
   endtask
 
   // Read error mid-frame: drain, hold the error until flush, then a clean frame
-  task automatic run_read_error(frame_t f, int at_burst, logic [1:0] resp);
+  task automatic run_read_error(frame_t f, int at_burst, logic [1:0] resp, bit on_alpha = 0);
     bit timed_out;
     bit ok;
     int beats_before;
     int flush_delay;
     program_frame(f);
     inject_burst = at_burst;
+    inject_alpha = on_alpha;
     inject_beat  = at_burst % 16;
     inject_resp  = resp;
     @(posedge clk);
@@ -490,12 +681,16 @@ module tb_fetch
     @(posedge clk);
     flush <= 1'b0;
     expected.delete();
+    alpha_expected.delete();
     @(posedge clk);
     wait_idle(20000, timed_out);
     ok = ok && !timed_out && !read_error && beat_errors == 0 && beats_unexpected == 0 &&
-        slave_errors == 0;
+        alpha_errors == 0 && alpha_unexpected == 0 && slave_errors == 0;
     report(f.name, ok, $sformatf(
-           "(error on burst %0d, flush %0d cycles later, %0d beats out before flush, %0d bursts drained, timeout %0d)",
+           "(error on %0sburst %0d, flush %0d cycles later, %0d beats out before flush, %0d bursts drained, timeout %0d)",
+           on_alpha ? $sformatf(
+               "alpha "
+           ) : "",
            at_burst,
            flush_delay,
            beats_before,
@@ -503,6 +698,7 @@ module tb_fetch
            timed_out
            ));
     inject_burst = -1;
+    inject_alpha = 1'b0;
   endtask
 
   // Flush with an address held by the slave, then a clean frame
@@ -522,11 +718,12 @@ module tb_fetch
     @(posedge clk);
     flush <= 1'b0;
     expected.delete();
+    alpha_expected.delete();
     repeat (20) @(posedge clk);
     ar_block = 1'b0;
     wait_idle(20000, timed_out);
     ok = held_at_flush && !timed_out && beat_errors == 0 && beats_unexpected == 0 &&
-        slave_errors == 0 && !read_error;
+        alpha_errors == 0 && alpha_unexpected == 0 && slave_errors == 0 && !read_error;
     report(f.name, ok, $sformatf(
            "(flush at %0d cycles with ARVALID held, %0d beats out, %0d bursts drained, timeout %0d)",
            after_cycles,
@@ -557,7 +754,8 @@ module tb_fetch
     frame_start <= 1'b0;
     wait_idle(20000 + total * 40, timed_out);
     ok = ok && !timed_out && expected.size() == 0 && beat_errors == 0 &&
-        beats_unexpected == 0 && slave_errors == 0 && !read_error;
+        beats_unexpected == 0 && alpha_expected.size() == 0 && alpha_errors == 0 &&
+        alpha_unexpected == 0 && slave_errors == 0 && !read_error;
     report(second.name, ok, $sformatf(
            "(reset %0d cycles into %0s with bursts outstanding, %0d beats, timeout %0d)",
            after_cycles,
@@ -579,6 +777,7 @@ module tb_fetch
     ar_block = 1'b0;
     clear_counts = 1'b0;
     inject_burst = -1;
+    inject_alpha = 1'b0;
     inject_beat = 0;
     inject_resp = 2'b10;
     ready_percent = 100;
@@ -600,6 +799,16 @@ module tb_fetch
     cfg_cr_addr = 40'd0;
     cfg_y_stride = 24'd32;
     cfg_c_stride = 24'd32;
+    cfg_alpha = 1'b0;
+    cfg_alpha_addr = 40'd0;
+    cfg_alpha_stride = 24'd0;
+    planes = 3;
+    alpha_on = 1'b0;
+    alpha_hold = 1'b0;
+    alpha_ready_percent = 100;
+    alpha_checked = 0;
+    alpha_errors = 0;
+    alpha_unexpected = 0;
     $display("tb_fetch: AXI_DATA_W %0d, MAX_SLICE_MB %0d, seed %0d", AXI_DATA_W, MAX_SLICE_MB,
              seed);
     repeat (4) @(posedge clk);
@@ -697,6 +906,95 @@ module tb_fetch
     f.ar_percent = 100;
     f.r_percent = 100;
     f.ready_percent = 100;
+    run_frame(f, 1);
+
+    // Alpha plane, shapes and formats
+    run_frame(alpha_frame("alpha small 4:2:2", 64, 32, 0, 0, 0));
+    run_frame(alpha_frame("alpha odd 4:2:2", 33, 23, 0, 1, MAX_SLICE_MB >= 2 ? 1 : 0));
+    run_frame(alpha_frame("alpha odd 4:4:4", 17, 16, 1, 0, 0));
+    run_frame(alpha_frame("alpha two tiles 4:4:4", 300, 40, 1, 1, MAX_SLICE_MB >= 4 ? 2 : 0));
+    run_frame(alpha_frame("alpha narrow last slice", 200, 33, 0, 0, MAX_SLICE_MB >= 8 ? 3 : 0));
+    run_frame(alpha_frame("alpha slice 2 4:4:4", 150, 20, 1, 1, MAX_SLICE_MB >= 2 ? 1 : 0));
+    run_frame(alpha_frame("alpha full width 4:2:2", 8192, 20, 0, 1, MAX_SLICE_MB >= 8 ? 3 : 0));
+    run_frame(alpha_frame("alpha full width 4:4:4", 8191, 16, 1, 0, MAX_SLICE_MB >= 2 ? 1 : 0));
+    f = alpha_frame("alpha 4 KB splits", 1000, 40, 0, 1, MAX_SLICE_MB >= 4 ? 2 : 0);
+    f.stride_pad = 3;
+    f.base = 40'h00_FFFF_F000 + 40'h0E0;
+    run_frame(f);
+    run_frame(frame("no alpha after alpha", 100, 30, 1, 0, 0));
+
+    // Alpha with random shapes, strides, addresses and throttling
+    for (int i = 0; i < 8; i++) begin
+      int slice_limit = $clog2(MAX_SLICE_MB);
+      f = alpha_frame(
+          $sformatf(
+              "alpha random frame %0d", i
+          ),
+          16 + $urandom_range(
+              600
+          ),
+          16 + $urandom_range(
+              50
+          ),
+          1'($urandom_range(
+              1
+          )),
+          1'($urandom_range(
+              1
+          )),
+          $urandom_range(
+              slice_limit)
+      );
+      f.stride_pad = $urandom_range(6);
+      f.base = {8'h50 + 8'(i), 20'($urandom), 7'($urandom), 5'd0};
+      f.latency = 1 + $urandom_range(300);
+      f.ar_percent = 20 + $urandom_range(80);
+      f.r_percent = 20 + $urandom_range(80);
+      f.ready_percent = 20 + $urandom_range(80);
+      f.alpha_percent = 10 + $urandom_range(90);
+      run_frame(f);
+    end
+
+    // Alpha sink slow or held
+    f = alpha_frame("alpha slow sink", 270, 35, 0, 1, MAX_SLICE_MB >= 8 ? 3 : 0);
+    f.alpha_percent = 8;
+    run_frame(f);
+    f = alpha_frame("alpha slow rows", 270, 35, 1, 0, 0);
+    f.ready_percent = 15;
+    f.latency = 20;
+    run_frame(f);
+    run_alpha_stall(alpha_frame("alpha held 4:2:2", 1024, 64, 0, 0, 0));
+    run_alpha_stall(alpha_frame("alpha held 4:4:4", 700, 40, 1, 1, MAX_SLICE_MB >= 2 ? 1 : 0));
+
+    // Alpha errors, abort and reset
+    run_read_error(alpha_frame("SLVERR on alpha", 400, 64, 0, 0, 0), 7, 2'b10, 1);
+    run_frame(alpha_frame("alpha after read error", 48, 48, 0, 1, 0));
+    run_read_error(alpha_frame("DECERR on alpha, first burst", 96, 40, 1, 1, 0), 0, 2'b11, 1);
+    run_read_error(alpha_frame("SLVERR on luma with alpha", 300, 48, 1, 0, 0), 25, 2'b10);
+    run_abort(alpha_frame("alpha abort at start", 640, 48, 0, 0, 0), 150);
+    f = alpha_frame("alpha abort with lines queued", 640, 48, 1, 0, 0);
+    f.alpha_percent = 5;
+    run_abort(f, 1500);
+    run_frame(frame("no alpha after alpha abort", 64, 16, 0, 0, 0));
+    run_reset(alpha_frame("alpha frame cut by reset", 512, 64, 0, 0, 0), alpha_frame(
+              "alpha frame started after reset", 72, 20, 0, 1, 0), 300);
+
+    // Alpha throughput with no throttling but the alpha coder's rate
+    f = alpha_frame("alpha unthrottled 4:2:2", 1024, 64, 0, 0, MAX_SLICE_MB >= 8 ? 3 : 0);
+    f.stride_pad = 0;
+    f.base = 40'h20_0000_0000;
+    f.ar_percent = 100;
+    f.r_percent = 100;
+    f.ready_percent = 100;
+    f.alpha_percent = 100;
+    run_frame(f, 1);
+    f = alpha_frame("alpha unthrottled 4:4:4", 512, 64, 1, 1, 0);
+    f.stride_pad = 0;
+    f.base = 40'h20_0000_0000;
+    f.ar_percent = 100;
+    f.r_percent = 100;
+    f.ready_percent = 100;
+    f.alpha_percent = 100;
     run_frame(f, 1);
 
     $display("%0d passed, %0d failed", passed, failed);

@@ -7,11 +7,12 @@ module tb_fetch_mem #(
     input logic clk,
     input logic rst,
 
-    // Picture bounds that every beat must stay within
+    // Picture bounds that every beat must stay within, alpha as plane 3
     input int          pic_height,
-    input int          plane_width [3],
-    input logic [39:0] plane_base  [3],
-    input int          plane_stride[3],
+    input int          planes,
+    input int          plane_width [4],
+    input logic [39:0] plane_base  [4],
+    input int          plane_stride[4],
 
     // Behaviour
     input int         latency,
@@ -19,12 +20,14 @@ module tb_fetch_mem #(
     input int         r_valid_percent,
     input logic       ar_block,
     input int         inject_burst,
+    input logic       inject_alpha,
     input int         inject_beat,
     input logic [1:0] inject_resp,
     input logic       clear_counts,
 
     // Results
     output int bursts_accepted,
+    output int alpha_bursts,
     output int beats_delivered,
     output int errors,
     output int outstanding,
@@ -63,6 +66,7 @@ module tb_fetch_mem #(
   burst_t bursts        [$];
   longint cycle;
   int     beat_in_burst;
+  bit     beats_read    [logic [39:0]];
 
   function automatic logic [AXI_DATA_W-1:0] beat_at(logic [39:0] addr);
     logic [AXI_DATA_W-1:0] beat;
@@ -72,9 +76,17 @@ module tb_fetch_mem #(
     return beat;
   endfunction
 
+  // Find the plane that holds an address, -1 for none
+  function automatic int plane_of(logic [39:0] addr);
+    for (int p = 0; p < planes; p++) begin
+      if (addr >= plane_base[p] && addr < plane_base[p] + PLANE_REACH) return p;
+    end
+    return -1;
+  endfunction
+
   // Check that a beat lies in a picture line, up to the last beat with samples
   function automatic bit beat_in_picture(logic [39:0] addr);
-    for (int p = 0; p < 3; p++) begin
+    for (int p = 0; p < planes; p++) begin
       if (addr >= plane_base[p] && addr < plane_base[p] + PLANE_REACH) begin
         longint offset = longint'(addr - plane_base[p]);
         longint line = offset / plane_stride[p];
@@ -98,8 +110,10 @@ module tb_fetch_mem #(
     cycle <= rst ? 0 : cycle + 1;
     if (clear_counts) begin
       bursts_accepted = 0;
+      alpha_bursts = 0;
       beats_delivered = 0;
       errors = 0;
+      beats_read.delete();
     end
     if (rst) begin
       bursts.delete();
@@ -118,7 +132,10 @@ module tb_fetch_mem #(
         burst.len = int'(arlen);
         burst.due = cycle + latency;
         burst.error_beat = -1;
-        if (bursts_accepted == inject_burst) begin
+        if ((inject_alpha ? alpha_bursts : bursts_accepted) == inject_burst &&
+            (!inject_alpha || plane_of(
+                araddr
+            ) == 3)) begin
           burst.error_beat = (inject_beat <= int'(arlen)) ? inject_beat : int'(arlen);
         end
         if (arsize != 3'($clog2(BEAT_BYTES))) fail($sformatf("ARSIZE %0d", arsize));
@@ -129,12 +146,19 @@ module tb_fetch_mem #(
         page_end = int'(araddr[11:0]) + (int'(arlen) + 1) * BEAT_BYTES;
         if (page_end > 4096) fail($sformatf("burst at %h crosses 4 KB", araddr));
         for (int i = 0; i <= int'(arlen); i++) begin
-          if (!beat_in_picture(araddr + 40'(i * BEAT_BYTES))) begin
+          logic [39:0] beat_addr;
+          beat_addr = araddr + 40'(i * BEAT_BYTES);
+          if (!beat_in_picture(beat_addr)) begin
             fail($sformatf("beat %0d of burst at %h is outside the picture", i, araddr));
             break;
           end
+          if (beats_read.exists(beat_addr)) begin
+            fail($sformatf("beat at %h read twice", beat_addr));
+          end
+          beats_read[beat_addr] = 1'b1;
         end
         bursts.push_back(burst);
+        if (plane_of(araddr) == 3) alpha_bursts++;
         bursts_accepted++;
         if (bursts.size() > MAX_OUTSTANDING) fail("more than 16 bursts outstanding");
       end
