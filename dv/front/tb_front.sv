@@ -28,6 +28,9 @@ module tb_front;
   logic [          39:0] cfg_cr_addr;
   logic [          23:0] cfg_y_stride;
   logic [          23:0] cfg_c_stride;
+  logic                  cfg_alpha;
+  logic [          39:0] cfg_alpha_addr;
+  logic [          23:0] cfg_alpha_stride;
 
   // Fetch, DCT and buffer status
   logic                  fetch_active;
@@ -59,22 +62,28 @@ module tb_front;
   logic                  row_ready;
   logic [     16*12-1:0] row_data;
   logic [          31:0] row_tag;
+  logic                  alpha_valid;
+  logic                  alpha_ready;
+  logic [     16*12-1:0] alpha_data;
+  logic [          31:0] alpha_tag;
   logic                  coef_valid;
   logic                  coef_ready;
   logic [      8*32-1:0] coef_data;
   logic [           2:0] coef_col;
   logic [          31:0] coef_tag;
   logic [           2:0] reader_valid;
-  logic [      8*32-1:0] reader_data     [3];
-  logic [SCAN_TAG_W-1:0] reader_tag      [3];
+  logic [      8*32-1:0] reader_data      [3];
+  logic [SCAN_TAG_W-1:0] reader_tag       [3];
 
   // Picture
   int                    pic_height;
-  int                    plane_width     [3];
-  logic [          39:0] plane_base      [3];
-  int                    plane_stride    [3];
+  int                    planes;
+  int                    plane_width      [4];
+  logic [          39:0] plane_base       [4];
+  int                    plane_stride     [4];
   logic                  clear_counts;
   int                    bursts_accepted;
+  int                    alpha_bursts;
   int                    beats_delivered;
   int                    memory_errors;
   int                    outstanding;
@@ -84,45 +93,52 @@ module tb_front;
       .MAX_SLICE_MB(MAX_SLICE_MB),
       .AXI_DATA_W  (AXI_DATA_W)
   ) u_fetch (
-      .clk           (clk),
-      .rst           (rst),
-      .flush         (1'b0),
-      .gate_en       (1'b1),
-      .active        (fetch_active),
-      .idle          (fetch_idle),
-      .frame_start   (frame_start),
-      .cfg_width     (cfg_width),
-      .cfg_height    (cfg_height),
-      .cfg_chroma444 (cfg_chroma444),
-      .cfg_depth12   (cfg_depth12),
-      .cfg_slice_log2(cfg_slice_log2),
-      .cfg_mb_cols   (cfg_mb_cols),
-      .cfg_mb_rows   (cfg_mb_rows),
-      .cfg_y_addr    (cfg_y_addr),
-      .cfg_cb_addr   (cfg_cb_addr),
-      .cfg_cr_addr   (cfg_cr_addr),
-      .cfg_y_stride  (cfg_y_stride),
-      .cfg_c_stride  (cfg_c_stride),
-      .read_error    (read_error),
-      .m_axi_arvalid (arvalid),
-      .m_axi_arready (arready),
-      .m_axi_araddr  (araddr),
-      .m_axi_arlen   (arlen),
-      .m_axi_arsize  (arsize),
-      .m_axi_arburst (arburst),
-      .m_axi_arid    (arid),
-      .m_axi_arcache (arcache),
-      .m_axi_arprot  (arprot),
-      .m_axi_rvalid  (rvalid),
-      .m_axi_rready  (rready),
-      .m_axi_rdata   (rdata),
-      .m_axi_rresp   (rresp),
-      .m_axi_rlast   (rlast),
-      .m_axi_rid     (rid),
-      .m_row_valid   (row_valid),
-      .m_row_ready   (row_ready),
-      .m_row_data    (row_data),
-      .m_row_tag     (row_tag)
+      .clk             (clk),
+      .rst             (rst),
+      .flush           (1'b0),
+      .gate_en         (1'b1),
+      .active          (fetch_active),
+      .idle            (fetch_idle),
+      .frame_start     (frame_start),
+      .cfg_width       (cfg_width),
+      .cfg_height      (cfg_height),
+      .cfg_chroma444   (cfg_chroma444),
+      .cfg_depth12     (cfg_depth12),
+      .cfg_slice_log2  (cfg_slice_log2),
+      .cfg_mb_cols     (cfg_mb_cols),
+      .cfg_mb_rows     (cfg_mb_rows),
+      .cfg_y_addr      (cfg_y_addr),
+      .cfg_cb_addr     (cfg_cb_addr),
+      .cfg_cr_addr     (cfg_cr_addr),
+      .cfg_y_stride    (cfg_y_stride),
+      .cfg_c_stride    (cfg_c_stride),
+      .cfg_alpha       (cfg_alpha),
+      .cfg_alpha_addr  (cfg_alpha_addr),
+      .cfg_alpha_stride(cfg_alpha_stride),
+      .read_error      (read_error),
+      .m_axi_arvalid   (arvalid),
+      .m_axi_arready   (arready),
+      .m_axi_araddr    (araddr),
+      .m_axi_arlen     (arlen),
+      .m_axi_arsize    (arsize),
+      .m_axi_arburst   (arburst),
+      .m_axi_arid      (arid),
+      .m_axi_arcache   (arcache),
+      .m_axi_arprot    (arprot),
+      .m_axi_rvalid    (rvalid),
+      .m_axi_rready    (rready),
+      .m_axi_rdata     (rdata),
+      .m_axi_rresp     (rresp),
+      .m_axi_rlast     (rlast),
+      .m_axi_rid       (rid),
+      .m_row_valid     (row_valid),
+      .m_row_ready     (row_ready),
+      .m_row_data      (row_data),
+      .m_row_tag       (row_tag),
+      .m_alpha_valid   (alpha_valid),
+      .m_alpha_ready   (alpha_ready),
+      .m_alpha_data    (alpha_data),
+      .m_alpha_tag     (alpha_tag)
   );
 
   rsl_dct #(
@@ -183,6 +199,7 @@ module tb_front;
       .clk             (clk),
       .rst             (rst),
       .pic_height      (pic_height),
+      .planes          (planes),
       .plane_width     (plane_width),
       .plane_base      (plane_base),
       .plane_stride    (plane_stride),
@@ -191,10 +208,12 @@ module tb_front;
       .r_valid_percent (100),
       .ar_block        (1'b0),
       .inject_burst    (-1),
+      .inject_alpha    (1'b0),
       .inject_beat     (0),
       .inject_resp     (2'b00),
       .clear_counts    (clear_counts),
       .bursts_accepted (bursts_accepted),
+      .alpha_bursts    (alpha_bursts),
       .beats_delivered (beats_delivered),
       .errors          (memory_errors),
       .outstanding     (outstanding),
@@ -231,6 +250,17 @@ module tb_front;
   longint mark_cycle;
   int     dct_stalls;
   int     fetch_gaps;
+  int     alpha_lines;
+
+  // Take alpha lines at the alpha coder's rate, one every two clocks
+  always @(posedge clk) begin
+    if (rst) begin
+      alpha_ready <= 1'b0;
+    end else begin
+      alpha_ready <= !(alpha_valid && alpha_ready);
+      if (alpha_valid && alpha_ready) alpha_lines++;
+    end
+  end
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -257,7 +287,8 @@ module tb_front;
   int failed;
 
   // Run one frame through fetch, DCT and buffers, all readers drained at full rate
-  task automatic run_frame(string name, int width, int height, bit chroma444, int slice_log2);
+  task automatic run_frame(string name, int width, int height, bit chroma444, int slice_log2,
+                           bit alpha = 0);
     int     mb_cols = (width + 15) / 16;
     int     mb_rows = (height + 15) / 16;
     int     macroblocks = mb_cols * mb_rows;
@@ -273,10 +304,12 @@ module tb_front;
     real    block_cycles;
 
     pic_height = height;
+    planes = alpha ? 4 : 3;
     plane_width[0] = width;
     plane_width[1] = c_width;
     plane_width[2] = c_width;
-    for (int p = 0; p < 3; p++) begin
+    plane_width[3] = width;
+    for (int p = 0; p < 4; p++) begin
       plane_base[p]   = 40'h30_0000_0000 + PLANE_SPACING * p;
       plane_stride[p] = ((2 * plane_width[p] + 31) / 32) * 32;
     end
@@ -292,6 +325,10 @@ module tb_front;
     cfg_cr_addr <= plane_base[2];
     cfg_y_stride <= 24'(plane_stride[0]);
     cfg_c_stride <= 24'(plane_stride[1]);
+    cfg_alpha <= alpha;
+    cfg_alpha_addr <= plane_base[3];
+    cfg_alpha_stride <= 24'(plane_stride[3]);
+    alpha_lines = 0;
     clear_counts <= 1'b1;
     row_beats = 0;
     coef_beats = 0;
@@ -318,6 +355,7 @@ module tb_front;
     repeat (50) @(posedge clk);
 
     ok = waited < 200000 && memory_errors == 0 && !read_error &&
+        alpha_lines == (alpha ? macroblocks * 16 : 0) &&
         row_beats == macroblocks * beats_per_mb && coef_beats == macroblocks * beats_per_mb &&
         reader_beats[0] == macroblocks * beats_per_mb &&
         reader_beats[1] == macroblocks * beats_per_mb &&
@@ -328,14 +366,15 @@ module tb_front;
     block_cycles = real'(last_reader_cycle - start_cycle) / real'(blocks);
     if (ok) begin
       passed++;
-      $display("PASS %s (%0dx%0d, slice %0d, %0d macroblocks)", name, width, height,
-               1 << slice_log2, macroblocks);
+      $display("PASS %s (%0dx%0d, slice %0d, %0d macroblocks%0s)", name, width, height,
+               1 << slice_log2, macroblocks, alpha ? ", alpha" : "");
     end else begin
       failed++;
       $display(
-          "FAIL %s (%0dx%0d, slice %0d): rows %0d, coefficient beats %0d, readers %0d %0d %0d of %0d, memory errors %0d, waited %0d",
+          "FAIL %s (%0dx%0d, slice %0d): rows %0d, coefficient beats %0d, readers %0d %0d %0d of %0d, alpha lines %0d, memory errors %0d, waited %0d",
           name, width, height, 1 << slice_log2, row_beats, coef_beats, reader_beats[0],
-          reader_beats[1], reader_beats[2], macroblocks * beats_per_mb, memory_errors, waited);
+          reader_beats[1], reader_beats[2], macroblocks * beats_per_mb, alpha_lines, memory_errors,
+          waited);
     end
     $display("  samples per clock into the DCT: %0.2f over the frame, %0.2f after the first row",
              row_rate, steady_rate);
@@ -354,7 +393,12 @@ module tb_front;
     passed = 0;
     failed = 0;
     pic_height = 16;
-    for (int p = 0; p < 3; p++) begin
+    planes = 3;
+    cfg_alpha = 1'b0;
+    cfg_alpha_addr = 40'd0;
+    cfg_alpha_stride = 24'd0;
+    alpha_lines = 0;
+    for (int p = 0; p < 4; p++) begin
       plane_width[p]  = 16;
       plane_base[p]   = 40'd0;
       plane_stride[p] = 32;
@@ -367,6 +411,8 @@ module tb_front;
     run_frame("4:2:2 slice 8", 1024, 64, 0, 3);
     run_frame("4:2:2 slice 1", 1024, 64, 0, 0);
     run_frame("4:4:4 slice 8", 512, 64, 1, 3);
+    run_frame("4:2:2 slice 8 with alpha", 1024, 64, 0, 3, 1);
+    run_frame("4:4:4 slice 8 with alpha", 512, 64, 1, 3, 1);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_front: FAIL");
