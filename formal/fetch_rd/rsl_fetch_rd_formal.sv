@@ -7,15 +7,15 @@ module rsl_fetch_rd_formal #(
     input logic                  clk,
     input logic                  rst,
     input logic                  issue_en,
-    input logic [           2:0] s_req_valid,
-    input logic [      3*40-1:0] s_req_addr,
-    input logic [       3*4-1:0] s_req_len,
-    input logic [       3*2-1:0] s_req_slot,
-    input logic [       3*4-1:0] s_req_line,
-    input logic [       3*4-1:0] s_req_beat,
-    input logic [           2:0] s_req_tile_last,
-    input logic [       3*9-1:0] s_req_row,
-    input logic [      3*10-1:0] s_req_mb,
+    input logic [           3:0] s_req_valid,
+    input logic [      4*40-1:0] s_req_addr,
+    input logic [       4*4-1:0] s_req_len,
+    input logic [       4*2-1:0] s_req_slot,
+    input logic [       4*4-1:0] s_req_line,
+    input logic [       4*4-1:0] s_req_beat,
+    input logic [           3:0] s_req_tile_last,
+    input logic [       4*9-1:0] s_req_row,
+    input logic [      4*10-1:0] s_req_mb,
     input logic                  m_axi_arready,
     input logic                  m_axi_rvalid,
     input logic [AXI_DATA_W-1:0] m_axi_rdata,
@@ -27,16 +27,16 @@ module rsl_fetch_rd_formal #(
   localparam int COUNT_W = 10;
   localparam int ENTRY_W = 17;
 
-  logic [           2:0] s_req_ready;
+  logic [           3:0] s_req_ready;
   logic                  m_axi_arvalid;
   logic [          39:0] m_axi_araddr;
   logic [           7:0] m_axi_arlen;
   logic                  m_axi_rready;
-  logic [           2:0] wr_en;
+  logic [           3:0] wr_en;
   logic [           1:0] wr_slot;
   logic [           7:0] wr_addr;
   logic [AXI_DATA_W-1:0] wr_data;
-  logic [           2:0] filled;
+  logic [           3:0] filled;
   logic                  error_beat;
   logic                  busy;
 
@@ -101,7 +101,7 @@ module rsl_fetch_rd_formal #(
   );
 
   assign load = |s_req_ready;
-  assign load_comp = s_req_ready[2] ? 2'd2 : (s_req_ready[1] ? 2'd1 : 2'd0);
+  assign load_comp = {s_req_ready[3] || s_req_ready[2], s_req_ready[3] || s_req_ready[1]};
   assign load_entry = {
     load_comp,
     s_req_slot[load_comp*2+:2],
@@ -192,19 +192,48 @@ module rsl_fetch_rd_formal #(
   a_beat_data :
   assert property (@(posedge clk) rst || !beat_write || wr_data == r_data_reg);
   a_write_one :
-  assert property (@(posedge clk) rst || wr_en == 3'b000 || wr_en == 3'b001 || wr_en == 3'b010 ||
-      wr_en == 3'b100);
+  assert property (@(posedge clk) rst || wr_en == 4'b0000 || wr_en == 4'b0001 ||
+      wr_en == 4'b0010 || wr_en == 4'b0100 || wr_en == 4'b1000);
+
+  // One plane granted at a time, and only a plane that asks
+  a_grant_one :
+  assert property (@(posedge clk) rst || s_req_ready == 4'b0000 || s_req_ready == 4'b0001 ||
+      s_req_ready == 4'b0010 || s_req_ready == 4'b0100 || s_req_ready == 4'b1000);
+  a_grant_asked :
+  assert property (@(posedge clk) rst || (s_req_ready & ~s_req_valid) == 4'b0000);
+
+  // The grant goes to the tile needed first, the lower plane on a tie
+  logic order_ok;
+
+  always_comb begin
+    logic [18:0] granted_key;
+    logic [18:0] other_key;
+    order_ok = 1'b1;
+    for (int plane = 0; plane < 4; plane++) begin
+      granted_key = {s_req_row[plane*9+:9], s_req_mb[plane*10+:10]};
+      for (int other = 0; other < 4; other++) begin
+        other_key = {s_req_row[other*9+:9], s_req_mb[other*10+:10]};
+        if (s_req_ready[plane] && s_req_valid[other] && other != plane) begin
+          order_ok = order_ok && (granted_key < other_key ||
+                                  (granted_key == other_key && plane < other));
+        end
+      end
+    end
+  end
+
+  a_grant_order :
+  assert property (@(posedge clk) rst || order_ok);
 
   // Each beat of the tracked burst lands on its own line and beat, in order
   a_tracked_route :
   assert property (@(posedge clk) rst || !tracked_beat ||
-      (wr_en == (3'b001 << tracked_comp) && wr_slot == tracked_slot &&
+      (wr_en == (4'b0001 << tracked_comp) && wr_slot == tracked_slot &&
        wr_addr == {tracked_line, tracked_first + index_reg}));
   a_tracked_end :
   assert property (@(posedge clk) rst || !tracked_beat || u_dut.burst_end == (index_reg == tracked_len));
   a_tracked_filled :
   assert property (@(posedge clk) rst || !tracked_beat ||
-      filled == ((index_reg == tracked_len && tracked_tile_last) ? (3'b001 << tracked_comp) : 3'b000));
+      filled == ((index_reg == tracked_len && tracked_tile_last) ? (4'b0001 << tracked_comp) : 4'b0000));
 
   // Address held until accepted, at most one burst per tracker entry
   a_ar_hold :
@@ -226,18 +255,15 @@ module rsl_fetch_rd_formal #(
   logic [OUTSTANDING-1:0][COUNT_W-1:0] preceding;
   logic [OUTSTANDING-1:0][ENTRY_W-1:0] entry;
   logic [    COUNT_W-1:0]              total;
-  logic                                comp_ok;
 
   always_comb begin
     logic [COUNT_W-1:0] sum;
     sum = '0;
-    comp_ok = 1'b1;
     for (int slot = 0; slot < OUTSTANDING; slot++) begin
       entry[slot] = u_dut.u_bursts.mem[4'(u_dut.u_bursts.rd_ptr_reg+slot)];
       preceding[slot] = sum;
       if (slot < 32'(u_dut.burst_level)) begin
         sum = sum + COUNT_W'(entry[slot][4:1]) + 1'b1;
-        comp_ok = comp_ok && entry[slot][16:15] != 2'd3;
       end
     end
     total = sum;
@@ -262,8 +288,6 @@ module rsl_fetch_rd_formal #(
   l_bound :
   assert property (@(posedge clk) rst || !started_reg ||
       (32'(owed_reg) <= OUTSTANDING * 16 && slave_owed_reg <= owed_reg));
-  l_comp :
-  assert property (@(posedge clk) rst || !started_reg || comp_ok);
   l_tracked_position :
   assert property (@(posedge clk) rst || !tracking_reg ||
       (32'(position_reg) < 32'(u_dut.burst_level) && entry[SLOT_W'(position_reg)] == tracked_reg));
