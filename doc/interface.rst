@@ -266,6 +266,9 @@ holds 2W bytes of samples and a chroma line twice the chroma plane's width
 (``ceil(W/2)`` in 4:2:2, W in 4:4:4), each rounded up to a whole beat of
 AXI_DATA_W bits. The rest of every stride is never read, because the block
 replicates the picture's edges itself. You can keep other data there.
+A frame that runs to its end reads each of these beats once. The order of
+the bursts between the planes is not specified, and the alpha plane's bursts
+are interleaved with those of the other planes.
 
 A read response of SLVERR or DECERR ends the frame with a read error, also
 on the alpha plane. The
