@@ -618,7 +618,7 @@ module tb_fetch
              "(%0.3f beats per clock from the first beat, at least %0.3f, %0.2f cycles per block)",
              steady_rate,
              rate_floor,
-             block_cycles * 256.0 / real'(AXI_DATA_W)
+             block_cycles
              ));
     end
   endtask
