@@ -367,7 +367,7 @@ module tb_front;
     if (ok) begin
       passed++;
       $display("PASS %s (%0dx%0d, slice %0d, %0d macroblocks%0s)", name, width, height,
-               1 << slice_log2, macroblocks, alpha ? ", alpha" : "");
+               1 << slice_log2, macroblocks, alpha ? $sformatf(", alpha") : "");
     end else begin
       failed++;
       $display(
