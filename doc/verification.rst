@@ -141,13 +141,16 @@ the assumptions leave the interesting cases reachable.
      - 641 s
      - Its limit is four times FORMAL_TIMEOUT
    * - ``fetch_rd_outstanding4``
-     - The fetch read path writes every R beat into the tile ring exactly
-       once, one cycle after it is taken and with its own data. The beats of
-       each burst land on the burst's slot, line and beats in order, bursts
-       in issue order, the tile's filled flag comes with the last beat of
-       its last burst, and ARADDR and ARLEN are held until accepted.
+     - The fetch read path of the four planes (luma, Cb, Cr and alpha)
+       writes every R beat into the tile ring exactly once, one cycle after
+       it is taken and with its own data. The beats of each burst land on
+       the burst's plane, slot, line and beats in order, bursts in issue
+       order, the tile's filled flag comes with the last beat of its last
+       burst, and ARADDR and ARLEN are held until accepted. One plane is
+       granted at a time, only a plane that asks, and the grant goes to the
+       tile needed first, the lower plane on a tie.
      - smtbmc bitwuzla, k-induction depth 2
-     - 34 s
+     - 52 s
      - The walker issues at most 4 bursts at a time (the tracker holds 16),
        8-bit beats, and the slave returns beats of accepted bursts only
    * - ``sbuf_mb1``
