@@ -105,11 +105,6 @@ module rsl_sbuf #(
   wire    [      READERS*8*32-1:0] rd_data;
   wire    [READERS*SCAN_TAG_W-1:0] rd_tag;
 
-  // Geometry arrives with every group's tag, so the frame start is not needed here.
-  wire                             unused_frame_start;
-
-  assign unused_frame_start = frame_start;
-
   rsl_clkgate u_gate (
       .clk (clk),
       .en  (gate_en),
@@ -191,6 +186,7 @@ module rsl_sbuf #(
       .gclk              (gclk),
       .rst               (rst),
       .flush             (flush),
+      .restart           (frame_start),
       .gate_en           (gate_en),
       .granted           (fill_granted),
       .cfg_chroma444     (cfg_chroma444),
@@ -263,6 +259,7 @@ module rsl_sbuf #(
           .gclk            (gclk),
           .rst             (rst),
           .flush           (flush),
+          .restart         (frame_start),
           .gate_en         (gate_en),
           .idle            (rd_idle[index]),
           .take_buf        (take_buf[2*index+:2]),

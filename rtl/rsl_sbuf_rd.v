@@ -9,6 +9,7 @@ module rsl_sbuf_rd #(
     input  wire gclk,
     input  wire rst,
     input  wire flush,
+    input  wire restart,
     input  wire gate_en,
     output wire idle,
 
@@ -130,13 +131,15 @@ module rsl_sbuf_rd #(
   assign credit = ({1'b0, fifo_level} + {{(FIFO_LEVEL_W - 2) {1'b0}}, inflight}) < LEVEL_LIMIT;
   assign issue = scan_valid && gate_en && credit;
   assign scan_done = issue && scan_last;
-  assign take_load = take_granted && (!scan_valid || scan_done) && record_ready && !rst && !flush;
+  assign take_load = take_granted && (!scan_valid || scan_done) && record_ready && !rst && !flush &&
+      !restart;
   assign take_record = {
     take_chroma444, take_slice_log2, take_group_mbs, take_first_slice, take_frame_last
   };
 
+  // Start every frame at buffer 0, as the fill does
   always @(posedge clk) begin
-    if (rst || flush) begin
+    if (rst || flush || restart) begin
       read_buf_reg <= 2'd0;
     end else if (take_load) begin
       read_buf_reg <= take_buf;

@@ -7,6 +7,7 @@ module rsl_sbuf_wr #(
     input  wire       gclk,
     input  wire       rst,
     input  wire       flush,
+    input  wire       restart,
     input  wire       gate_en,
     input  wire [3:0] granted,
     input  wire       cfg_chroma444,
@@ -137,7 +138,7 @@ module rsl_sbuf_wr #(
   reg     [        MACROS*32-1:0] d_data_next;
 
   // Accept a beat while this stage owns the fill buffer
-  assign s_coef_ready = !rst && !flush && gate_en && granted[fill_buf_reg];
+  assign s_coef_ready = !rst && !flush && !restart && gate_en && granted[fill_buf_reg];
   assign accept = s_coef_valid && s_coef_ready;
   assign group_last = s_coef_tag[TAG_MB_LAST_PAIR] && s_coef_tag[TAG_GROUP_LAST_MB] &&
       (s_coef_col == LAST_COL);
@@ -151,9 +152,9 @@ module rsl_sbuf_wr #(
   assign record_first_slice = s_coef_tag[TAG_FIRST_SLICE_LSB+:SLICE_W];
   assign record_frame_last = s_coef_tag[TAG_FRAME_LAST_GROUP];
 
-  // Track the group being filled
+  // Track the group being filled, from buffer 0 in every frame
   always @(posedge clk) begin
-    if (rst || flush) begin
+    if (rst || flush || restart) begin
       fill_buf_reg <= 2'd0;
       started_reg  <= 1'b0;
     end else if (accept) begin
