@@ -10,6 +10,7 @@ module rsl_sbuf_chk #(
     input logic gate_en,
     input logic active,
     input logic idle,
+    input logic frame_start,
 
     // Ports
     input logic              s_coef_valid,
@@ -34,7 +35,9 @@ module rsl_sbuf_chk #(
     input logic [          5:0] req_buf,
     input logic [ 3*MACROS-1:0] req_ce,
     input logic [          2:0] rd_release,
-    input logic [          5:0] rd_release_buf
+    input logic [          5:0] rd_release_buf,
+    input logic [          1:0] fill_buf,
+    input logic [          5:0] read_buf
 );
 
   typedef struct {
@@ -126,9 +129,21 @@ module rsl_sbuf_chk #(
     ) + 2'd1);
   end
 
-  // Every group passes each stage once, in order and in buffer order
+  // A frame starts only on an idle unit and restarts every stage at buffer 0
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (clear) frame_start |-> idle && !s_coef_ready);
+  a_start_buffer :
+  assert property (@(posedge clk) disable iff (clear) frame_start |=> fill_buf == 2'd0 &&
+      read_buf == 6'd0);
+
+  // Every group passes each stage once, in order, and group g of a frame uses buffer g mod 4
   always @(posedge clk) begin
-    if (clear) begin
+    if (frame_start && !clear) begin
+      for (int stage = 0; stage < 4; stage++) begin
+        a_start_empty : assert (stage_queue[stage].size() == 0);
+      end
+    end
+    if (clear || frame_start) begin
       for (int stage = 0; stage < 4; stage++) begin
         stage_queue[stage].delete();
         stage_count[stage] = 0;
@@ -172,6 +187,7 @@ bind rsl_sbuf rsl_sbuf_chk #(
     .gate_en(gate_en),
     .active(active),
     .idle(idle),
+    .frame_start(frame_start),
     .s_coef_valid(s_coef_valid),
     .s_coef_ready(s_coef_ready),
     .s_coef_data(s_coef_data),
@@ -192,5 +208,9 @@ bind rsl_sbuf rsl_sbuf_chk #(
     .req_buf(req_buf),
     .req_ce(req_ce),
     .rd_release(rd_release),
-    .rd_release_buf(rd_release_buf)
+    .rd_release_buf(rd_release_buf),
+    .fill_buf(u_wr.fill_buf_reg),
+    .read_buf({
+      g_reader[2].u_rd.read_buf_reg, g_reader[1].u_rd.read_buf_reg, g_reader[0].u_rd.read_buf_reg
+    })
 );
