@@ -42,6 +42,7 @@ module rsl_sbuf_formal #(
 
   logic                            started_reg = 1'b0;
   logic                            clear;
+  logic                            restarted_reg;
   logic                            cleared_reg;
   logic [BUFFERS-1:0][        1:0] owner;
   logic [BUFFERS-1:0][        1:0] owner_prev_reg;
@@ -146,6 +147,9 @@ module rsl_sbuf_formal #(
     end
     assume (cfg_slice_log2 == 2'd0);
     assume (gate_en);
+    if (frame_start) begin
+      assume (idle);
+    end
     if (s_coef_valid) begin
       assume (s_coef_col == next_col_reg);
     end
@@ -167,8 +171,9 @@ module rsl_sbuf_formal #(
   // Count the releases of every stage and remember the owners
   always_ff @(posedge clk) begin
     cleared_reg    <= clear;
+    restarted_reg  <= frame_start;
     owner_prev_reg <= owner;
-    if (clear) begin
+    if (clear || frame_start) begin
       fill_count_reg <= 2'd0;
       read_count_reg <= '0;
     end else begin
@@ -198,6 +203,14 @@ module rsl_sbuf_formal #(
       tracked_slice_reg <= first_slice[wr_release_buf];
     end
   end
+
+  // A frame start takes no beat and puts the fill and every reader back at buffer 0
+  a_start_ready :
+  assert property (@(posedge clk) !started_reg || !frame_start || !s_coef_ready);
+  a_start_buffer :
+  assert property (@(posedge clk) clear || !started_reg || !restarted_reg ||
+      (u_dut.u_wr.fill_buf_reg == 2'd0 && u_dut.g_reader[0].u_rd.read_buf_reg == 2'd0 &&
+       u_dut.g_reader[1].u_rd.read_buf_reg == 2'd0 && u_dut.g_reader[2].u_rd.read_buf_reg == 2'd0));
 
   // Only the owner writes, reads or releases a buffer
   a_write_owner :
@@ -308,6 +321,9 @@ module rsl_sbuf_formal #(
       l_stage_buf :
       assert property (@(posedge clk) clear || !started_reg || !stage_valid[stage] ||
           u_dut.u_wr.fill_buf_reg == stage_buf[stage] + stage_lasts[stage]);
+      l_stage_started :
+      assert property (@(posedge clk) clear || !started_reg || !stage_valid[stage] ||
+          stage_lasts[stage] != 2'd0 || u_dut.u_wr.started_reg);
       l_stage_last_col :
       assert property (@(posedge clk) clear || !started_reg || !stage_valid[stage] ||
           !stage_last[stage] || stage_col_reg[stage] == 3'd7);
