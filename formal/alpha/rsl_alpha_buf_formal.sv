@@ -184,9 +184,15 @@ module rsl_alpha_buf_formal #(
   // Reach the second use of a buffer and the reading of a group of two slices
   c_reuse :
   cover property (@(posedge clk) !clear && started_reg && claim && claims_reg == 3'd4);
-  c_two_slices :
-  cover property (@(posedge clk) !clear && started_reg && u_dut.read_start &&
-      two_slices_reg[u_dut.rd_buffer_reg]);
+  // A group of two slices exists only at MAX_SLICE_MB = 2, so the slice buffer pairing proof at
+  // MAX_SLICE_MB = 1 leaves the cover out
+  generate
+    if (MAX_SLICE_MB == 2) begin : g_two_slices
+      c_two_slices :
+      cover property (@(posedge clk) !clear && started_reg && u_dut.read_start &&
+          two_slices_reg[u_dut.rd_buffer_reg]);
+    end
+  endgenerate
 
   // Lemmas so that induction closes: the owner of every buffer follows from the counts
   always_comb begin

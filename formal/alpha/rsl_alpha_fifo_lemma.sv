@@ -5,6 +5,8 @@
 // words and compares the two flags, and for the slice record FIFO (group-last,
 // last-word bytes, words, slice) it lists the group-last flags from the head on and
 // checks the word counts. Each result is used only for the FIFO whose format it reads.
+// The word count is taken with a shift because the bind also reaches narrower FIFOs
+// of other units in the same proof, whose results are never used.
 module rsl_alpha_fifo_lemma #(
     parameter int WIDTH = 282,
     parameter int DEPTH = 4
@@ -44,7 +46,7 @@ module rsl_alpha_fifo_lemma #(
           last_is_group_last = 1'b0;
         end
         record_group_lasts = record_group_lasts + 5'(mem[entry][RECORD_GROUP_LAST]);
-        if (mem[entry][WORDS_LSB+:WORDS_W] == '0) begin
+        if (WORDS_W'(mem[entry] >> WORDS_LSB) == '0) begin
           records_have_words = 1'b0;
         end
       end
