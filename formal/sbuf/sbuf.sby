@@ -1,20 +1,26 @@
 [tasks]
-mb1 proof
-mb1_cover reach
+mb1 proof single
+mb1_cover reach single
+pair_mb1 proof pair
+pair_mb1_cover reach pair
 
 [options]
 proof: mode prove
-proof: depth 3
 reach: mode cover
-reach: depth 16
+mb1: depth 3
+mb1_cover: depth 16
+pair_mb1: depth 4
+pair_mb1_cover: depth 16
 
 [engines]
 proof: smtbmc bitwuzla
 reach: smtbmc bitwuzla
 
 [script]
-read_slang --unroll-limit=20000 -I. -G MAX_SLICE_MB=1 rsl_fifo.v rsl_clkgate.sv rsl_spram_tile.v rsl_spram.v fakeram7_256x32.v fakeram7_64x256.v rsl_scan_pos.v rsl_scan_rot.v rsl_scan.v rsl_sbuf_bank.v rsl_sbuf_ahead.v rsl_sbuf_rd.v rsl_sbuf_wr.v rsl_sbuf.v rsl_sbuf_formal.sv --top rsl_sbuf_formal
-prep -flatten -top rsl_sbuf_formal
+single: read_slang --unroll-limit=20000 -I. -G MAX_SLICE_MB=1 rsl_fifo.v rsl_clkgate.sv rsl_spram_tile.v rsl_spram.v fakeram7_256x32.v fakeram7_64x256.v rsl_scan_pos.v rsl_scan_rot.v rsl_scan.v rsl_sbuf_bank.v rsl_sbuf_ahead.v rsl_sbuf_rd.v rsl_sbuf_wr.v rsl_sbuf.v rsl_sbuf_formal.sv --top rsl_sbuf_formal
+single: prep -flatten -top rsl_sbuf_formal
+pair: read_slang --unroll-limit=20000 -I. -G MAX_SLICE_MB=1 rsl_fifo.v rsl_fifo_lemma.sv rsl_alpha_fifo_lemma.sv rsl_clkgate.sv rsl_spram_free.sv rsl_scan_pos.v rsl_scan_rot.v rsl_scan.v rsl_sbuf_bank.v rsl_sbuf_ahead.v rsl_sbuf_rd.v rsl_sbuf_wr.v rsl_sbuf.v rsl_sbuf_formal.sv rsl_alpha_buf.v rsl_alpha_buf_formal.sv rsl_sbuf_pair_formal.sv --top rsl_sbuf_pair_formal
+pair: prep -flatten -top rsl_sbuf_pair_formal
 memory_map
 opt_clean
 splitcells
@@ -37,4 +43,10 @@ rtl/rsl_sbuf_ahead.v
 rtl/rsl_sbuf_rd.v
 rtl/rsl_sbuf_wr.v
 rtl/rsl_sbuf.v
+rtl/rsl_alpha_buf.v
+formal/common/rsl_fifo_lemma.sv
+formal/alpha/rsl_alpha_fifo_lemma.sv
+formal/alpha/rsl_spram_free.sv
+formal/alpha/rsl_alpha_buf_formal.sv
 formal/sbuf/rsl_sbuf_formal.sv
+formal/sbuf/rsl_sbuf_pair_formal.sv
