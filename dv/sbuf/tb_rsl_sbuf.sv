@@ -210,6 +210,41 @@ module tb_rsl_sbuf;
     end
   end
 
+  // Check that group g of a frame takes buffer g mod 4 in the fill and in every reader
+  logic [PORTS-1:0] take_load;
+  logic [      1:0] take_buf             [  PORTS];
+  int               stage_groups         [PORTS+1];
+  int               numbering_errors = 0;
+
+  for (genvar reader = 0; reader < PORTS; reader++) begin : g_take
+    assign take_load[reader] = u_dut.g_reader[reader].u_rd.take_load;
+    assign take_buf[reader]  = u_dut.g_reader[reader].u_rd.take_buf;
+  end
+
+  always @(posedge clk) begin
+    if (rst || flush || frame_start) begin
+      for (int stage = 0; stage <= PORTS; stage++) stage_groups[stage] <= 0;
+    end else begin
+      if (u_dut.record_write) begin
+        if (u_dut.record_buf != 2'(stage_groups[0])) begin
+          numbering_errors <= numbering_errors + 1;
+          $display("  fill: group %0d in buffer %0d", stage_groups[0], u_dut.record_buf);
+        end
+        stage_groups[0] <= stage_groups[0] + 1;
+      end
+      for (int reader = 0; reader < PORTS; reader++) begin
+        if (take_load[reader]) begin
+          if (take_buf[reader] != 2'(stage_groups[reader+1])) begin
+            numbering_errors <= numbering_errors + 1;
+            $display("  port %0d: group %0d from buffer %0d", reader, stage_groups[reader+1],
+                     take_buf[reader]);
+          end
+          stage_groups[reader+1] <= stage_groups[reader+1] + 1;
+        end
+      end
+    end
+  end
+
   // Build one group: its DCT beats and the three scan streams
   task automatic add_group(input frame_t frame, input int group_mbs, input int first_slice,
                            input bit frame_last);
@@ -447,6 +482,36 @@ module tb_rsl_sbuf;
     report($sformatf("%s then %s", use_reset ? "reset" : "flush", next.name), ok && first_ready);
   endtask
 
+  // Run frames back to back, each started in the first idle cycle after the one before
+  task automatic run_back_to_back(input frame_t frames[$]);
+    bit ok = 1'b1;
+    int offsets = 0;
+    int waited;
+    int numbering_before = numbering_errors;
+    clear_counts();
+    foreach (frames[index]) begin
+      if (u_dut.u_wr.fill_buf_reg != 2'd0) offsets++;
+      $display("back to back %0d: %s, fill pointer %0d before the start", index,
+               frames[index].name, u_dut.u_wr.fill_buf_reg);
+      start_frame(frames[index]);
+      waited = 0;
+      while ((pending() != 0 || !idle || s_coef_valid) && waited < 200000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (waited >= 200000) begin
+        $display("  timeout with %0d beats outstanding", pending());
+        ok = 1'b0;
+      end
+    end
+    repeat (8) @(negedge clk);
+    if (offsets == 0) $display("  no frame started with the fill pointer away from buffer 0");
+    ok = ok && (offsets != 0) && (numbering_errors == numbering_before) && (errors() == 0);
+    ok = ok && (pending() == 0) && idle;
+    report($sformatf(
+           "%0d frames back to back, %0d started away from buffer 0", frames.size(), offsets), ok);
+  endtask
+
   function automatic frame_t make_frame(bit chroma444, int slice_log2, int mb_cols, int mb_rows,
                                         int input_rate, int ready_rate);
     frame_t frame;
@@ -539,6 +604,20 @@ module tb_rsl_sbuf;
     run_interrupted(make_frame(1, max_log2, 6 * MAX_SLICE_MB, 1, 70, 80), 1, 90, make_frame(
                     1, max_log2, 2 * MAX_SLICE_MB, 1, 70, 80));
 
+    // Frames back to back whose group counts are mostly not a multiple of 4
+    begin
+      automatic int narrow_cols = (MAX_SLICE_MB > 1) ? MAX_SLICE_MB - 1 : 1;
+      frame_t frames[$];
+      frames.push_back(make_frame(0, max_log2, MAX_SLICE_MB, 1, 90, 80));
+      frames.push_back(make_frame(1, 0, MAX_SLICE_MB + 1, 1, 80, 90));
+      frames.push_back(make_frame(0, max_log2, 2 * MAX_SLICE_MB + 1, 1, 100, 100));
+      frames.push_back(make_frame(1, max_log2, 5 * MAX_SLICE_MB, 1, 70, 60));
+      frames.push_back(make_frame(0, 0, MAX_SLICE_MB + 2, 3, 90, 70));
+      frames.push_back(make_frame(1, max_log2, narrow_cols, 7, 100, 100));
+      frames.push_back(make_frame(0, max_log2, 2 * MAX_SLICE_MB, 1, 60, 50));
+      run_back_to_back(frames);
+    end
+
     // Beats per clock with every reader always ready
     for (int chroma444 = 0; chroma444 < 2; chroma444++) begin
       for (int log2 = 0; log2 <= max_log2; log2 += (max_log2 > 0 ? max_log2 : 1)) begin
@@ -548,6 +627,9 @@ module tb_rsl_sbuf;
         run_rate(make_frame(chroma444[0], log2, 24 * MAX_SLICE_MB, 1, 100, 100), bound);
       end
     end
+
+    // Group numbering of every frame
+    report("group g of every frame in buffer g mod 4", numbering_errors == 0);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rsl_sbuf: FAIL");
