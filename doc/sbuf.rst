@@ -36,6 +36,9 @@ Ports
    * - ``m_code_*``
      - out
      - Coding beats, each slice once
+   * - ``frame_start``
+     - in
+     - One-cycle pulse that starts a frame, only while ``idle`` is high
    * - ``cfg_chroma444``, ``cfg_slice_log2``
      - in
      - Chroma format and slice width of the frame, stable while it runs
@@ -211,6 +214,27 @@ reading of a group is not held up while a counter bank waits for its scale
 decision. The coarse reader has a FIFO of six beats, which is enough to read
 at one beat per clock.
 
+The numbering of the buffers restarts with every frame. ``frame_start``
+puts the fill and all three readers back at buffer 0, so group g of every
+frame (counted from 0 at its first group) is held in buffer g mod 4. No beat
+is accepted in the cycle of ``frame_start``. The pulse must arrive only
+while the unit is idle, which the frame sequencing of rsl_csr guarantees,
+because a frame starts only when every unit reports idle. A flush or reset
+also returns the pointers to buffer 0.
+
+The alpha group buffers of rsl_alpha follow the same numbering, from buffer
+0 at the same ``frame_start`` of every frame with alpha, so sbuf buffer i
+and alpha buffer i always belong to groups of the same index modulo 4. Each
+unit waits only on its own buffers. The fill of group g+4 waits until the
+coding reader releases sbuf buffer g mod 4, and the alpha coder holds the
+first line of group g+4 until the pack has taken the last alpha word of
+buffer g mod 4. Both releases belong to the coding stage of group g. Note that the two buffers of one index need not
+hold the same group at the same time. The coding reader releases its buffer
+when it reads the group's last beat into its read-ahead FIFO, which is
+usually well before the pack copies the group's alpha words, so sbuf buffer
+i can already be filling group g+4 while alpha buffer i is still being read
+for group g.
+
 The fill records the geometry of each group (chroma format, slice width,
 group size, first slice, last group of the frame) in the buffer's record when
 its first beat arrives. A reader copies the record when it takes the buffer
@@ -246,11 +270,14 @@ compares every beat and tag with a stream it computes from the scan rule of
 the bitstream format (scan index i = p x N + k). It covers 4:2:2 and 4:4:4,
 every slice width the build allows, every narrow last slice, random
 geometries, a flush and a reset in mid-traffic with a beat in the first cycle
-after each, and the beats per clock with every reader always ready. The
-bound checkers assert the handshakes, exclusive ownership, the stage order,
-that every group passes every stage once and in order, eight RAMs per access,
-the FIFO limits, and that each reader's pair selects name one of the twelve
-buffer words from reset on.
+after each, frames of 1 to 7 groups back to back with a ``frame_start``
+before each, and the beats per clock with every reader always ready. In
+every frame it checks that the fill and each reader take group g from
+buffer g mod 4. The bound checkers assert the handshakes, exclusive
+ownership, the stage order, that every group passes every stage once and in
+order, that a frame starts only on an idle unit and puts every stage back at
+buffer 0, eight RAMs per access, the FIFO limits, and that each reader's
+pair selects name one of the twelve buffer words from reset on.
 
 .. list-table:: Beats per clock at every port, every reader ready, 192 macroblocks
    :header-rows: 1

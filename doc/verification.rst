@@ -153,12 +153,30 @@ the assumptions leave the interesting cases reachable.
    * - ``sbuf_mb1``
      - Only a buffer's owner writes, reads or releases it. Owners step fill,
        coarse, fine, coding and back. Every stage releases the buffers in
-       ring order, and a group keeps its record from its fill until its
-       coding ends.
+       ring order from buffer 0 at each frame start, a frame start takes no
+       beat and returns the fill and every reader to buffer 0, and a group
+       keeps its record from its fill until its coding ends.
      - smtbmc bitwuzla, k-induction depth 3
-     - 23 s
+     - 13 s
      - MAX_SLICE_MB = 1, slice width 1, clock gate open, one chroma format
-       per run, free coefficient data and tags
+       per run, free coefficient data and tags, frame starts only while the
+       unit is idle
+   * - ``sbuf_pair_mb1``
+     - rsl_sbuf and rsl_alpha_buf side by side, with groups numbered from
+       each frame start, flush and reset. In both units group g takes buffer
+       g mod 4 at every stage (fill, the three readers, claim, alpha write,
+       alpha read and release), so sbuf buffer i and alpha buffer i only
+       ever hold groups i, i+4 and so on. Frames with and without alpha
+       mix, and the single-unit properties of both proofs hold as well.
+     - smtbmc bitwuzla, k-induction depth 4
+     - 21 s
+     - MAX_SLICE_MB = 1, RAMs that return any value, free traffic on both
+       units with no coupling between them, frame starts only while both
+       are idle. The two buffers of one index need not hold the same group
+       at the same time (see Ownership in Slice buffers), so the proof
+       compares group numbers modulo 4. A frame that starts with the
+       pointers away from buffer 0 is deeper than the cover task reaches,
+       and the unit testbench runs it instead
    * - ``alpha_mb1``, ``alpha_mb2``
      - The alpha group buffers of rsl_alpha: only a buffer's owner writes,
        reads or releases it, owners step free, fill, full, read and back,
@@ -199,7 +217,9 @@ The cover tasks (``*_cover``) reach, within their depths: a full FIFO and
 skid buffer with a tracked word leaving, a flush with bursts in flight in
 the write master, a gate closing, a carried chain state, a full fetch
 tracker with the last beat of a tracked burst, the first handover of a slice
-buffer from fill to the coarse pass, the second use of an alpha group buffer
+buffer from fill to the coarse pass, a frame with alpha after a frame
+without and then a group held in the slice and alpha buffers of one index,
+the second use of an alpha group buffer
 and the reading of a group of two alpha slices, and in rsl_csr a rejected descriptor, a
 popped result and a frame with two descriptors queued behind it.
 
