@@ -218,12 +218,12 @@ the assumptions leave the interesting cases reachable.
      - smtbmc boolector, k-induction depth 2
      - 12 s, 12 s
      - A write slave with at most 16 bursts outstanding
-   * - ``pwr_regions23``
+   * - ``pwr_regions25``
      - Every clock enable of rsl_pwr is on during reset, flush and activity
        and off after 64 idle cycles.
      - abc pdr, unbounded
-     - 56 s
-     -
+     - 39 s
+     - 25 regions, the default build
    * - ``chain_lanes16``
      - The adaptation chain of 16 lanes gives every token the state of the
        rule applied in order, and restarts at each component.
@@ -231,24 +231,45 @@ the assumptions leave the interesting cases reachable.
      - 641 s
      - Its limit is four times FORMAL_TIMEOUT
    * - ``fetch_rd_outstanding4``
-     - The fetch read path writes every R beat into the tile ring exactly
-       once, one cycle after it is taken and with its own data. The beats of
-       each burst land on the burst's slot, line and beats in order, bursts
-       in issue order, the tile's filled flag comes with the last beat of
-       its last burst, and ARADDR and ARLEN are held until accepted.
+     - The fetch read path of the four planes (luma, Cb, Cr and alpha)
+       writes every R beat into the tile ring exactly once, one cycle after
+       it is taken and with its own data. The beats of each burst land on
+       the burst's plane, slot, line and beats in order, bursts in issue
+       order, the tile's filled flag comes with the last beat of its last
+       burst, and ARADDR and ARLEN are held until accepted. One plane is
+       granted at a time, only a plane that asks, and the grant goes to the
+       tile needed first, the lower plane on a tie.
      - smtbmc bitwuzla, k-induction depth 2
-     - 34 s
+     - 52 s
      - The walker issues at most 4 bursts at a time (the tracker holds 16),
        8-bit beats, and the slave returns beats of accepted bursts only
    * - ``sbuf_mb1``
      - Only a buffer's owner writes, reads or releases it. Owners step fill,
        coarse, fine, coding and back. Every stage releases the buffers in
-       ring order, and a group keeps its record from its fill until its
-       coding ends.
+       ring order from buffer 0 at each frame start, a frame start takes no
+       beat and returns the fill and every reader to buffer 0, and a group
+       keeps its record from its fill until its coding ends.
      - smtbmc bitwuzla, k-induction depth 3
-     - 23 s
+     - 13 s
      - MAX_SLICE_MB = 1, slice width 1, clock gate open, one chroma format
-       per run, free coefficient data and tags
+       per run, free coefficient data and tags, frame starts only while the
+       unit is idle
+   * - ``sbuf_pair_mb1``
+     - rsl_sbuf and rsl_alpha_buf side by side, with groups numbered from
+       each frame start, flush and reset. In both units group g takes buffer
+       g mod 4 at every stage (fill, the three readers, claim, alpha write,
+       alpha read and release), so sbuf buffer i and alpha buffer i only
+       ever hold groups i, i+4 and so on. Frames with and without alpha
+       mix, and the single-unit properties of both proofs hold as well.
+     - smtbmc bitwuzla, k-induction depth 4
+     - 21 s
+     - MAX_SLICE_MB = 1, RAMs that return any value, free traffic on both
+       units with no coupling between them, frame starts only while both
+       are idle. The two buffers of one index need not hold the same group
+       at the same time (see Ownership in Slice buffers), so the proof
+       compares group numbers modulo 4. A frame that starts with the
+       pointers away from buffer 0 is deeper than the cover task reaches,
+       and the unit testbench runs it instead
    * - ``alpha_mb1``, ``alpha_mb2``
      - The alpha group buffers of rsl_alpha: only a buffer's owner writes,
        reads or releases it, owners step free, fill, full, read and back,
@@ -274,6 +295,18 @@ the assumptions leave the interesting cases reachable.
      - smtbmc bitwuzla, bmc depth 40
      - 86 s
      - Bounded: only the first 40 cycles after reset are checked
+   * - ``csr_check_alpha``
+     - With the alpha enable bit clear, the descriptor check gives the same
+       verdict and geometry whatever ALPHA_ADDR and ALPHA_STRIDE hold. With
+       it set, the verdict is that of the same descriptor without alpha and
+       the alpha rules of the interface document.
+     - smtbmc bitwuzla, bmc depth 12
+     - 10 s
+     - Bounded, with one descriptor held from reset on as the shadow holds
+       it. The check is three register stages deep, so depth 12 reaches
+       every state that such a descriptor can give. The comparison needs
+       three copies of the check, so the bound checker of rsl_csr asserts
+       only the alpha rules of every alpha frame that starts
 
 Each time is one task's wall-clock time on a shared 8-core machine, most of
 them with two tasks at a time under a load average of 20 to 30. The chain
@@ -289,9 +322,12 @@ The cover tasks (``*_cover``) reach, within their depths: a full FIFO and
 skid buffer with a tracked word leaving, a flush with bursts in flight in
 the write master, a gate closing, a carried chain state, a full fetch
 tracker with the last beat of a tracked burst, the first handover of a slice
-buffer from fill to the coarse pass, the second use of an alpha group buffer
+buffer from fill to the coarse pass, a frame with alpha after a frame
+without and then a group held in the slice and alpha buffers of one index,
+the second use of an alpha group buffer
 and the reading of a group of two alpha slices, and in rsl_csr a rejected descriptor, a
-popped result and a frame with two descriptors queued behind it.
+popped result, a frame with two descriptors queued behind it, a valid alpha
+descriptor and one that only its alpha fields make invalid.
 
 Mutants
 -------
