@@ -36,8 +36,7 @@ here. A release has none of the feature or corruption entries.
      - Only rsl_alpha's own share is in place: its unit testbench and cover
        points, six mutant rows drawn on its files, and the ownership proof of
        its group buffers (rsl_alpha_buf alone). The slice buffer ownership
-       proof does not cover the alpha buffers yet, the top-level alpha cover
-       points (``c_alpha_*``) are not in the coverage check, no mutant is
+       proof does not cover the alpha buffers yet, no mutant is
        drawn on alpha lines of other units (there are none yet), and
        ``make synth`` and ``make pnr`` do not include rsl_alpha. It was
        synthesized alone with ``make synth-unit UNIT=rsl_alpha`` (68,604

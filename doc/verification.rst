@@ -6,11 +6,13 @@ Top-level builds
 
 ``make test`` builds the top-level testbench once for each shipped build and
 runs one set of dv/tb/tests.txt on it. The default build runs the ``ci``
-set, which holds every top-level test of the short run, the ``build_*``
-tests included. Every other build runs the ``builds`` set, the five
-``build_*`` tests: frames in both formats at every slice width the build
-allows, descriptors beyond its limits, an abort and read errors mid-slice,
-and the cycles per block of one larger frame.
+set, which holds every top-level test of the short run, the alpha tests
+and the ``build_*`` tests included. Every other build runs the ``builds``
+set, the six ``build_*`` tests: frames in both formats at every slice width
+the build allows, descriptors beyond its limits, an abort and read errors
+mid-slice, the cycles per block of one larger frame, and alpha frames at
+every slice width and at the widest picture, with a read error on the alpha
+plane.
 
 .. list-table::
    :header-rows: 1
@@ -72,6 +74,12 @@ their fault changes.
 
 Alpha plane tests
 -----------------
+
+The alpha tests run in ``make test``: the directed and clip tests in the
+``ci`` set of the default build, ``build_alpha`` in the ``builds`` set of
+every build, and the 8K throughput tests in ``make test-top-long``. The sets
+``alpha``, ``alpha_builds`` and ``alpha_long`` select the same tests alone,
+for example ``make test-top TB_SET=alpha``.
 
 Every alpha test codes its frames with the reference model as well,
 compares the written bitstream and index table byte for byte, and decodes
