@@ -12,36 +12,30 @@ here. A release has none of the feature or corruption entries.
 
    * - Item
      - Reason
-   * - Alpha plane in rsl_venc
-     - The alpha plane is a feature not yet built at the top level. The
-       bitstream format and the interface document specify it, the
-       reference model encodes and decodes it, and the alpha coder rsl_alpha
-       passes its own testbench, but rsl_venc does not instantiate rsl_alpha
-       yet, and rsl_csr, rsl_fetch, rsl_qsearch, rsl_pack and rsl_pwr have
-       no alpha support. The block therefore ignores FORMAT bit 24, reads
-       ALPHA_ADDR and ALPHA_STRIDE as zero like unmapped addresses, and
-       writes every frame without alpha.
-   * - Top-level alpha tests
-     - The alpha set (``make test-top TB_SET=alpha``) fails 21 of its 23
-       tests on this RTL, because the block codes no alpha: alpha_regs,
-       alpha_clips_422_sw1/2/4/8, alpha_clips_444_sw1/2/4/8, alpha_flat,
-       alpha_matte, alpha_longest, alpha_noise_low, alpha_odd,
-       alpha_read_error, alpha_abort, alpha_reset, alpha_queue,
-       alpha_invalid, alpha_regions and build_alpha. The two alpha-off tests
-       (alpha_stride_zero and alpha_ignored) pass and run in CI. The
-       throughput set with alpha (``make test-top-long
-       TB_LONG_SET=alpha_long``) and the alpha_builds set of the other builds
-       have not been run.
-   * - Alpha closure
-     - Only rsl_alpha's own share is in place: its unit testbench and cover
-       points, six mutant rows drawn on its files, and the ownership proof of
-       its group buffers (rsl_alpha_buf alone). The slice buffer ownership
-       proof does not cover the alpha buffers yet, no mutant is
-       drawn on alpha lines of other units (there are none yet), and
-       ``make synth`` and ``make pnr`` do not include rsl_alpha. It was
-       synthesized alone with ``make synth-unit UNIT=rsl_alpha`` (68,604
-       cells, +889 ps worst setup slack at the slow corner) and has not been
-       laid out.
+   * - Alpha plane sign-off
+     - The alpha plane codes at the top level and its tests run in
+       ``make test`` on every build, but it is not signed off. Its 8K
+       throughput figures against 6.6 and 5.87 cycles per colour block
+       (``make test-top-long TB_LONG_SET=alpha_long``) are in the README only
+       where they were measured. rsl_alpha (68,604 cells after synthesis) is
+       past what one layout run fits here beside other work and has not been
+       laid out, and the units that alpha changed (rsl_fetch, rsl_csr,
+       rsl_qsearch, rsl_pack, rsl_sbuf and rsl_pwr) have not been laid out
+       again on their alpha RTL. ``make netlist-test`` has not been run on the
+       integrated RTL.
+   * - Alpha pairing of the group buffers
+     - Both the slice buffers and the alpha group buffers number the groups
+       of a frame from buffer 0, and the pairing proof (``sbuf_pair_mb1``)
+       shows that group g takes buffer g mod 4 in both. The two units'
+       traffic is not linked in that proof, so it shows neither that alpha
+       never runs ahead of the slice buffers nor any progress. The slice
+       buffer of a group can be refilled with group g+4 while the pack still
+       reads the alpha buffer of group g, which the format allows.
+   * - Zero alpha size
+     - The pack waits for at least one alpha word of every slice of an alpha
+       frame. The format guarantees ``alpha_bytes`` of at least 1 and the
+       search's and pack's checkers assert it, but a slice reported with no
+       alpha bytes would stall the pack.
    * - Layout (``make pnr``)
      - Not every block has been signed off. The README's Layout section
        lists every block with its result. For lack of time, rsl_ent_word

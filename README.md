@@ -11,13 +11,13 @@ ASAP7.
  AXI4-Lite <-> rsl_csr ---- descriptor queue, shadow, results, interrupt
                   |
  AXI4 read  <-> rsl_fetch --16 samples/clk--> rsl_dct --16 coef/clk--> rsl_sbuf (4 slice-group buffers)
-                                                              coarse |   fine |  coding |
-                                                                     v        v         v
-                                                     rsl_rcount (coarse)  rsl_rcount (fine)  rsl_quant
-                                                                     \        /             | 16 levels/clk
-                                                                    rsl_qsearch --scale--->-+
-                                                                          | slice info      v
- AXI4 write <-> rsl_pack <------------------------------------------------+------------ rsl_ent
+                  |                                           coarse |   fine |  coding |
+                  | alpha lines                                      v        v         v
+                  v                                  rsl_rcount (coarse)  rsl_rcount (fine)  rsl_quant
+               rsl_alpha (4 alpha group buffers)                     \        /             | 16 levels/clk
+                  |   \ alpha sizes ------------------------------> rsl_qsearch --scale--->-+
+                  |                                                       | slice info      v
+ AXI4 write <-> rsl_pack <--- alpha words --------------------------------+------------ rsl_ent
  rsl_pwr: clock enables and activity counters for every datapath region
 ```
 
@@ -37,6 +37,8 @@ ASAP7.
 - Clock gating of every datapath region, counters gated whenever no beat
   passes through them, operand isolation in the datapath, and activity
   counters of every region readable over AXI4-Lite.
+- A lossless alpha plane per frame (FORMAT bit 24), coded at fill time by
+  rsl_alpha at 8 samples per clock and copied after each slice's chroma.
 
 The bitstream is specified in [doc/format.rst](doc/format.rst), the ports,
 registers and power control in [doc/interface.rst](doc/interface.rst), and
@@ -45,20 +47,30 @@ testbench's C side checks its register constants against that header.
 [doc/verification.rst](doc/verification.rst) lists the top-level builds
 that `make test` runs, the formal proofs and the mutant run.
 
-## Alpha plane (in development)
+## Alpha plane
 
-A frame can carry a lossless alpha plane, coded at fill time with its own
-run-length code and copied after each slice's chroma. The bitstream format
-and the interface document specify it, the reference model encodes and
-decodes it, and the alpha coder rsl_alpha (prediction, tokens, adaptive
-chains, code values, word assembly and four alpha group buffers, 8 samples
-per clock) passes its own testbench against the model at every
-MAX_SLICE_MB (`make test-alpha`). The block does not code alpha yet:
-rsl_alpha is not connected in rsl_venc, and the block ignores the alpha
-enable bit and writes every frame without alpha. The alpha tests of the top
-level are written (`make test-top TB_SET=alpha`) and fail until then. A
-descriptor without alpha is coded as in release 1.0 whatever the alpha
-registers hold, which two tests in `make test` check.
+A descriptor with FORMAT bit 24 set adds an alpha plane of W x H samples at
+ALPHA_ADDR and ALPHA_STRIDE. The fetch reads it as a fourth plane with its
+own ring of three tile slots, and rsl_alpha codes each slice's alpha at
+fill time with its own run-length code into one of four alpha group
+buffers. The scale search counts each slice's alpha bytes and 6-byte header
+in both decisions and in the budget sums, and the pack copies the alpha
+words after each slice's chroma. The bitstream format document and the
+interface document specify the plane (sections Alpha plane), and
+[doc/alpha.rst](doc/alpha.rst) describes the coder. A descriptor without the
+bit is coded exactly as in release 1.0, whatever the alpha registers hold.
+
+`make test` runs the alpha tests of the top level on every shipped build:
+the default build runs the 25 alpha tests of the short set (clips from
+testsrc2, mandelbrot and noise in 4:2:2 10-bit and 4:4:4 12-bit at slice
+widths 1, 2, 4 and 8, and the directed cases of the test plan in
+[doc/verification.rst](doc/verification.rst)), and every other build runs
+`build_alpha`. Each checks the bitstream bit-exact against the reference
+model and the decoded alpha equal to the source. The alpha plane is not yet
+signed off, so the version stays 1.0. What is missing is listed in the
+known issues (alpha closure): the throughput figures, the layout of
+rsl_alpha and of the units that alpha changed, and the netlist tests of the
+integrated RTL.
 
 ## Release 1.0
 
