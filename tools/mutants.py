@@ -538,6 +538,17 @@ def run_proof(row, limit):
     if not os.path.exists(miter):
         return "no-proof", ""
     rtl = os.path.join(ROOT, "rtl")
+
+    # Read the files that the miter names once, for both copies, as only the
+    # mutated module is renamed
+    with open(miter) as handle:
+        shared = [os.path.join(ROOT, name) for line in re.findall(
+            r"^// Shared files:(.*)$", handle.read(), flags=re.M) for name in line.split()]
+    missing = [path for path in shared if not os.path.exists(path)]
+    if missing:
+        return "missing " + " ".join(os.path.relpath(path, ROOT) for path in missing), ""
+    reads = "".join(f"read_verilog{' -sv' if path.endswith('.sv') else ''} -I{rtl} {path}\n"
+                    for path in shared)
     with open(os.path.join(destination, "proof.sby"), "w") as handle:
         handle.write(f"""[options]
 mode prove
@@ -549,7 +560,7 @@ abc pdr
 read_verilog -I{rtl} {os.path.join(destination, row["file"])}
 rename {module} {module}_mutant
 read_verilog -I{rtl} {os.path.join(ROOT, row["file"])}
-read_verilog -formal {miter}
+{reads}read_verilog -formal {miter}
 prep -top {module}_miter
 flatten
 techmap t:$shiftx
