@@ -529,15 +529,31 @@ def run_target(name, row, test, args, make_args):
 
 
 def run_proof(row, limit):
-    """Prove a mutant equivalent to the real module at its ports with SymbiYosys."""
+    """Prove a mutant equivalent to the real module, with a yosys equivalence script or a
+    SymbiYosys miter from dv/mutants."""
     module = os.path.splitext(os.path.basename(row["file"]))[0]
+    equiv = os.path.join(ROOT, "dv", "mutants", f"{module}_equiv.ys")
     miter = os.path.join(ROOT, "dv", "mutants", f"{module}_miter.sv")
     destination = prepare(row["id"], row)
     if destination is None:
         return "gone", ""
+    rtl = os.path.join(ROOT, "rtl")
+    log = os.path.join(destination, "proof.log")
+
+    # Match the nets of both copies by name and prove them equal by induction
+    if os.path.exists(equiv):
+        with open(equiv) as handle:
+            script = handle.read().format(root=ROOT, rtl=rtl, original=os.path.join(ROOT, row["file"]),
+                                          mutant=os.path.join(destination, row["file"]))
+        with open(os.path.join(destination, "proof.ys"), "w") as handle:
+            handle.write(script)
+        code = run_bounded(["yosys", "-q", "-l", log, "proof.ys"],
+                           os.path.join(destination, "proof.out"), limit, cwd=destination)
+        return {None: "timeout", 0: "proved"}.get(code, "not-proved"), log
+
+    # Otherwise run both copies side by side in the miter
     if not os.path.exists(miter):
         return "no-proof", ""
-    rtl = os.path.join(ROOT, "rtl")
     with open(os.path.join(destination, "proof.sby"), "w") as handle:
         handle.write(f"""[options]
 mode prove
@@ -555,7 +571,6 @@ flatten
 techmap t:$shiftx
 setundef -anyseq
 """)
-    log = os.path.join(destination, "proof.log")
     code = run_bounded(["sby", "-f", "proof.sby"], log, limit, cwd=destination)
     return {None: "timeout", 0: "proved"}.get(code, "not-proved"), log
 
