@@ -40,7 +40,12 @@ export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-# Floorplan and placement
+# Floorplan and placement, with the settings of a block that needs its own first
+ifeq ($(UNIT),rsl_ent_word)
+# Spread the word shifters, which left 2,082 router violations at 40% and 0.60 with no global-routing overflow
+export CORE_UTILIZATION ?= 30
+export PLACE_DENSITY ?= 0.45
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
