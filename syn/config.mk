@@ -46,6 +46,10 @@ ifeq ($(UNIT),rsl_ent_word)
 export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.45
 endif
+ifeq ($(UNIT),rsl_fetch)
+# Face the ring macros' clock pins to the core, because at the die edge they put 800 ps of insertion delay on every register
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pnr/fetch_macros.tcl
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
