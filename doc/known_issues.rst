@@ -45,30 +45,31 @@ here. A release has none of the feature or corruption entries.
        laid out.
    * - Layout (``make pnr``)
      - Not every block has been signed off. The README's Layout section
-       lists every block with its result. For lack of time, rsl_ent_word
-       was stopped in detailed routing (2,082 violations after the third
-       iteration), rsl_dct_lane, rsl_ent_pack, rsl_qmul, rsl_chain and
-       rsl_qpre after global routing, and rsl_pack (which holds
-       rsl_pack_wr) in global routing. rsl_qsearch was not re-run. rsl_fetch
-       stopped in clock-tree synthesis when hold repair reached its buffer
-       limit, with 3,593 endpoints failing hold (worst -485 ps before
-       repair, at the read data register u_rd/wr_data), and was not
-       attempted again. Detailed routing ran on about one core per block on
-       the shared machine, and one detailed route was killed when the
-       machine ran out of memory.
+       lists every block with its result. In this pass rsl_ent_word, placed
+       at 30% utilization and 0.45 density, was still in detailed routing
+       after 110 minutes (6,631 violations in its second iteration), and
+       rsl_fetch, with its ring macros flipped toward the core, passed the
+       clock tree and stopped after global routing, both for lack of time on
+       a loaded machine. rsl_dct_lane was taken to the clock tree. From
+       earlier passes, rsl_ent_pack, rsl_qmul, rsl_chain and rsl_qpre stopped
+       after global routing, rsl_pack (which holds rsl_pack_wr) in global
+       routing and rsl_qsearch in detailed routing, and were not re-run.
    * - Gated clock trees
-     - The gate of rsl_pack has been through clock-tree synthesis (11,520
-       sinks, 390 ps insertion delay and 37 ps skew at WC) and those of
-       rsl_dct_lane through global routing (3,614 and 1,075 sinks, 344 and
-       327 ps at WC), but neither block through detailed routing. A
-       sub-module's gated clock input is timed as an ideal clock in phase
-       with the parent clock, so the parent's gate delay and the skew
-       between the two trees are not modelled.
+     - The gates of rsl_pack (11,520 sinks, 390 ps insertion delay and 37 ps
+       skew at WC) and rsl_fetch (1,956 sinks, 647 and 121 ps) have been
+       through clock-tree synthesis and those of rsl_dct_lane through global
+       routing (3,614 and 1,075 sinks, 344 and 327 ps at WC), but none of
+       these blocks through detailed routing. A sub-module's gated clock
+       input is timed as an ideal clock in phase with the parent clock, so
+       the parent's gate delay and the skew between the two trees are not
+       modelled.
    * - Clock insertion delay against the minimum input delay
      - The SDC's 10% minimum input delay assumes 150 to 300 ps of insertion
        delay in the neighbouring units. Behind the clock gates it reached
-       344 ps at WC in rsl_dct_lane after global routing and 390 ps in
-       rsl_pack after the clock tree.
+       344 ps at WC in rsl_dct_lane after global routing, 390 ps in rsl_pack
+       and 647 ps in rsl_fetch after the clock tree. rsl_fetch needs 4,936
+       hold buffers on the paths from its inputs to close hold at the clock
+       tree.
    * - Hold uncertainty
      - The SDC gives hold 20 ps of clock uncertainty and setup 50 ps. With
        50 ps on hold, repair reached its buffer limit in rsl_qsearch and

@@ -70,7 +70,7 @@ built at the top level. The sign-off of release 1.0 is not complete.
 slack at the slow corner, and `make netlist-test` passes on this RTL in one
 run, with the units as netlists in groups and each counter bank represented
 by one counter. `make pnr` has signed off only the blocks marked pass in
-the Layout section below (seven blocks, rsl_sbuf_rd added in this pass).
+the Layout section below (seven blocks).
 The rest of the layout is listed there with its best figure and in the
 known issues.
 
@@ -201,31 +201,33 @@ passes has no negative setup or hold slack at either corner, no router DRC
 violation and every net routed.
 
 Detailed routing takes most of the time and memory. rsl_ent_word and
-rsl_sbuf_rd (about 18,000 cells each) peaked at 5.7 and 6.1 GB in it, and a
-block of 60,000 cells needs about 18 GB, so you should route a block past
-40,000 cells with no other layout running. `make pnr-stage PNR_BLOCKS=...` times a layout that stopped
-before routing ended at the last step it finished (placement, clock tree or
-global routing), with the wires estimated from that step.
+rsl_sbuf_rd (about 18,000 cells each) peaked at 5.7 and 6.1 GB in it, and
+rsl_ent_word at 30% utilization held 7 GB in its second iteration. A block
+of 60,000 cells needs about 18 GB, so you should route a block past 40,000
+cells with no other layout running. `make pnr-stage PNR_BLOCKS=...` times
+a layout that stopped before routing ended at the last step it finished
+(placement, clock tree or global routing), with the wires estimated from
+that step.
 
-| Block | Laid out as | Cells after synthesis | Setup WNS at WC (ps) | Hold WNS at BC (ps) | Power at WC (mW) | Result |
-|---|---|---|---|---|---|---|
-| rsl_sbuf_bank | part of rsl_sbuf, whole | 1,510 | +1412 | +31 | 13.559 | pass |
-| rsl_code | part of rsl_ent and of every counter, whole | 2,898 | +1091 | +47 | 0.157 | pass |
-| rsl_pwr | unit, whole | 5,857 | +639 | +31 | 0.784 | pass |
-| rsl_tokenize | part of rsl_ent and of every counter, whole | 6,058 | +1241 | +23 | 0.754 | pass |
-| rsl_sbuf_wr | part of rsl_sbuf, whole | 10,686 | +626 | +30 | 1.117 | pass |
-| rsl_ent_word | part of rsl_ent, whole | 17,628 | +314 after global routing | +28 after global routing | not measured | stopped in detailed routing for lack of time, with 2,082 violations after the third iteration |
-| rsl_sbuf_rd | part of rsl_sbuf, whole | 18,582 | +692 | +30 | 1.519 | pass |
-| rsl_csr | unit, whole | 21,862 | +708 | +30 | 3.564 | pass |
-| rsl_fetch | unit, whole | 23,303 | not reached | -485 at the clock tree, before repair | not measured | stopped in clock-tree synthesis, hold repair reached its buffer limit |
-| rsl_ent_pack | part of rsl_ent, whole | 28,588 | +875 after global routing | +22 after global routing | not measured | stopped after global routing for lack of time |
-| rsl_qsearch | unit, whole | 29,059 | +604 after global routing | +29.8 at WC after global routing | not measured | stopped in detailed routing in the earlier pass, not re-run |
-| rsl_qmul | part of rsl_quant and of every counter, whole | 34,885 | +427 after global routing | +31 after global routing | not measured | stopped after global routing for lack of time |
-| rsl_dct_lane | part of rsl_dct, whole | 37,092 | +204 after global routing | +20 after global routing | not measured | stopped after global routing for lack of time |
-| rsl_chain | part of rsl_ent and of every counter, whole | 42,608 | +1130 after global routing | +24 after global routing | not measured | stopped after global routing for lack of time |
-| rsl_qpre | part of rsl_quant and rsl_rcount, whole | 46,983 | +726 after global routing | +31 after global routing | not measured | stopped after global routing for lack of time |
-| rsl_pack_wr | part of rsl_pack | 56,816 | | | | laid out only within rsl_pack |
-| rsl_pack | unit, whole (holds rsl_pack_wr) | 67,713 | +274 after the clock tree | +31 after the clock tree | not measured | stopped in global routing for lack of time |
+| Block | Laid out as | Cells after synthesis | Setup WNS at WC (ps) | Hold WNS at BC (ps) | Power at WC (mW) | Result | Run time and machine load |
+|---|---|---|---|---|---|---|---|
+| rsl_sbuf_bank | part of rsl_sbuf, whole | 1,510 | +1412 | +31 | 13.559 | pass | not recorded |
+| rsl_code | part of rsl_ent and of every counter, whole | 2,898 | +1091 | +47 | 0.157 | pass | not recorded |
+| rsl_pwr | unit, whole | 5,857 | +639 | +31 | 0.784 | pass | not recorded |
+| rsl_tokenize | part of rsl_ent and of every counter, whole | 6,058 | +1241 | +23 | 0.754 | pass | not recorded |
+| rsl_sbuf_wr | part of rsl_sbuf, whole | 10,686 | +626 | +30 | 1.117 | pass | not recorded |
+| rsl_ent_word | part of rsl_ent, whole, at 30% utilization and 0.45 placement density | 17,628 | +308 after global routing | +31 after global routing | not measured | in detailed routing when this pass ended, with 6,631 violations at 40% of the second iteration (8,250 after the first), left running | 36 min to global routing, then over 110 min of detailed routing, load average 13 to 22 on 8 cores |
+| rsl_sbuf_rd | part of rsl_sbuf, whole | 18,582 | +692 | +30 | 1.519 | pass | not recorded |
+| rsl_csr | unit, whole | 21,862 | +708 | +30 | 3.564 | pass | not recorded |
+| rsl_fetch | unit, whole, with the ring macros placed by syn/pnr/fetch_macros.tcl | 23,303 | +442 after the clock tree | +18 after the clock tree | not measured | passed clock-tree synthesis (4,936 hold buffers), stopped after global routing for lack of time | 106 min to global routing, load average 13 to 22 on 8 cores |
+| rsl_ent_pack | part of rsl_ent, whole | 28,588 | +875 after global routing | +22 after global routing | not measured | stopped after global routing for lack of time in the previous pass, not re-run | not recorded |
+| rsl_qsearch | unit, whole | 29,059 | +604 after global routing | +29.8 at WC after global routing | not measured | stopped in detailed routing in the earlier pass, not re-run | not recorded |
+| rsl_qmul | part of rsl_quant and of every counter, whole | 34,885 | +427 after global routing | +31 after global routing | not measured | stopped after global routing for lack of time in the previous pass, not re-run | not recorded |
+| rsl_dct_lane | part of rsl_dct, whole | 37,092 | +209 after the clock tree (+204 after global routing in the previous pass) | +20 after the clock tree (+20 after global routing in the previous pass) | not measured | stopped in global routing for lack of time | 50 min to the clock tree on one core, then 100 min in global routing before it was stopped, load average 13 to 22 on 8 cores |
+| rsl_chain | part of rsl_ent and of every counter, whole | 42,608 | +1130 after global routing | +24 after global routing | not measured | stopped after global routing for lack of time in the previous pass, not re-run | not recorded |
+| rsl_qpre | part of rsl_quant and rsl_rcount, whole | 46,983 | +726 after global routing | +31 after global routing | not measured | stopped after global routing for lack of time in the previous pass, not re-run | not recorded |
+| rsl_pack_wr | part of rsl_pack | 56,816 | | | | laid out only within rsl_pack | |
+| rsl_pack | unit, whole (holds rsl_pack_wr) | 67,713 | +274 after the clock tree | +31 after the clock tree | not measured | stopped in global routing for lack of time | not recorded |
 
 Insertion delay is the latest clock arrival at a sink, measured from the
 block's clock port, and skew is the spread of arrivals over the sinks. The
@@ -234,44 +236,80 @@ figures below come from the `clock_tree` lines that `make pnr` and
 
 | Block | Clock tree | Sinks | Insertion delay at WC (ps) | Skew at WC (ps) | Insertion delay at BC (ps) | Skew at BC (ps) | Measured after |
 |---|---|---|---|---|---|---|---|
-| rsl_dct_lane | behind u_lane_gate | 3,614 | 344 | 35 | 195 | 25 | global routing |
-| rsl_dct_lane | behind u_row_gate | 1,075 | 327 | 25 | 182 | 19 | global routing |
-| rsl_dct_lane | clk, to the two gates | 2 | 114 | 32 | 69 | 17 | global routing |
-| rsl_pack | behind u_gate | 11,520 | 390 | 37 | 233 | 30 | the clock tree |
-| rsl_pack | clk, to the gate | 1 | 33 | 0 | 30 | 0 | the clock tree |
-| rsl_sbuf_rd | clk | 470 | 125 | 11 | 65 | 8 | routing |
-| rsl_sbuf_rd | gclk | 1,638 | 183 | 21 | 97 | 11 | routing |
-| rsl_ent_word | clk | 1,105 | 168 | 21 | 96 | 18 | global routing |
-| rsl_ent_pack | clk | 1,694 | 222 | 30 | 133 | 19 | global routing |
-| rsl_qmul | clk | 994 | 219 | 20 | 134 | 14 | global routing |
-| rsl_chain | clk | 3,798 | 284 | 32 | 174 | 23 | global routing |
-| rsl_qpre | clk | 1,035 | 210 | 25 | 128 | 18 | global routing |
+| rsl_dct_lane | behind u_lane_gate | 3,614 | 373 | 49 | 223 | 39 | the clock tree, this pass |
+| rsl_dct_lane | behind u_row_gate | 1,075 | 347 | 28 | 199 | 22 | the clock tree, this pass |
+| rsl_dct_lane | clk, to the two gates | 2 | 135 | 32 | 85 | 17 | the clock tree, this pass |
+| rsl_dct_lane | behind u_lane_gate | 3,614 | 344 | 35 | 195 | 25 | global routing, previous pass |
+| rsl_dct_lane | behind u_row_gate | 1,075 | 327 | 25 | 182 | 19 | global routing, previous pass |
+| rsl_dct_lane | clk, to the two gates | 2 | 114 | 32 | 69 | 17 | global routing, previous pass |
+| rsl_fetch | behind u_gate | 1,956 | 647 | 121 | 396 | 73 | the clock tree, this pass |
+| rsl_fetch | clk, to the gate and the ungated flops | 1,008 | 600 | 418 | 370 | 240 | the clock tree, this pass |
+| rsl_pack | behind u_gate | 11,520 | 390 | 37 | 233 | 30 | the clock tree, previous pass |
+| rsl_pack | clk, to the gate | 1 | 33 | 0 | 30 | 0 | the clock tree, previous pass |
+| rsl_sbuf_rd | clk | 470 | 125 | 11 | 65 | 8 | routing, previous pass |
+| rsl_sbuf_rd | gclk | 1,638 | 183 | 21 | 97 | 11 | routing, previous pass |
+| rsl_ent_word | clk | 1,105 | 171 | 24 | 102 | 20 | global routing, this pass |
+| rsl_ent_pack | clk | 1,694 | 222 | 30 | 133 | 19 | global routing, previous pass |
+| rsl_qmul | clk | 994 | 219 | 20 | 134 | 14 | global routing, previous pass |
+| rsl_chain | clk | 3,798 | 284 | 32 | 174 | 23 | global routing, previous pass |
+| rsl_qpre | clk | 1,035 | 210 | 25 | 128 | 18 | global routing, previous pass |
 
-The rows of rsl_ent_word, rsl_sbuf_rd, rsl_fetch, rsl_ent_pack, rsl_qmul,
-rsl_dct_lane, rsl_chain, rsl_qpre and rsl_pack come from this pass on the
-release 1.0 RTL (commit c44e1bc). The other rows come from the earlier pass
-and were not re-run. The units are covered as follows.
+The rows of rsl_ent_word, rsl_fetch and rsl_dct_lane, and the clock trees
+marked this pass, come from this pass on the release 1.0 RTL (commit
+47e5b24). The rows of rsl_sbuf_rd, rsl_ent_pack, rsl_qmul, rsl_chain,
+rsl_qpre and rsl_pack, and the clock trees marked previous pass, come from
+the previous pass on commit c44e1bc, whose RTL of these blocks is the same
+(the later RTL only adds rsl_alpha and its definitions in rsl_defs.vh).
+The other rows come from the earlier pass and were not re-run. Run time is
+the sum of the elapsed times that the flow's step logs give. The units are
+covered as follows.
 
-- Laid out whole: rsl_csr and rsl_pwr (signed off), rsl_fetch (stopped
-  in clock-tree synthesis), rsl_qsearch (stopped in detailed routing in the
-  earlier pass) and rsl_pack with rsl_pack_wr (stopped in global routing).
+- Laid out whole: rsl_csr and rsl_pwr (signed off), rsl_fetch (through
+  the clock tree, stopped after global routing), rsl_qsearch (stopped in
+  detailed routing in the earlier pass) and rsl_pack with rsl_pack_wr
+  (stopped in global routing).
 - By sub-module: rsl_sbuf (rsl_sbuf_bank, rsl_sbuf_rd and rsl_sbuf_wr
   signed off), rsl_ent (rsl_code and rsl_tokenize signed off,
-  rsl_ent_word stopped in detailed routing, rsl_ent_pack and rsl_chain to
-  global routing), rsl_dct (rsl_dct_lane to global routing), and rsl_quant and the counters of rsl_rcount (rsl_qmul
-  and rsl_qpre to global routing, and the shared rsl_code, rsl_tokenize
-  and rsl_chain).
+  rsl_ent_word in detailed routing, rsl_ent_pack and rsl_chain to global
+  routing), rsl_dct (rsl_dct_lane to global routing), and rsl_quant and
+  the counters of rsl_rcount (rsl_qmul and rsl_qpre to global routing, and
+  the shared rsl_code, rsl_tokenize and rsl_chain).
 - Not laid out: the logic that rsl_ent, rsl_dct, rsl_quant, rsl_rcount
   and rsl_sbuf hold beside these sub-modules (their clock gates, FIFOs and
   ROMs).
 
-The runs shared the machine with other jobs, and detailed routing ran on
-about one core per block. rsl_ent_word's first detailed route was killed
-when the machine ran out of memory and was started again. rsl_fetch failed
-at the clock tree on its first attempt: 3,593 endpoints had hold
-violations, the worst -485 ps before repair at the read data register of
-u_rd (u_rd/wr_data), and hold repair stopped after 5,823 buffers. It was
-not attempted a second time.
+Two blocks have settings of their own in syn/config.mk. rsl_ent_word is
+placed at 30% core utilization and 0.45 placement density instead of 40%
+and 0.60, because its word shifters left 2,082 router violations after the
+third detailed-routing iteration although global routing found no overflow
+(49% of M2 and 43% of M3 in use). At the new settings global routing uses
+45% of M2 and 39% of M3.
+
+rsl_fetch takes the placement of its nine ring macros from
+syn/pnr/fetch_macros.tcl. The macro placer puts them along the top and
+bottom die edges, and in its orientations their clock pins sit at the die
+edge, 84 um from the core. One clock buffer then drove six of those pins
+(1.2 ns slew, about 730 ps clock arrival at the macros at BC), and CTS
+delayed every register tree to match, up to 880 ps at WC behind u_gate.
+Each flop that captures an input port then missed hold against the 278 ps
+minimum input delay. The worst was u_rd/wr_data (the R data register) at
+WC, with data at 363 ps against a hold requirement of 848 ps, and 2,219
+endpoints failed at WC before repair. The placement file keeps the macro
+positions and flips each macro so that its clock and control pins face the
+core. Before repair the worst hold slack is then -326 ps at WC on 1,049
+endpoints, and repair at the clock tree closes it with 4,936 hold buffers
+(1.3% of the area). The gated tree is still 647 ps deep at WC, so most of
+those buffers sit on the R data and configuration inputs.
+
+The runs of this pass shared the machine with simulation and synthesis
+jobs at a load average of 13 to 22 on 8 cores, so a layout thread often
+had a third of a core. rsl_ent_word's detailed routing had not finished
+its second iteration after 110 minutes, and it was left running when the
+pass ended. Its route held 7 GB, and no second detailed route was started
+beside it, so rsl_fetch stopped after global routing and rsl_ent_pack,
+rsl_qmul, rsl_chain and rsl_qpre were not re-run. rsl_dct_lane was stopped
+in global routing to free its core. `syn/pnr/layout.sh build/pnr BLOCK`
+continues a stopped layout from its last finished step.
 
 ## Known issues
 
