@@ -55,21 +55,21 @@ here. A release has none of the feature or corruption entries.
        after global routing, rsl_pack (which holds rsl_pack_wr) in global
        routing and rsl_qsearch in detailed routing, and were not re-run.
    * - Gated clock trees
-     - The gates of rsl_pack (11,520 sinks, 390 ps insertion delay and 37 ps
-       skew at WC) and rsl_fetch (1,956 sinks, 647 and 121 ps) have been
-       through clock-tree synthesis and those of rsl_dct_lane through global
-       routing (3,614 and 1,075 sinks, 344 and 327 ps at WC), but none of
-       these blocks through detailed routing. A sub-module's gated clock
+     - The gate of rsl_pack has been through clock-tree synthesis (11,520
+       sinks, 390 ps insertion delay and 37 ps skew at WC), and those of
+       rsl_fetch (1,956 sinks, 548 and 68 ps) and rsl_dct_lane (3,614 and
+       1,075 sinks, 344 and 327 ps) through global routing, but none of these
+       blocks through detailed routing. A sub-module's gated clock
        input is timed as an ideal clock in phase with the parent clock, so
        the parent's gate delay and the skew between the two trees are not
        modelled.
    * - Clock insertion delay against the minimum input delay
      - The SDC's 10% minimum input delay assumes 150 to 300 ps of insertion
        delay in the neighbouring units. Behind the clock gates it reached
-       344 ps at WC in rsl_dct_lane after global routing, 390 ps in rsl_pack
-       and 647 ps in rsl_fetch after the clock tree. rsl_fetch needs 4,936
-       hold buffers on the paths from its inputs to close hold at the clock
-       tree.
+       344 ps at WC in rsl_dct_lane and 548 ps in rsl_fetch after global
+       routing, and 390 ps in rsl_pack after the clock tree. rsl_fetch needs
+       4,936 hold buffers on the paths from its inputs to close hold at the
+       clock tree.
    * - Hold uncertainty
      - The SDC gives hold 20 ps of clock uncertainty and setup 50 ps. With
        50 ps on hold, repair reached its buffer limit in rsl_qsearch and

@@ -219,7 +219,7 @@ that step.
 | rsl_ent_word | part of rsl_ent, whole, at 30% utilization and 0.45 placement density | 17,628 | +308 after global routing | +31 after global routing | not measured | in detailed routing when this pass ended, with 6,631 violations at 40% of the second iteration (8,250 after the first), left running | 36 min to global routing, then over 110 min of detailed routing, load average 13 to 22 on 8 cores |
 | rsl_sbuf_rd | part of rsl_sbuf, whole | 18,582 | +692 | +30 | 1.519 | pass | not recorded |
 | rsl_csr | unit, whole | 21,862 | +708 | +30 | 3.564 | pass | not recorded |
-| rsl_fetch | unit, whole, with the ring macros placed by syn/pnr/fetch_macros.tcl | 23,303 | +442 after the clock tree | +18 after the clock tree | not measured | passed clock-tree synthesis (4,936 hold buffers), stopped after global routing for lack of time | 106 min to global routing, load average 13 to 22 on 8 cores |
+| rsl_fetch | unit, whole, with the ring macros placed by syn/pnr/fetch_macros.tcl | 23,303 | +387 after global routing | +22 after global routing | not measured | passed clock-tree synthesis (4,936 hold buffers) and global routing, stopped before detailed routing for lack of time | 117 min to global routing, load average 13 to 22 on 8 cores |
 | rsl_ent_pack | part of rsl_ent, whole | 28,588 | +875 after global routing | +22 after global routing | not measured | stopped after global routing for lack of time in the previous pass, not re-run | not recorded |
 | rsl_qsearch | unit, whole | 29,059 | +604 after global routing | +29.8 at WC after global routing | not measured | stopped in detailed routing in the earlier pass, not re-run | not recorded |
 | rsl_qmul | part of rsl_quant and of every counter, whole | 34,885 | +427 after global routing | +31 after global routing | not measured | stopped after global routing for lack of time in the previous pass, not re-run | not recorded |
@@ -242,8 +242,8 @@ figures below come from the `clock_tree` lines that `make pnr` and
 | rsl_dct_lane | behind u_lane_gate | 3,614 | 344 | 35 | 195 | 25 | global routing, previous pass |
 | rsl_dct_lane | behind u_row_gate | 1,075 | 327 | 25 | 182 | 19 | global routing, previous pass |
 | rsl_dct_lane | clk, to the two gates | 2 | 114 | 32 | 69 | 17 | global routing, previous pass |
-| rsl_fetch | behind u_gate | 1,956 | 647 | 121 | 396 | 73 | the clock tree, this pass |
-| rsl_fetch | clk, to the gate and the ungated flops | 1,008 | 600 | 418 | 370 | 240 | the clock tree, this pass |
+| rsl_fetch | behind u_gate | 1,956 | 548 | 68 | 323 | 46 | global routing, this pass |
+| rsl_fetch | clk, to the gate and the ungated flops | 1,008 | 546 | 422 | 321 | 237 | global routing, this pass |
 | rsl_pack | behind u_gate | 11,520 | 390 | 37 | 233 | 30 | the clock tree, previous pass |
 | rsl_pack | clk, to the gate | 1 | 33 | 0 | 30 | 0 | the clock tree, previous pass |
 | rsl_sbuf_rd | clk | 470 | 125 | 11 | 65 | 8 | routing, previous pass |
@@ -298,8 +298,9 @@ endpoints failed at WC before repair. The placement file keeps the macro
 positions and flips each macro so that its clock and control pins face the
 core. Before repair the worst hold slack is then -326 ps at WC on 1,049
 endpoints, and repair at the clock tree closes it with 4,936 hold buffers
-(1.3% of the area). The gated tree is still 647 ps deep at WC, so most of
-those buffers sit on the R data and configuration inputs.
+(1.3% of the area). The gated tree is still 548 ps deep at WC after
+global routing, so most of those buffers sit on the R data and
+configuration inputs.
 
 The runs of this pass shared the machine with simulation and synthesis
 jobs at a load average of 13 to 22 on 8 cores, so a layout thread often
