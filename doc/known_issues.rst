@@ -47,10 +47,10 @@ here. A release has none of the feature or corruption entries.
      - Not every block has been signed off. The README's Layout section
        lists every block with its result. In this pass rsl_ent_word, placed
        at 30% utilization and 0.45 density, was still in detailed routing
-       after 110 minutes (6,631 violations in its second iteration), and
-       rsl_fetch, with its ring macros flipped toward the core, passed the
-       clock tree and stopped after global routing, both for lack of time on
-       a loaded machine. rsl_dct_lane was taken to the clock tree. From
+       after 160 minutes (3,366 violations at 80% of its second iteration),
+       and rsl_fetch, with its ring macros flipped toward the core, passed
+       the clock tree and stopped after global routing, both for lack of
+       time on a loaded machine. rsl_dct_lane was taken to the clock tree. From
        earlier passes, rsl_ent_pack, rsl_qmul, rsl_chain and rsl_qpre stopped
        after global routing, rsl_pack (which holds rsl_pack_wr) in global
        routing and rsl_qsearch in detailed routing, and were not re-run.

@@ -216,7 +216,7 @@ that step.
 | rsl_pwr | unit, whole | 5,857 | +639 | +31 | 0.784 | pass | not recorded |
 | rsl_tokenize | part of rsl_ent and of every counter, whole | 6,058 | +1241 | +23 | 0.754 | pass | not recorded |
 | rsl_sbuf_wr | part of rsl_sbuf, whole | 10,686 | +626 | +30 | 1.117 | pass | not recorded |
-| rsl_ent_word | part of rsl_ent, whole, at 30% utilization and 0.45 placement density | 17,628 | +308 after global routing | +31 after global routing | not measured | in detailed routing when this pass ended, with 6,631 violations at 40% of the second iteration (8,250 after the first), left running | 36 min to global routing, then over 110 min of detailed routing, load average 13 to 22 on 8 cores |
+| rsl_ent_word | part of rsl_ent, whole, at 30% utilization and 0.45 placement density | 17,628 | +308 after global routing | +31 after global routing | not measured | in detailed routing when this pass ended, with 3,366 violations at 80% of the second iteration (8,250 after the first), left running | 36 min to global routing, then over 160 min of detailed routing, load average 13 to 22 on 8 cores |
 | rsl_sbuf_rd | part of rsl_sbuf, whole | 18,582 | +692 | +30 | 1.519 | pass | not recorded |
 | rsl_csr | unit, whole | 21,862 | +708 | +30 | 3.564 | pass | not recorded |
 | rsl_fetch | unit, whole, with the ring macros placed by syn/pnr/fetch_macros.tcl | 23,303 | +387 after global routing | +22 after global routing | not measured | passed clock-tree synthesis (4,936 hold buffers) and global routing, stopped before detailed routing for lack of time | 117 min to global routing, load average 13 to 22 on 8 cores |
@@ -305,7 +305,7 @@ configuration inputs.
 The runs of this pass shared the machine with simulation and synthesis
 jobs at a load average of 13 to 22 on 8 cores, so a layout thread often
 had a third of a core. rsl_ent_word's detailed routing had not finished
-its second iteration after 110 minutes, and it was left running when the
+its second iteration after 160 minutes, and it was left running when the
 pass ended. Its route held 7 GB, and no second detailed route was started
 beside it, so rsl_fetch stopped after global routing and rsl_ent_pack,
 rsl_qmul, rsl_chain and rsl_qpre were not re-run. rsl_dct_lane was stopped
