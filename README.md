@@ -74,29 +74,31 @@ integrated RTL.
 
 ## Release 1.0
 
-This is version 1.0. It has every feature listed above, and the known
-issues hold no missing feature of this release, no data corruption and no
-hang. The alpha plane, the first later feature, is listed there as not yet
-built at the top level. The sign-off of release 1.0 is not complete.
-`make synth` times the whole design at 360 MHz with no negative setup
-slack at the slow corner, and `make netlist-test` passes on this RTL in one
-run, with the units as netlists in groups and each counter bank represented
-by one counter. `make pnr` has signed off only the blocks marked pass in
-the Layout section below (seven blocks).
-The rest of the layout is listed there with its best figure and in the
-known issues.
+This is version 1.0. It has every feature listed above except the alpha
+plane, which is the first later feature and is built but not yet signed off
+(see its section). The known issues hold no missing feature of release 1.0,
+no data corruption and no hang. The sign-off of release 1.0 is not complete.
+`make synth` times the whole design, rsl_alpha included, at 360 MHz with no
+negative setup slack at the slow corner. `make netlist-test` passed in one
+run on the release 1.0 RTL before the alpha plane, with the units as
+netlists in groups and each counter bank represented by one counter, and
+has not been run on this RTL. `make pnr` has signed off only the blocks
+marked pass in the Layout section below (seven blocks). The rest of the
+layout is listed there with its best figure and in the known issues.
 
 These were not run on this tree:
 
-- `make pnr` on the blocks not marked pass in the Layout section.
+- `make pnr` on the blocks not marked pass in the Layout section, and on
+  rsl_alpha and the alpha RTL of the units it changed.
+- `make netlist-test` on the integrated RTL.
 - `make synth SYNTH_FLAT=1`, which times the whole netlist in one OpenSTA
-  run. Its figure comes from the tree before the last two RTL changes (the
-  reset of the slice buffer readers' pair selects and the keep attribute on
-  the counter enable copies).
+  run. Its figure comes from the release 1.0 RTL before its last two
+  changes (the reset of the slice buffer readers' pair selects and the keep
+  attribute on the counter enable copies) and before the alpha plane.
 - The whole netlist in one simulation, and either counter bank whole as a
   netlist (it fits in neither simulator here).
-- CI on 8 cores. The landing CI run of this tree gives that figure.
-- A 2-core CI run on a quiet machine (see the CI rows below).
+- CI on 8 cores on a quiet machine. The landing CI run of this tree gives
+  that figure.
 
 ## Build and test
 
@@ -133,7 +135,7 @@ Targets outside CI:
 | `make test-duty-4k` | the clock-enable duty at 4K60 (about 90 minutes) |
 | `make region-flops` | the flops of every clock region, written to dv/tb/region_flops.txt |
 | `make fill` | the reference model's mean slice fill over the clip set |
-| `make synth` | ASAP7 synthesis of the default build and its slow-corner timing, about 36 minutes at three parts at a time and at most 2.2 GB (`SYNTH_FLAT=1` also times the whole netlist in one OpenSTA run, which needs about 9 GB) |
+| `make synth` | ASAP7 synthesis of the default build and its slow-corner timing, about 36 minutes at three parts at a time on a quiet machine (90 minutes under a load average of 15) and at most 2.2 GB (`SYNTH_FLAT=1` also times the whole netlist in one OpenSTA run, which needs about 9 GB) |
 | `make synth-unit UNIT=name` | synthesis and timing of one unit |
 | `make netlist-test` | reset and functional tests of the synthesized netlist, about 2.5 hours while layouts ran and at most 4.4 GB |
 | `make pnr` | the OpenROAD flow on ASAP7, unit by unit, with power from a traced simulation |
@@ -162,19 +164,19 @@ placement come from synthesis only.
 | Line coverage of rtl/, unit and top-level tests merged, the alpha coder's unit tests included | at least 90% | 100% (3,903 of 3,903) | `make ci` (coverage) |
 | Branch coverage of rtl/, same tests | at least 90% | 99.88% (1,673 of 1,675) | `make ci` (coverage) |
 | Test-plan cover points hit (the top-level `c_alpha_*` points are not in the check yet, see the known issues) | all | 69 of 69 (42 of the top level, 27 of the alpha coder) | `make ci` (coverage) |
-| Mutants killed or proved equivalent | every row, at most two waived | 36 rows (30 of release 1.0, 6 on the alpha coder): 32 killed, 3 proved equivalent, 1 waived (m32, reason in the table) | `make mutants` |
-| Formal proofs | every task decided | 21 of 21 tasks pass: 10 unbounded proofs, 1 bounded at depth 40, 10 cover tasks | `make formal` |
-| Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models | at least 0 | +1206 ps | `make synth` |
-| Worst setup slack, whole netlist in one OpenSTA run, counters included (the tree before the last two RTL changes, not re-run) | at least 0 | +1206 ps (8.8 GB peak) | `make synth SYNTH_FLAT=1` |
+| Mutants killed or proved equivalent | every row, at most two waived | 42 rows (30 of release 1.0, 6 on the alpha coder, 6 on the lines that alpha added to other units): 37 killed, 4 proved equivalent, 1 waived (m32, reason in the table) | `make mutants` |
+| Formal proofs | every task decided | 28 of 28 tasks pass: 13 unbounded proofs, 2 bounded (depth 40 and 12), 13 cover tasks | `make formal` |
+| Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models, rsl_alpha included | at least 0 | +1160 ps (rsl_csr flush to an rsl_pwr counter) | `make synth` |
+| Worst setup slack, whole netlist in one OpenSTA run, counters included (release 1.0 RTL before its last two changes and before the alpha plane, not re-run) | at least 0 | +1206 ps (8.8 GB peak) | `make synth SYNTH_FLAT=1` |
 | Worst setup slack of one counter on its own, ports at the constraint budgets | at least 0 | +528 ps | `make synth` |
-| Cells, flops and RAM macros of the default build | none | 2,765,762 cells, 196,127 flops, 62 macros | `make synth` |
+| Cells, flops and RAM macros of the default build | none | 2,848,131 cells, 205,874 flops, 69 macros (rsl_alpha 68,305 cells, 7,545 flops, 4 macros) | `make synth` |
 | Worst setup slack per unit at 360 MHz, ASAP7 slow corner, after synthesis (an earlier RTL, not re-run) | at least 0 | +427 ps (rsl_pack) to +1593 ps (rsl_csr) | `make synth-unit UNIT=...` |
-| rsl_code netlist in its own testbench | pass | 207,240 codes, none failed | `make netlist-code` |
-| Counter netlist from unknown state in Icarus | every output known after reset | known | `make netlist-reset-counter` |
-| Units as netlists in the RTL top level, two bit-exact 128 x 64 frames (4:2:2 10-bit at slice width 8, 4:4:4 12-bit at slice width 1), in groups: rsl_ent, rsl_csr and rsl_pwr; rsl_quant and rsl_dct; rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch; counter 0 of each bank | pass | every group passes | `make netlist-top` |
-| The same groups started from unknown state in Icarus | every VALID, READY and interrupt output known after reset | known in every group | `make netlist-reset` |
-| Counter bank testbench with counter 0 as a netlist | pass | 4,264 checks, none failed | `make netlist-rcount` |
-| Every netlist target above in one run, on the netlists of the last `make synth` | pass | pass in 2 h 29 min: netlist-reset 10 min, netlist-top 2 h 8 min (Verilator builds of 9 to 37 minutes), netlist-reset-counter and netlist-code 1 min each, netlist-rcount 10 min | `make netlist-test` |
+| rsl_code netlist in its own testbench (release 1.0 RTL, before the alpha plane) | pass | 207,240 codes, none failed | `make netlist-code` |
+| Counter netlist from unknown state in Icarus (release 1.0 RTL, before the alpha plane) | every output known after reset | known | `make netlist-reset-counter` |
+| Units as netlists in the RTL top level, two bit-exact 128 x 64 frames (4:2:2 10-bit at slice width 8, 4:4:4 12-bit at slice width 1), in groups: rsl_ent, rsl_csr and rsl_pwr; rsl_quant and rsl_dct; rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch; counter 0 of each bank (release 1.0 RTL, before the alpha plane) | pass | every group passes | `make netlist-top` |
+| The same groups started from unknown state in Icarus (release 1.0 RTL, before the alpha plane) | every VALID, READY and interrupt output known after reset | known in every group | `make netlist-reset` |
+| Counter bank testbench with counter 0 as a netlist (release 1.0 RTL, before the alpha plane) | pass | 4,264 checks, none failed | `make netlist-rcount` |
+| Every netlist target above in one run, on the netlists of `make synth` of the release 1.0 RTL, before the alpha plane (not re-run on this RTL) | pass | pass in 2 h 29 min: netlist-reset 10 min, netlist-top 2 h 8 min (Verilator builds of 9 to 37 minutes), netlist-reset-counter and netlist-code 1 min each, netlist-rcount 10 min | `make netlist-test` |
 | CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, pinned to cores 6 and 7 | under 100 minutes | 112.5 minutes (6,751 s), pass, on the tree before the last documentation and layout-script merges. For about the first hour a second CI run shared the same two cores, and layouts ran on the other six, so the figure overstates a quiet 2-core machine (about 83 minutes without the second run, an estimate). Listed as a miss in the known issues | `.ci/run` |
 | CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | not measured on this tree (30.3 minutes for an earlier tree in its landing CI run) | `.ci/run` |
 
