@@ -14,6 +14,15 @@ mid-slice, the cycles per block of one larger frame, and alpha frames at
 every slice width and at the widest picture, with a read error on the alpha
 plane.
 
+The testbench's read memory checks every read burst against the planes of
+the descriptors submitted so far, so a burst into line padding or outside
+the planes fails the test. For a frame that completes with result code 0
+it also counts the read beats against the beats that hold the frame's
+samples, which the interface document requires to be read once each. The
+count is kept per luma plane address, so it is left unchecked, with a line
+in the test's log, when two descriptors of the same planes were submitted
+before the result was taken.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 30 12 16 24

@@ -124,6 +124,7 @@ module tb_axi_rd_mem #(
     if (strobe == 4'h0) return;
     if ({addr[11:2], 2'b00} == REG_SUBMIT) begin
       submitted.push_back(staged_planes());
+      count_submit(submitted[$]);
       if (trace) begin
         for (int c = 0; c < PLANES; c++) begin
           $display("[%0d] submit %0d plane %0d 0x%010h to 0x%010h", ctl.cycle,
@@ -135,6 +136,16 @@ module tb_axi_rd_mem #(
         if (strobe[b]) staging[word][8*b+:8] = data[8*b+:8];
       end
     end
+  endfunction
+
+  // Start the read count of a submitted descriptor
+  function automatic void count_submit(planes_t planes);
+    longint unsigned key = planes.low[0];
+    longint unsigned beats = 0;
+    for (int c = 0; c < PLANES; c++) beats += planes.line_bytes[c] / BYTES * planes.lines;
+    ctl.read_expected[key] = beats;
+    ctl.read_beats[key] = 0;
+    ctl.read_submits[key] = ctl.read_submits.exists(key) ? ctl.read_submits[key] + 1 : 1;
   endfunction
 
   function automatic bit inside_planes(planes_t planes, longint unsigned low,
@@ -182,6 +193,9 @@ module tb_axi_rd_mem #(
     for (int i = active; i < submitted.size(); i++) begin
       if (inside_samples(submitted[i], low, beats)) begin
         active = i;
+        if (ctl.read_beats.exists(submitted[i].low[0])) begin
+          ctl.read_beats[submitted[i].low[0]] += longint'(beats);
+        end
         return;
       end
     end
@@ -212,6 +226,9 @@ module tb_axi_rd_mem #(
       lite_data.delete();
       submitted.delete();
       active = 0;
+      ctl.read_beats.delete();
+      ctl.read_expected.delete();
+      ctl.read_submits.delete();
       foreach (staging[i]) staging[i] = '0;
     end else begin
       if (axil.awvalid && axil.awready) lite_addr.push_back(axil.awaddr);

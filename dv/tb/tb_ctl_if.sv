@@ -42,6 +42,11 @@ interface tb_ctl_if (
   int unsigned           alpha_r_beats;
   int unsigned           alpha_errors;
 
+  // Read beats of each submitted descriptor, keyed by its luma plane address
+  longint unsigned       read_beats         [longint unsigned];
+  longint unsigned       read_expected      [longint unsigned];
+  int unsigned           read_submits       [longint unsigned];
+
   // Outcome of each checked descriptor, for the cover points
   int unsigned           result_count;
   logic            [3:0] result_code;

@@ -487,6 +487,7 @@ class tb_env;
     end
     failures = tb_job_check(id, tag, int'(result.word), int'(result.bytes), expect_code,
                             int'(middle_rate));
+    failures += check_read_once(id, result.word);
     publish_result(id, result.word, failures == 0);
     if (!result.irq) begin
       $display("  FAIL irq stayed low with the done interrupt enabled");
@@ -503,6 +504,29 @@ class tb_env;
           "tag 0x%04h: result 0x%08h, %0d bytes", tag, result.word, result.bytes));
     tb_job_free(id);
   endtask
+
+  // Check that a frame that ran to its end read each beat of its planes once. The reads are
+  // counted by burst against the luma address, so the count is left unchecked, and says so,
+  // when another descriptor of the same planes was submitted since the last result.
+  function int check_read_once(int id, bit [31:0] word);
+    longint unsigned key = longint'(tb_job_addr(id, 0));
+    int failures = 0;
+    if (!ctl.read_submits.exists(key)) return 0;
+    if (word[3:0] == 4'd0 && ctl.read_submits[key] == 1) begin
+      if (ctl.read_beats[key] != ctl.read_expected[key]) begin
+        $display("  FAIL %0d read beats for the %0d beats of the planes", ctl.read_beats[key],
+                 ctl.read_expected[key]);
+        failures++;
+      end
+    end else if (word[3:0] == 4'd0) begin
+      $display("  read beats not counted: %0d descriptors of these planes submitted",
+               ctl.read_submits[key]);
+    end
+    ctl.read_beats.delete(key);
+    ctl.read_expected.delete(key);
+    ctl.read_submits.delete(key);
+    return failures;
+  endfunction
 
   // Mark a job as a directed case for the cover points
   function void mark_case(int id, test_case_e which);
