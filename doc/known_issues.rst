@@ -21,17 +21,30 @@ here. A release has none of the feature or corruption entries.
        no alpha support. The block therefore ignores FORMAT bit 24, reads
        ALPHA_ADDR and ALPHA_STRIDE as zero like unmapped addresses, and
        writes every frame without alpha.
-   * - Top-level alpha tests
-     - The alpha set (``make test-top TB_SET=alpha``) fails 21 of its 23
-       tests on this RTL, because the block codes no alpha: alpha_regs,
-       alpha_clips_422_sw1/2/4/8, alpha_clips_444_sw1/2/4/8, alpha_flat,
-       alpha_matte, alpha_longest, alpha_noise_low, alpha_odd,
-       alpha_read_error, alpha_abort, alpha_reset, alpha_queue,
-       alpha_invalid, alpha_regions and build_alpha. The two alpha-off tests
-       (alpha_stride_zero and alpha_ignored) pass and run in CI. The
-       throughput set with alpha (``make test-top-long
-       TB_LONG_SET=alpha_long``) and the alpha_builds set of the other builds
-       have not been run.
+   * - Alpha runs not made on this tree
+     - The 8K throughput tests with alpha (``perf_8k_alpha_*``, in
+       ``make test-top-long``) have not completed on this tree, so the alpha
+       targets of 6.6 cycles per colour block in 4:2:2 and 5.87 in 4:4:4 are
+       not measured. ``perf_8k_sw8`` has not been run since the alpha plane
+       was integrated, so the README's 4.29 cycles per block comes from the
+       RTL before it. ``make test-duty-4k`` has not been run with the
+       25-region flop table (191,298 flops), so the README's duty figure,
+       over 181,039 flops, also comes from the RTL before the alpha plane.
+   * - Top-level alpha cover points
+     - The ``c_alpha_*`` points of dv/tb/tb_alpha_cover.sv are outcome
+       points. The testbench sets them after a frame's bitstream and decoded
+       alpha have been checked, so each one shows that its directed case ran
+       and passed, not which state the block reached. For example
+       ``c_alpha_abort`` does not show that rsl_alpha held an open slice when
+       the flush came, and only the test's log gives the alpha beats read
+       before the abort.
+   * - Read-once check of the testbench
+     - The read beats of a frame are counted per luma plane address, so the
+       count is not checked, and the log says so, when two descriptors of the
+       same planes were submitted before the result was taken. Frames that
+       end with an error or an abort are not counted, because the interface
+       document requires the once-each rule only of a frame that runs to its
+       end.
    * - Alpha closure
      - Only rsl_alpha's own share is in place: its unit testbench and cover
        points, six mutant rows drawn on its files, and the ownership proof of
@@ -150,7 +163,12 @@ here. A release has none of the feature or corruption entries.
        would take about 83 minutes, which is an estimate, not a measurement.
        The default top-level build (C++ at -O1 with coverage) is the longest
        single job and starts late under make's ordering. Starting it first
-       would shorten the 2-core run.
+       would shorten the 2-core run. The alpha tests that joined ``make test``
+       after that run add about 1,450 CPU-seconds: 340 in the default build's
+       ``ci`` set (962 CPU-seconds in all, measured) and 160 to 200 for
+       ``build_alpha`` in each other build's ``builds`` set (measured on
+       three of the six). That is about 12 minutes more on two cores, so a
+       quiet 2-core run would take about 95 minutes, also an estimate.
    * - CI time on 8 cores (aim 30 minutes)
      - Not measured on this tree. The landing CI run of an earlier tree took
        30.3 minutes (1,815 s). This tree also runs the short sets of four

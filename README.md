@@ -149,7 +149,7 @@ placement come from synthesis only.
 | Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4) | `make test-front` |
 | Line coverage of rtl/, unit and top-level tests merged, the alpha coder's unit tests included | at least 90% | 100% (3,903 of 3,903) | `make ci` (coverage) |
 | Branch coverage of rtl/, same tests | at least 90% | 99.88% (1,673 of 1,675) | `make ci` (coverage) |
-| Test-plan cover points hit (the top-level `c_alpha_*` points are not in the check yet, see the known issues) | all | 69 of 69 (42 of the top level, 27 of the alpha coder) | `make ci` (coverage) |
+| Test-plan cover points hit | all | 69 of 69 (42 of the top level, 27 of the alpha coder) before the 24 top-level `c_alpha_*` points joined the check. `make coverage` has not been run since, and the `ci` set's data alone hits each of the 24 | `make ci` (coverage) |
 | Mutants killed or proved equivalent | every row, at most two waived | 36 rows (30 of release 1.0, 6 on the alpha coder): 32 killed, 3 proved equivalent, 1 waived (m32, reason in the table) | `make mutants` |
 | Formal proofs | every task decided | 21 of 21 tasks pass: 10 unbounded proofs, 1 bounded at depth 40, 10 cover tasks | `make formal` |
 | Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models | at least 0 | +1206 ps | `make synth` |
