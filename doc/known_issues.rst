@@ -25,7 +25,10 @@ here. A release has none of the feature or corruption entries.
      - The 8K throughput tests with alpha (``perf_8k_alpha_*``, in
        ``make test-top-long``) have not completed on this tree, so the alpha
        targets of 6.6 cycles per colour block in 4:2:2 and 5.87 in 4:4:4 are
-       not measured. ``perf_8k_sw8`` has not been run since the alpha plane
+       not measured. One 8K 4:2:2 frame with alpha takes about 4,300
+       CPU-seconds, so on a loaded machine it passes the 5,400 s wall-clock
+       limit of each long test, and you must raise ``TB_LONG_TIME_LIMIT``.
+       ``perf_8k_sw8`` has not been run since the alpha plane
        was integrated, so the README's 4.29 cycles per block comes from the
        RTL before it. ``make test-duty-4k`` has not been run with the
        25-region flop table (191,298 flops), so the README's duty figure,

@@ -58,6 +58,9 @@ TB_LONG_CLIPS := 1920x1080:testsrc2,mandelbrot 8192x4320:testsrc2:422p10
 TB_LONG_CLIPS += 8192x4320:testsrc2:444p12
 # Set of the test list that test-top-long runs (alpha_long holds the throughput tests with alpha)
 TB_LONG_SET ?= long
+# Wall-clock limit of each long test in seconds. An 8K frame with alpha takes about 4,300
+# CPU-seconds, so raise the limit on a loaded machine.
+TB_LONG_TIME_LIMIT ?= 5400
 
 TB_CI_SETS := $(foreach build,$(filter-out default,$(TB_CI_BUILDS)),test-top-$(build))
 TB_VARIANT_SETS := $(foreach build,$(filter-out default,$(TB_BUILDS)),test-top-$(build))
@@ -74,7 +77,7 @@ test-top: $(call tb_bin,$(TB_VARIANT)) tb-clips
 
 test-top-long: $(call tb_bin,default) tb-clips tb-clips-long
 	@echo "test-top-long: top-level tests with large frames, set $(TB_LONG_SET)"
-	TB_TIME_LIMIT=5400 TB_TEST_JOBS=$(TB_TEST_JOBS) dv/tb/run_tests.sh $(call tb_bin,default) $(TB_LONG_SET) \
+	TB_TIME_LIMIT=$(TB_LONG_TIME_LIMIT) TB_TEST_JOBS=$(TB_TEST_JOBS) dv/tb/run_tests.sh $(call tb_bin,default) $(TB_LONG_SET) \
 		$(call tb_dir,default)/logs-$(TB_LONG_SET) $(SIM_RUN_FLAGS) +clipdir=$(TB_CLIPS)
 
 # Short sets of every build other than the default
