@@ -196,7 +196,9 @@ include dv/coverage/coverage.mk
 TEST_JOBS ?=
 TEST_SYNC := $(if $(filter 1,$(TEST_JOBS)),none,target)
 
-test: $(MODEL_LIB)
+# The default build's top-level testbench is the longest single build, so it is made
+# before the sub-make starts, beside the other CI targets rather than after them
+test: $(MODEL_LIB) $(call tb_bin,default)
 	@mkdir -p $(BUILD)/logs
 	@echo "test: $(words $(TEST_TARGETS)) targets"
 	@set +e; $(MAKE) --no-print-directory -k $(if $(TEST_JOBS),-j $(TEST_JOBS)) \
