@@ -38,9 +38,12 @@ here. A release has none of the feature or corruption entries.
        alpha bytes would stall the pack.
    * - Alpha runs not made on this tree
      - The 8K throughput tests with alpha (``perf_8k_alpha_*``, in
-       ``make test-top-long``) have not completed on this tree, so the alpha
-       targets of 6.6 cycles per colour block in 4:2:2 and 5.87 in 4:4:4 are
-       not measured. One 8K 4:2:2 frame with alpha takes about 4,300
+       ``make test-top-long``) have not completed on this tree. One run of
+       ``perf_8k_alpha_422_sw8`` on a trial merge with the fetch RTL of this
+       tree and earlier commits of the slice buffers and the pack gave 6.50
+       cycles per colour block against 6.6, with its time limit lifted
+       (5,812 s of wall clock). The 4:4:4 target of 5.87 and the slice width
+       1 tests are not measured. One 8K 4:2:2 frame with alpha takes about 4,300
        CPU-seconds, so on a loaded machine it passes the 5,400 s wall-clock
        limit of each long test, and you must raise ``TB_LONG_TIME_LIMIT``.
        ``perf_8k_sw8`` has not been run since the alpha plane
@@ -67,7 +70,8 @@ here. A release has none of the feature or corruption entries.
      - Not every block has been signed off. The README's Layout section
        lists every block with its result. In this pass rsl_ent_word, placed
        at 30% utilization and 0.45 density, was still in detailed routing
-       after 160 minutes (3,366 violations at 80% of its second iteration),
+       after 160 minutes (3,366 violations at 80% of its second iteration)
+       and was stopped when the session ended,
        and rsl_fetch, with its ring macros flipped toward the core, passed
        the clock tree and stopped after global routing, both for lack of
        time on a loaded machine. rsl_dct_lane was taken to the clock tree. From

@@ -66,7 +66,11 @@ testsrc2, mandelbrot and noise in 4:2:2 10-bit and 4:4:4 12-bit at slice
 widths 1, 2, 4 and 8, and the directed cases of the test plan in
 [doc/verification.rst](doc/verification.rst)), and every other build runs
 `build_alpha`. Each checks the bitstream bit-exact against the reference
-model and the decoded alpha equal to the source. The alpha plane is not yet
+model and the decoded alpha equal to the source. One 8192 x 4320 4:2:2
+frame with alpha at slice width 8 ran at 6.50 cycles per colour block
+against the 6.6 allowed (`make test-top-long`, perf_8k_alpha_422_sw8, on a
+trial merge with this tree's fetch RTL, see the known issues), and the
+4:4:4 figure is not measured yet. The alpha plane is not yet
 signed off, so the version stays 1.0. What is missing is listed in the
 known issues (alpha closure): the throughput figures, the layout of
 rsl_alpha and of the units that alpha changed, and the netlist tests of the
@@ -230,7 +234,7 @@ that step.
 | rsl_pwr | unit, whole | 5,857 | +639 | +31 | 0.784 | pass | not recorded |
 | rsl_tokenize | part of rsl_ent and of every counter, whole | 6,058 | +1241 | +23 | 0.754 | pass | not recorded |
 | rsl_sbuf_wr | part of rsl_sbuf, whole | 10,686 | +626 | +30 | 1.117 | pass | not recorded |
-| rsl_ent_word | part of rsl_ent, whole, at 30% utilization and 0.45 placement density | 17,628 | +308 after global routing | +31 after global routing | not measured | in detailed routing when this pass ended, with 3,366 violations at 80% of the second iteration (8,250 after the first), left running | 36 min to global routing, then over 160 min of detailed routing, load average 13 to 22 on 8 cores |
+| rsl_ent_word | part of rsl_ent, whole, at 30% utilization and 0.45 placement density | 17,628 | +308 after global routing | +31 after global routing | not measured | stopped in detailed routing when this pass ended, with 3,366 violations at 80% of the second iteration (8,250 after the first) | 36 min to global routing, then over 160 min of detailed routing, load average 13 to 22 on 8 cores |
 | rsl_sbuf_rd | part of rsl_sbuf, whole | 18,582 | +692 | +30 | 1.519 | pass | not recorded |
 | rsl_csr | unit, whole | 21,862 | +708 | +30 | 3.564 | pass | not recorded |
 | rsl_fetch | unit, whole, with the ring macros placed by syn/pnr/fetch_macros.tcl | 23,303 | +387 after global routing | +22 after global routing | not measured | passed clock-tree synthesis (4,936 hold buffers) and global routing, stopped before detailed routing for lack of time | 117 min to global routing, load average 13 to 22 on 8 cores |
@@ -274,7 +278,7 @@ marked this pass, come from this pass on the release 1.0 RTL (commit
 rsl_qpre and rsl_pack, and the clock trees marked previous pass, come from
 the previous pass on commit c44e1bc, whose RTL of these blocks is the same
 (the later RTL only adds rsl_alpha and its definitions in rsl_defs.vh).
-The other rows come from the earlier pass and were not re-run. Run time is
+The other rows come from the earlier pass and were not re-run. Every row comes from RTL before the alpha plane: rsl_alpha has not been laid out, and rsl_fetch, rsl_csr, rsl_qsearch, rsl_pack, rsl_sbuf_wr, rsl_sbuf_rd and rsl_pwr have changed since their rows were made. Run time is
 the sum of the elapsed times that the flow's step logs give. The units are
 covered as follows.
 
@@ -319,7 +323,7 @@ configuration inputs.
 The runs of this pass shared the machine with simulation and synthesis
 jobs at a load average of 13 to 22 on 8 cores, so a layout thread often
 had a third of a core. rsl_ent_word's detailed routing had not finished
-its second iteration after 160 minutes, and it was left running when the
+its second iteration after 160 minutes, and it was stopped when the
 pass ended. Its route held 7 GB, and no second detailed route was started
 beside it, so rsl_fetch stopped after global routing and rsl_ent_pack,
 rsl_qmul, rsl_chain and rsl_qpre were not re-run. rsl_dct_lane was stopped
