@@ -454,17 +454,21 @@ module tb_pack;
     int cycles = 0;
     make_frame(n, max_bytes, max_alpha);
     start_frame(n, out, index, 32'hFFFF_FFFF);
+    // Stop the drivers on the watchdog too, because a driver that waits for a ready
+    // that never comes would otherwise hold the run forever
     fork
       drive_info();
       drive_words();
       drive_alpha();
-      begin
-        while (!frame_done && cycles < 200000) begin
-          @(posedge clk);
-          cycles++;
-        end
-      end
-    join
+    join_none
+    while (!frame_done && cycles < 200000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    disable fork;
+    info_valid  = 1'b0;
+    word_valid  = 1'b0;
+    alpha_valid = 1'b0;
     if (!frame_done) begin
       foreach (aw_q_addr[i]) $display("  pending AW %h len %0d", aw_q_addr[i], aw_q_len[i]);
       $display("FAIL %s: watchdog, frame_done never came", name);
