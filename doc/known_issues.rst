@@ -168,21 +168,18 @@ here. A release has none of the feature or corruption entries.
        because pdr gave no answer. The slice buffer cover reaches only the
        first handover from fill to the coarse pass.
    * - CI time on 2 cores (aim under 100 minutes)
-     - Missed as measured. One ``bash .ci/run`` of this tree (before the
-       last documentation and layout-script merges), pinned to cores 6 and 7
-       with layouts on the other cores, passed in 112.5 minutes (6,751 s).
-       For about its first hour a second CI run shared the same two cores,
-       so the figure overstates a quiet 2-core machine; without it the run
-       would take about 83 minutes, which is an estimate, not a measurement.
-       The default top-level build (C++ at -O1 with coverage) is the longest
-       single job and starts late under make's ordering. Starting it first
-       would shorten the 2-core run. The alpha tests that joined ``make test``
-       after that run add about 1,450 CPU-seconds: 340 in the default build's
-       ``ci`` set (962 CPU-seconds in all, measured) and 160 to 200 for
-       ``build_alpha`` in each other build's ``builds`` set (measured on
-       three of the six). That is about 12 minutes more on two cores, so a
-       quiet 2-core run would take about 95 minutes, also an estimate.
+     - Not measured on this tree. The alpha plane added about 1,450
+       CPU-seconds of top-level tests (measured on a loaded machine), six
+       mutant rows and seven formal tasks. One ``bash .ci/run`` of the tree
+       before the last fixes, pinned to cores 6 and 7, was stopped after 95
+       minutes. By then formal had taken 11 minutes and every mutant but m28
+       had finished, but m28 had hung the pack testbench for 23 minutes (a
+       driver waited for a ready that never came, fixed since) and the
+       default build's top-level testbench, the longest single build, had
+       not started. It now builds before the test sub-make starts. The
+       previous tree took 112.5 minutes with a second CI run sharing the
+       same two cores. The run may pass 100 minutes, and a machine with only
+       2 cores must still finish within 120.
    * - CI time on 8 cores (aim 30 minutes)
-     - Not measured on this tree. The landing CI run of an earlier tree took
-       30.3 minutes (1,815 s). This tree also runs the short sets of four
-       more top-level builds and the alpha coder's tests.
+     - Not measured on this tree. The landing CI run of the previous tree
+       took 25.6 minutes.

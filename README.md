@@ -181,8 +181,8 @@ placement come from synthesis only.
 | The same groups started from unknown state in Icarus (release 1.0 RTL, before the alpha plane) | every VALID, READY and interrupt output known after reset | known in every group | `make netlist-reset` |
 | Counter bank testbench with counter 0 as a netlist (release 1.0 RTL, before the alpha plane) | pass | 4,264 checks, none failed | `make netlist-rcount` |
 | Every netlist target above in one run, on the netlists of `make synth` of the release 1.0 RTL, before the alpha plane (not re-run on this RTL) | pass | pass in 2 h 29 min: netlist-reset 10 min, netlist-top 2 h 8 min (Verilator builds of 9 to 37 minutes), netlist-reset-counter and netlist-code 1 min each, netlist-rcount 10 min | `make netlist-test` |
-| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, pinned to cores 6 and 7 | under 100 minutes | 112.5 minutes (6,751 s), pass, on the tree before the last documentation and layout-script merges. For about the first hour a second CI run shared the same two cores, and layouts ran on the other six, so the figure overstates a quiet 2-core machine (about 83 minutes without the second run, an estimate). Listed as a miss in the known issues | `.ci/run` |
-| CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | not measured on this tree (30.3 minutes for an earlier tree in its landing CI run) | `.ci/run` |
+| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, pinned to cores 6 and 7 | under 100 minutes | not measured on this tree. A run of the tree before the last fixes was stopped after 95 minutes: the formal step took 11 minutes, every mutant but m28 had finished, m28 had hung the pack testbench for 23 minutes (since fixed) and the default build's top-level testbench had not started (it now builds first). The previous tree took 112.5 minutes with a second CI run on the same cores. Listed in the known issues | `.ci/run` |
+| CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | not measured on this tree. The landing CI run of the previous tree took 25.6 minutes | `.ci/run` |
 
 The fill figure follows the definition in the bitstream format document: it
 leaves out slices coded at scale 1, which cannot spend more, and slices
