@@ -61,7 +61,7 @@ interface document specify the plane (sections Alpha plane), and
 bit is coded exactly as in release 1.0, whatever the alpha registers hold.
 
 `make test` runs the alpha tests of the top level on every shipped build:
-the default build runs the 25 alpha tests of the short set (clips from
+the default build runs the 24 alpha tests of the short set (clips from
 testsrc2, mandelbrot and noise in 4:2:2 10-bit and 4:4:4 12-bit at slice
 widths 1, 2, 4 and 8, and the directed cases of the test plan in
 [doc/verification.rst](doc/verification.rst)), and every other build runs
@@ -72,7 +72,7 @@ against the 6.6 allowed (`make test-top-long`, perf_8k_alpha_422_sw8, on a
 trial merge with this tree's fetch RTL, see the known issues), and the
 4:4:4 figure is not measured yet. The alpha plane is not yet
 signed off, so the version stays 1.0. What is missing is listed in the
-known issues (alpha closure): the throughput figures, the layout of
+known issues (alpha plane sign-off): the throughput figures, the layout of
 rsl_alpha and of the units that alpha changed, and the netlist tests of the
 integrated RTL.
 
