@@ -352,8 +352,9 @@ Mutants
 ``make mutants`` plants each deliberate one-line fault of
 ``dv/mutants/mutants.csv`` in a copy of rtl/ and runs the unit test named in
 its row, which must fail. A row marked equivalent is instead proved equal
-to the unchanged module at its ports by SymbiYosys with the miter in
-``dv/mutants/``. Every test also runs once on an unchanged copy and must
+to the unchanged module, by yosys with ``dv/mutants/<module>_equiv.ys``
+where one exists, and otherwise by SymbiYosys with the miter
+``dv/mutants/<module>_miter.sv``. Every test also runs once on an unchanged copy and must
 pass there, and the mutants of a test start only after that baseline has
 been built. ``MUTANT_PARALLEL`` copies run at a time (the number of CPUs by
 default) and compile under the job server of the make that started them.
@@ -389,6 +390,25 @@ stop the AIGER export. abc pdr proved m31 in 222 s and m36 in 204 s, three
 proofs at a time, and m20 still proves with the same steps (84 s). Without
 the input rule, a bounded run of the m31 miter finds a difference at step 3,
 so the rule is what hides the reset value.
+
+Rows m37 to m42 were drawn with ``tools/mutants.py draw --since 47e5b24
+--units fetch,csr,qsearch,pack,sbuf``, which takes only lines added or
+changed by the alpha plane, three in control logic, and committed before
+they ran. m37 (rsl_csr_check), m38 and m39 (rsl_fetch_alpha), m40
+(rsl_sbuf_wr) and m41 (rsl_qsearch) are killed by their unit tests. m42
+(rsl_pack) survives ``make test-pack``, because the chunk it lets through
+carries no bytes. ``dv/mutants/rsl_pack_equiv.ys`` reads the pack with its
+write master and the open clock gate of the proofs, pairs every net of the
+same name in both copies, and ``equiv_induct`` proves every pair equal
+except the two nets that the mutated line drives, in 272 s with the
+baseline. abc pdr on a miter of the whole pack had not proved the write
+data after an hour.
+
+The runner finds a row's line by its text, taking the occurrence nearest to
+the row's line number. Rows m02, m24 and m28 had drifted onto another
+occurrence of their text (a reset branch in m02 and m24), where m24
+survived and m28 hung the pack testbench, so their line numbers were brought
+up to date and all three are killed again.
 
 Row m32 (rsl_alpha_buf) is waived, the only waiver. Every frame with alpha
 starts with ``restart``, which clears the write buffer select and address
