@@ -618,9 +618,11 @@ class tb_tests extends tb_env;
     bit chroma444 = plus_string("fmt", "422") == "444";
     int rate = rate_of(plus_string("rate", "middle"));
     int frames = plus_int("frames", 1);
+    string alpha = plus_string("alpha", "");
     for (int f = 0; f < frames; f++) begin
       int id = new_job(
-          source, plus_int("w", 128), plus_int("h", 64), chroma444, plus_int("sw", 8), rate
+          source, plus_int("w", 128), plus_int("h", 64), chroma444, plus_int("sw", 8), rate, 0, 0,
+          1, alpha
       );
       run_checked(id, 16'h1000 + f, EXPECT_MODEL, rate == RATE_MIDDLE);
     end
