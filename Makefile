@@ -249,16 +249,18 @@ NETLIST_PARTS := rsl_venc rsl_rcount_counter rsl_chain rsl_qpre rsl_ent rsl_dct_
 NETLIST_FILES = $(foreach part,$(NETLIST_PARTS),$(SYNTH_WORK)/$(part)/netlist_linked.v)
 
 # Short bit-exact frames run on every netlist-top build
-NETLIST_TB_TESTS ?= clip_422_sw8 clip_444_sw1
+NETLIST_TB_TESTS ?= clip_422_sw8 clip_444_sw1 clip_alpha_422_sw4
 NETLIST_TEST_clip_422_sw8 := +test=clip +clip=testsrc2 +w=128 +h=64 +fmt=422 +rate=middle +sw=8 +seed=60
 NETLIST_TEST_clip_444_sw1 := +test=clip +clip=mandelbrot +w=128 +h=64 +fmt=444 +rate=middle +sw=1 +seed=61
+NETLIST_TEST_clip_alpha_422_sw4 := +test=clip +clip=testsrc2 +w=128 +h=64 +fmt=422 +rate=middle +sw=4 \
+	+alpha=luma +seed=62
 
 # Groups of units, comma-separated, each of which fits in one build within 5 GB here.
 # NETLIST_UNITS on the command line runs one group of its own instead.
 NETLIST_TOP_GROUPS ?= rsl_ent,rsl_csr,rsl_pwr rsl_quant,rsl_dct rsl_sbuf,rsl_pack,rsl_qsearch,rsl_fetch \
-	u_fine:0 u_coarse:0
-NETLIST_RESET_GROUPS ?= rsl_ent,rsl_quant,rsl_dct rsl_sbuf,rsl_pack,rsl_qsearch,rsl_fetch,rsl_csr,rsl_pwr \
-	u_coarse:0,u_fine:0
+	rsl_alpha u_fine:0 u_coarse:0
+NETLIST_RESET_GROUPS ?= rsl_ent,rsl_quant,rsl_dct \
+	rsl_sbuf,rsl_pack,rsl_qsearch,rsl_fetch,rsl_csr,rsl_pwr,rsl_alpha u_coarse:0,u_fine:0
 NETLIST_UNITS ?=
 netlist_groups = $(if $(NETLIST_UNITS),$(subst $(eval) ,$(comma),$(strip $(NETLIST_UNITS))),$(1))
 netlist_dir = $(NETLIST_DIR)/$(1)-$(subst :,-,$(subst $(comma),+,$(2)))
