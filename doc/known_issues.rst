@@ -168,18 +168,16 @@ here. A release has none of the feature or corruption entries.
        because pdr gave no answer. The slice buffer cover reaches only the
        first handover from fill to the coarse pass.
    * - CI time on 2 cores (aim under 100 minutes)
-     - Not measured on this tree. The alpha plane added about 1,450
-       CPU-seconds of top-level tests (measured on a loaded machine), six
-       mutant rows and seven formal tasks. One ``bash .ci/run`` of the tree
-       before the last fixes, pinned to cores 6 and 7, was stopped after 95
-       minutes. By then formal had taken 11 minutes and every mutant but m28
-       had finished, but m28 had hung the pack testbench for 23 minutes (a
-       driver waited for a ready that never came, fixed since) and the
-       default build's top-level testbench, the longest single build, had
-       not started. It now builds before the test sub-make starts. The
-       previous tree took 112.5 minutes with a second CI run sharing the
-       same two cores. The run may pass 100 minutes, and a machine with only
-       2 cores must still finish within 120.
+     - One ``bash .ci/run`` of this tree, pinned to cores 6 and 7, took
+       114.5 minutes, within the 120 minutes that CI allows but past the
+       100-minute aim. The other six cores ran layouts, netlist builds and
+       8K simulations at a load average of about 21, and the machine used up
+       to 7 GB of swap, so the figure may read high, but no quiet run was
+       made. Formal took 5.4 minutes. The seven top-level testbenches were
+       built by minute 63, the 42 mutants ran beside them for 52 minutes,
+       and the top-level sets ran until minute 114. ccache hit 45% of the
+       3,985 compilations. The time must come from the builds (the mutant
+       copies and the seven testbench builds), not from the tests.
    * - CI time on 8 cores (aim 30 minutes)
-     - Not measured on this tree. The landing CI run of the previous tree
-       took 25.6 minutes.
+     - The landing CI run of this tree took 33.3 minutes (1,999 s), just
+       past the aim.

@@ -66,15 +66,26 @@ testsrc2, mandelbrot and noise in 4:2:2 10-bit and 4:4:4 12-bit at slice
 widths 1, 2, 4 and 8, and the directed cases of the test plan in
 [doc/verification.rst](doc/verification.rst)), and every other build runs
 `build_alpha`. Each checks the bitstream bit-exact against the reference
-model and the decoded alpha equal to the source. One 8192 x 4320 4:2:2
-frame with alpha at slice width 8 ran at 6.50 cycles per colour block
-against the 6.6 allowed (`make test-top-long`, perf_8k_alpha_422_sw8, on a
-trial merge with this tree's fetch RTL, see the known issues), and the
-4:4:4 figure is not measured yet. The alpha plane is not yet
-signed off, so the version stays 1.0. What is missing is listed in the
-known issues (alpha plane sign-off): the throughput figures, the layout of
-rsl_alpha and of the units that alpha changed, and the netlist tests of the
-integrated RTL.
+model and the decoded alpha equal to the source.
+
+The throughput with alpha is given in cycles per 8x8 colour block, with
+the 200-cycle read latency and 10% write backpressure. Its limits allow
+for the four blocks' worth of alpha samples in every macroblock (4.4 x 12 / 8
+in 4:2:2 and 4.4 x 16 / 12 in 4:4:4). `make test-top-long
+TB_LONG_SET=alpha_long` measures it on one 8192 x 4320 frame per test:
+
+| Test | Format | Slice width | Allowed | Measured |
+|---|---|---|---|---|
+| perf_8k_alpha_444_sw8 | 4:4:4 12-bit | 8 | 5.87 | 5.77 |
+| perf_8k_alpha_444_sw1 | 4:4:4 12-bit | 1 | 5.87 | 5.73 |
+| perf_8k_alpha_422_sw8 | 4:2:2 10-bit | 8 | 6.6 | 6.50 |
+| perf_8k_alpha_422_sw1 | 4:2:2 10-bit | 1 | 6.6 | not measured |
+
+With alpha off the 8K frame still takes 4.29 cycles per 8x8 block
+(perf_8k_sw8), as in release 1.0. The alpha plane is not yet signed off,
+so the version stays 1.0. What is missing is listed in the known issues
+(alpha plane sign-off), chiefly the layout of rsl_alpha and of the units
+that alpha changed.
 
 ## Release 1.0
 
@@ -141,7 +152,7 @@ Targets outside CI:
 | `make fill` | the reference model's mean slice fill over the clip set |
 | `make synth` | ASAP7 synthesis of the default build and its slow-corner timing, about 36 minutes at three parts at a time on a quiet machine (90 minutes under a load average of 15) and at most 2.2 GB (`SYNTH_FLAT=1` also times the whole netlist in one OpenSTA run, which needs about 9 GB) |
 | `make synth-unit UNIT=name` | synthesis and timing of one unit |
-| `make netlist-test` | reset and functional tests of the synthesized netlist, about 2.5 hours while layouts ran and at most 4.4 GB |
+| `make netlist-test` | reset and functional tests of the synthesized netlist, about 2.5 hours while layouts ran and at most 4.6 GB |
 | `make pnr` | the OpenROAD flow on ASAP7, unit by unit, with power from a traced simulation |
 
 ## Measured results
@@ -152,8 +163,8 @@ placement come from synthesis only.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cycles per 8x8 block, 8192 x 4320 4:2:2 10-bit frame, slice width 8, 200-cycle read latency, 10% write backpressure | at most 4.4 | 4.29 | `make test-top-long` (perf_8k_sw8) |
-| Cycles per 8x8 block, 3840 x 2160 4:2:2 10-bit frames, slice width 8, 200-cycle read latency, 10% write backpressure | at most 4.4 (stated for 8K 4:2:2) | 4.17 over two frames | `make test-duty-4k` (duty_4k) |
+| Cycles per 8x8 block, 8192 x 4320 4:2:2 10-bit frame, slice width 8, 200-cycle read latency, 10% write backpressure | at most 4.4 | 4.29 (alpha RTL, the same as release 1.0) | `make test-top-long` (perf_8k_sw8) |
+| Cycles per 8x8 block, 3840 x 2160 4:2:2 10-bit frames, slice width 8, 200-cycle read latency, 10% write backpressure | at most 4.4 (stated for 8K 4:2:2) | 4.17 over two frames (4.19 and 4.16) | `make test-duty-4k` (duty_4k) |
 | Cycles per 8x8 block, 1920 x 1080, 4:2:2 at slice widths 8 and 1, 4:4:4 at width 8 | at most 4.4 (stated for 8K 4:2:2) | 4.29 each | `make test-top-long` (perf_1080_*) |
 | Cycles per 8x8 block of each build, one 512 x 128 4:2:2 frame, start-up included | at most 4.4 for the default build only | default 4.97, NUM_COUNTERS = 4 9.05, MAX_SLICE_MB = 1 4.89, 2 4.79, 4 4.80, AXI_DATA_W = 128 8.83, MAX_WIDTH = 512 4.97 | `make test` (build_speed) |
 | DCT coefficients within 1 LSB of SciPy's orthonormal dctn, rounded (10,000 blocks) | at least 99.9% | 100% | `make test-dct` |
@@ -162,12 +173,12 @@ placement come from synthesis only.
 | Mean slice fill at the middle rate, 33 clips at slice widths 8 and 1 | at least 93% | 95.8%, over the 64.3% of slices that the definition counts | `make fill` |
 | Mean slice fill over every slice with a positive budget (not the format's figure) | none | 81.6% | `make fill` |
 | Slices of the clip set where a scale below the chosen one also fits | none | 7 (0.008%) | `make fill` |
-| Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure | at most 35% | 27.10% and 27.01% over two frame periods, of 181,039 flops | `make test-duty-4k` (duty_4k), weights from `make region-flops` |
-| Region enables after the block goes idle | none after 64 cycles | 0 enabled cycles in every region over about 4.9 million idle cycles per frame | `make test-duty-4k` (duty_4k) |
+| Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure | at most 35% | 26.24% and 26.15% over two frame periods, of 191,298 flops (alpha off, its two regions never enabled) | `make test-duty-4k` (duty_4k), weights from `make region-flops` |
+| Region enables after the block goes idle | none after 64 cycles | 0 enabled cycles in each of the 25 regions over about 4.9 million idle cycles per frame | `make test-duty-4k` (duty_4k) |
 | Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4) | `make test-front` |
-| Line coverage of rtl/, unit and top-level tests merged, the alpha coder's unit tests included | at least 90% | 100% (3,903 of 3,903) | `make ci` (coverage) |
-| Branch coverage of rtl/, same tests | at least 90% | 99.88% (1,673 of 1,675) | `make ci` (coverage) |
-| Test-plan cover points hit | all | 69 of 69 (42 of the top level, 27 of the alpha coder) before the 24 top-level `c_alpha_*` points joined the check. `make coverage` has not been run since, and the `ci` set's data alone hits each of the 24 | `make ci` (coverage) |
+| Line coverage of rtl/, unit and top-level tests merged, the alpha coder's unit tests included | at least 90% | 100% (4,060 of 4,060) | `make coverage` after `make test` |
+| Branch coverage of rtl/, same tests | at least 90% | 100% (1,728 of 1,728) | `make coverage` after `make test` |
+| Test-plan cover points hit | all | 93 of 93 (42 of the top level, 27 of the alpha coder, 24 `c_alpha_*`) | `make coverage` after `make test` |
 | Mutants killed or proved equivalent | every row, at most two waived | 42 rows (30 of release 1.0, 6 on the alpha coder, 6 on the lines that alpha added to other units): 37 killed, 4 proved equivalent, 1 waived (m32, reason in the table) | `make mutants` |
 | Formal proofs | every task decided | 28 of 28 tasks pass: 13 unbounded proofs, 2 bounded (depth 40 and 12), 13 cover tasks | `make formal` |
 | Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models, rsl_alpha included | at least 0 | +1160 ps (rsl_csr flush to an rsl_pwr counter) | `make synth` |
@@ -175,14 +186,14 @@ placement come from synthesis only.
 | Worst setup slack of one counter on its own, ports at the constraint budgets | at least 0 | +528 ps | `make synth` |
 | Cells, flops and RAM macros of the default build | none | 2,848,131 cells, 205,874 flops, 69 macros (rsl_alpha 68,305 cells, 7,545 flops, 4 macros) | `make synth` |
 | Worst setup slack per unit at 360 MHz, ASAP7 slow corner, after synthesis (an earlier RTL, not re-run) | at least 0 | +427 ps (rsl_pack) to +1593 ps (rsl_csr) | `make synth-unit UNIT=...` |
-| rsl_code netlist in its own testbench (release 1.0 RTL, before the alpha plane) | pass | 207,240 codes, none failed | `make netlist-code` |
-| Counter netlist from unknown state in Icarus (release 1.0 RTL, before the alpha plane) | every output known after reset | known | `make netlist-reset-counter` |
-| Units as netlists in the RTL top level, two bit-exact 128 x 64 frames (4:2:2 10-bit at slice width 8, 4:4:4 12-bit at slice width 1), in groups: rsl_ent, rsl_csr and rsl_pwr; rsl_quant and rsl_dct; rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch; counter 0 of each bank (release 1.0 RTL, before the alpha plane) | pass | every group passes | `make netlist-top` |
-| The same groups started from unknown state in Icarus (release 1.0 RTL, before the alpha plane) | every VALID, READY and interrupt output known after reset | known in every group | `make netlist-reset` |
-| Counter bank testbench with counter 0 as a netlist (release 1.0 RTL, before the alpha plane) | pass | 4,264 checks, none failed | `make netlist-rcount` |
-| Every netlist target above in one run, on the netlists of `make synth` of the release 1.0 RTL, before the alpha plane (not re-run on this RTL) | pass | pass in 2 h 29 min: netlist-reset 10 min, netlist-top 2 h 8 min (Verilator builds of 9 to 37 minutes), netlist-reset-counter and netlist-code 1 min each, netlist-rcount 10 min | `make netlist-test` |
-| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, pinned to cores 6 and 7 | under 100 minutes | not measured on this tree. A run of the tree before the last fixes was stopped after 95 minutes: the formal step took 11 minutes, every mutant but m28 had finished, m28 had hung the pack testbench for 23 minutes (since fixed) and the default build's top-level testbench had not started (it now builds first). The previous tree took 112.5 minutes with a second CI run on the same cores. Listed in the known issues | `.ci/run` |
-| CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | not measured on this tree. The landing CI run of the previous tree took 25.6 minutes | `.ci/run` |
+| rsl_code netlist in its own testbench | pass | 207,240 codes, none failed | `make netlist-code` |
+| Counter netlist from unknown state in Icarus | every output known after reset | known | `make netlist-reset-counter` |
+| Units as netlists in the RTL top level, three bit-exact 128 x 64 frames (4:2:2 10-bit at slice width 8, 4:4:4 12-bit at slice width 1, 4:2:2 10-bit with alpha at slice width 4, decoded alpha equal to the source), in groups: rsl_alpha; rsl_ent, rsl_csr and rsl_pwr; rsl_quant and rsl_dct; rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch; counter 0 of each bank | pass | every group passes | `make netlist-top` |
+| Units as netlists started from unknown state in Icarus, in three groups (rsl_alpha with the second) | every VALID, READY and interrupt output known after reset | known in every group | `make netlist-reset` |
+| Counter bank testbench with counter 0 as a netlist | pass | 4,264 checks, none failed | `make netlist-rcount` |
+| Every netlist target above, on the netlists of `make synth` of this RTL | pass | every target and group passes. The targets ran as separate invocations, up to three side by side under a load average of 10 to 23, from 2 h 38 min first start to last finish. Verilator builds took 11 to 122 minutes at up to 4.5 GB (the rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch group) | `make netlist-test` |
+| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, pinned to cores 6 and 7 | under 100 minutes | 114.5 minutes (6,868 s), a miss, while the other six cores ran layouts and simulations at a load average of about 21 and the machine used up to 7 GB of swap. Formal took 5.4 minutes, the seven top-level testbenches were built by minute 63, the mutants took 52 minutes beside the builds, and the last top-level tests ended at minute 114. Listed in the known issues | `.ci/run` |
+| CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | 33.3 minutes (1,999 s), the landing run of this tree | `.ci/run` |
 
 The fill figure follows the definition in the bitstream format document: it
 leaves out slices coded at scale 1, which cannot spend more, and slices
