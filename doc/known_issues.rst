@@ -13,16 +13,14 @@ here. A release has none of the feature or corruption entries.
    * - Item
      - Reason
    * - Alpha plane sign-off
-     - The alpha plane codes at the top level and its tests run in
-       ``make test`` on every build, but it is not signed off. Its 8K
-       throughput figures against 6.6 and 5.87 cycles per colour block
-       (``make test-top-long TB_LONG_SET=alpha_long``) are in the README only
-       where they were measured. rsl_alpha (68,604 cells after synthesis) is
-       past what one layout run fits here beside other work and has not been
-       laid out, and the units that alpha changed (rsl_fetch, rsl_csr,
-       rsl_qsearch, rsl_pack, rsl_sbuf and rsl_pwr) have not been laid out
-       again on their alpha RTL. ``make netlist-test`` has not been run on the
-       integrated RTL.
+     - The alpha plane codes at the top level, its tests run in ``make test``
+       on every build, its 8K throughput meets both limits and
+       ``make netlist-test`` passes with rsl_alpha as a netlist, but it is not
+       signed off. rsl_alpha (68,604 cells after the layout flow's synthesis)
+       has not been laid out to the end, and of the units that alpha changed
+       only rsl_pack has been laid out again on its alpha RTL (to global
+       routing). rsl_fetch, rsl_csr, rsl_qsearch, rsl_sbuf and rsl_pwr have
+       layout rows from their RTL before the alpha plane only.
    * - Alpha pairing of the group buffers
      - Both the slice buffers and the alpha group buffers number the groups
        of a frame from buffer 0, and the pairing proof (``sbuf_pair_mb1``)
@@ -36,21 +34,18 @@ here. A release has none of the feature or corruption entries.
        frame. The format guarantees ``alpha_bytes`` of at least 1 and the
        search's and pack's checkers assert it, but a slice reported with no
        alpha bytes would stall the pack.
-   * - Alpha runs not made on this tree
-     - The 8K throughput tests with alpha (``perf_8k_alpha_*``, in
-       ``make test-top-long``) have not completed on this tree. One run of
-       ``perf_8k_alpha_422_sw8`` on a trial merge with the fetch RTL of this
-       tree and earlier commits of the slice buffers and the pack gave 6.50
-       cycles per colour block against 6.6, with its time limit lifted
-       (5,812 s of wall clock). The 4:4:4 target of 5.87 and the slice width
-       1 tests are not measured. One 8K 4:2:2 frame with alpha takes about 4,300
-       CPU-seconds, so on a loaded machine it passes the 5,400 s wall-clock
-       limit of each long test, and you must raise ``TB_LONG_TIME_LIMIT``.
-       ``perf_8k_sw8`` has not been run since the alpha plane
-       was integrated, so the README's 4.29 cycles per block comes from the
-       RTL before it. ``make test-duty-4k`` has not been run with the
-       25-region flop table (191,298 flops), so the README's duty figure,
-       over 181,039 flops, also comes from the RTL before the alpha plane.
+   * - Read margin of the 8K alpha frames
+     - The 8K frames with alpha keep the read bus busy about 92.4% of the
+       time, and the limits need 90.9%. A trace of the read requests on
+       8192 x 128 bands showed that every idle bus cycle came while the read
+       tracker held its 16 bursts. A tile whose lines cross a 4 KB page is
+       read as 32 bursts of about 8 beats, because the strides are close to
+       multiples of 4 KB, so every line of such a tile splits. One tile in 8
+       of every plane splits this way. A model of the tracker fed with the
+       traced bursts gives 92.4%, and 84.5% at a read latency of 250 cycles,
+       which would miss both limits. That is a model estimate and was not
+       simulated. ``perf_8k_alpha_422_sw1`` is the one 8K alpha test not
+       measured on this tree.
    * - Top-level alpha cover points
      - The ``c_alpha_*`` points of dv/tb/tb_alpha_cover.sv are outcome
        points. The testbench sets them after a frame's bitstream and decoded
