@@ -1,23 +1,13 @@
 #!/usr/bin/env python3
 # Mutant draw and run
 
-import argparse
-import csv
-import glob
-import hashlib
-import os
-import re
-import shlex
-import shutil
-import signal
-import subprocess
-import sys
-import threading
-import time
+import argparse, csv, glob, hashlib, os, re, shlex, shutil, signal, subprocess, sys, time
+from concurrent.futures import ThreadPoolExecutor, wait
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.csv")
 WORK = os.path.join(ROOT, "build", "mutants")
+LIMIT = 3600
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "result", "note"]
 TABLE_HEADER = """\
 # Deliberate test bugs. Each row is a one-line fault that tools/mutants.py
@@ -50,8 +40,8 @@ UNITS = [
 ]
 
 # Relative run times of the tests, to start the long ones first
-WEIGHT = {"test-top-short": 6, "test-sbuf": 5, "test-rcount": 4, "test-fetch": 3, "test-ent": 3,
-          "test-qsearch": 2, "test-pack": 2, "test-csr": 2}
+WEIGHT = {"test-top-short": 6, "test-sbuf": 5, "test-rcount": 4, "test-fetch": 3, "test-ent": 3, "test-qsearch": 2,
+          "test-pack": 2, "test-csr": 2}
 
 # Line shapes that the draw skips or tracks
 DECLARATION = re.compile(
@@ -66,33 +56,21 @@ RESET_IF = re.compile(r"^(end\s+)?(else\s+)?if\s*\(\s*rst\b")
 CONTINUES = (",", "(", "{", "[", "?", "=", "+", "-", "*", "/", "&", "|", "^", "~", "!", "<", ">")
 
 # Name words that mark a statement as control logic
-CONTROL_WORDS = {
-    "state", "valid", "ready", "count", "counter", "cnt", "ptr", "pointer", "flush", "idle",
-    "busy", "done", "last", "first", "start", "stop", "en", "enable", "full", "empty", "hold",
-    "holding", "pending", "stall", "abort", "rst", "req", "ack", "grant", "granted", "take",
-    "release", "owner", "round", "sel", "select", "beat", "beats", "burst", "bursts",
-    "outstanding", "credit", "wait", "error", "err", "irq", "status", "slot", "push", "pop",
-    "issue", "load", "advance", "fire", "accept", "gate", "phase", "timer", "inflight",
-    "drain", "active", "remaining", "step", "pass", "held", "blocked", "submit", "go",
-    "reject", "flight",
-}
-CONTROL_ENDINGS = ("valid", "ready", "last", "state", "count", "ptr", "held", "idle", "busy",
-                   "done", "full", "empty")
+CONTROL_WORDS = set("""state valid ready count counter cnt ptr pointer flush idle busy done last
+    first start stop en enable full empty hold holding pending stall abort rst req ack grant
+    granted take release owner round sel select beat beats burst bursts outstanding credit wait
+    error err irq status slot push pop issue load advance fire accept gate phase timer inflight
+    drain active remaining step pass held blocked submit go reject flight""".split())
+CONTROL_ENDINGS = tuple("valid ready last state count ptr held idle busy done full empty".split())
 
-# The fixed operator list, in the order tried: swaps of one operator, then the
-# arms of a conditional, a constant bit index, a one-bit constant, an if
-# condition, a negation and last the value of an assignment
-SWAPS = [
-    ("eq", {"==": "!="}, False),
-    ("ne", {"!=": "=="}, False),
-    ("relational", {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}, True),
-    ("and", {"&&": "||"}, False),
-    ("or", {"||": "&&"}, False),
-    ("add", {"+": "-"}, True),
-    ("sub", {"-": "+"}, True),
-    ("bitwise", {"&": "|", "|": "&"}, True),
-    ("shift", {"<<": ">>", ">>": "<<"}, False),
-]
+# The fixed operator list, in the order tried: swaps of one operator (binary ones need
+# an operand on their left), then the arms of a conditional, a constant bit index, a
+# one-bit constant, an if condition, a negation and last the value of an assignment
+SWAPS = [("eq", {"==": "!="}, False), ("ne", {"!=": "=="}, False),
+         ("relational", {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}, True),
+         ("and", {"&&": "||"}, False), ("or", {"||": "&&"}, False), ("add", {"+": "-"}, True),
+         ("sub", {"-": "+"}, True), ("bitwise", {"&": "|", "|": "&"}, True),
+         ("shift", {"<<": ">>", ">>": "<<"}, False)]
 FLIPS = {"1'b0": "1'b1", "1'b1": "1'b0", "1'd0": "1'd1", "1'd1": "1'd0"}
 
 TOKEN = re.compile(
@@ -101,7 +79,7 @@ TOKEN = re.compile(
 
 
 def tokenize(code):
-    """Tokens as (kind, text, start, end, bracket depth, paren depth)."""
+    # Tokens as (kind, text, start, end, bracket depth, paren depth)
     tokens = []
     bracket = paren = 0
     for match in TOKEN.finditer(code):
@@ -116,38 +94,36 @@ def tokenize(code):
     return tokens
 
 
-def is_operand_end(token):
+def operand_end(token):
     return token[0] in ("name", "number") or token[1] in (")", "]", "}")
 
 
 def assignment_index(tokens):
-    """Index of the assignment operator of a line that starts a statement, or -1."""
     depth = 0
     for index, token in enumerate(tokens):
         depth += (token[1] in "[({") - (token[1] in "])}")
-        if depth == 0 and token[1] in ("<=", "=") and index > 0 and is_operand_end(tokens[index - 1]):
+        if depth == 0 and token[1] in ("<=", "=") and index > 0 and operand_end(tokens[index - 1]):
             return index
     return -1
 
 
+def closing(tokens, opening):
+    return next((index for index in range(opening + 1, len(tokens))
+                 if tokens[index][1] == ")" and tokens[index][5] == tokens[opening][5]), None)
+
+
 def replication_counts(tokens):
-    """Indexes of tokens inside the parenthesized count of a replication, {(N){...}}."""
+    # Find the tokens inside the count of a replication, {(N){...}}
     inside = set()
     for index in range(len(tokens) - 1):
-        if tokens[index][1] != "{" or tokens[index + 1][1] != "(":
-            continue
-        depth = 0
-        for later in range(index + 1, len(tokens)):
-            depth += (tokens[later][1] == "(") - (tokens[later][1] == ")")
-            if depth == 0:
-                if later + 1 < len(tokens) and tokens[later + 1][1] == "{":
-                    inside.update(range(index + 1, later + 1))
-                break
+        if tokens[index][1] == "{" and tokens[index + 1][1] == "(":
+            close = closing(tokens, index + 1)
+            if close is not None and close + 1 < len(tokens) and tokens[close + 1][1] == "{":
+                inside.update(range(index + 1, close + 1))
     return inside
 
 
 def ternary_arms(tokens, question):
-    """Token spans of the two arms of the conditional at index question, or None."""
     level = tokens[question][5]
     nested = 0
     colon = None
@@ -172,7 +148,7 @@ def ternary_arms(tokens, question):
 
 
 def mutate(code, tokens, assign_at):
-    """First operator of the fixed list that applies to a line: (name, new code) or None."""
+    # Take the first operator of the fixed list that applies: (name, new code) or None
     if not tokens:
         return None
     widths = replication_counts(tokens)
@@ -184,7 +160,7 @@ def mutate(code, tokens, assign_at):
     for name, table, binary in SWAPS:
         for index in outside:
             if tokens[index][1] in table and not (
-                    binary and (index == 0 or not is_operand_end(tokens[index - 1]))):
+                    binary and (index == 0 or not operand_end(tokens[index - 1]))):
                 return name, span(index, table[tokens[index][1]])
 
     # Swap the arms of a conditional
@@ -213,12 +189,11 @@ def mutate(code, tokens, assign_at):
     # Invert an if condition that closes on this line, or give up on the line
     for index in range(len(tokens) - 1):
         if tokens[index][1] == "if" and tokens[index + 1][1] == "(":
-            opening = tokens[index + 1]
-            for close in range(index + 2, len(tokens)):
-                if tokens[close][1] == ")" and tokens[close][5] == opening[5]:
-                    inner = code[opening[3]:tokens[close][2]]
-                    return "condition", code[:opening[3]] + "!(" + inner + ")" + code[tokens[close][2]:]
-            return None
+            close = closing(tokens, index + 1)
+            if close is None:
+                return None
+            start, end = tokens[index + 1][3], tokens[close][2]
+            return "condition", code[:start] + "!(" + code[start:end] + ")" + code[end:]
 
     for index in outside:
         if tokens[index][1] in ("!", "~") and index + 1 < len(tokens):
@@ -235,21 +210,12 @@ def base_name(name):
     return re.sub(r"_(reg|next)$", "", name)
 
 
-def counter_names(lines):
-    """Registers of a file that count: a next value of the register plus or minus a step."""
-    pattern = re.compile(r"^\s*(\w+)(\[[^=]*\])?\s*<?=\s*(\w+)(\[[^\]]*\])?\s*[-+]\s*[\w']+\s*;")
-    matches = [pattern.match(text) for text in lines]
-    return {base_name(match.group(1)) for match in matches
-            if match and base_name(match.group(1)) == base_name(match.group(3))}
-
-
 def is_control(text, counters):
-    """Whether the names of a statement's target, indexes left out, mark control logic."""
+    # Judge a statement by the names of its target, indexes left out
     while re.search(r"\[[^\[\]]*\]", text):
         text = re.sub(r"\[[^\[\]]*\]", "", text)
     for name in re.findall(r"[A-Za-z_]\w*", text):
         parts = [part.lower() for part in name.split("_")]
-        base = [part for part in parts if part not in ("reg", "next")]
         if base_name(name) in counters:
             return True
 
@@ -258,13 +224,12 @@ def is_control(text, counters):
             continue
         if any(part in CONTROL_WORDS or part.endswith(CONTROL_ENDINGS) for part in parts):
             return True
-        if base and base[-1] == "level":
+        if [part for part in parts if part not in ("reg", "next")][-1:] == ["level"]:
             return True
     return False
 
 
 def candidates(path):
-    """Statement lines of one RTL file with their kind and fault."""
     with open(path) as handle:
         text = handle.read()
     lines = text.split("\n")
@@ -272,14 +237,16 @@ def candidates(path):
     # Blank the comments, keeping every line and column in place
     codes = re.sub(r"//[^\n]*|/(?=\*).*?(?:\*/|\Z)",
                    lambda match: re.sub(r"[^\n]", " ", match.group()), text, flags=re.S).split("\n")
+
+    # Find the counters, registers whose next value is their own plus or minus a step
+    step = re.compile(r"^\s*(\w+)(\[[^=]*\])?\s*<?=\s*(\w+)(\[[^\]]*\])?\s*[-+]\s*[\w']+\s*;")
+    counters = {base_name(match.group(1)) for match in map(step.match, lines)
+                if match and base_name(match.group(1)) == base_name(match.group(3))}
+
     found = []
-    counters = counter_names(lines)
-    context = None
-    depth = 0
-    target = None
+    context = target = reset_level = None
+    depth = begin_depth = 0
     previous = ""
-    begin_depth = 0
-    reset_level = None
     for number, (text, code) in enumerate(zip(lines, codes), start=1):
         stripped = code.strip()
         if not stripped:
@@ -328,30 +295,26 @@ def candidates(path):
         fault = mutate(code, tokens, at)
         if fault is None:
             continue
-        if re.match(r"^(end\s+)?(else\s+)?if\b", stripped) or is_control(
-                stripped if target is None else target, counters):
-            kind = "control"
-        else:
-            kind = "datapath"
+        control = re.match(r"^(end\s+)?(else\s+)?if\b", stripped) or is_control(
+            stripped if target is None else target, counters)
 
-        # Reset values of datapath registers are never read before a write
-        if in_reset and kind == "datapath":
+        # Skip reset values of datapath registers, which are never read before a write
+        if in_reset and not control:
             continue
         comment = text[len(code.rstrip()):]
-        found.append({"line": number, "kind": kind, "operator": fault[0], "old": text.strip(),
+        found.append({"line": number, "kind": "control" if control else "datapath",
+                      "operator": fault[0], "old": text.strip(),
                       "new": (fault[1].rstrip() + (comment if comment.strip() else "")).strip()})
     return found
 
 
-def unit_files():
-    for unit, patterns, test in UNITS:
-        files = {path for pattern in patterns for path in glob.glob(os.path.join(ROOT, "rtl", pattern))}
-        yield unit, sorted(files), test
+def unit_files(patterns):
+    return sorted({path for pattern in patterns for path in glob.glob(os.path.join(ROOT, "rtl", pattern))})
 
 
 def all_candidates():
     return [dict(item, unit=unit, file=os.path.relpath(path, ROOT), test=test)
-            for unit, files, test in unit_files() for path in files for item in candidates(path)]
+            for unit, patterns, test in UNITS for path in unit_files(patterns) for item in candidates(path)]
 
 
 def read_table():
@@ -362,7 +325,6 @@ def read_table():
 
 
 def write_table(rows):
-    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     with open(TABLE, "w", newline="") as handle:
         handle.write(TABLE_HEADER)
         writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
@@ -371,7 +333,7 @@ def write_table(rows):
 
 
 def shuffle(items, seed, label):
-    """Shuffle with shuf, from a fixed byte stream expanded from the seed and the label."""
+    # Feed shuf a fixed byte stream expanded from the seed and the label
     os.makedirs(os.path.join(WORK, "random"), exist_ok=True)
     source = os.path.join(WORK, "random", re.sub(r"\W", "_", f"{seed}_{label}"))
     with open(source, "wb") as handle:
@@ -383,67 +345,63 @@ def shuffle(items, seed, label):
 
 
 def largest_remainder(weights, total, floor, ceiling):
-    """Integer shares of total in proportion to weights, within floor and ceiling."""
+    # Share out total in proportion to weights, within floor and ceiling
     shares = dict(floor)
-    left = total - sum(shares.values())
     weight_sum = sum(weights.values())
-    if left < 0 or weight_sum == 0:
-        return shares
-    ideal = {key: total * weights[key] / weight_sum for key in weights}
-    while left > 0:
+    for _ in range(total - sum(shares.values()) if weight_sum else 0):
         open_keys = [key for key in weights if shares[key] < ceiling[key]]
         if not open_keys:
             break
-        best = max(open_keys, key=lambda key: ideal[key] - shares[key])
+        best = max(open_keys, key=lambda key: total * weights[key] / weight_sum - shares[key])
         shares[best] += 1
-        left -= 1
     return shares
 
 
-def added_lines(revision, path, cache={}):
-    """Line numbers of path that git shows as added or changed since revision."""
-    if path not in cache:
-        diff = subprocess.run(["git", "diff", "-U0", revision, "--", path], cwd=ROOT,
-                              capture_output=True, text=True, check=True).stdout
-        numbers = set()
-        for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, flags=re.M):
-            numbers.update(range(int(start), int(start) + int(count or 1)))
-        cache[path] = numbers
-    return cache[path]
+def added_lines(revision, path):
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", path], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, flags=re.M):
+        numbers.update(range(int(start), int(start) + int(count or 1)))
+    return numbers
 
 
 def command_draw(args):
+    pool = all_candidates()
     if args.list:
-        pool = all_candidates()
-        for unit, files, test in unit_files():
+        for unit, patterns, test in UNITS:
             items = [item for item in pool if item["unit"] == unit]
             control = sum(item["kind"] == "control" for item in items)
-            print(f"{unit:8s} {len(items):5d} lines, {control:4d} control, {len(files)} files, {test}")
+            files = len(unit_files(patterns))
+            print(f"{unit:8s} {len(items):5d} lines, {control:4d} control, {files} files, {test}")
             for item in items:
                 print(f"    {item['kind'][0]} {item['file']}:{item['line']} [{item['operator']}] "
                       f"{item['old']}  ->  {item['new']}")
         return 0
+
+    # Leave out lines already in the table, and with --since lines that have not changed
     rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
-    pool = [item for item in all_candidates() if (item["file"], item["old"]) not in taken]
+    pool = [item for item in pool if (item["file"], item["old"]) not in taken]
     if args.since:
-        pool = [item for item in pool if item["line"] in added_lines(args.since, item["file"])]
+        changed = {path: added_lines(args.since, path) for path in {item["file"] for item in pool}}
+        pool = [item for item in pool if item["line"] in changed[item["file"]]]
     by_unit = {unit: [item for item in pool if item["unit"] == unit] for unit, _, _ in UNITS
                if not args.units or unit in args.units.split(",")}
     units = [unit for unit in by_unit if by_unit[unit]]
+    sizes = {unit: len(by_unit[unit]) for unit in units}
     control_lines = {unit: sum(item["kind"] == "control" for item in by_unit[unit]) for unit in units}
 
     # Share the draw between units, at least one each, then split each share
     # into control and datapath lines
-    per_unit = largest_remainder({unit: len(by_unit[unit]) for unit in units},
-                                 args.control + args.datapath, dict.fromkeys(units, 1),
-                                 {unit: len(by_unit[unit]) for unit in units})
+    per_unit = largest_remainder(sizes, args.control + args.datapath, dict.fromkeys(units, 1), sizes)
     control = largest_remainder(
-        {unit: per_unit[unit] * control_lines[unit] / len(by_unit[unit]) for unit in units},
+        {unit: per_unit[unit] * control_lines[unit] / sizes[unit] for unit in units},
         args.control,
-        {unit: max(0, per_unit[unit] - len(by_unit[unit]) + control_lines[unit]) for unit in units},
+        {unit: max(0, per_unit[unit] - sizes[unit] + control_lines[unit]) for unit in units},
         {unit: min(per_unit[unit], control_lines[unit]) for unit in units})
 
+    # Shuffle each unit's lines of a kind and take its share
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
     added = []
     for unit in units:
@@ -461,19 +419,20 @@ def command_draw(args):
         print(f"    + {row['new']}")
     print(f"drew {len(added)} lines, {sum(row['kind'] == 'control' for row in added)} control")
     write_table(rows + added)
+    return 0
 
 
 def prepare(name, row):
-    """A work tree with its own rtl/, the row's fault planted, and links to the rest."""
     destination = os.path.join(WORK, name)
     shutil.rmtree(destination, ignore_errors=True)
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(destination, "rtl"))
+
+    # Plant the fault on the row's line, or on the nearest line with its text when lines
+    # have moved
     if row is not None:
         path = os.path.join(destination, row["file"])
         with open(path) as handle:
             lines = handle.read().split("\n")
-
-        # Take the row's line, or the nearest line with its text when lines have moved
         matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
         if not matches:
             return None
@@ -481,6 +440,8 @@ def prepare(name, row):
         lines[index] = lines[index][:len(lines[index]) - len(lines[index].lstrip())] + row["new"]
         with open(path, "w") as handle:
             handle.write("\n".join(lines))
+
+    # Link the rest of the tree and the reference model build
     for entry in ("Makefile", "dv", "tests", "tools", "sw", "doc"):
         os.symlink(os.path.join(ROOT, entry), os.path.join(destination, entry))
     os.makedirs(os.path.join(destination, "build"))
@@ -488,91 +449,87 @@ def prepare(name, row):
     return destination
 
 
-def run_bounded(command, log, limit, cwd=None):
-    """Run a command into its log under a wall-clock limit: exit code, or None on time-out."""
+def run_bounded(command, log, cwd):
+    # Return the exit code, or None when the wall-clock limit ran out
     with open(log, "w") as handle:
         handle.write(" ".join(command) + "\n")
         handle.flush()
         process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
                                    start_new_session=True)
         try:
-            return process.wait(timeout=limit)
+            return process.wait(timeout=LIMIT)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return None
 
 
-def run_target(name, row, test, args, make_args):
-    """Run one test on a copy of rtl/, with the row's fault or with none."""
-    directory = prepare(name, row)
-    if directory is None:
-        return "gone", ""
-    log = os.path.join(directory, "run.log")
-    code = run_bounded(["make", "--no-print-directory", "-C", directory, "BUILD=build",
-                        f"JOBS={args.make_jobs}"] + make_args + test.split(), log, args.limit)
-    with open(log, errors="replace") as handle:
-        failed = re.findall(r"make(?:\[\d+\])?: \*\*\* \[(?:[^\]]*?: )?([^\]:]+)\] Error",
-                            handle.read())
-    if code is None:
-        return "timeout", log
-
-    # A failed make got as far as a test when it names a test target
-    status = "pass" if code == 0 else "fail" if any(t.startswith("test-") for t in failed) \
-        else "no-build"
-
-    # Drop the copy and its build to save space, keeping the log
-    if status != "no-build" and not args.keep:
-        shutil.rmtree(os.path.join(directory, "build"), ignore_errors=True)
-        shutil.rmtree(os.path.join(directory, "rtl"), ignore_errors=True)
-    return status, log
-
-
-def run_proof(row, limit):
-    """Prove a mutant equivalent to the real module, with a yosys equivalence script or a
-    SymbiYosys miter from dv/mutants."""
+def prove(directory, row):
     module = os.path.splitext(os.path.basename(row["file"]))[0]
     equiv = os.path.join(ROOT, "dv", "mutants", f"{module}_equiv.ys")
     miter = os.path.join(ROOT, "dv", "mutants", f"{module}_miter.sv")
-    destination = prepare(row["id"], row)
-    if destination is None:
-        return "gone", ""
     rtl = os.path.join(ROOT, "rtl")
-    log = os.path.join(destination, "proof.log")
+    original = os.path.join(ROOT, row["file"])
+    mutant = os.path.join(directory, row["file"])
+    log = os.path.join(directory, "proof.log")
 
-    # Match the nets of both copies by name and prove them equal by induction
+    # Pair the nets of both copies by name and prove them equal by induction
     if os.path.exists(equiv):
         with open(equiv) as handle:
-            script = handle.read().format(root=ROOT, rtl=rtl, original=os.path.join(ROOT, row["file"]),
-                                          mutant=os.path.join(destination, row["file"]))
-        with open(os.path.join(destination, "proof.ys"), "w") as handle:
+            script = handle.read().format(root=ROOT, rtl=rtl, original=original, mutant=mutant)
+        with open(os.path.join(directory, "proof.ys"), "w") as handle:
             handle.write(script)
         code = run_bounded(["yosys", "-q", "-l", log, "proof.ys"],
-                           os.path.join(destination, "proof.out"), limit, cwd=destination)
-        return {None: "timeout", 0: "proved"}.get(code, "not-proved"), log
+                           os.path.join(directory, "proof.out"), directory)
 
     # Otherwise run both copies side by side in the miter
-    if not os.path.exists(miter):
-        return "no-proof", ""
-    with open(os.path.join(destination, "proof.sby"), "w") as handle:
-        handle.write(f"""[options]
+    elif os.path.exists(miter):
+        with open(os.path.join(directory, "proof.sby"), "w") as handle:
+            handle.write(f"""[options]
 mode prove
 
 [engines]
 abc pdr
 
 [script]
-read_verilog -I{rtl} {os.path.join(destination, row["file"])}
+read_verilog -I{rtl} {mutant}
 rename {module} {module}_mutant
-read_verilog -I{rtl} {os.path.join(ROOT, row["file"])}
+read_verilog -I{rtl} {original}
 read_verilog -formal {miter}
 prep -top {module}_miter
 flatten
 techmap t:$shiftx
 setundef -anyseq
 """)
-    code = run_bounded(["sby", "-f", "proof.sby"], log, limit, cwd=destination)
+        code = run_bounded(["sby", "-f", "proof.sby"], log, directory)
+    else:
+        return "no-proof", ""
     return {None: "timeout", 0: "proved"}.get(code, "not-proved"), log
+
+
+def run_copy(name, test, row, make_args):
+    directory = prepare(name, row)
+    if directory is None:
+        return "gone", ""
+    if row is not None and row["result"] == "equivalent":
+        return prove(directory, row)
+    log = os.path.join(directory, "run.log")
+    code = run_bounded(["make", "--no-print-directory", "-C", directory, "BUILD=build", "JOBS="]
+                       + make_args + test.split(), log, None)
+    if code is None:
+        return "timeout", log
+
+    # Count a failed make as a failed test only when it names a test target
+    with open(log, errors="replace") as handle:
+        failed = re.findall(r"make(?:\[\d+\])?: \*\*\* \[(?:[^\]]*?: )?([^\]:]+)\] Error",
+                            handle.read())
+    if code != 0 and not any(target.startswith("test-") for target in failed):
+        return "no-build", log
+
+    # Drop the copy and its build, keeping the log
+    shutil.rmtree(os.path.join(directory, "build"), ignore_errors=True)
+    shutil.rmtree(os.path.join(directory, "rtl"), ignore_errors=True)
+    return "pass" if code == 0 else "fail", log
 
 
 def command_run(args):
@@ -593,34 +550,14 @@ def command_run(args):
         print(f"{row['id']} waiting, {row['test'].split()[0]} has not joined the mutant run",
               flush=True)
 
-    # Every test must also pass on an unchanged copy, built the same way. Baselines
-    # go first, longest tests first, and a test's mutants wait for its baseline, so
-    # that their builds find the unchanged C++ in the compiler cache.
-    jobs = [(test, None) for test in tests] + [(row["test"], row) for row in rows]
-    jobs.sort(key=lambda job: (job[1] is not None, -WEIGHT.get(job[0].split()[0], 1)))
-    finished = set()
     results = {}
-    turn = threading.Condition()
+    queued = []
 
-    def take():
-        with turn:
-            while jobs:
-                job = next((job for job in jobs if job[1] is None or job[0] in finished or
-                            job[1]["result"] == "equivalent"), None)
-                if job:
-                    jobs.remove(job)
-                    return job
-                turn.wait()
-        return None
-
-    def work(test, row):
+    def job(test, row):
         start = time.time()
         name = row["id"] if row else "base-" + re.sub(r"[^\w]+", "-", test).strip("-")
         try:
-            if row and row["result"] == "equivalent":
-                status, log = run_proof(row, args.limit)
-            else:
-                status, log = run_target(name, row, test, args, make_args)
+            status, log = run_copy(name, test, row, make_args)
         except Exception as error:
             status, log = f"error ({error})", ""
         seconds = f"({time.time() - start:.0f} s)"
@@ -631,25 +568,25 @@ def command_run(args):
                   f"{row['operator']}", flush=True)
         else:
             verdict = {"fail": "killed", "pass": "survived"}.get(status, status)
+            where = f"\n    log {log}" if verdict != "killed" and log else ""
             print(f"{name}: {verdict} {seconds} {row['unit']} {row['file']}:{row['line']} "
-                  f"{row['operator']}, {test}", flush=True)
-            if verdict != "killed" and log:
-                print(f"    log {log}", flush=True)
-        with turn:
-            results[test if row is None else row["id"]] = status
-            if row is None:
-                finished.add(test)
-            turn.notify_all()
+                  f"{row['operator']}, {test}{where}", flush=True)
+        results[test if row is None else row["id"]] = status
 
-    def worker():
-        while (job := take()) is not None:
-            work(*job)
+        # Queue a test's mutants once its baseline is built, so that their builds find
+        # the unchanged C++ in the compiler cache
+        if row is None:
+            queued.extend(pool.submit(job, test, mutant) for mutant in ordered
+                          if mutant["test"] == test and mutant["result"] != "equivalent")
 
-    threads = [threading.Thread(target=worker) for _ in range(args.parallel)]
-    for thread in threads:
-        thread.start()
-    for thread in threads:
-        thread.join()
+    # Start the baselines, longest tests first, and then the proofs
+    ordered = sorted(rows, key=lambda row: -WEIGHT.get(row["test"].split()[0], 1))
+    with ThreadPoolExecutor(args.parallel) as pool:
+        first = [pool.submit(job, test, None)
+                 for test in sorted(tests, key=lambda test: -WEIGHT.get(test.split()[0], 1))]
+        first += [pool.submit(job, row["test"], row) for row in ordered if row["result"] == "equivalent"]
+        wait(first)
+        wait(queued)
 
     # Count kills, proofs and waivers, each only where its test passes unchanged
     broken = [test for test in tests if results[test] != "pass"]
@@ -664,13 +601,6 @@ def command_run(args):
         print(f"FAIL {test} does not pass without a fault, so its kills do not count")
     for failure in failures:
         print(f"FAIL {failure}")
-    if args.record:
-        table = read_table()
-        for row in table:
-            if row["id"] in results and row["result"] not in ("waived", "equivalent", "gone"):
-                row["result"] = {"fail": "killed", "pass": "survived"}.get(
-                    results[row["id"]], results[row["id"]])
-        write_table(table)
     print(f"mutants: {len(rows)} run, {len(waiting)} waiting, {time.time() - started:.0f} s")
     print(f"{len(rows) - len(failures)} passed, {len(failures) + len(broken)} failed")
     return 1 if failures or broken else 0
@@ -693,12 +623,7 @@ def main():
     run.add_argument("ids", nargs="*")
     run.add_argument("--targets", help="test targets that have joined the run")
     run.add_argument("--parallel", type=int, default=3)
-    run.add_argument("--make-jobs", default="",
-                     help="Verilator build jobs of each copy, none to share the job server")
     run.add_argument("--make-args", help="extra make variables for every run")
-    run.add_argument("--limit", type=int, default=3600, help="wall-clock limit per run in s")
-    run.add_argument("--record", action="store_true", help="write results into the table")
-    run.add_argument("--keep", action="store_true", help="keep every copy and its build")
     run.set_defaults(handler=command_run)
 
     args = parser.parse_args()
@@ -706,4 +631,4 @@ def main():
 
 
 if __name__ == "__main__":
-    sys.exit(main() or 0)
+    sys.exit(main())
