@@ -449,7 +449,7 @@ clean:
 # started them.
 
 MUTANT_TARGETS := test-common test-csr test-dct test-fetch test-sbuf test-rcount test-qsearch \
-	test-ent test-pack test-top-short test-alpha
+	test-ent test-pack test-alpha
 MUTANT_PARALLEL ?= $(NPROC)
 MUTANT_IDS ?=
 MUTANT_MODEL_FLAGS := -CFLAGS -I$(CURDIR)/dv/model

@@ -365,13 +365,19 @@ testbench again but compiles only the C++ files that its fault changes.
 their tests, and ``tools/mutants.py draw --list`` shows every line that the
 draw can take, with its fault.
 
-One run of all 30 rows and their 10 unchanged baselines, from an empty
-cache, took 29.8 minutes with two copies at a time on the shared machine
-under a load average of about 20, and used 47 CPU-minutes (2,555 s user and
-268 s system). Most mutants of a unit testbench took 10 to 60 s each, and
-m30 took 336 s. Every row was killed or proved equivalent. Row m30
-(rsl_pwr) runs against ``make test-top-short``, two small top-level frames,
-and is killed by the rsl_pwr checker in cycle 19.
+Row m30 (rsl_pwr) runs against ``make test-csr``. The register testbench
+holds two rsl_pwr builds (25 and 17 regions) behind the activity counters,
+and the bound rsl_pwr checker kills the mutant in the activity counter test,
+where a region that has just turned active finds its gate closed
+(``a_active_enabled``). No row needs a top-level build.
+
+One run of all 42 rows and their 10 unchanged baselines took 22.7 minutes
+with three copies at a time on six cores of the shared machine, under a
+load average of about 10 and without ccache installed, so every copy
+compiled all of its C++. It used 65.5 CPU-minutes (3,510 s user and 422 s
+system). The baselines took 8 to 273 s, the mutants of a unit testbench 7
+to 280 s each, and m30 took 95 s. Every row was killed or proved
+equivalent, except the waived m32.
 
 The six alpha rows (m31 to m36) run against ``make test-alpha
 ALPHA_MAX_MBS=8``. In one run with two copies at a time, the baseline passed

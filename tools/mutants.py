@@ -20,8 +20,9 @@ TABLE_HEADER = """\
 
 # Units, their files and the tests their mutants run. Generated ROMs, the RAM and
 # clock-gate wrappers and the top level's wiring are left out. The sbuf and fetch
-# mutants run the default build of their testbench only, and the shared coding core
-# runs the quantizer and coder testbenches, which build in a fraction of the time.
+# mutants run the default build of their testbench only, the shared coding core
+# runs the quantizer and coder testbenches, and rsl_pwr runs the register testbench,
+# which instantiates it twice.
 UNITS = [
     ("common", ["rsl_fifo.v", "rsl_skid.v"], "test-common"),
     ("csr", ["rsl_csr.v", "rsl_csr_check.v"], "test-csr"),
@@ -35,12 +36,12 @@ UNITS = [
     ("quant", ["rsl_quant.v"], "test-ent"),
     ("ent", ["rsl_ent*.v"], "test-ent"),
     ("pack", ["rsl_pack*.v"], "test-pack"),
-    ("pwr", ["rsl_pwr.v"], "test-top-short"),
+    ("pwr", ["rsl_pwr.v"], "test-csr"),
     ("alpha", ["rsl_alpha*.v"], "test-alpha ALPHA_MAX_MBS=8"),
 ]
 
 # Relative run times of the tests, to start the long ones first
-WEIGHT = {"test-top-short": 6, "test-sbuf": 5, "test-rcount": 4, "test-fetch": 3, "test-ent": 3, "test-qsearch": 2,
+WEIGHT = {"test-sbuf": 5, "test-rcount": 4, "test-fetch": 3, "test-ent": 3, "test-qsearch": 2,
           "test-pack": 2, "test-csr": 2}
 
 # Line shapes that the draw skips or tracks
