@@ -125,6 +125,7 @@ def replication_counts(tokens):
 
 
 def ternary_arms(tokens, question):
+    # Find the two arms of the conditional at question, as character spans
     level = tokens[question][5]
     nested = 0
     colon = None
@@ -144,7 +145,8 @@ def ternary_arms(tokens, question):
         if paren < level or (paren == level and bracket == 0 and text in (",", ";", "}", "?", ":")):
             if last == colon + 1 or text in ("?", ":"):
                 return None
-            return (question + 1, colon - 1), (colon + 1, last - 1)
+            return (tokens[question + 1][2], tokens[colon - 1][3],
+                    tokens[colon + 1][2], tokens[last - 1][3])
     return None
 
 
@@ -168,9 +170,7 @@ def mutate(code, tokens, assign_at):
     question = next((i for i in outside if tokens[i][1] == "?"), None)
     arms = question is not None and ternary_arms(tokens, question)
     if arms:
-        (a_first, a_last), (b_first, b_last) = arms
-        a_start, a_end = tokens[a_first][2], tokens[a_last][3]
-        b_start, b_end = tokens[b_first][2], tokens[b_last][3]
+        a_start, a_end, b_start, b_end = arms
         return "ternary", (code[:a_start] + code[b_start:b_end] + code[a_end:b_start] +
                            code[a_start:a_end] + code[b_end:])
 
@@ -223,9 +223,8 @@ def is_control(text, counters):
         # Products of the DCT constants (k1 to k7) are datapath whatever their suffix
         if any(re.fullmatch(r"k\d+", part) for part in parts):
             continue
-        if any(part in CONTROL_WORDS or part.endswith(CONTROL_ENDINGS) for part in parts):
-            return True
-        if [part for part in parts if part not in ("reg", "next")][-1:] == ["level"]:
+        if (any(part in CONTROL_WORDS or part.endswith(CONTROL_ENDINGS) for part in parts)
+                or [part for part in parts if part not in ("reg", "next")][-1:] == ["level"]):
             return True
     return False
 
@@ -310,12 +309,14 @@ def candidates(path):
 
 
 def unit_files(patterns):
-    return sorted({path for pattern in patterns for path in glob.glob(os.path.join(ROOT, "rtl", pattern))})
+    return sorted({path for pattern in patterns
+                   for path in glob.glob(os.path.join(ROOT, "rtl", pattern))})
 
 
 def all_candidates():
     return [dict(item, unit=unit, file=os.path.relpath(path, ROOT), test=test)
-            for unit, patterns, test in UNITS for path in unit_files(patterns) for item in candidates(path)]
+            for unit, patterns, test in UNITS for path in unit_files(patterns)
+            for item in candidates(path)]
 
 
 def read_table():
@@ -564,13 +565,11 @@ def command_run(args):
         seconds = f"({time.time() - start:.0f} s)"
         if row is None:
             print(f"baseline {test}: {'passes' if status == 'pass' else status} {seconds}", flush=True)
-        elif row["result"] == "equivalent":
-            print(f"{name}: {status} equivalent {seconds} {row['unit']} {row['file']}:{row['line']} "
-                  f"{row['operator']}", flush=True)
         else:
-            verdict = {"fail": "killed", "pass": "survived"}.get(status, status)
-            where = f"\n    log {log}" if verdict != "killed" and log else ""
-            print(f"{name}: {verdict} {seconds} {row['unit']} {row['file']}:{row['line']} "
+            verdict = {"fail": "killed", "pass": "survived",
+                       "proved": "proved equivalent"}.get(status, status)
+            where = f"\n    log {log}" if status not in ("fail", "proved") and log else ""
+            print(f"{row['id']}: {verdict} {seconds} {row['unit']} {row['file']}:{row['line']} "
                   f"{row['operator']}, {test}{where}", flush=True)
         results[test if row is None else row["id"]] = status
 
@@ -585,7 +584,8 @@ def command_run(args):
     with ThreadPoolExecutor(args.parallel) as pool:
         first = [pool.submit(job, test, None)
                  for test in sorted(tests, key=lambda test: -WEIGHT.get(test.split()[0], 1))]
-        first += [pool.submit(job, row["test"], row) for row in ordered if row["result"] == "equivalent"]
+        first += [pool.submit(job, row["test"], row) for row in ordered
+                  if row["result"] == "equivalent"]
         wait(first)
         wait(queued)
 
