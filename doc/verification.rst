@@ -371,13 +371,13 @@ and the bound rsl_pwr checker kills the mutant in the activity counter test,
 where a region that has just turned active finds its gate closed
 (``a_active_enabled``). No row needs a top-level build.
 
-One run of all 42 rows and their 10 unchanged baselines took 22.7 minutes
-with three copies at a time on six cores of the shared machine, under a
-load average of about 10 and without ccache installed, so every copy
-compiled all of its C++. It used 65.5 CPU-minutes (3,510 s user and 422 s
-system). The baselines took 8 to 273 s, the mutants of a unit testbench 7
-to 280 s each, and m30 took 95 s. Every row was killed or proved
-equivalent, except the waived m32.
+One run of all 42 rows and their 10 unchanged baselines, from an empty
+compiler cache, took 15.8 minutes with three copies at a time on six cores
+of the shared machine under a load average of about 10, and used 48.4
+CPU-minutes (2,575 s user and 329 s system). ccache hit 66% of the 2,011
+compilations. The baselines took 7 to 216 s, the mutants of a unit
+testbench 5 to 217 s each, and m30 took 78 s. Every row was killed or
+proved equivalent, except the waived m32.
 
 The six alpha rows (m31 to m36) run against ``make test-alpha
 ALPHA_MAX_MBS=8``. In one run with two copies at a time, the baseline passed
