@@ -44,8 +44,7 @@ here. A release has none of the feature or corruption entries.
        of every plane splits this way. A model of the tracker fed with the
        traced bursts gives 92.4%, and 84.5% at a read latency of 250 cycles,
        which would miss both limits. That is a model estimate and was not
-       simulated. ``perf_8k_alpha_422_sw1`` is the one 8K alpha test not
-       measured on this tree.
+       simulated.
    * - Top-level alpha cover points
      - The ``c_alpha_*`` points of dv/tb/tb_alpha_cover.sv are outcome
        points. The testbench sets them after a frame's bitstream and decoded

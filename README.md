@@ -79,7 +79,7 @@ TB_LONG_SET=alpha_long` measures it on one 8192 x 4320 frame per test:
 | perf_8k_alpha_444_sw8 | 4:4:4 12-bit | 8 | 5.87 | 5.77 |
 | perf_8k_alpha_444_sw1 | 4:4:4 12-bit | 1 | 5.87 | 5.73 |
 | perf_8k_alpha_422_sw8 | 4:2:2 10-bit | 8 | 6.6 | 6.50 |
-| perf_8k_alpha_422_sw1 | 4:2:2 10-bit | 1 | 6.6 | not measured |
+| perf_8k_alpha_422_sw1 | 4:2:2 10-bit | 1 | 6.6 | 6.45 |
 
 With alpha off the 8K frame still takes 4.29 cycles per 8x8 block
 (perf_8k_sw8), as in release 1.0. The alpha plane is not yet signed off,
@@ -94,10 +94,9 @@ plane, which is the first later feature and is built but not yet signed off
 (see its section). The known issues hold no missing feature of release 1.0,
 no data corruption and no hang. The sign-off of release 1.0 is not complete.
 `make synth` times the whole design, rsl_alpha included, at 360 MHz with no
-negative setup slack at the slow corner. `make netlist-test` passed in one
-run on the release 1.0 RTL before the alpha plane, with the units as
-netlists in groups and each counter bank represented by one counter, and
-has not been run on this RTL. `make pnr` has signed off only the blocks
+negative setup slack at the slow corner. `make netlist-test` passes on
+this RTL, rsl_alpha included, with the units as netlists in groups and each
+counter bank represented by one counter. `make pnr` has signed off only the blocks
 marked pass in the Layout section below (seven blocks). The rest of the
 layout is listed there with its best figure and in the known issues.
 
@@ -105,7 +104,6 @@ These were not run on this tree:
 
 - `make pnr` on the blocks not marked pass in the Layout section, and on
   rsl_alpha and the alpha RTL of the units it changed.
-- `make netlist-test` on the integrated RTL.
 - `make synth SYNTH_FLAT=1`, which times the whole netlist in one OpenSTA
   run. Its figure comes from the release 1.0 RTL before its last two
   changes (the reset of the slice buffer readers' pair selects and the keep
