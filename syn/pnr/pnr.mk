@@ -9,8 +9,8 @@ PNR_CORES ?= 3
 #   rsl_code          2,898    rsl_csr         21,862    rsl_dct_lane    37,092
 #   rsl_tokenize      6,058    rsl_fetch       23,303    rsl_chain       42,608
 #   rsl_pwr           6,266    rsl_ent_pack    28,588    rsl_qpre        46,983
-#   rsl_sbuf_wr      10,686    rsl_qsearch     29,059    rsl_pack        67,713
-#   rsl_ent_word     17,628
+#   rsl_sbuf_wr      10,686    rsl_qsearch     29,059    rsl_pack        66,846
+#   rsl_ent_word     17,628                              rsl_alpha       68,604
 # A block of up to 70,000 cells can be laid out whole. The larger units are taken by their
 # sub-modules, and so is rsl_sbuf (about 66,000), whose parts were signed off before the
 # limit was raised from 40,000: rsl_sbuf by rsl_sbuf_bank, rsl_sbuf_rd and rsl_sbuf_wr,
@@ -19,7 +19,8 @@ PNR_CORES ?= 3
 # rsl_qmul and the same shared modules. rsl_pack holds rsl_pack_wr (56,816), so the
 # write master is laid out with it rather than on its own.
 PNR_BLOCKS ?= rsl_sbuf_bank rsl_code rsl_tokenize rsl_pwr rsl_sbuf_wr rsl_ent_word rsl_sbuf_rd \
-	rsl_csr rsl_fetch rsl_ent_pack rsl_qsearch rsl_qmul rsl_dct_lane rsl_chain rsl_qpre rsl_pack
+	rsl_csr rsl_fetch rsl_ent_pack rsl_qsearch rsl_qmul rsl_dct_lane rsl_chain rsl_qpre rsl_pack \
+	rsl_alpha
 
 # Instance of each block in the top-level testbench whose activity it takes. The counter's
 # sub-modules take theirs from the same modules in rsl_ent and rsl_quant, because the
@@ -33,6 +34,7 @@ PNR_SCOPE_rsl_quant := dut.u_quant
 PNR_SCOPE_rsl_ent := dut.u_ent
 PNR_SCOPE_rsl_pack := dut.u_pack
 PNR_SCOPE_rsl_pwr := dut.u_pwr
+PNR_SCOPE_rsl_alpha := dut.u_alpha
 PNR_SCOPE_rsl_code := dut.u_ent.g_code[0].u_code
 PNR_SCOPE_rsl_chain := dut.u_ent.u_chain
 PNR_SCOPE_rsl_tokenize := dut.u_ent.u_tokenize
