@@ -110,8 +110,7 @@ These were not run on this tree:
   attribute on the counter enable copies) and before the alpha plane.
 - The whole netlist in one simulation, and either counter bank whole as a
   netlist (it fits in neither simulator here).
-- CI on 8 cores on a quiet machine. The landing CI run of this tree gives
-  that figure.
+- CI on 8 cores. The 2-core run of this tree took 72.0 minutes.
 
 ## Build and test
 
@@ -174,8 +173,8 @@ placement come from synthesis only.
 | Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure | at most 35% | 26.24% and 26.15% over two frame periods, of 191,298 flops (alpha off, its two regions never enabled) | `make test-duty-4k` (duty_4k), weights from `make region-flops` |
 | Region enables after the block goes idle | none after 64 cycles | 0 enabled cycles in each of the 25 regions over about 4.9 million idle cycles per frame | `make test-duty-4k` (duty_4k) |
 | Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4) | `make test-front` |
-| Line coverage of rtl/, unit and top-level tests merged, the alpha coder's unit tests included | at least 90% | 100% (4,060 of 4,060) | `make coverage` after `make test` |
-| Branch coverage of rtl/, same tests | at least 90% | 100% (1,728 of 1,728) | `make coverage` after `make test` |
+| Line coverage of rtl/, unit and top-level tests merged, the alpha coder's unit tests included | at least 90% | 100% (4,060 of 4,060) in the 2-core CI run | `make coverage` after `make test` |
+| Branch coverage of rtl/, same tests | at least 90% | 99.94% (1,727 of 1,728) in the 2-core CI run. The one branch missed is the stalled short last word of rsl_ent_word (line 119) | `make coverage` after `make test` |
 | Test-plan cover points hit | all | 93 of 93 (42 of the top level, 27 of the alpha coder, 24 `c_alpha_*`) | `make coverage` after `make test` |
 | Mutants killed or proved equivalent | every row, at most two waived | 42 rows (30 of release 1.0, 6 on the alpha coder, 6 on the lines that alpha added to other units): 37 killed, 4 proved equivalent, 1 waived (m32, reason in the table) | `make mutants` |
 | Formal proofs | every task decided | 28 of 28 tasks pass: 13 unbounded proofs, 2 bounded (depth 40 and 12), 13 cover tasks | `make formal` |
@@ -190,8 +189,8 @@ placement come from synthesis only.
 | Units as netlists started from unknown state in Icarus, in three groups (rsl_alpha with the second) | every VALID, READY and interrupt output known after reset | known in every group | `make netlist-reset` |
 | Counter bank testbench with counter 0 as a netlist | pass | 4,264 checks, none failed | `make netlist-rcount` |
 | Every netlist target above, on the netlists of `make synth` of this RTL | pass | every target and group passes. The targets ran as separate invocations, up to three side by side under a load average of 10 to 23, from 2 h 38 min first start to last finish. Verilator builds took 11 to 122 minutes at up to 4.5 GB (the rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch group) | `make netlist-test` |
-| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, pinned to cores 6 and 7 | under 100 minutes | 114.5 minutes (6,868 s), a miss, while the other six cores ran layouts and simulations at a load average of about 21 and the machine used up to 7 GB of swap. Formal took 5.4 minutes, the seven top-level testbenches were built by minute 63, the mutants took 52 minutes beside the builds, and the last top-level tests ended at minute 114. Listed in the known issues | `.ci/run` |
-| CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | 33.3 minutes (1,999 s), the landing run of this tree | `.ci/run` |
+| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, pinned to cores 6 and 7 | under 100 minutes | 72.0 minutes (4,322 s), while the other six cores ran layouts, an 8K simulation and a traced testbench build at a load average of about 10, with up to 10 GB of swap in use. Formal took 4.6 minutes, the seven top-level testbenches were built by minute 47, the mutants took 31 minutes beside the builds, and coverage passed at minute 72. ccache hit 45% of 3,827 compilations | `.ci/run` |
+| CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | not measured on this tree (the 8-core machine was running layouts). The landing run of the previous tree, which also had the mutant of rsl_pwr on a top-level build, took 33.3 minutes (1,999 s) | `.ci/run` |
 
 The fill figure follows the definition in the bitstream format document: it
 leaves out slices coded at scale 1, which cannot spend more, and slices
@@ -247,9 +246,9 @@ that step.
 | rsl_sbuf_rd | part of rsl_sbuf, whole | 18,582 | +692 | +30 | 1.519 | pass | not recorded |
 | rsl_csr | unit, whole | 21,862 | +708 | +30 | 3.564 | pass | not recorded |
 | rsl_fetch | unit, whole, with the ring macros placed by syn/pnr/fetch_macros.tcl | 23,303 | +387 after global routing | +22 after global routing | not measured | passed clock-tree synthesis (4,936 hold buffers) and global routing, stopped before detailed routing for lack of time | 117 min to global routing, load average 13 to 22 on 8 cores |
-| rsl_ent_pack | part of rsl_ent, whole | 28,588 | +875 after global routing | +22 after global routing | not measured | stopped after global routing for lack of time in the previous pass, not re-run | not recorded |
+| rsl_ent_pack | part of rsl_ent, whole | 28,588 | +893 | +22 | 1.441 | pass | 121 min with a peak of 7.5 GB, beside two other detailed routes at a load average of about 10 on 8 cores |
 | rsl_qsearch | unit, whole | 29,059 | +604 after global routing | +29.8 at WC after global routing | not measured | stopped in detailed routing in the earlier pass, not re-run | not recorded |
-| rsl_qmul | part of rsl_quant and of every counter, whole | 34,885 | +427 after global routing | +31 after global routing | not measured | stopped after global routing for lack of time in the previous pass, not re-run | not recorded |
+| rsl_qmul | part of rsl_quant and of every counter, whole | 34,885 | +469 | +30 | 1.349 | pass | 87 min with a peak of 8.9 GB, beside two other detailed routes at a load average of about 10 on 8 cores |
 | rsl_dct_lane | part of rsl_dct, whole | 37,092 | +209 after the clock tree (+204 after global routing in the previous pass) | +20 after the clock tree (+20 after global routing in the previous pass) | not measured | stopped in global routing for lack of time | 50 min to the clock tree on one core, then 100 min in global routing before it was stopped, load average 13 to 22 on 8 cores |
 | rsl_chain | part of rsl_ent and of every counter, whole | 42,608 | +1130 after global routing | +24 after global routing | not measured | stopped after global routing for lack of time in the previous pass, not re-run | not recorded |
 | rsl_qpre | part of rsl_quant and rsl_rcount, whole | 46,983 | +726 after global routing | +31 after global routing | not measured | stopped after global routing for lack of time in the previous pass, not re-run | not recorded |
@@ -276,8 +275,8 @@ figures below come from the `clock_tree` lines that `make pnr` and
 | rsl_sbuf_rd | clk | 470 | 125 | 11 | 65 | 8 | routing, previous pass |
 | rsl_sbuf_rd | gclk | 1,638 | 183 | 21 | 97 | 11 | routing, previous pass |
 | rsl_ent_word | clk | 1,105 | 171 | 24 | 102 | 20 | global routing, this pass |
-| rsl_ent_pack | clk | 1,694 | 222 | 30 | 133 | 19 | global routing, previous pass |
-| rsl_qmul | clk | 994 | 219 | 20 | 134 | 14 | global routing, previous pass |
+| rsl_ent_pack | clk | 1,694 | 198 | 29 | 109 | 16 | routing, this pass |
+| rsl_qmul | clk | 994 | 191 | 16 | 109 | 11 | routing, this pass |
 | rsl_chain | clk | 3,798 | 284 | 32 | 174 | 23 | global routing, previous pass |
 | rsl_qpre | clk | 1,035 | 210 | 25 | 128 | 18 | global routing, previous pass |
 
