@@ -32,6 +32,8 @@ module tb_rsl_ent;
   localparam int SLOTS = 256;
   localparam int QUEUE_BEATS = 96;
   localparam int GATE_HOLD = 12;
+  localparam int HOLD_MIN = 16;
+  localparam int HOLD_SPREAD = 48;
 
   localparam int KIND_RANDOM = 0;
   localparam int KIND_CHECKER = 1;
@@ -83,6 +85,9 @@ module tb_rsl_ent;
   int                               gap_percent;
   int                               ready_percent;
   int                               gate_timer;
+  bit                               hold_words;
+  bit                               hold_low;
+  int                               ready_timer;
   int                               passed;
   int                               failed;
   int                               next_slice;
@@ -101,6 +106,7 @@ module tb_rsl_ent;
   int                               corner_full_last;
   int                               corner_one_word;
   int                               corner_lane_stall;
+  int                               corner_short_wait;
 
   rsl_ent u_dut (
       .clk          (clk),
@@ -161,8 +167,26 @@ module tb_rsl_ent;
   end
 
   // Random backpressure on the words
+  // The draw is made every cycle, held or not, because moving it changes the stimulus of
+  // every phase before the held one.
   always @(posedge clk) begin
-    m_word_ready <= ent_tb_random(100) < ready_percent;
+    m_word_ready <= ent_tb_random(100) < ready_percent && !hold_low;
+  end
+
+  // Hold the words for long stretches with short releases between
+  always @(posedge clk) begin
+    if (!hold_words) begin
+      hold_low    <= 1'b0;
+      ready_timer <= 0;
+    end else if (ready_timer != 0) begin
+      ready_timer <= ready_timer - 1;
+    end else if (!hold_low) begin
+      hold_low    <= 1'b1;
+      ready_timer <= HOLD_MIN + ent_tb_random(HOLD_SPREAD);
+    end else begin
+      hold_low    <= 1'b0;
+      ready_timer <= ent_tb_random(3);
+    end
   end
 
   // Throughput counters
@@ -192,6 +216,9 @@ module tb_rsl_ent;
       if (m_word_valid && m_word_ready && m_word_last && m_word_bytes == 6'd32) corner_full_last++;
       if (m_word_valid && m_word_ready && m_word_last && !in_slice) corner_one_word++;
       if (!u_dut.ce_reg[0] && s_level_valid) corner_lane_stall++;
+      if (u_dut.u_word.s_valid && !u_dut.u_word.drain_reg && u_dut.u_word.fill_reg < 10'd256 &&
+          u_dut.u_word.s_slice_last && u_dut.u_word.padded < 11'd256 && !u_dut.u_word.out_ready)
+        corner_short_wait++;
       if (m_word_valid && m_word_ready) in_slice = !m_word_last;
     end else begin
       in_slice = 1'b0;
@@ -398,6 +425,8 @@ module tb_rsl_ent;
     real rate;
     real stall_share;
     real beat_rate;
+    int  held_pass;
+    int  held_fail;
     void'($value$plusargs("seed=%d", seed));
     ent_tb_init(seed);
     corner_long_tail = 0;
@@ -405,11 +434,14 @@ module tb_rsl_ent;
     corner_full_last = 0;
     corner_one_word = 0;
     corner_lane_stall = 0;
+    corner_short_wait = 0;
     passed = 0;
     failed = 0;
     next_slice = 0;
     cycle = 0;
     gate_timer = 0;
+    hold_words = 1'b0;
+    ready_timer = 0;
     gap_percent = 0;
     ready_percent = 100;
     rst = 1'b1;
@@ -473,14 +505,30 @@ module tb_rsl_ent;
       run_phase("after reset", 6, KIND_MIXED, 0, 10, 80);
     end
 
+    // Hold the words long enough that a short last word waits for room
+    $display("phase held words: 80 one-macroblock slices, ready low for %0d to %0d cycles at a time",
+             HOLD_MIN, HOLD_MIN + HOLD_SPREAD - 1);
+    held_pass     = passed;
+    held_fail     = failed;
+    gap_percent   = 0;
+    ready_percent = 100;
+    hold_words    = 1'b1;
+    queue_slices(40, KIND_SPARSE, 1);
+    queue_slices(40, KIND_MIXED, 1);
+    drain(200000);
+    hold_words = 1'b0;
+    $display("  %0d passed, %0d failed", passed - held_pass, failed - held_fail);
+
     $display(
-        "corners: %0d two-word tails, %0d spilled words, %0d full last words, %0d one-word slices, %0d lane stalls",
-        corner_long_tail, corner_spill, corner_full_last, corner_one_word, corner_lane_stall);
+        "corners: %0d two-word tails, %0d spilled words, %0d full last words, %0d one-word slices, %0d lane stalls, %0d short last words held",
+        corner_long_tail, corner_spill, corner_full_last, corner_one_word, corner_lane_stall,
+        corner_short_wait);
     check(corner_long_tail != 0, "a slice tail of two words");
     check(corner_spill != 0, "a word spilled from a long chunk");
     check(corner_full_last != 0, "a slice ending on a full word");
     check(corner_one_word != 0, "a slice of one word");
     check(corner_lane_stall != 0, "lanes stalled by a full chunk FIFO");
+    check(corner_short_wait != 0, "a short last word held by a full word output");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
