@@ -14,13 +14,17 @@ here. A release has none of the feature or corruption entries.
      - Reason
    * - Alpha plane sign-off
      - The alpha plane codes at the top level, its tests run in ``make test``
-       on every build, its 8K throughput meets both limits and
-       ``make netlist-test`` passes with rsl_alpha as a netlist, but it is not
-       signed off. rsl_alpha (68,604 cells after the layout flow's synthesis)
-       has not been laid out to the end, and of the units that alpha changed
-       only rsl_pack has been laid out again on its alpha RTL (to global
-       routing). rsl_fetch, rsl_csr, rsl_qsearch, rsl_sbuf and rsl_pwr have
-       layout rows from their RTL before the alpha plane only.
+       on every build, its 8K throughput meets every limit and
+       ``make netlist-test`` passes with rsl_alpha as a netlist, but its
+       layout is not complete. rsl_alpha (68,604 cells) was taken twice: the
+       first run was ended by a machine restart, and global routing of the
+       second ended with overflow where its token logic crowds the input
+       pins at the left die edge (+24 ps setup at WC and +20 ps hold at BC
+       after the clock tree). Of the units that alpha changed, rsl_pwr
+       passes on its alpha RTL, rsl_sbuf_wr and rsl_csr were in detailed
+       routing on it when this pass ended, rsl_pack reached global routing,
+       and rsl_fetch, rsl_qsearch and rsl_sbuf_rd have layout rows from
+       their RTL before the alpha plane only.
    * - Alpha pairing of the group buffers
      - Both the slice buffers and the alpha group buffers number the groups
        of a frame from buffer 0, and the pairing proof (``sbuf_pair_mb1``)
@@ -62,32 +66,33 @@ here. A release has none of the feature or corruption entries.
        end.
    * - Layout (``make pnr``)
      - Not every block has been signed off. The README's Layout section
-       lists every block with its result. In this pass rsl_ent_word, placed
-       at 30% utilization and 0.45 density, was still in detailed routing
-       after 160 minutes (3,366 violations at 80% of its second iteration)
-       and was stopped when the session ended,
-       and rsl_fetch, with its ring macros flipped toward the core, passed
-       the clock tree and stopped after global routing, both for lack of
-       time on a loaded machine. rsl_dct_lane was taken to the clock tree. From
-       earlier passes, rsl_ent_pack, rsl_qmul, rsl_chain and rsl_qpre stopped
-       after global routing, rsl_pack (which holds rsl_pack_wr) in global
-       routing and rsl_qsearch in detailed routing, and were not re-run.
+       lists every block with its result. Listed as misses after two
+       attempts each, with their best figures there: rsl_ent_word (in
+       detailed routing after three attempts), rsl_fetch and rsl_qsearch
+       (on the RTL before the alpha plane), rsl_dct_lane (to global
+       routing), rsl_chain (stopped in detailed routing to free memory),
+       rsl_pack (to global routing, on the alpha RTL) and rsl_alpha (global
+       routing ended with overflow at its input pins). rsl_csr and
+       rsl_sbuf_wr passed on the RTL before the alpha plane and were in
+       detailed routing on the alpha RTL when this pass ended. rsl_fetch,
+       rsl_qsearch and rsl_sbuf_rd have not been laid out again since the
+       alpha plane changed them.
    * - Gated clock trees
-     - The gate of rsl_pack has been through clock-tree synthesis (11,520
-       sinks, 390 ps insertion delay and 37 ps skew at WC), and those of
-       rsl_fetch (1,956 sinks, 548 and 68 ps) and rsl_dct_lane (3,614 and
-       1,075 sinks, 344 and 327 ps) through global routing, but none of these
-       blocks through detailed routing. A sub-module's gated clock
-       input is timed as an ideal clock in phase with the parent clock, so
-       the parent's gate delay and the skew between the two trees are not
-       modelled.
+     - The gates of rsl_alpha (4,912 and 2,637 sinks, 746 and 691 ps of
+       insertion delay at WC) and rsl_dct_lane (3,614 and 1,075 sinks) have
+       been through clock-tree synthesis, those of rsl_pack (11,535 sinks,
+       374 ps and 18 ps of skew at WC) and rsl_fetch (1,956 sinks, 548 ps)
+       through global routing, but none of these blocks through detailed
+       routing. A sub-module's gated clock input is timed as an ideal clock
+       in phase with the parent clock, so the parent's gate delay and the
+       skew between the two trees are not modelled.
    * - Clock insertion delay against the minimum input delay
      - The SDC's 10% minimum input delay assumes 150 to 300 ps of insertion
        delay in the neighbouring units. Behind the clock gates it reached
-       344 ps at WC in rsl_dct_lane and 548 ps in rsl_fetch after global
-       routing, and 390 ps in rsl_pack after the clock tree. rsl_fetch needs
-       4,936 hold buffers on the paths from its inputs to close hold at the
-       clock tree.
+       746 ps at WC in rsl_alpha and 373 ps in rsl_dct_lane after the clock
+       tree, and 548 ps in rsl_fetch and 374 ps in rsl_pack after global
+       routing. rsl_fetch needs 4,936 hold buffers on the paths from its
+       inputs to close hold at the clock tree.
    * - Hold uncertainty
      - The SDC gives hold 20 ps of clock uncertainty and setup 50 ps. With
        50 ps on hold, repair reached its buffer limit in rsl_qsearch and
@@ -166,10 +171,3 @@ here. A release has none of the feature or corruption entries.
        running layouts. The landing run of the previous tree took 33.3
        minutes (1,999 s), just past the aim. The 2-core run of this tree
        took 72.0 minutes, within its 100-minute aim.
-   * - Branch coverage of rsl_ent_word
-     - In the 2-core CI run of this tree, ``make coverage`` found one branch
-       of rtl/, of 1,728, not taken: the else of ``if (out_ready)`` for a
-       short last word of a slice in rsl_ent_word (line 119), so no test
-       held the word output back while such a word waited. An earlier
-       measurement gave 100%, from a build folder that may have held data
-       of other runs. No test was added for it.

@@ -96,14 +96,19 @@ no data corruption and no hang. The sign-off of release 1.0 is not complete.
 `make synth` times the whole design, rsl_alpha included, at 360 MHz with no
 negative setup slack at the slow corner. `make netlist-test` passes on
 this RTL, rsl_alpha included, with the units as netlists in groups and each
-counter bank represented by one counter. `make pnr` has signed off only the blocks
-marked pass in the Layout section below (seven blocks). The rest of the
-layout is listed there with its best figure and in the known issues.
+counter bank represented by one counter. `make pnr` has signed off the
+blocks marked pass in the Layout section below, ten in all. rsl_qmul,
+rsl_ent_pack, rsl_qpre and rsl_pwr passed on this RTL, and rsl_sbuf_bank,
+rsl_code and rsl_tokenize, which the alpha plane left alone, in earlier
+passes. rsl_sbuf_wr, rsl_sbuf_rd and rsl_csr passed on the RTL before the
+alpha plane. The other blocks are listed there with their best figures and
+in the known issues.
 
 These were not run on this tree:
 
-- `make pnr` on the blocks not marked pass in the Layout section, and on
-  rsl_alpha and the alpha RTL of the units it changed.
+- `make pnr` to the end on the blocks not marked pass in the Layout
+  section, and on the alpha RTL of rsl_csr, rsl_sbuf_wr, rsl_fetch,
+  rsl_qsearch and rsl_sbuf_rd.
 - `make synth SYNTH_FLAT=1`, which times the whole netlist in one OpenSTA
   run. Its figure comes from the release 1.0 RTL before its last two
   changes (the reset of the slice buffer readers' pair selects and the keep
@@ -173,8 +178,8 @@ placement come from synthesis only.
 | Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure | at most 35% | 26.24% and 26.15% over two frame periods, of 191,298 flops (alpha off, its two regions never enabled) | `make test-duty-4k` (duty_4k), weights from `make region-flops` |
 | Region enables after the block goes idle | none after 64 cycles | 0 enabled cycles in each of the 25 regions over about 4.9 million idle cycles per frame | `make test-duty-4k` (duty_4k) |
 | Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4) | `make test-front` |
-| Line coverage of rtl/, unit and top-level tests merged, the alpha coder's unit tests included | at least 90% | 100% (4,060 of 4,060) in the 2-core CI run | `make coverage` after `make test` |
-| Branch coverage of rtl/, same tests | at least 90% | 99.94% (1,727 of 1,728) in the 2-core CI run. The one branch missed is the stalled short last word of rsl_ent_word (line 119) | `make coverage` after `make test` |
+| Line coverage of rtl/, unit and top-level tests merged, the alpha coder's unit tests included | at least 90% | 100% (4,060 of 4,060) | `make coverage` after `make test` |
+| Branch coverage of rtl/, same tests | at least 90% | 100% (1,728 of 1,728) | `make coverage` after `make test` |
 | Test-plan cover points hit | all | 93 of 93 (42 of the top level, 27 of the alpha coder, 24 `c_alpha_*`) | `make coverage` after `make test` |
 | Mutants killed or proved equivalent | every row, at most two waived | 42 rows (30 of release 1.0, 6 on the alpha coder, 6 on the lines that alpha added to other units): 37 killed, 4 proved equivalent, 1 waived (m32, reason in the table) | `make mutants` |
 | Formal proofs | every task decided | 28 of 28 tasks pass: 13 unbounded proofs, 2 bounded (depth 40 and 12), 13 cover tasks | `make formal` |
@@ -189,7 +194,7 @@ placement come from synthesis only.
 | Units as netlists started from unknown state in Icarus, in three groups (rsl_alpha with the second) | every VALID, READY and interrupt output known after reset | known in every group | `make netlist-reset` |
 | Counter bank testbench with counter 0 as a netlist | pass | 4,264 checks, none failed | `make netlist-rcount` |
 | Every netlist target above, on the netlists of `make synth` of this RTL | pass | every target and group passes. The targets ran as separate invocations, up to three side by side under a load average of 10 to 23, from 2 h 38 min first start to last finish. Verilator builds took 11 to 122 minutes at up to 4.5 GB (the rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch group) | `make netlist-test` |
-| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, pinned to cores 6 and 7 | under 100 minutes | 72.0 minutes (4,322 s), while the other six cores ran layouts, an 8K simulation and a traced testbench build at a load average of about 10, with up to 10 GB of swap in use. Formal took 4.6 minutes, the seven top-level testbenches were built by minute 47, the mutants took 31 minutes beside the builds, and coverage passed at minute 72. ccache hit 45% of 3,827 compilations | `.ci/run` |
+| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, pinned to cores 6 and 7 | under 100 minutes | 72.0 minutes (4,322 s) on this tree before the coder testbench gained its held-words phase (0.7 s more simulation), while the other six cores ran layouts, an 8K simulation and a traced testbench build at a load average of about 10, with up to 10 GB of swap in use. Formal took 4.6 minutes, the seven top-level testbenches were built by minute 47, the mutants took 31 minutes beside the builds, and coverage passed at minute 72. ccache hit 45% of 3,827 compilations | `.ci/run` |
 | CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | not measured on this tree (the 8-core machine was running layouts). The landing run of the previous tree, which also had the mutant of rsl_pwr on a top-level build, took 33.3 minutes (1,999 s) | `.ci/run` |
 
 The fill figure follows the definition in the bitstream format document: it
@@ -239,21 +244,25 @@ that step.
 |---|---|---|---|---|---|---|---|
 | rsl_sbuf_bank | part of rsl_sbuf, whole | 1,510 | +1412 | +31 | 13.559 | pass | not recorded |
 | rsl_code | part of rsl_ent and of every counter, whole | 2,898 | +1091 | +47 | 0.157 | pass | not recorded |
-| rsl_pwr | unit, whole | 5,857 | +639 | +31 | 0.784 | pass | not recorded |
+| rsl_pwr | unit, whole | 6,235 | +710 | +31 | 0.844 | pass | 27 min with a peak of 2.5 GB, load average about 10 on 8 cores |
 | rsl_tokenize | part of rsl_ent and of every counter, whole | 6,058 | +1241 | +23 | 0.754 | pass | not recorded |
-| rsl_sbuf_wr | part of rsl_sbuf, whole | 10,686 | +626 | +30 | 1.117 | pass | not recorded |
-| rsl_ent_word | part of rsl_ent, whole, at 30% utilization and 0.45 placement density | 17,628 | +308 after global routing | +31 after global routing | not measured | stopped in detailed routing when this pass ended, with 3,366 violations at 80% of the second iteration (8,250 after the first) | 36 min to global routing, then over 160 min of detailed routing, load average 13 to 22 on 8 cores |
-| rsl_sbuf_rd | part of rsl_sbuf, whole | 18,582 | +692 | +30 | 1.519 | pass | not recorded |
-| rsl_csr | unit, whole | 21,862 | +708 | +30 | 3.564 | pass | not recorded |
-| rsl_fetch | unit, whole, with the ring macros placed by syn/pnr/fetch_macros.tcl | 23,303 | +387 after global routing | +22 after global routing | not measured | passed clock-tree synthesis (4,936 hold buffers) and global routing, stopped before detailed routing for lack of time | 117 min to global routing, load average 13 to 22 on 8 cores |
+| rsl_sbuf_wr | part of rsl_sbuf, whole | 10,561 (10,686 before the alpha plane) | +606 after global routing (+626 signed off before the alpha plane) | +31 after global routing (+30 before the alpha plane) | 1.117, before the alpha plane | pass on the RTL before the alpha plane. On this RTL detailed routing had 553 violations after its second iteration when this pass ended | 9 min to global routing on this RTL, then over 70 min of detailed routing, load average about 10 on 8 cores |
+| rsl_ent_word | part of rsl_ent, whole, at 30% utilization and 0.45 placement density | 17,628 | +308 after global routing | +31 after global routing | not measured | miss after three attempts: stopped in detailed routing with 3,366 violations at 80% of the second iteration (8,250 after the first) | 36 min to global routing, then over 160 min of detailed routing, load average 13 to 22 on 8 cores |
+| rsl_sbuf_rd | part of rsl_sbuf, whole | 18,582 | +692 | +30 | 1.519 | pass, on the RTL before the alpha plane | not recorded |
+| rsl_csr | unit, whole | 22,037 (21,862 before the alpha plane) | +704 after global routing (+708 signed off before the alpha plane) | +20 after global routing (+30 before the alpha plane) | 3.564, before the alpha plane | pass on the RTL before the alpha plane. On this RTL detailed routing had 7,101 violations after its first iteration when this pass ended | 12 min to global routing on this RTL, then over 50 min of detailed routing, load average about 10 on 8 cores |
+| rsl_fetch | unit, whole, with the ring macros placed by syn/pnr/fetch_macros.tcl | 23,303 | +387 after global routing | +22 after global routing | not measured | miss after two attempts, on the RTL before the alpha plane: passed clock-tree synthesis (4,936 hold buffers) and global routing, stopped before detailed routing for lack of time | 117 min to global routing, load average 13 to 22 on 8 cores |
 | rsl_ent_pack | part of rsl_ent, whole | 28,588 | +893 | +22 | 1.441 | pass | 121 min with a peak of 7.5 GB, beside two other detailed routes at a load average of about 10 on 8 cores |
-| rsl_qsearch | unit, whole | 29,059 | +604 after global routing | +29.8 at WC after global routing | not measured | stopped in detailed routing in the earlier pass, not re-run | not recorded |
+| rsl_qsearch | unit, whole | 29,059 | +604 after global routing | +29.8 at WC after global routing | not measured | miss after two attempts, on the RTL before the alpha plane: the first stopped at the hold-buffer limit of the clock tree, the second in detailed routing | not recorded |
 | rsl_qmul | part of rsl_quant and of every counter, whole | 34,885 | +469 | +30 | 1.349 | pass | 87 min with a peak of 8.9 GB, beside two other detailed routes at a load average of about 10 on 8 cores |
-| rsl_dct_lane | part of rsl_dct, whole | 37,092 | +209 after the clock tree (+204 after global routing in the previous pass) | +20 after the clock tree (+20 after global routing in the previous pass) | not measured | stopped in global routing for lack of time | 50 min to the clock tree on one core, then 100 min in global routing before it was stopped, load average 13 to 22 on 8 cores |
-| rsl_chain | part of rsl_ent and of every counter, whole | 42,608 | +1130 after global routing | +24 after global routing | not measured | stopped after global routing for lack of time in the previous pass, not re-run | not recorded |
-| rsl_qpre | part of rsl_quant and rsl_rcount, whole | 46,983 | +726 after global routing | +31 after global routing | not measured | stopped after global routing for lack of time in the previous pass, not re-run | not recorded |
+| rsl_dct_lane | part of rsl_dct, whole | 37,092 | +209 after the clock tree (+204 after global routing in the first attempt) | +20 after the clock tree (+20 after global routing in the first attempt) | not measured | miss after two attempts: the second stopped in global routing for lack of time | 50 min to the clock tree on one core, then 100 min in global routing before it was stopped, load average 13 to 22 on 8 cores |
+| rsl_chain | part of rsl_ent and of every counter, whole | 42,608 | +1131 after global routing | +24 after global routing | not measured | miss after two attempts: the second was stopped at 70% of the first detailed-routing iteration (4,809 violations) after 55 minutes, to free memory for the other routes | not recorded |
+| rsl_qpre | part of rsl_quant and rsl_rcount, whole | 46,983 | +718 | +31 | 1.382 | pass | 164 min with a peak of 11.5 GB, of which detailed routing was paused for 30 min while the 2-core CI run was measured, beside two other detailed routes at a load average of about 10 on 8 cores |
 | rsl_pack_wr | part of rsl_pack | 56,816 | | | | laid out only within rsl_pack | |
-| rsl_pack | unit, whole (holds rsl_pack_wr) | 67,713 | +274 after the clock tree | +31 after the clock tree | not measured | stopped in global routing for lack of time | not recorded |
+| rsl_pack | unit, whole (holds rsl_pack_wr) | 66,846 | +263 after global routing | +32 after global routing | not measured | miss after two attempts: the second, on the alpha RTL, was stopped at the start of detailed routing, because a route of this size needs about 18 GB and other routes held the memory | not recorded |
+| rsl_alpha | unit, whole | 68,604 | +24 after the clock tree | +20 after the clock tree | not measured | miss after two attempts: the first was ended by a machine restart, and global routing of the second ended with overflow on 30 gcell edges (19 horizontal, 11 vertical, 16% of the routing resources in use), where the token logic crowds the input pins at the left die edge | 45 min to the clock tree and 29 min of global routing, peak 1.7 GB, load average about 10 on 8 cores |
+
+AXI_DATA_W = 128, the shipped parameter that might have shrunk rsl_pack,
+leaves it at 67,333 cells, so rsl_pack is laid out at its full size.
 
 Insertion delay is the latest clock arrival at a sink, measured from the
 block's clock port, and skew is the spread of arrivals over the sinks. The
@@ -262,44 +271,42 @@ figures below come from the `clock_tree` lines that `make pnr` and
 
 | Block | Clock tree | Sinks | Insertion delay at WC (ps) | Skew at WC (ps) | Insertion delay at BC (ps) | Skew at BC (ps) | Measured after |
 |---|---|---|---|---|---|---|---|
-| rsl_dct_lane | behind u_lane_gate | 3,614 | 373 | 49 | 223 | 39 | the clock tree, this pass |
-| rsl_dct_lane | behind u_row_gate | 1,075 | 347 | 28 | 199 | 22 | the clock tree, this pass |
-| rsl_dct_lane | clk, to the two gates | 2 | 135 | 32 | 85 | 17 | the clock tree, this pass |
-| rsl_dct_lane | behind u_lane_gate | 3,614 | 344 | 35 | 195 | 25 | global routing, previous pass |
-| rsl_dct_lane | behind u_row_gate | 1,075 | 327 | 25 | 182 | 19 | global routing, previous pass |
-| rsl_dct_lane | clk, to the two gates | 2 | 114 | 32 | 69 | 17 | global routing, previous pass |
-| rsl_fetch | behind u_gate | 1,956 | 548 | 68 | 323 | 46 | global routing, this pass |
-| rsl_fetch | clk, to the gate and the ungated flops | 1,008 | 546 | 422 | 321 | 237 | global routing, this pass |
-| rsl_pack | behind u_gate | 11,520 | 390 | 37 | 233 | 30 | the clock tree, previous pass |
-| rsl_pack | clk, to the gate | 1 | 33 | 0 | 30 | 0 | the clock tree, previous pass |
-| rsl_sbuf_rd | clk | 470 | 125 | 11 | 65 | 8 | routing, previous pass |
-| rsl_sbuf_rd | gclk | 1,638 | 183 | 21 | 97 | 11 | routing, previous pass |
-| rsl_ent_word | clk | 1,105 | 171 | 24 | 102 | 20 | global routing, this pass |
-| rsl_ent_pack | clk | 1,694 | 198 | 29 | 109 | 16 | routing, this pass |
-| rsl_qmul | clk | 994 | 191 | 16 | 109 | 11 | routing, this pass |
-| rsl_chain | clk | 3,798 | 284 | 32 | 174 | 23 | global routing, previous pass |
-| rsl_qpre | clk | 1,035 | 210 | 25 | 128 | 18 | global routing, previous pass |
+| rsl_alpha | behind u_coder_gate | 4,912 | 746 | 86 | 444 | 65 | the clock tree |
+| rsl_alpha | behind u_buffer_gate | 2,637 | 691 | 129 | 442 | 130 | the clock tree |
+| rsl_alpha | clk, to the two gates | 2 | 364 | 221 | 217 | 119 | the clock tree |
+| rsl_dct_lane | behind u_lane_gate | 3,614 | 373 | 49 | 223 | 39 | the clock tree |
+| rsl_dct_lane | behind u_row_gate | 1,075 | 347 | 28 | 199 | 22 | the clock tree |
+| rsl_dct_lane | clk, to the two gates | 2 | 135 | 32 | 85 | 17 | the clock tree |
+| rsl_fetch | behind u_gate | 1,956 | 548 | 68 | 323 | 46 | global routing, RTL before the alpha plane |
+| rsl_fetch | clk, to the gate and the ungated flops | 1,008 | 546 | 422 | 321 | 237 | global routing, RTL before the alpha plane |
+| rsl_pack | behind u_gate | 11,535 | 374 | 18 | 217 | 12 | global routing |
+| rsl_pack | clk, to the gate | 1 | 29 | 0 | 27 | 0 | global routing |
+| rsl_sbuf_rd | clk | 470 | 125 | 11 | 65 | 8 | routing, RTL before the alpha plane |
+| rsl_sbuf_rd | gclk | 1,638 | 183 | 21 | 97 | 11 | routing, RTL before the alpha plane |
+| rsl_ent_word | clk | 1,105 | 171 | 24 | 102 | 20 | global routing |
+| rsl_ent_pack | clk | 1,694 | 198 | 29 | 109 | 16 | routing |
+| rsl_qmul | clk | 994 | 191 | 16 | 109 | 11 | routing |
+| rsl_chain | clk | 3,798 | 284 | 32 | 174 | 23 | global routing |
+| rsl_qpre | clk | 1,035 | 185 | 21 | 104 | 13 | routing |
 
-The rows of rsl_ent_word, rsl_fetch and rsl_dct_lane, and the clock trees
-marked this pass, come from this pass on the release 1.0 RTL (commit
-47e5b24). The rows of rsl_sbuf_rd, rsl_ent_pack, rsl_qmul, rsl_chain,
-rsl_qpre and rsl_pack, and the clock trees marked previous pass, come from
-the previous pass on commit c44e1bc, whose RTL of these blocks is the same
-(the later RTL only adds rsl_alpha and its definitions in rsl_defs.vh).
-The other rows come from the earlier pass and were not re-run. Every row comes from RTL before the alpha plane: rsl_alpha has not been laid out, and rsl_fetch, rsl_csr, rsl_qsearch, rsl_pack, rsl_sbuf_wr, rsl_sbuf_rd and rsl_pwr have changed since their rows were made. Run time is
-the sum of the elapsed times that the flow's step logs give. The units are
-covered as follows.
+The rows of rsl_ent_pack, rsl_qmul, rsl_qpre, rsl_pwr, rsl_chain, rsl_pack
+and rsl_alpha, and the global-routing figures of rsl_csr and rsl_sbuf_wr,
+come from this tree's RTL. The rows of rsl_ent_word and rsl_dct_lane come
+from the release 1.0 RTL, and those of rsl_sbuf_bank, rsl_code and
+rsl_tokenize from earlier passes. The alpha plane did not change these
+blocks. The signed-off figures of rsl_csr, rsl_sbuf_wr and rsl_sbuf_rd, and
+the rows of rsl_fetch and rsl_qsearch, come from the RTL before the alpha
+plane, which has changed these units since. Run time is the sum of
+the elapsed times that the flow's step logs give. The units are covered as
+follows.
 
-- Laid out whole: rsl_csr and rsl_pwr (signed off), rsl_fetch (through
-  the clock tree, stopped after global routing), rsl_qsearch (stopped in
-  detailed routing in the earlier pass) and rsl_pack with rsl_pack_wr
-  (stopped in global routing).
-- By sub-module: rsl_sbuf (rsl_sbuf_bank, rsl_sbuf_rd and rsl_sbuf_wr
-  signed off), rsl_ent (rsl_code and rsl_tokenize signed off,
-  rsl_ent_word in detailed routing, rsl_ent_pack and rsl_chain to global
-  routing), rsl_dct (rsl_dct_lane to global routing), and rsl_quant and
-  the counters of rsl_rcount (rsl_qmul and rsl_qpre to global routing, and
-  the shared rsl_code, rsl_tokenize and rsl_chain).
+- Laid out whole: rsl_pwr, rsl_csr, rsl_fetch, rsl_qsearch, rsl_pack with
+  rsl_pack_wr, and rsl_alpha.
+- By sub-module: rsl_sbuf (rsl_sbuf_bank, rsl_sbuf_rd and rsl_sbuf_wr),
+  rsl_ent (rsl_code, rsl_tokenize, rsl_ent_word, rsl_ent_pack and
+  rsl_chain), rsl_dct (rsl_dct_lane), and rsl_quant and the counters of
+  rsl_rcount (rsl_qmul, rsl_qpre and the shared rsl_code, rsl_tokenize and
+  rsl_chain).
 - Not laid out: the logic that rsl_ent, rsl_dct, rsl_quant, rsl_rcount
   and rsl_sbuf hold beside these sub-modules (their clock gates, FIFOs and
   ROMs).
@@ -328,15 +335,10 @@ endpoints, and repair at the clock tree closes it with 4,936 hold buffers
 global routing, so most of those buffers sit on the R data and
 configuration inputs.
 
-The runs of this pass shared the machine with simulation and synthesis
-jobs at a load average of 13 to 22 on 8 cores, so a layout thread often
-had a third of a core. rsl_ent_word's detailed routing had not finished
-its second iteration after 160 minutes, and it was stopped when the
-pass ended. Its route held 7 GB, and no second detailed route was started
-beside it, so rsl_fetch stopped after global routing and rsl_ent_pack,
-rsl_qmul, rsl_chain and rsl_qpre were not re-run. rsl_dct_lane was stopped
-in global routing to free its core. `syn/pnr/layout.sh build/pnr BLOCK`
-continues a stopped layout from its last finished step.
+This pass ran beside the 2-core CI measurement and simulations at a load
+average of about 10 on 8 cores, with up to three detailed routes at once.
+`syn/pnr/layout.sh build/pnr BLOCK` continues a stopped layout from its
+last finished step.
 
 ## Known issues
 
