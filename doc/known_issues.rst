@@ -21,8 +21,8 @@ here. A release has none of the feature or corruption entries.
        second ended with overflow where its token logic crowds the input
        pins at the left die edge (+24 ps setup at WC and +20 ps hold at BC
        after the clock tree). Of the units that alpha changed, rsl_pwr
-       passes on its alpha RTL, rsl_sbuf_wr and rsl_csr were in detailed
-       routing on it when this pass ended, rsl_pack reached global routing,
+       and rsl_sbuf_wr pass on their alpha RTL, rsl_csr was stopped in
+       detailed routing on it, rsl_pack reached global routing,
        and rsl_fetch, rsl_qsearch and rsl_sbuf_rd have layout rows from
        their RTL before the alpha plane only.
    * - Alpha pairing of the group buffers
@@ -72,9 +72,10 @@ here. A release has none of the feature or corruption entries.
        (on the RTL before the alpha plane), rsl_dct_lane (to global
        routing), rsl_chain (stopped in detailed routing to free memory),
        rsl_pack (to global routing, on the alpha RTL) and rsl_alpha (global
-       routing ended with overflow at its input pins). rsl_csr and
-       rsl_sbuf_wr passed on the RTL before the alpha plane and were in
-       detailed routing on the alpha RTL when this pass ended. rsl_fetch,
+       routing ended with overflow at its input pins). rsl_csr passed on
+       the RTL before the alpha plane and was stopped in detailed routing
+       on the alpha RTL (7,101 violations after the first iteration) to
+       free the cores for the 8-core CI run. rsl_fetch,
        rsl_qsearch and rsl_sbuf_rd have not been laid out again since the
        alpha plane changed them.
    * - Gated clock trees

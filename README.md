@@ -98,17 +98,17 @@ negative setup slack at the slow corner. `make netlist-test` passes on
 this RTL, rsl_alpha included, with the units as netlists in groups and each
 counter bank represented by one counter. `make pnr` has signed off the
 blocks marked pass in the Layout section below, ten in all. rsl_qmul,
-rsl_ent_pack, rsl_qpre and rsl_pwr passed on this RTL, and rsl_sbuf_bank,
-rsl_code and rsl_tokenize, which the alpha plane left alone, in earlier
-passes. rsl_sbuf_wr, rsl_sbuf_rd and rsl_csr passed on the RTL before the
+rsl_ent_pack, rsl_qpre, rsl_pwr and rsl_sbuf_wr passed on this RTL, and
+rsl_sbuf_bank, rsl_code and rsl_tokenize, which the alpha plane left alone,
+in earlier passes. rsl_sbuf_rd and rsl_csr passed on the RTL before the
 alpha plane. The other blocks are listed there with their best figures and
 in the known issues.
 
 These were not run on this tree:
 
 - `make pnr` to the end on the blocks not marked pass in the Layout
-  section, and on the alpha RTL of rsl_csr, rsl_sbuf_wr, rsl_fetch,
-  rsl_qsearch and rsl_sbuf_rd.
+  section, and on the alpha RTL of rsl_csr, rsl_fetch, rsl_qsearch and
+  rsl_sbuf_rd.
 - `make synth SYNTH_FLAT=1`, which times the whole netlist in one OpenSTA
   run. Its figure comes from the release 1.0 RTL before its last two
   changes (the reset of the slice buffer readers' pair selects and the keep
@@ -246,10 +246,10 @@ that step.
 | rsl_code | part of rsl_ent and of every counter, whole | 2,898 | +1091 | +47 | 0.157 | pass | not recorded |
 | rsl_pwr | unit, whole | 6,235 | +710 | +31 | 0.844 | pass | 27 min with a peak of 2.5 GB, load average about 10 on 8 cores |
 | rsl_tokenize | part of rsl_ent and of every counter, whole | 6,058 | +1241 | +23 | 0.754 | pass | not recorded |
-| rsl_sbuf_wr | part of rsl_sbuf, whole | 10,561 (10,686 before the alpha plane) | +606 after global routing (+626 signed off before the alpha plane) | +31 after global routing (+30 before the alpha plane) | 1.117, before the alpha plane | pass on the RTL before the alpha plane. On this RTL detailed routing had 553 violations after its second iteration when this pass ended | 9 min to global routing on this RTL, then over 70 min of detailed routing, load average about 10 on 8 cores |
+| rsl_sbuf_wr | part of rsl_sbuf, whole | 10,561 | +629 | +28 | 1.117 | pass | 77 min with a peak of 3.7 GB, load average about 10 on 8 cores |
 | rsl_ent_word | part of rsl_ent, whole, at 30% utilization and 0.45 placement density | 17,628 | +308 after global routing | +31 after global routing | not measured | miss after three attempts: stopped in detailed routing with 3,366 violations at 80% of the second iteration (8,250 after the first) | 36 min to global routing, then over 160 min of detailed routing, load average 13 to 22 on 8 cores |
 | rsl_sbuf_rd | part of rsl_sbuf, whole | 18,582 | +692 | +30 | 1.519 | pass, on the RTL before the alpha plane | not recorded |
-| rsl_csr | unit, whole | 22,037 (21,862 before the alpha plane) | +704 after global routing (+708 signed off before the alpha plane) | +20 after global routing (+30 before the alpha plane) | 3.564, before the alpha plane | pass on the RTL before the alpha plane. On this RTL detailed routing had 7,101 violations after its first iteration when this pass ended | 12 min to global routing on this RTL, then over 50 min of detailed routing, load average about 10 on 8 cores |
+| rsl_csr | unit, whole | 22,037 (21,862 before the alpha plane) | +704 after global routing (+708 signed off before the alpha plane) | +20 after global routing (+30 before the alpha plane) | 3.564, before the alpha plane | pass on the RTL before the alpha plane. On this RTL detailed routing had 7,101 violations after its first iteration when it was stopped to free the cores for the 8-core CI run | 12 min to global routing on this RTL, then 40 min of detailed routing, load average about 10 on 8 cores |
 | rsl_fetch | unit, whole, with the ring macros placed by syn/pnr/fetch_macros.tcl | 23,303 | +387 after global routing | +22 after global routing | not measured | miss after two attempts, on the RTL before the alpha plane: passed clock-tree synthesis (4,936 hold buffers) and global routing, stopped before detailed routing for lack of time | 117 min to global routing, load average 13 to 22 on 8 cores |
 | rsl_ent_pack | part of rsl_ent, whole | 28,588 | +893 | +22 | 1.441 | pass | 121 min with a peak of 7.5 GB, beside two other detailed routes at a load average of about 10 on 8 cores |
 | rsl_qsearch | unit, whole | 29,059 | +604 after global routing | +29.8 at WC after global routing | not measured | miss after two attempts, on the RTL before the alpha plane: the first stopped at the hold-buffer limit of the clock tree, the second in detailed routing | not recorded |
@@ -288,13 +288,15 @@ figures below come from the `clock_tree` lines that `make pnr` and
 | rsl_qmul | clk | 994 | 191 | 16 | 109 | 11 | routing |
 | rsl_chain | clk | 3,798 | 284 | 32 | 174 | 23 | global routing |
 | rsl_qpre | clk | 1,035 | 185 | 21 | 104 | 13 | routing |
+| rsl_sbuf_wr | gclk | 1,470 | 175 | 18 | 92 | 12 | routing |
+| rsl_sbuf_wr | clk | 19 | 63 | 3 | 35 | 2 | routing |
 
-The rows of rsl_ent_pack, rsl_qmul, rsl_qpre, rsl_pwr, rsl_chain, rsl_pack
-and rsl_alpha, and the global-routing figures of rsl_csr and rsl_sbuf_wr,
-come from this tree's RTL. The rows of rsl_ent_word and rsl_dct_lane come
+The rows of rsl_ent_pack, rsl_qmul, rsl_qpre, rsl_pwr, rsl_sbuf_wr,
+rsl_chain, rsl_pack and rsl_alpha, and the global-routing figures of
+rsl_csr, come from this tree's RTL. The rows of rsl_ent_word and rsl_dct_lane come
 from the release 1.0 RTL, and those of rsl_sbuf_bank, rsl_code and
 rsl_tokenize from earlier passes. The alpha plane did not change these
-blocks. The signed-off figures of rsl_csr, rsl_sbuf_wr and rsl_sbuf_rd, and
+blocks. The signed-off figures of rsl_csr and rsl_sbuf_rd, and
 the rows of rsl_fetch and rsl_qsearch, come from the RTL before the alpha
 plane, which has changed these units since. Run time is the sum of
 the elapsed times that the flow's step logs give. The units are covered as
