@@ -167,8 +167,3 @@ here. A release has none of the feature or corruption entries.
        minutes. The AXI4-Lite write progress check is bounded at depth 40,
        because pdr gave no answer. The slice buffer cover reaches only the
        first handover from fill to the coarse pass.
-   * - CI time on 8 cores (aim 30 minutes)
-     - Not measured on this tree, because the machine's other cores were
-       running layouts. The landing run of the previous tree took 33.3
-       minutes (1,999 s), just past the aim. The 2-core run of this tree
-       took 72.0 minutes, within its 100-minute aim.
