@@ -46,6 +46,10 @@ raster order from 0: ``slices_per_row = ceil(mb_cols / slice_mbs)`` and the
 frame has ``num_slices = slices_per_row * mb_rows`` slices. At 8192 x 4320
 with single-macroblock slices this is 138,240 slices, the largest count.
 
+An interlaced frame is coded as its two fields, each divided in this way as
+a picture of its own (section Interlaced frames). Its slice count can exceed
+the count above by one row of slices.
+
 Frame layout
 ------------
 
@@ -80,7 +84,7 @@ slice j starts at ``data_offset`` plus the sizes of slices 0 to j-1.
      - Magic, the ASCII bytes ``RSLV``
    * - 4
      - 1
-     - Format version, 1
+     - Format version: 1 for a progressive frame, 2 for an interlaced frame
    * - 5
      - 1
      - Chroma format: 0 for 4:2:2, 1 for 4:4:4
@@ -109,8 +113,15 @@ slice j starts at ``data_offset`` plus the sizes of slices 0 to j-1.
      - 1
      - Alpha flag: 1 when the frame carries an alpha plane, otherwise 0
    * - 25
-     - 7
+     - 1
+     - Field mode: 0 progressive, 1 interlaced with the top field first, 2
+       interlaced with the bottom field first
+   * - 26
+     - 2
      - Zero
+   * - 28
+     - 4
+     - ``n0``, the slices of the first coded field, 0 in a progressive frame
    * - 32
      - 64
      - Luma quantization matrix, entry ``w[v][u]`` at offset ``32 + 8v + u``
@@ -434,6 +445,9 @@ below, which gives for each scan position p = 0 to 63 the raster index
   35 42 49 56 57 50 43 36 29 22 15 23 30 37 44 51
   58 59 52 45 38 31 39 46 53 60 61 54 47 55 62 63
 
+Every block of an interlaced frame uses the field scan of section
+Interlaced frames instead, and everything below holds for it unchanged.
+
 The scan of a component interleaves its blocks: scan index
 ``i = p * N + k`` holds position p of block k. The first N entries are the DC
 coefficients of blocks 0 to N-1 in order, followed by position 1 of every
@@ -725,6 +739,94 @@ in 12 bits. The largest 4:4:4 12-bit slice with alpha that the model
 measured is 18,478 bytes, a slice of random 0 and 4095 samples coded at
 scale 1 with unit matrices and the alpha pattern above. It is well within
 the 32,774-byte bound and the 65,535 bytes of the slice table entry.
+
+Interlaced frames
+-----------------
+
+An interlaced frame holds two fields that were captured at different
+times. The top field is the even frame lines (0, 2, 4 ...) and has
+``H_top = ceil(H / 2)`` lines, and the bottom field is the odd lines and has
+``H_bot = floor(H / 2)`` lines. The field that comes first in time is coded
+first, and the frame header's field mode says which one that is. Line y of
+a field is frame line ``2y + parity``, with parity 0 for the top field and 1
+for the bottom field, in every plane of the frame, alpha included.
+
+Fields and slices
+~~~~~~~~~~~~~~~~~
+
+Each field is coded exactly as a progressive picture of W x H_f samples,
+where H_f is the field's line count. It has ``mb_rows_f = ceil(H_f / 16)``
+macroblock rows, slices of the frame's slice width, and edge replication
+from its own last column and its own last line, which is a line of the
+field. A sample below the field's last line is therefore never taken from
+the other field. The alpha plane of a frame with alpha is split into fields
+in the same way, and each field's alpha scan, prediction and codes are those
+of the Alpha plane section.
+
+The slices of the first coded field are numbered 0 to ``n0 - 1`` in raster
+order, and those of the second field ``n0`` to ``n0 + n1 - 1``:
+
+- ``n0 = slices_per_row * mb_rows_first`` and
+  ``n1 = slices_per_row * mb_rows_second``, where ``mb_rows_first`` and
+  ``mb_rows_second`` are the macroblock rows of the first and second coded
+  field.
+- ``num_slices = n0 + n1``, and the frame header's ``num_slices`` is this
+  sum.
+- ``table_bytes`` and ``data_offset`` follow from ``num_slices`` by the
+  formulas of the Frame layout section, so the frame still has one slice
+  table and its data begins at a place known at frame start.
+
+The two fields can have different row counts. H = 48 gives two fields of
+24 lines and 2 rows each, H = 34 gives 17 and 17 lines (2 rows each), and
+H = 33 gives a top field of 17 lines (2 rows) and a bottom field of 16
+lines (1 row). With H = 33 and the bottom field first, the first coded field
+has fewer rows than the second. The largest count is at 8192 x 4320 with
+single-macroblock slices, 2 x 135 rows of 512 slices (138,240 slices, as
+for the progressive frame). A frame of 8192 x 16 at slice width 1 has one
+row per field, so ``num_slices`` is 1,024 and ``data_offset`` is 2,208,
+against 512 and 1,184 for the same frame coded progressive.
+
+Field scan
+~~~~~~~~~~
+
+Every block of an interlaced frame is scanned in the field scan below, which
+gives for each scan position p = 0 to 63 the raster index ``8v + u``:
+
+::
+
+   0  8  1 16  9 24  2 17 32 10 25 40  3 18 33 48
+  11 26 41 56  4 19 34 49 12 27 42 57  5 20 35 50
+  13 28 43 58  6 21 36 51 14 29 44 59  7 22 37 52
+  15 30 45 60 23 38 53 31 46 61 39 54 47 62 55 63
+
+The positions are ordered by ``2u + v``, and positions with the same value
+by rising v. The lines of a field are twice as far apart in the picture as
+those of a frame, so a field block holds more energy at high vertical
+frequencies, and a coefficient at vertical frequency v tends to be about as
+large as one at horizontal frequency ``v / 2``. Ordering by ``2u + v``
+visits the vertical frequencies twice as fast as the horizontal ones, which
+makes the runs of zeros after the last large coefficient longer than the
+zigzag order gives on field blocks. Position 0 is DC, so the first N scan
+indices of a component are still its DC coefficients. The interleave
+``i = p * N + k``, the block numbering, the DC prediction and the matrices,
+which are indexed by (v, u), are those of a progressive frame.
+
+Decoding an interlaced frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A decoder takes n0 and the field mode from the frame header, decodes slices
+0 to ``n0 - 1`` as the first coded field and the rest as the second, each
+as a W x H_f picture with the field scan, and writes field line y to frame
+line ``2y + parity``. Bytes 25 to 31 of a progressive frame are zero, which
+is how every frame of format version 1 was written, so a frame of version 1
+is progressive. A decoder that knows only version 1 must reject a frame of
+version 2, because it would otherwise decode each field's slices as rows of
+one picture, in the wrong scan.
+
+Rate control of an interlaced frame is the rule of the Rate control section
+over all ``n0 + n1`` slices in coded order, with the ``num_slices`` and
+``data_offset`` above. Unspent bytes and overruns of the first field
+therefore carry into the second.
 
 Rate control
 ------------

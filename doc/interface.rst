@@ -443,7 +443,8 @@ descriptor you need to write only the fields that change.
      - FORMAT
      - Chroma format in bits 1:0 (0 for 4:2:2, 1 for 4:4:4), bit depth in bits
        11:8 (10 or 12), slice width in macroblocks in bits 19:16 (1, 2, 4 or
-       8), alpha enable in bit 24
+       8), alpha enable in bit 24, interlaced in bit 25, bottom field first
+       in bit 26
    * - 0x13C
      - TARGET
      - Frame byte target
@@ -494,6 +495,54 @@ never writes the alpha registers therefore keeps its behaviour. The alpha
 fields are queued and shadowed like every other descriptor field, so each
 frame is coded with or without alpha as its own descriptor says, whatever
 the frames before and after it do.
+
+Interlaced frames
+~~~~~~~~~~~~~~~~~
+
+With the interlaced bit of FORMAT set, the picture at the plane addresses
+is one frame of two interleaved fields, and the block codes it as the
+bitstream format's interlaced frame: the top field (the even lines) and the
+bottom field (the odd lines), the field that comes first in time first. Set
+the bottom-field-first bit when the bottom field comes first. The planes,
+strides and alignment rules are those of a progressive frame, and the block
+reads each field's lines at twice the stride. With the interlaced bit clear
+the bottom-field-first bit is ignored, and the frame is exactly the frame
+that the block writes for the same descriptor without interlace support. Both
+bits are queued and shadowed like every other descriptor field, so
+consecutive frames can switch between progressive and interlaced.
+
+An interlaced frame can have one row of slices more than the same picture
+coded progressive, so size the index table and the output buffer, and check
+the byte target, with these formulas:
+
+.. list-table:: Slice count and sizes of an interlaced frame
+   :header-rows: 1
+
+   * - Quantity
+     - Formula
+   * - Field lines
+     - ``H_top = ceil(H / 2)``, ``H_bot = floor(H / 2)``
+   * - First and second coded field
+     - bottom then top with the bottom-field-first bit set, otherwise top
+       then bottom
+   * - Slices per row
+     - ``slices_per_row = ceil(ceil(W / 16) / slice_mbs)``
+   * - Macroblock rows of a field
+     - ``ceil(H_f / 16)`` for a field of H_f lines
+   * - Slices of the first coded field
+     - ``n0 = slices_per_row * ceil(H_first / 16)``
+   * - Slices of the frame
+     - ``num_slices = slices_per_row * (ceil(H_top / 16) + ceil(H_bot / 16))``
+   * - Index table
+     - ``4 * num_slices`` bytes
+   * - Data offset
+     - ``data_offset = 160 + 32 * ceil(2 * num_slices / 32)``
+
+The byte target and OUT_SIZE of an interlaced descriptor are checked against
+this ``data_offset``. At 8192 x 16 with single-macroblock slices, for
+example, ``num_slices`` is 1,024, the index table 4,096 bytes and
+``data_offset`` 2,208, where the progressive frame has 512, 2,048 and
+1,184. H is at least 16, so each field has at least 8 lines.
 
 Queue and result FIFO
 ---------------------

@@ -67,7 +67,7 @@ indices 16b to 16b+15, so pair m of the beat holds positions 16b+2m and
 
    * - Field
      - Value
-   * - SCAN_POS, six bits per pair
+   * - SCAN_RASTER, six bits per pair
      - Zigzag position p of pair m
    * - SCAN_SLICE
      - First slice of the group plus the slice number within the group

@@ -32,6 +32,14 @@ localparam SLICE_HDR_BYTES = 4;
 localparam SLICE_BYTES_W = 16;
 localparam FRAME_MAGIC = 32'h52534C56;
 localparam FORMAT_VERSION = 8'd1;
+localparam FORMAT_VERSION_FIELDS = 8'd2;
+
+// Interlaced frames: frame header fields and field modes
+localparam FIELD_MODE_OFFSET = 25;
+localparam FIRST_SLICES_OFFSET = 28;
+localparam FIELD_MODE_PROGRESSIVE = 8'd0;
+localparam FIELD_MODE_TOP_FIRST = 8'd1;
+localparam FIELD_MODE_BOTTOM_FIRST = 8'd2;
 
 // Code families
 localparam DC_RICE_LIMIT = 3;
@@ -89,8 +97,8 @@ localparam TAG_FIRST_SLICE_LSB = 13;
 
 // Scan-order beat tag, sbuf readers to counters and quantizer
 localparam SCAN_TAG_W = 80;
-localparam SCAN_POS_LSB = 0;
-localparam SCAN_POS_W = 6;
+localparam SCAN_RASTER_LSB = 0;
+localparam SCAN_RASTER_W = 6;
 localparam SCAN_SLICE_LSB = 48;
 localparam SCAN_COMP = 66;
 localparam SCAN_SLICE_FIRST = 67;
@@ -101,6 +109,7 @@ localparam SCAN_FRAME_LAST = 71;
 localparam SCAN_ROUND = 72;
 localparam SCAN_MBS_LSB = 73;
 localparam SCAN_MBS_W = 4;
+localparam SCAN_FIELD = 77;
 
 // Slice size record, counters to search (per counter, luma and chroma bytes)
 localparam SIZE_W = 32;
@@ -183,6 +192,8 @@ localparam FORMAT_DEPTH_W = 4;
 localparam FORMAT_SLICE_MBS_LSB = 16;
 localparam FORMAT_SLICE_MBS_W = 4;
 localparam FORMAT_ALPHA = 24;
+localparam FORMAT_INTERLACED = 25;
+localparam FORMAT_BOTTOM_FIRST = 26;
 localparam CHROMA_422 = 2'd0;
 localparam CHROMA_444 = 2'd1;
 

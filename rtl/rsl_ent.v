@@ -109,7 +109,7 @@ module rsl_ent (
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_dc
-      assign dc_lane[lane] = (s_level_tag[SCAN_POS_LSB+SCAN_POS_W*(lane/2)+:SCAN_POS_W] == 6'd0);
+      assign dc_lane[lane] = (s_level_tag[SCAN_RASTER_LSB+SCAN_RASTER_W*(lane/2)+:SCAN_RASTER_W] == 6'd0);
     end
   endgenerate
 

@@ -40,7 +40,7 @@ module rsl_quant (
   localparam PRE_STAGES = 3;
   localparam MUL_STAGES = 2;
   localparam TAG_STAGES = PRE_STAGES + MUL_STAGES;
-  localparam POS_FIELD_W = PAIRS * SCAN_POS_W;
+  localparam POS_FIELD_W = PAIRS * SCAN_RASTER_W;
   localparam OUT_W = LANES * LEVEL_W + SCAN_TAG_W;
   localparam OUT_DEPTH = 2;
   localparam OUT_LEVEL_W = 2;
@@ -112,7 +112,7 @@ module rsl_quant (
   // Zero the weighting inputs while no beat is offered. The coding port shows a stale entry once
   // its read-ahead queue runs empty, and its tag moves on to the next group before the data.
   assign scan_data = s_scan_data & {PAIRS * PAIR_W{s_scan_valid}};
-  assign scan_pos = s_scan_tag[SCAN_POS_LSB+:POS_FIELD_W] & {POS_FIELD_W{s_scan_valid}};
+  assign scan_pos = s_scan_tag[SCAN_RASTER_LSB+:POS_FIELD_W] & {POS_FIELD_W{s_scan_valid}};
   assign scan_chroma = s_scan_tag[SCAN_COMP] && s_scan_valid;
 
   // Weight each coefficient by its matrix entry

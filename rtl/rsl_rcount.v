@@ -39,7 +39,7 @@ module rsl_rcount #(
 
   localparam SCALES_W = NUM_COUNTERS * SCALE_W;
   localparam SIZES_W = NUM_COUNTERS * SIZE_W;
-  localparam POS_ALL_W = PAIRS * SCAN_POS_W;
+  localparam POS_ALL_W = PAIRS * SCAN_RASTER_W;
   localparam RECIP_W = 17;
   localparam MAG_W = 19;
   localparam BYTES_W = 16;
@@ -172,7 +172,7 @@ module rsl_rcount #(
   always @(posedge clk) begin
     if (accept) begin
       in_data_reg        <= s_scan_data;
-      in_pos_reg         <= s_scan_tag[SCAN_POS_LSB+:POS_ALL_W];
+      in_pos_reg         <= s_scan_tag[SCAN_RASTER_LSB+:POS_ALL_W];
       in_chroma_reg      <= s_scan_tag[SCAN_COMP];
       in_first_reg       <= s_scan_tag[SCAN_COMP_FIRST];
       in_last_reg        <= s_scan_tag[SCAN_COMP_LAST];
@@ -209,7 +209,7 @@ module rsl_rcount #(
   always @(*) begin : dc_lanes
     integer lane;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      in_dc[lane] = ~|in_pos_reg[SCAN_POS_W*(lane/2)+:SCAN_POS_W];
+      in_dc[lane] = ~|in_pos_reg[SCAN_RASTER_W*(lane/2)+:SCAN_RASTER_W];
     end
   end
 

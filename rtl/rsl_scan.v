@@ -425,7 +425,7 @@ module rsl_scan #(
   always @(*) begin
     tag_value = {SCAN_TAG_W{1'b0}};
     for (tag_pair = 0; tag_pair < PAIRS; tag_pair = tag_pair + 1) begin
-      tag_value[SCAN_POS_LSB+tag_pair*SCAN_POS_W+:SCAN_POS_W] = position_reg[tag_pair];
+      tag_value[SCAN_RASTER_LSB+tag_pair*SCAN_RASTER_W+:SCAN_RASTER_W] = position_reg[tag_pair];
     end
     tag_value[SCAN_SLICE_LSB+:SLICE_W] = slice_reg;
     tag_value[SCAN_COMP] = comp_reg;

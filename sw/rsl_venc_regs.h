@@ -69,6 +69,21 @@
   (((unsigned)(chroma) & 0x3u) | (((unsigned)(depth) & 0xFu) << 8) | \
    (((unsigned)(slice_mbs) & 0xFu) << 16))
 #define RSL_FORMAT_ALPHA         (1u << 24)
+#define RSL_FORMAT_INTERLACED    (1u << 25)
+#define RSL_FORMAT_BOTTOM_FIRST  (1u << 26)
+
+/* Slice count and data offset of a frame, interlaced or not */
+static inline unsigned rsl_ceil_div(unsigned a, unsigned b) { return (a + b - 1u) / b; }
+static inline unsigned rsl_num_slices(unsigned w, unsigned h, unsigned slice_mbs, int interlaced) {
+  unsigned per_row = rsl_ceil_div(rsl_ceil_div(w, 16u), slice_mbs);
+  unsigned rows = interlaced ? rsl_ceil_div((h + 1u) / 2u, 16u) + rsl_ceil_div(h / 2u, 16u)
+                             : rsl_ceil_div(h, 16u);
+  return per_row * rows;
+}
+static inline unsigned rsl_index_bytes(unsigned num_slices) { return 4u * num_slices; }
+static inline unsigned rsl_data_offset(unsigned num_slices) {
+  return 160u + 32u * rsl_ceil_div(2u * num_slices, 32u);
+}
 
 /* RESULT fields */
 #define RSL_RESULT_CODE(r)         ((r) & 0xFu)

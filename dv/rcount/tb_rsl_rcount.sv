@@ -194,7 +194,7 @@ module tb_rsl_rcount #(
     base = 16 * beat;
     tag = '0;
     for (int pair = 0; pair < PAIRS; pair++) begin
-      tag[SCAN_POS_LSB+SCAN_POS_W*pair+:SCAN_POS_W] = 6'((base + 2 * pair) / n);
+      tag[SCAN_RASTER_LSB+SCAN_RASTER_W*pair+:SCAN_RASTER_W] = 6'((base + 2 * pair) / n);
     end
     tag[SCAN_SLICE_LSB+:SLICE_W] = 18'(pass.slice);
     tag[SCAN_COMP] = component[0];

@@ -321,7 +321,7 @@ module tb_rsl_sbuf;
                 beat.data[32*m+:32] = {
                   coef[mb][comp][inside_mb+1][raster], coef[mb][comp][inside_mb][raster]
                 };
-                beat.tag[SCAN_POS_LSB+m*SCAN_POS_W+:SCAN_POS_W] = 6'(position);
+                beat.tag[SCAN_RASTER_LSB+m*SCAN_RASTER_W+:SCAN_RASTER_W] = 6'(position);
               end
               beat.tag[SCAN_SLICE_LSB+:SLICE_W] = SLICE_W'(first_slice + slice);
               beat.tag[SCAN_COMP] = 1'(comp);
