@@ -16,8 +16,9 @@ int rsl_parse_header(const uint8_t *frame, uint32_t bytes, rsl_header *h) {
   rsl_geometry g;
   int i;
   if (bytes < RSL_FRAME_HDR_BYTES) return -1;
-  if (memcmp(frame, "RSLV", 4) != 0 || frame[4] != 1) return -2;
+  if (memcmp(frame, "RSLV", 4) != 0 || frame[4] < 1 || frame[4] > 2) return -2;
   if (frame[5] > 1 || (frame[6] != 10 && frame[6] != 12) || frame[7] > 3) return -3;
+  h->version = frame[4];
   h->chroma444 = frame[5];
   h->bit_depth = frame[6];
   h->slice_mbs = 1 << frame[7];
@@ -28,13 +29,20 @@ int rsl_parse_header(const uint8_t *frame, uint32_t bytes, rsl_header *h) {
   h->data_offset = get_be(frame + 20, 4);
   if (h->width < 2 || h->width > RSL_MAX_WIDTH || h->height < 1 || h->height > RSL_MAX_HEIGHT)
     return -4;
-  rsl_frame_geometry(h->width, h->height, h->slice_mbs, &g);
+
+  /* Field mode and n0, zero in a progressive frame */
+  h->field_mode = frame[25];
+  h->first_slices = get_be(frame + 28, 4);
+  if (h->version == 1 ? h->field_mode != 0 : h->field_mode < 1 || h->field_mode > 2) return -7;
+  if (frame[26] != 0 || frame[27] != 0) return -7;
+  rsl_frame_geometry_ex(h->width, h->height, h->slice_mbs, h->version == 2, h->field_mode == 2,
+                        &g);
+  if (h->first_slices != g.first_slices) return -7;
+
   if (h->num_slices != g.num_slices || h->data_offset != g.data_offset) return -5;
   if (h->frame_bytes < h->data_offset || h->frame_bytes > bytes) return -6;
   if (frame[24] > 1) return -7;
   h->alpha = frame[24];
-  for (i = 25; i < 32; i++)
-    if (frame[i] != 0) return -7;
   memcpy(h->matrix_y, frame + 32, 64);
   memcpy(h->matrix_c, frame + 96, 64);
   for (i = 0; i < 64; i++)
@@ -44,13 +52,13 @@ int rsl_parse_header(const uint8_t *frame, uint32_t bytes, rsl_header *h) {
 
 /* Dequantize, inverse transform and store one block */
 static void reconstruct_block(const int *levels, int n, int k, const uint8_t *matrix,
-                              int scale, int bit_depth, uint16_t *plane, int stride,
-                              int plane_w, int plane_h, int x0, int y0) {
+                              const uint8_t *scan, int scale, int bit_depth, uint16_t *plane,
+                              int stride, int plane_w, int plane_h, int x0, int y0) {
   double coef[64], samples[64];
   double step = (double)rsl_scale_multiplier(scale) / 16.0;
   int pos, x, y;
   for (pos = 0; pos < 64; pos++) {
-    int raster = rsl_zigzag[pos];
+    int raster = scan[pos];
     coef[raster] = (double)levels[pos * n + k] * (double)matrix[raster] * step;
   }
   rsl_idct_double(coef, samples);
@@ -92,9 +100,12 @@ static int decode_frame(const uint8_t *frame, uint32_t bytes, uint16_t *const pl
   int *levels;
   int plane_w[3];
   uint32_t header_bytes;
-  int status = rsl_parse_header(frame, bytes, &h);
+  const uint8_t *scan;
+  int interlaced, status = rsl_parse_header(frame, bytes, &h);
   if (status) return status;
-  rsl_frame_geometry(h.width, h.height, h.slice_mbs, &g);
+  interlaced = h.version == 2;
+  rsl_frame_geometry_ex(h.width, h.height, h.slice_mbs, interlaced, h.field_mode == 2, &g);
+  scan = rsl_frame_scan(interlaced);
   plane_w[0] = h.width;
   plane_w[1] = plane_w[2] = h.chroma444 ? h.width : (h.width + 1) / 2;
 
@@ -113,7 +124,9 @@ static int decode_frame(const uint8_t *frame, uint32_t bytes, uint16_t *const pl
     uint32_t size = get_be(frame + RSL_FRAME_HDR_BYTES + 2u * j, 2);
     const uint8_t *slice = frame + offset;
     uint32_t luma_bytes, alpha_bytes = 0;
-    int scale, component, k;
+    uint16_t *field_plane[3];
+    int field_stride[3];
+    int scale, component, k, p;
 
     if (size < header_bytes) break;
     scale = slice[0];
@@ -126,6 +139,12 @@ static int decode_frame(const uint8_t *frame, uint32_t bytes, uint16_t *const pl
     }
     rsl_slice_geometry(&g, h.slice_mbs, h.chroma444, j, &sg);
 
+    /* Field line y goes to frame line 2y + parity */
+    for (p = 0; p < 3; p++) {
+      field_plane[p] = plane[p] + (ptrdiff_t)sg.parity * stride[p];
+      field_stride[p] = stride[p] << interlaced;
+    }
+
     /* Each component on its own */
     for (component = 0; component < 2 && !status; component++) {
       int n = component == 0 ? sg.n_luma : sg.n_chroma;
@@ -134,10 +153,11 @@ static int decode_frame(const uint8_t *frame, uint32_t bytes, uint16_t *const pl
       status = rsl_decode_component(data, length, n, levels);
       if (status) break;
       for (k = 0; k < n; k++) {
-        int p, x0, y0;
+        int x0, y0;
         rsl_block_origin(component, h.chroma444, sg.first_mb, k, sg.row, &p, &x0, &y0);
-        reconstruct_block(levels, n, k, component ? h.matrix_c : h.matrix_y, scale,
-                          h.bit_depth, plane[p], stride[p], plane_w[p], h.height, x0, y0);
+        reconstruct_block(levels, n, k, component ? h.matrix_c : h.matrix_y, scan, scale,
+                          h.bit_depth, field_plane[p], field_stride[p], plane_w[p], sg.lines,
+                          x0, y0);
       }
     }
     if (status) break;
@@ -151,8 +171,8 @@ static int decode_frame(const uint8_t *frame, uint32_t bytes, uint16_t *const pl
         status = -45;
         break;
       }
-      store_alpha(samples, sg.mbs, sg.first_mb, sg.row, h.width, h.height, alpha_plane,
-                  alpha_stride);
+      store_alpha(samples, sg.mbs, sg.first_mb, sg.row, h.width, sg.lines,
+                  alpha_plane + (ptrdiff_t)sg.parity * alpha_stride, alpha_stride << interlaced);
     }
     offset += size;
   }
@@ -167,4 +187,22 @@ int rsl_decode(const uint8_t *frame, uint32_t bytes, uint16_t *plane[3], int str
 
 int rsl_decode_ex(const uint8_t *frame, uint32_t bytes, uint16_t *plane[4], int stride[4]) {
   return decode_frame(frame, bytes, plane, stride, plane[3], stride[3]);
+}
+
+void rsl_field_psnr(const uint16_t *src, const uint16_t *dec, int stride, int width, int height,
+                    int bit_depth, double psnr_out[2]) {
+  double peak = (double)((1 << bit_depth) - 1);
+  uint16_t mask = (uint16_t)((1u << bit_depth) - 1u);
+  int parity, x, y;
+  for (parity = 0; parity < 2; parity++) {
+    double sum = 0.0, samples = 0.0;
+    for (y = parity; y < height; y += 2)
+      for (x = 0; x < width; x++) {
+        size_t at = (size_t)y * (size_t)stride + (size_t)x;
+        double d = (double)(src[at] & mask) - (double)(dec[at] & mask);
+        sum += d * d;
+        samples += 1.0;
+      }
+    psnr_out[parity] = sum == 0.0 ? RSL_PSNR_CAP : 10.0 * log10(peak * peak * samples / sum);
+  }
 }

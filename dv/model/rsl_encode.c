@@ -6,19 +6,53 @@
 
 #define MAX_BLOCKS (8 * RSL_MAX_SLICE_MBS)
 
-void rsl_frame_geometry(int width, int height, int slice_mbs, rsl_geometry *g) {
+void rsl_frame_geometry_ex(int width, int height, int slice_mbs, int interlaced,
+                           int bottom_first, rsl_geometry *g) {
+  int top = (height + 1) / 2, bottom = height / 2;
   g->mb_cols = (width + 15) / 16;
-  g->mb_rows = (height + 15) / 16;
   g->slices_per_row = slice_mbs > 0 ? (g->mb_cols + slice_mbs - 1) / slice_mbs : 0;
+
+  /* Fields in coded order */
+  if (interlaced) {
+    g->field_mode = bottom_first ? 2 : 1;
+    g->lines_first = bottom_first ? bottom : top;
+    g->lines_second = bottom_first ? top : bottom;
+  } else {
+    g->field_mode = 0;
+    g->lines_first = height;
+    g->lines_second = 0;
+  }
+  g->mb_rows_first = (g->lines_first + 15) / 16;
+  g->mb_rows_second = (g->lines_second + 15) / 16;
+  g->mb_rows = g->mb_rows_first + g->mb_rows_second;
+
+  /* Slices, slice table and data offset */
   g->num_slices = (uint32_t)g->slices_per_row * (uint32_t)g->mb_rows;
+  g->first_slices = interlaced ? (uint32_t)g->slices_per_row * (uint32_t)g->mb_rows_first : 0;
   g->table_bytes = 32u * ((2u * g->num_slices + 31u) / 32u);
   g->data_offset = RSL_FRAME_HDR_BYTES + g->table_bytes;
 }
 
+void rsl_frame_geometry(int width, int height, int slice_mbs, rsl_geometry *g) {
+  rsl_frame_geometry_ex(width, height, slice_mbs, 0, 0, g);
+}
+
 void rsl_slice_geometry(const rsl_geometry *g, int slice_mbs, int chroma444,
                         uint32_t slice, rsl_slice_geom *s) {
-  int column = (int)(slice % (uint32_t)g->slices_per_row);
-  s->row = (int)(slice / (uint32_t)g->slices_per_row);
+  uint32_t local = slice;
+  int column;
+
+  /* Field of the slice */
+  s->field = 0;
+  if (g->field_mode && slice >= g->first_slices) {
+    s->field = 1;
+    local = slice - g->first_slices;
+  }
+  s->parity = g->field_mode ? s->field ^ (g->field_mode == 2) : 0;
+  s->lines = s->field ? g->lines_second : g->lines_first;
+
+  column = (int)(local % (uint32_t)g->slices_per_row);
+  s->row = (int)(local / (uint32_t)g->slices_per_row);
   s->first_mb = column * slice_mbs;
   s->mbs = g->mb_cols - s->first_mb;
   if (s->mbs > slice_mbs) s->mbs = slice_mbs;
@@ -61,9 +95,11 @@ int rsl_params_valid(const rsl_params *p, int max_width, int max_slice_mbs) {
     return 0;
   if (p->slice_mbs > max_slice_mbs) return 0;
   if (p->alpha != 0 && p->alpha != 1) return 0;
+  if (p->interlaced != 0 && p->interlaced != 1) return 0;
+  if (p->interlaced && p->bottom_first != 0 && p->bottom_first != 1) return 0;
   for (i = 0; i < 64; i++)
     if (p->matrix_y[i] == 0 || p->matrix_c[i] == 0) return 0;
-  rsl_frame_geometry(p->width, p->height, p->slice_mbs, &g);
+  rsl_frame_geometry_ex(p->width, p->height, p->slice_mbs, p->interlaced, p->bottom_first, &g);
   if (p->target < g.data_offset || p->out_size < g.data_offset) return 0;
   return 1;
 }
@@ -77,8 +113,20 @@ typedef struct {
   uint16_t alpha[256 * RSL_MAX_SLICE_MBS];
 } slice_work;
 
+/* Field of a picture, line y at frame line 2y + parity, or the picture itself */
+static void field_view(const rsl_picture *pic, const rsl_slice_geom *sg, int interlaced,
+                       int planes, rsl_picture *view) {
+  int p;
+  memset(view, 0, sizeof(*view));
+  for (p = 0; p < planes; p++) {
+    view->plane[p] = pic->plane[p] + (ptrdiff_t)sg->parity * pic->stride[p];
+    view->stride[p] = pic->stride[p] << (interlaced ? 1 : 0);
+  }
+}
+
 static void load_component(const rsl_params *p, const rsl_picture *pic,
-                           const rsl_slice_geom *sg, int component, slice_work *w) {
+                           const rsl_slice_geom *sg, const uint8_t *scan, int component,
+                           slice_work *w) {
   int n = component == 0 ? sg->n_luma : sg->n_chroma;
   const uint8_t *matrix = component == 0 ? p->matrix_y : p->matrix_c;
   int plane_w[3], shift = 12 - p->bit_depth;
@@ -96,7 +144,7 @@ static void load_component(const rsl_params *p, const rsl_picture *pic,
 
     /* Gather with edge replication */
     for (y = 0; y < 8; y++) {
-      int line = y0 + y < p->height ? y0 + y : p->height - 1;
+      int line = y0 + y < sg->lines ? y0 + y : sg->lines - 1;
       const uint16_t *row = pic->plane[plane] + (size_t)line * (size_t)pic->stride[plane];
       for (x = 0; x < 8; x++) {
         int column = x0 + x < plane_w[plane] ? x0 + x : plane_w[plane] - 1;
@@ -107,7 +155,7 @@ static void load_component(const rsl_params *p, const rsl_picture *pic,
 
     /* Reorder to the interleaved scan */
     for (pos = 0; pos < 64; pos++) {
-      int raster = rsl_zigzag[pos];
+      int raster = scan[pos];
       int c = coef[raster];
       uint64_t a = (uint64_t)(c < 0 ? -c : c);
       i = pos * n + k;
@@ -136,9 +184,10 @@ static uint32_t code_at(slice_work *w, int component, int scale, uint8_t *out) {
   return (uint32_t)((bits + 7) / 8);
 }
 
-uint32_t rsl_slice_bytes(const int *coef_y, int n_y, const int *coef_c, int n_c,
-                         const uint8_t matrix_y[64], const uint8_t matrix_c[64],
-                         int scale, uint32_t *luma_bytes, uint32_t *chroma_bytes) {
+uint32_t rsl_slice_bytes_scan(const int *coef_y, int n_y, const int *coef_c, int n_c,
+                              const uint8_t matrix_y[64], const uint8_t matrix_c[64],
+                              const uint8_t scan[64], int scale, uint32_t *luma_bytes,
+                              uint32_t *chroma_bytes) {
   int component;
   uint32_t bytes[2];
   for (component = 0; component < 2; component++) {
@@ -147,7 +196,7 @@ uint32_t rsl_slice_bytes(const int *coef_y, int n_y, const int *coef_c, int n_c,
     int n = component == 0 ? n_y : n_c;
     int *levels = (int *)malloc(sizeof(int) * 64u * (size_t)(n > 0 ? n : 1));
     int i, bits;
-    for (i = 0; i < 64 * n; i++) levels[i] = rsl_quantize(coef[i], matrix[rsl_zigzag[i / n]], scale);
+    for (i = 0; i < 64 * n; i++) levels[i] = rsl_quantize(coef[i], matrix[scan[i / n]], scale);
     bits = rsl_code_component(levels, n, NULL);
     bytes[component] = (uint32_t)((bits + 7) / 8);
     free(levels);
@@ -155,6 +204,13 @@ uint32_t rsl_slice_bytes(const int *coef_y, int n_y, const int *coef_c, int n_c,
   if (luma_bytes) *luma_bytes = bytes[0];
   if (chroma_bytes) *chroma_bytes = bytes[1];
   return RSL_SLICE_HDR_BYTES + bytes[0] + bytes[1];
+}
+
+uint32_t rsl_slice_bytes(const int *coef_y, int n_y, const int *coef_c, int n_c,
+                         const uint8_t matrix_y[64], const uint8_t matrix_c[64],
+                         int scale, uint32_t *luma_bytes, uint32_t *chroma_bytes) {
+  return rsl_slice_bytes_scan(coef_y, n_y, coef_c, n_c, matrix_y, matrix_c, rsl_zigzag, scale,
+                              luma_bytes, chroma_bytes);
 }
 
 static void put_be(uint8_t *dst, uint32_t value, int bytes) {
@@ -193,6 +249,7 @@ int rsl_encode_ex(const rsl_params *p, const rsl_picture *pic, int max_width,
   uint32_t j;
   int slice_log2;
   uint32_t header_bytes;
+  const uint8_t *scan;
 
   memset(r, 0, sizeof(*r));
   if (!rsl_params_valid(p, max_width, max_slice_mbs)) {
@@ -200,7 +257,8 @@ int rsl_encode_ex(const rsl_params *p, const rsl_picture *pic, int max_width,
     return r->code;
   }
 
-  rsl_frame_geometry(p->width, p->height, p->slice_mbs, &g);
+  rsl_frame_geometry_ex(p->width, p->height, p->slice_mbs, p->interlaced, p->bottom_first, &g);
+  scan = rsl_frame_scan(p->interlaced);
   r->num_slices = g.num_slices;
   r->data_offset = g.data_offset;
   r->index = (uint32_t *)calloc(g.num_slices, sizeof(uint32_t));
@@ -225,18 +283,20 @@ int rsl_encode_ex(const rsl_params *p, const rsl_picture *pic, int max_width,
   offset = g.data_offset;
   for (j = 0; j < g.num_slices; j++) {
     rsl_slice_geom sg;
+    rsl_picture view;
     uint32_t luma_at[65], chroma_at[65], size_at[65];
     uint32_t alpha_bytes = 0;
     int64_t budget;
     int s, chosen;
 
     rsl_slice_geometry(&g, p->slice_mbs, p->chroma444, j, &sg);
-    load_component(p, pic, &sg, 0, work);
-    load_component(p, pic, &sg, 1, work);
+    field_view(pic, &sg, p->interlaced, p->alpha ? 4 : 3, &view);
+    load_component(p, &view, &sg, scan, 0, work);
+    load_component(p, &view, &sg, scan, 1, work);
 
     /* Alpha size, the same at every scale */
     if (p->alpha) {
-      rsl_alpha_gather(pic->plane[3], pic->stride[3], p->width, p->height, p->bit_depth,
+      rsl_alpha_gather(view.plane[3], view.stride[3], p->width, sg.lines, p->bit_depth,
                        sg.first_mb, sg.row, sg.mbs, work->alpha);
       alpha_bytes = rsl_alpha_code_slice(work->alpha, sg.mbs, p->bit_depth, NULL, NULL);
     }
@@ -314,7 +374,7 @@ int rsl_encode_ex(const rsl_params *p, const rsl_picture *pic, int max_width,
   for (slice_log2 = 0; (1 << slice_log2) < p->slice_mbs; slice_log2++) {
   }
   memcpy(frame, "RSLV", 4);
-  frame[4] = 1;
+  frame[4] = (uint8_t)(p->interlaced ? 2 : 1);
   frame[5] = (uint8_t)p->chroma444;
   frame[6] = (uint8_t)p->bit_depth;
   frame[7] = (uint8_t)slice_log2;
@@ -325,6 +385,8 @@ int rsl_encode_ex(const rsl_params *p, const rsl_picture *pic, int max_width,
   put_be(frame + 20, g.data_offset, 4);
   memset(frame + 24, 0, 8);
   frame[24] = (uint8_t)p->alpha;
+  frame[25] = (uint8_t)g.field_mode;
+  put_be(frame + 28, g.first_slices, 4);
   memcpy(frame + 32, p->matrix_y, 64);
   memcpy(frame + 96, p->matrix_c, 64);
   memset(frame + RSL_FRAME_HDR_BYTES, 0, g.table_bytes);

@@ -75,13 +75,19 @@ void rsl_fdct_double(const int in[64], double out[64]);
 /* Inverse transform in double precision, C[v*8+u] to x[y*8+x] */
 void rsl_idct_double(const double in[64], double out[64]);
 
-/* Slice geometry */
+/* Slice geometry. row counts inside the slice's own field. */
 typedef struct {
   int row, first_mb, mbs;
   int n_luma, n_chroma;
+  int field;  /* 0 first coded field (or progressive), 1 second */
+  int parity; /* frame line of field line y is 2y + parity (0 progressive) */
+  int lines;  /* lines of the slice's field, or of the frame */
 } rsl_slice_geom;
 void rsl_slice_geometry(const rsl_geometry *g, int slice_mbs, int chroma444,
                         uint32_t slice, rsl_slice_geom *s);
+
+/* Scan of every block of a frame */
+const uint8_t *rsl_frame_scan(int interlaced);
 
 /* Block origin in its plane for block k of a component */
 void rsl_block_origin(int component, int chroma444, int first_mb, int k,

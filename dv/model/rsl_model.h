@@ -31,6 +31,8 @@ typedef struct {
   uint32_t target;                /* frame byte target */
   uint32_t out_size;              /* output buffer size in bytes */
   int alpha;                      /* 1: the frame carries an alpha plane */
+  int interlaced;                 /* 1: code as two fields */
+  int bottom_first;               /* 1: bottom field first, ignored unless interlaced */
 } rsl_params;
 
 typedef struct {
@@ -74,24 +76,37 @@ int rsl_encode_ex(const rsl_params *p, const rsl_picture *pic, int max_width,
 /* Descriptor validity of the fields in rsl_params: 1 valid, 0 invalid */
 int rsl_params_valid(const rsl_params *p, int max_width, int max_slice_mbs);
 
-/* Geometry of a frame */
+/*
+ * Geometry of a frame. mb_rows counts the rows of both fields of an
+ * interlaced frame. A progressive frame has mb_rows_first = mb_rows,
+ * mb_rows_second = 0, first_slices = 0 and field_mode 0.
+ */
 typedef struct {
   int mb_cols, mb_rows, slices_per_row;
   uint32_t num_slices, table_bytes, data_offset;
+  int mb_rows_first, mb_rows_second; /* rows of the first and second coded field */
+  uint32_t first_slices;             /* n0 */
+  int field_mode;                    /* 0 progressive, 1 top first, 2 bottom first */
+  int lines_first, lines_second;     /* lines of each coded field (H and 0 progressive) */
 } rsl_geometry;
 void rsl_frame_geometry(int width, int height, int slice_mbs, rsl_geometry *g);
+void rsl_frame_geometry_ex(int width, int height, int slice_mbs, int interlaced,
+                           int bottom_first, rsl_geometry *g);
 
 /* Frame header fields, 0 when the header is well formed */
 typedef struct {
   int width, height, chroma444, bit_depth, slice_mbs, alpha;
   uint32_t num_slices, frame_bytes, data_offset;
   uint8_t matrix_y[64], matrix_c[64];
+  int version, field_mode;   /* 1 and 0, or 2 and 1 (top first) or 2 (bottom first) */
+  uint32_t first_slices;     /* n0, 0 in a progressive frame */
 } rsl_header;
 int rsl_parse_header(const uint8_t *frame, uint32_t bytes, rsl_header *h);
 
 /*
  * Decode a frame into planes of 16-bit containers (chroma planes ceil(W/2)
- * wide in 4:2:2). The caller sizes them from rsl_parse_header. Returns 0 on
+ * wide in 4:2:2). The caller sizes them from rsl_parse_header. Both fields of
+ * an interlaced frame are woven back into the frame planes. Returns 0 on
  * success and a negative number on any malformed field or code.
  */
 int rsl_decode(const uint8_t *frame, uint32_t bytes, uint16_t *plane[3],
@@ -108,6 +123,17 @@ int rsl_scale_multiplier(int scale); /* M(s) */
 int rsl_recip_w(int w);              /* RW(w) */
 int rsl_recip_s(int scale);          /* RS(s) */
 extern const uint8_t rsl_zigzag[64]; /* scan position to raster index */
+extern const uint8_t rsl_field_scan[64]; /* field scan position to raster index */
+
+/*
+ * PSNR of one plane of a decoded interlaced frame, per field: psnr_out[0]
+ * over the even lines (top field), psnr_out[1] over the odd lines. Source
+ * samples are masked to bit_depth bits. A field identical to its source, or
+ * without lines, reports RSL_PSNR_CAP.
+ */
+#define RSL_PSNR_CAP 99.0
+void rsl_field_psnr(const uint16_t *src, const uint16_t *dec, int stride, int width, int height,
+                    int bit_depth, double psnr_out[2]);
 
 /*
  * Code one component. levels in scan order (index i = p*N + k), n_blocks = N.
@@ -124,6 +150,11 @@ int rsl_code_component(const int *levels, int n_blocks, uint8_t *out);
 uint32_t rsl_slice_bytes(const int *coef_y, int n_y, const int *coef_c, int n_c,
                          const uint8_t matrix_y[64], const uint8_t matrix_c[64],
                          int scale, uint32_t *luma_bytes, uint32_t *chroma_bytes);
+/* As rsl_slice_bytes, in the given scan (rsl_zigzag or rsl_field_scan) */
+uint32_t rsl_slice_bytes_scan(const int *coef_y, int n_y, const int *coef_c, int n_c,
+                              const uint8_t matrix_y[64], const uint8_t matrix_c[64],
+                              const uint8_t scan[64], int scale, uint32_t *luma_bytes,
+                              uint32_t *chroma_bytes);
 
 /*
  * Rate control alone: sizes[j*64 + s-1] is the size of slice j at scale s.

@@ -510,7 +510,7 @@ static void picture_free(picture *pic) {
   for (p = 0; p < 3; p++) free(pic->plane[p]);
 }
 
-enum { FLAT, GRADIENT, CHECKER, NOISE, TEXTURE };
+enum { FLAT, GRADIENT, CHECKER, NOISE, TEXTURE, SMOOTH };
 
 static void picture_fill(picture *pic, int kind) {
   int p, x, y, top = (1 << pic->bit_depth) - 1;
@@ -523,6 +523,10 @@ static void picture_fill(picture *pic, int kind) {
           case GRADIENT: value = (x * 7 + y * 5 + p * 100) % (top + 1); break;
           case CHECKER: value = ((x ^ y) & 1) ? top : 0; break;
           case NOISE: value = rnd_range(0, top); break;
+          case SMOOTH:
+            value = (int)((top + 1) / 2 + (top / 4) * sin(x * 0.05 + p) * cos(y * 0.04)) +
+                    rnd_range(-2, 2);
+            break;
           default:
             value = (int)((top + 1) / 2 + (top / 4) * sin(x * 0.11 + p) * cos(y * 0.07) +
                           (top / 16) * sin(x * 0.9 + y * 0.6)) +
@@ -595,9 +599,16 @@ static int frame_consistent(const rsl_params *p, const rsl_result *r, char *deta
   rsl_geometry g;
   uint32_t j, offset, header = p->alpha ? 6u : 4u;
   uint32_t largest = (p->chroma444 ? 24580u : 16388u) + (p->alpha ? 8194u : 0u);
-  rsl_frame_geometry(p->width, p->height, p->slice_mbs, &g);
+  int field_mode = p->interlaced ? 1 + (p->bottom_first != 0) : 0;
+  rsl_frame_geometry_ex(p->width, p->height, p->slice_mbs, p->interlaced, p->bottom_first, &g);
   if (r->code != RSL_OK) return sprintf(detail, "code %d", r->code), 0;
   if (rsl_parse_header(r->frame, r->frame_bytes, &h)) return sprintf(detail, "header"), 0;
+  if (h.version != 1 + p->interlaced || r->frame[4] != 1 + p->interlaced ||
+      h.field_mode != field_mode || r->frame[25] != field_mode || r->frame[26] || r->frame[27] ||
+      h.first_slices != g.first_slices ||
+      ((uint32_t)r->frame[28] << 24 | (uint32_t)r->frame[29] << 16 |
+       (uint32_t)r->frame[30] << 8 | r->frame[31]) != g.first_slices)
+    return sprintf(detail, "version, field mode or n0"), 0;
   if (h.width != p->width || h.height != p->height || h.chroma444 != p->chroma444 ||
       h.bit_depth != p->bit_depth || h.slice_mbs != p->slice_mbs || h.frame_bytes != r->frame_bytes ||
       h.num_slices != g.num_slices || h.data_offset != g.data_offset || h.alpha != p->alpha ||
@@ -623,9 +634,10 @@ static int frame_consistent(const rsl_params *p, const rsl_result *r, char *deta
   return 1;
 }
 
-/* Coefficients of a slice in scan order, from the forward transform rules */
-static void slice_coefficients(const picture *pic, const rsl_params *params,
-                               const rsl_slice_geom *sg, int *coef_y, int *coef_c) {
+/* Coefficients of a slice in a scan, from the forward transform rules */
+static void slice_coefficients_scan(const picture *pic, const rsl_params *params,
+                                    const rsl_slice_geom *sg, const uint8_t *scan, int *coef_y,
+                                    int *coef_c) {
   int component, k;
   for (component = 0; component < 2; component++) {
     int n = component ? sg->n_chroma : sg->n_luma;
@@ -642,9 +654,14 @@ static void slice_coefficients(const picture *pic, const rsl_params *params,
           in[y * 8 + x] = ((pic->plane[plane][yy * pw + xx] & mask) << (12 - pic->bit_depth)) - 2048;
         }
       rsl_fdct(in, coef);
-      for (pos = 0; pos < 64; pos++) dest[pos * n + k] = coef[rsl_zigzag[pos]];
+      for (pos = 0; pos < 64; pos++) dest[pos * n + k] = coef[scan[pos]];
     }
   }
+}
+
+static void slice_coefficients(const picture *pic, const rsl_params *params,
+                               const rsl_slice_geom *sg, int *coef_y, int *coef_c) {
+  slice_coefficients_scan(pic, params, sg, rsl_zigzag, coef_y, coef_c);
 }
 
 static int decode_into(const rsl_result *r, picture *out, char *detail) {
@@ -1815,6 +1832,285 @@ static void test_alpha_longest(void) {
   }
 }
 
+/* Field scan against its rule: positions by 2u + v, ties by rising v */
+static void test_field_scan(void) {
+  int order[64], seen[64], i, j, ok = 1;
+  printf("field scan\n");
+  for (i = 0; i < 64; i++) {
+    order[i] = i;
+    seen[i] = 0;
+  }
+  for (i = 1; i < 64; i++) {
+    int raster = order[i], key = (2 * (raster % 8) + raster / 8) * 8 + raster / 8;
+    for (j = i - 1; j >= 0 && (2 * (order[j] % 8) + order[j] / 8) * 8 + order[j] / 8 > key; j--)
+      order[j + 1] = order[j];
+    order[j + 1] = raster;
+  }
+  for (i = 0; i < 64; i++)
+    if (rsl_field_scan[i] > 63 || seen[rsl_field_scan[i]]++) ok = 0;
+  check(ok && rsl_field_scan[0] == 0, "field scan is a permutation with DC at position 0", NULL);
+  for (i = 0; i < 64; i++)
+    if (rsl_field_scan[i] != order[i]) ok = 0;
+  check(ok, "field scan ordered by 2u + v, then by rising v", NULL);
+}
+
+/* Slice counts and sizes of interlaced frames against the interface table */
+static void test_interlaced_geometry(void) {
+  static const struct {
+    int width, height, slice_mbs, bottom_first;
+    int lines_first, rows_first, lines_second, rows_second;
+    uint32_t first_slices, num_slices, data_offset;
+  } cases[] = {
+      {8192, 16, 1, 0, 8, 1, 8, 1, 512, 1024, 2208},
+      {8192, 16, 1, 1, 8, 1, 8, 1, 512, 1024, 2208},
+      {64, 33, 1, 0, 17, 2, 16, 1, 8, 12, 192},
+      {64, 33, 1, 1, 16, 1, 17, 2, 4, 12, 192},
+      {64, 34, 2, 0, 17, 2, 17, 2, 4, 8, 192},
+      {64, 48, 4, 1, 24, 2, 24, 2, 2, 4, 192},
+      {1920, 1080, 8, 0, 540, 34, 540, 34, 510, 1020, 2208},
+      {1920, 1072, 8, 1, 536, 34, 536, 34, 510, 1020, 2208},
+      {8192, 4320, 1, 0, 2160, 135, 2160, 135, 69120, 138240, 276640},
+  };
+  int c;
+  printf("interlaced geometry\n");
+  for (c = 0; c < (int)(sizeof(cases) / sizeof(cases[0])); c++) {
+    rsl_geometry g;
+    char name[200];
+    int top = (cases[c].height + 1) / 2, bottom = cases[c].height / 2;
+    int first = cases[c].bottom_first ? bottom : top, second = cases[c].bottom_first ? top : bottom;
+    int per_row = ((cases[c].width + 15) / 16 + cases[c].slice_mbs - 1) / cases[c].slice_mbs;
+    uint32_t slices = (uint32_t)per_row * (uint32_t)((top + 15) / 16 + (bottom + 15) / 16);
+    rsl_frame_geometry_ex(cases[c].width, cases[c].height, cases[c].slice_mbs, 1,
+                          cases[c].bottom_first, &g);
+    sprintf(name, "%dx%d slices of %d, %s first: fields of %d and %d lines, %u + %u slices, "
+            "index table %u bytes, data_offset %u",
+            cases[c].width, cases[c].height, cases[c].slice_mbs,
+            cases[c].bottom_first ? "bottom" : "top", g.lines_first, g.lines_second,
+            g.first_slices, g.num_slices - g.first_slices, 4 * g.num_slices, g.data_offset);
+    check(g.lines_first == cases[c].lines_first && g.lines_second == cases[c].lines_second &&
+              g.lines_first == first && g.lines_second == second &&
+              g.mb_rows_first == cases[c].rows_first && g.mb_rows_second == cases[c].rows_second &&
+              g.mb_rows == g.mb_rows_first + g.mb_rows_second &&
+              g.first_slices == cases[c].first_slices &&
+              g.first_slices == (uint32_t)per_row * (uint32_t)((first + 15) / 16) &&
+              g.num_slices == cases[c].num_slices && g.num_slices == slices &&
+              g.data_offset == cases[c].data_offset &&
+              g.data_offset == 160 + 32 * ((2 * slices + 31) / 32) &&
+              g.field_mode == 1 + cases[c].bottom_first,
+          name, NULL);
+  }
+
+  /* Progressive frames, whatever the field order says */
+  {
+    rsl_geometry plain, ignored;
+    rsl_frame_geometry(8192, 16, 1, &plain);
+    rsl_frame_geometry_ex(8192, 16, 1, 0, 1, &ignored);
+    check(memcmp(&plain, &ignored, sizeof(plain)) == 0 && plain.num_slices == 512 &&
+              plain.data_offset == 1184 && plain.mb_rows_first == plain.mb_rows &&
+              plain.mb_rows_second == 0 && plain.first_slices == 0 && plain.field_mode == 0,
+          "8192x16 progressive: 512 slices, data_offset 1184, n0 0, field order ignored", NULL);
+  }
+}
+
+/* One field of a picture as a picture of its own */
+static void field_picture(const picture *frame, int parity, picture *field) {
+  int lines = (frame->height + 1 - parity) / 2, p, y;
+  picture_alloc(field, frame->width, lines, frame->chroma444, frame->bit_depth);
+  for (p = 0; p < 3; p++)
+    for (y = 0; y < lines; y++)
+      memcpy(field->plane[p] + y * field->stride[p],
+             frame->plane[p] + (2 * y + parity) * frame->stride[p], (size_t)field->stride[p] * 2);
+}
+
+/*
+ * Interlaced frame checks: header and table, every slice's size, luma bytes
+ * and alpha bits from its own field in the field scan, the rate rule over
+ * both fields, and the decoded frame (alpha exact, luma and chroma PSNR per
+ * field at least floor_db).
+ */
+static int interlaced_checks(const picture *pic, const uint16_t *alpha, const rsl_params *params,
+                             const rsl_result *result, double floor_db, double *worst_out,
+                             char *detail) {
+  static bit_string expected;
+  static char text[1 << 17];
+  static int coef_y[64 * 32], coef_c[64 * 64];
+  picture field[2], decoded_field[2], out, plain;
+  uint16_t *planes[4], *field_alpha[2];
+  int strides[4], lines[2], parity_of[2], per_row, ok = 1, p, f, x, y;
+  int mask = (1 << params->bit_depth) - 1;
+  uint32_t n[2], j, total, data_offset, *sizes;
+  uint8_t *scales;
+  int64_t *budgets;
+  double worst = 999.0;
+
+  if (worst_out) *worst_out = 0.0;
+  if (!frame_consistent(params, result, detail)) return 0;
+
+  /* Fields in coded order and the interface formulas */
+  per_row = ((params->width + 15) / 16 + params->slice_mbs - 1) / params->slice_mbs;
+  parity_of[0] = params->bottom_first;
+  parity_of[1] = !params->bottom_first;
+  for (f = 0; f < 2; f++) {
+    field_picture(pic, parity_of[f], &field[f]);
+    lines[f] = field[f].height;
+    n[f] = (uint32_t)per_row * (uint32_t)((lines[f] + 15) / 16);
+    field_alpha[f] = malloc((size_t)params->width * (size_t)(lines[f] + 1) * 2);
+    for (y = 0; alpha && y < lines[f]; y++)
+      memcpy(field_alpha[f] + y * params->width, alpha + (2 * y + parity_of[f]) * params->width,
+             (size_t)params->width * 2);
+  }
+  total = n[0] + n[1];
+  data_offset = 160 + 32 * ((2 * total + 31) / 32);
+  if (result->num_slices != total || result->data_offset != data_offset ||
+      (uint32_t)result->frame[31] + ((uint32_t)result->frame[30] << 8) != n[0])
+    ok = 0, sprintf(detail, "%u slices, data_offset %u, formulas give %u + %u and %u",
+                    result->num_slices, result->data_offset, n[0], n[1], data_offset);
+
+  /* Every slice from its own field */
+  sizes = calloc(64u * total, sizeof(uint32_t));
+  scales = calloc(total, 1);
+  budgets = calloc(total, sizeof(int64_t));
+  for (j = 0; ok && j < total; j++) {
+    rsl_geometry g;
+    rsl_slice_geom sg;
+    uint32_t extra = 0;
+    int s;
+    f = j >= n[0];
+    rsl_frame_geometry(params->width, lines[f], params->slice_mbs, &g);
+    rsl_slice_geometry(&g, params->slice_mbs, params->chroma444, j - (f ? n[0] : 0), &sg);
+    slice_coefficients_scan(&field[f], params, &sg, rsl_field_scan, coef_y, coef_c);
+    if (alpha) {
+      alpha_count count;
+      const uint8_t *data =
+          result->frame + result->index[j] + result->size[j] - result->alpha_bytes[j];
+      str_alpha_slice(&expected, field_alpha[f], params->width, params->width, lines[f],
+                      params->bit_depth, sg.first_mb, sg.row, sg.mbs, &count);
+      bytes_to_string(data, expected.length, text);
+      if (result->alpha_bytes[j] != (uint32_t)(expected.length + 7) / 8 ||
+          memcmp(text, expected.bits, (size_t)expected.length))
+        ok = 0, sprintf(detail, "slice %u: alpha bits differ from the rules", j);
+      extra = 2 + result->alpha_bytes[j];
+    }
+    for (s = 1; s <= 64; s++) {
+      uint32_t luma;
+      sizes[j * 64 + s - 1] = rsl_slice_bytes_scan(coef_y, sg.n_luma, coef_c, sg.n_chroma,
+                                                   params->matrix_y, params->matrix_c,
+                                                   rsl_field_scan, s, &luma, NULL) + extra;
+      if (s == result->scale[j] && luma != result->luma_bytes[j])
+        ok = 0, sprintf(detail, "slice %u: luma bytes differ from its field", j);
+    }
+  }
+  if (ok) {
+    reference_rate(sizes, total, params->target, data_offset, scales, budgets);
+    for (j = 0; j < total; j++)
+      if (scales[j] != result->scale[j] || budgets[j] != result->budget[j] ||
+          sizes[j * 64 + scales[j] - 1] != result->size[j])
+        ok = 0;
+    if (!ok) sprintf(detail, "scales, budgets or sizes differ from the rate rule");
+  }
+  free(sizes);
+  free(scales);
+  free(budgets);
+
+  /* Decode with and without alpha */
+  picture_alloc(&out, params->width, params->height, params->chroma444, params->bit_depth);
+  picture_alloc(&plain, params->width, params->height, params->chroma444, params->bit_depth);
+  for (p = 0; p < 3; p++) {
+    planes[p] = out.plane[p];
+    strides[p] = out.stride[p];
+  }
+  planes[3] = calloc((size_t)params->width * (size_t)params->height, 2);
+  strides[3] = params->width;
+  if (ok && rsl_decode_ex(result->frame, result->frame_bytes, planes, strides) != 0)
+    ok = 0, sprintf(detail, "rsl_decode_ex failed");
+  if (ok && rsl_decode(result->frame, result->frame_bytes, plain.plane, plain.stride) != 0)
+    ok = 0, sprintf(detail, "rsl_decode failed");
+  for (p = 0; ok && p < 3; p++)
+    if (memcmp(out.plane[p], plain.plane[p], (size_t)out.stride[p] * (size_t)out.height * 2))
+      ok = 0, sprintf(detail, "rsl_decode and rsl_decode_ex differ in plane %d", p);
+  for (y = 0; ok && alpha && y < params->height; y++)
+    for (x = 0; ok && x < params->width; x++)
+      if (planes[3][y * params->width + x] != (alpha[y * params->width + x] & mask))
+        ok = 0, sprintf(detail, "alpha at (%d, %d) decoded %u, source %u", x, y,
+                        planes[3][y * params->width + x], alpha[y * params->width + x] & mask);
+
+  /* PSNR per field, and rsl_field_psnr against the fields taken apart */
+  for (f = 0; f < 2; f++) field_picture(&out, parity_of[f], &decoded_field[f]);
+  for (p = 0; ok && p < 3; p++) {
+    double value[2];
+    rsl_field_psnr(pic->plane[p], out.plane[p], pic->stride[p], pic->stride[p], pic->height,
+                   params->bit_depth, value);
+    for (f = 0; f < 2; f++) {
+      double apart = plane_psnr(&field[f], &decoded_field[f], p);
+      double own = value[parity_of[f]];
+      if (apart == 999.0 ? own != RSL_PSNR_CAP : fabs(apart - own) > 1e-9)
+        ok = 0, sprintf(detail, "rsl_field_psnr %.4f, field apart %.4f", own, apart);
+      if (own < worst) worst = own;
+    }
+  }
+  if (ok && worst < floor_db) ok = 0, sprintf(detail, "field PSNR %.2f dB", worst);
+  if (worst_out) *worst_out = worst;
+  for (f = 0; f < 2; f++) {
+    picture_free(&field[f]);
+    picture_free(&decoded_field[f]);
+    free(field_alpha[f]);
+  }
+  free(planes[3]);
+  picture_free(&out);
+  picture_free(&plain);
+  return ok;
+}
+
+static void test_interlaced_frames(void) {
+  static const struct {
+    int width, height, chroma444, depth, kind;
+    double bpp, floor_db;
+  } formats[] = {{129, 33, 0, 10, SMOOTH, 6.0, 40.0},  {64, 48, 1, 12, SMOOTH, 9.0, 40.0},
+                 {83, 34, 0, 12, SMOOTH, 3.0, 40.0},   {48, 16, 1, 10, SMOOTH, 4.5, 40.0},
+                 {200, 40, 0, 10, TEXTURE, 3.0, 28.0}, {72, 24, 1, 12, TEXTURE, 9.0, 34.0}};
+  int f, order;
+  printf("interlaced frames\n");
+  seed(211);
+  for (f = 0; f < (int)(sizeof(formats) / sizeof(formats[0])); f++)
+    for (order = 0; order < 2; order++) {
+      int slice_mbs, ok = 1;
+      double worst = 999.0;
+      char detail[200] = "", name[200];
+      picture pic;
+      picture_alloc(&pic, formats[f].width, formats[f].height, formats[f].chroma444,
+                    formats[f].depth);
+      picture_fill(&pic, formats[f].kind);
+      for (slice_mbs = 1; slice_mbs <= 8 && ok; slice_mbs *= 2) {
+        rsl_params params;
+        rsl_picture view;
+        rsl_result result, quick;
+        double value;
+        default_params(&params, &pic, slice_mbs, formats[f].bpp);
+        params.interlaced = 1;
+        params.bottom_first = order;
+        as_picture(&pic, &view);
+        rsl_encode(&params, &view, &result);
+        ok = interlaced_checks(&pic, NULL, &params, &result, 0.0, &value, detail);
+        if (value < worst) worst = value;
+
+        /* Same frame with the coarse and fine passes alone */
+        rsl_encode_ex(&params, &view, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS, 0, &quick);
+        if (ok && (quick.code != RSL_OK || quick.frame_bytes != result.frame_bytes ||
+                   memcmp(quick.frame, result.frame, result.frame_bytes)))
+          ok = 0, sprintf(detail, "frame differs without the smaller-fit statistic");
+        rsl_result_free(&quick);
+        rsl_result_free(&result);
+      }
+      sprintf(name, "%dx%d %s %d-bit %s %s first, slices of 1 to 8 at %.1f bpp: field PSNR "
+              "%.1f dB >= %.0f",
+              formats[f].width, formats[f].height, formats[f].chroma444 ? "444" : "422",
+              formats[f].depth, formats[f].kind == SMOOTH ? "smooth" : "texture",
+              order ? "bottom" : "top", formats[f].bpp, worst, formats[f].floor_db);
+      check(ok && worst >= formats[f].floor_db, name, detail);
+      picture_free(&pic);
+    }
+}
+
 int main(int argc, char **argv) {
   const char *dump = NULL;
   if (argc == 2 && strcmp(argv[1], "--alpha-longest") == 0) {
@@ -1842,6 +2138,9 @@ int main(int argc, char **argv) {
   test_alpha_overrun();
   test_alpha_off();
   test_alpha_longest();
+  test_field_scan();
+  test_interlaced_geometry();
+  test_interlaced_frames();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
