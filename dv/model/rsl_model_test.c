@@ -510,7 +510,7 @@ static void picture_free(picture *pic) {
   for (p = 0; p < 3; p++) free(pic->plane[p]);
 }
 
-enum { FLAT, GRADIENT, CHECKER, NOISE, TEXTURE, SMOOTH };
+enum { FLAT, GRADIENT, CHECKER, NOISE, TEXTURE, SMOOTH, WOVEN };
 
 static void picture_fill(picture *pic, int kind) {
   int p, x, y, top = (1 << pic->bit_depth) - 1;
@@ -524,8 +524,11 @@ static void picture_fill(picture *pic, int kind) {
           case CHECKER: value = ((x ^ y) & 1) ? top : 0; break;
           case NOISE: value = rnd_range(0, top); break;
           case SMOOTH:
+          case WOVEN:
             value = (int)((top + 1) / 2 + (top / 4) * sin(x * 0.05 + p) * cos(y * 0.04)) +
                     rnd_range(-2, 2);
+            /* Odd lines inverted, so the two fields are unlike pictures */
+            if (kind == WOVEN && (y & 1)) value = top - value;
             break;
           default:
             value = (int)((top + 1) / 2 + (top / 4) * sin(x * 0.11 + p) * cos(y * 0.07) +
@@ -1673,6 +1676,54 @@ static void test_alpha_off(void) {
   }
 }
 
+/* Progressive frames with alpha. The sizes and FNV-1a hashes were recorded
+   with the model before interlace support was added. */
+static void test_progressive_alpha_hashes(void) {
+  static const struct {
+    int width, height, chroma444, depth, slice_mbs, kind, alpha_kind;
+    double bpp;
+    uint32_t bytes, hash;
+  } cases[] = {
+      {129, 33, 0, 10, 8, TEXTURE, ALPHA_MATTE, 6.0, 2031, 0x5611e6a9u},
+      {83, 34, 1, 12, 1, TEXTURE, ALPHA_SOFT, 4.5, 4750, 0x4c7a164au},
+      {64, 48, 0, 12, 2, NOISE, ALPHA_NOISE, 3.0, 7395, 0x910f66cau},
+  };
+  int c;
+  printf("progressive frames with alpha\n");
+  for (c = 0; c < (int)(sizeof(cases) / sizeof(cases[0])); c++) {
+    picture pic;
+    uint16_t *alpha;
+    rsl_params params;
+    rsl_picture view;
+    rsl_result result;
+    char detail[200] = "", name[200];
+    uint32_t hash = 0;
+    seed(241 + (uint32_t)c);
+    picture_alloc(&pic, cases[c].width, cases[c].height, cases[c].chroma444, cases[c].depth);
+    alpha = malloc((size_t)cases[c].width * (size_t)cases[c].height * 2);
+    picture_fill(&pic, cases[c].kind);
+    alpha_fill(alpha, cases[c].width, cases[c].width, cases[c].height, cases[c].depth,
+               cases[c].alpha_kind);
+    default_params(&params, &pic, cases[c].slice_mbs, cases[c].bpp);
+    params.alpha = 1;
+    as_picture(&pic, &view);
+    view.plane[3] = alpha;
+    view.stride[3] = cases[c].width;
+    rsl_encode(&params, &view, &result);
+    if (result.code == RSL_OK) hash = fnv1a(result.frame, result.frame_bytes);
+    if (result.frame_bytes != cases[c].bytes || hash != cases[c].hash)
+      sprintf(detail, "%u bytes hash 0x%08x, recorded %u bytes hash 0x%08x", result.frame_bytes,
+              hash, cases[c].bytes, cases[c].hash);
+    sprintf(name, "%dx%d %s %d-bit slices of %d with %s alpha: the frame before interlace support",
+            cases[c].width, cases[c].height, cases[c].chroma444 ? "444" : "422", cases[c].depth,
+            cases[c].slice_mbs, alpha_kind_names[cases[c].alpha_kind]);
+    check(result.code == RSL_OK && !detail[0], name, detail);
+    rsl_result_free(&result);
+    free(alpha);
+    picture_free(&pic);
+  }
+}
+
 /*
  * Largest alpha bits of one slice over every value sequence. The mapping from
  * a sample to its value is one to one for any prediction, so every value
@@ -2067,7 +2118,8 @@ static void test_interlaced_frames(void) {
     double bpp, floor_db;
   } formats[] = {{129, 33, 0, 10, SMOOTH, 6.0, 40.0},  {64, 48, 1, 12, SMOOTH, 9.0, 40.0},
                  {83, 34, 0, 12, SMOOTH, 3.0, 40.0},   {48, 16, 1, 10, SMOOTH, 4.5, 40.0},
-                 {200, 40, 0, 10, TEXTURE, 3.0, 28.0}, {72, 24, 1, 12, TEXTURE, 9.0, 34.0}};
+                 {200, 40, 0, 10, TEXTURE, 3.0, 28.0}, {72, 24, 1, 12, TEXTURE, 9.0, 34.0},
+                 {96, 34, 0, 10, WOVEN, 6.0, 40.0},    {65, 33, 1, 12, WOVEN, 9.0, 40.0}};
   int f, order;
   printf("interlaced frames\n");
   seed(211);
@@ -2104,11 +2156,292 @@ static void test_interlaced_frames(void) {
       sprintf(name, "%dx%d %s %d-bit %s %s first, slices of 1 to 8 at %.1f bpp: field PSNR "
               "%.1f dB >= %.0f",
               formats[f].width, formats[f].height, formats[f].chroma444 ? "444" : "422",
-              formats[f].depth, formats[f].kind == SMOOTH ? "smooth" : "texture",
+              formats[f].depth,
+              formats[f].kind == SMOOTH ? "smooth" : formats[f].kind == WOVEN ? "woven" : "texture",
               order ? "bottom" : "top", formats[f].bpp, worst, formats[f].floor_db);
       check(ok && worst >= formats[f].floor_db, name, detail);
       picture_free(&pic);
     }
+}
+
+/* The field order changes only the coded order of the same slices */
+static void test_field_order(void) {
+  picture pic, decoded[2];
+  rsl_params params;
+  rsl_picture view;
+  rsl_result result[2];
+  uint32_t n_top, n_bottom, i;
+  int order, ok = 1, p;
+  char detail[200] = "";
+  printf("field order\n");
+  seed(223);
+  picture_alloc(&pic, 96, 33, 0, 10);
+  picture_fill(&pic, TEXTURE);
+  for (order = 0; order < 2; order++) {
+    default_params(&params, &pic, 2, 40.0);
+    params.interlaced = 1;
+    params.bottom_first = order;
+    as_picture(&pic, &view);
+    rsl_encode(&params, &view, &result[order]);
+    picture_alloc(&decoded[order], 96, 33, 0, 10);
+    if (!frame_consistent(&params, &result[order], detail) ||
+        !decode_into(&result[order], &decoded[order], detail))
+      ok = 0;
+  }
+
+  /* Top field slices 0 to n_top - 1 top first, n_bottom and on bottom first */
+  n_top = (uint32_t)result[0].frame[31];
+  n_bottom = (uint32_t)result[1].frame[31];
+  if (ok && (n_top != 6 || n_bottom != 3 || result[0].num_slices != 9 ||
+             result[1].num_slices != 9 || result[0].frame_bytes != result[1].frame_bytes))
+    ok = 0, sprintf(detail, "n0 %u and %u", n_top, n_bottom);
+  for (i = 0; ok && i < result[0].num_slices; i++) {
+    uint32_t other = i < n_top ? n_bottom + i : i - n_top;
+    if (result[0].scale[i] != 1 || result[0].size[i] != result[1].size[other] ||
+        memcmp(result[0].frame + result[0].index[i], result[1].frame + result[1].index[other],
+               result[0].size[i]))
+      ok = 0, sprintf(detail, "slice %u top first and slice %u bottom first differ", i, other);
+  }
+  check(ok, "96x33 at scale 1: the same 9 slices in both orders, the top field's 6 first or last",
+        detail);
+  for (p = 0; ok && p < 3; p++)
+    if (memcmp(decoded[0].plane[p], decoded[1].plane[p],
+               (size_t)decoded[0].stride[p] * 33 * 2))
+      ok = 0;
+  check(ok, "both orders decode to the same frame", NULL);
+  for (order = 0; order < 2; order++) {
+    rsl_result_free(&result[order]);
+    picture_free(&decoded[order]);
+  }
+  picture_free(&pic);
+}
+
+/* Version, field mode and n0, and the descriptor's interlace fields */
+static void test_interlaced_header(void) {
+  static const struct {
+    int offset, value;
+    const char *name;
+  } damage[] = {{4, 3, "version 3"},          {4, 1, "version 1 with a field mode"},
+                {25, 0, "version 2, field mode 0"}, {25, 3, "field mode 3"},
+                {25, 2, "field mode 2 with the top field's n0"}, {26, 1, "nonzero byte 26"},
+                {31, 9, "n0 of 9"},             {28, 1, "n0 above 2^24"}};
+  picture pic;
+  rsl_params params, plain;
+  rsl_picture view;
+  rsl_result result, progressive, ignored;
+  rsl_header h;
+  int order, i, ok;
+  printf("interlaced header and descriptor fields\n");
+  seed(227);
+  picture_alloc(&pic, 64, 33, 1, 12);
+  picture_fill(&pic, TEXTURE);
+  as_picture(&pic, &view);
+  for (order = 0; order < 2; order++) {
+    char name[200];
+    default_params(&params, &pic, 1, 9.0);
+    params.interlaced = 1;
+    params.bottom_first = order;
+    rsl_encode(&params, &view, &result);
+    ok = result.code == RSL_OK && rsl_parse_header(result.frame, result.frame_bytes, &h) == 0 &&
+         h.version == 2 && result.frame[4] == 2 && h.field_mode == 1 + order &&
+         result.frame[25] == 1 + order && h.first_slices == (order ? 4u : 8u) &&
+         result.frame[28] == 0 && result.frame[29] == 0 && result.frame[30] == 0 &&
+         result.frame[31] == (order ? 4 : 8) && h.num_slices == 12;
+    sprintf(name, "64x33 %s first: version 2, field mode %d, n0 %u of 12 slices",
+            order ? "bottom" : "top", 1 + order, h.first_slices);
+    check(ok, name, NULL);
+
+    /* Damaged headers */
+    for (i = 0; ok && order == 0 && i < (int)(sizeof(damage) / sizeof(damage[0])); i++) {
+      uint8_t keep = result.frame[damage[i].offset];
+      result.frame[damage[i].offset] = (uint8_t)damage[i].value;
+      sprintf(name, "%s is refused", damage[i].name);
+      check(rsl_parse_header(result.frame, result.frame_bytes, &h) != 0, name, NULL);
+      result.frame[damage[i].offset] = keep;
+    }
+    rsl_result_free(&result);
+  }
+
+  /* Descriptor fields */
+  default_params(&params, &pic, 1, 9.0);
+  params.interlaced = 2;
+  ok = !rsl_params_valid(&params, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS);
+  params.interlaced = 1;
+  params.bottom_first = 2;
+  ok &= !rsl_params_valid(&params, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS);
+  check(ok, "interlaced of 2, or bottom first of 2 when interlaced, is invalid", NULL);
+  default_params(&plain, &pic, 1, 9.0);
+  params = plain;
+  params.bottom_first = 2;
+  rsl_encode(&plain, &view, &progressive);
+  rsl_encode(&params, &view, &ignored);
+  check(progressive.code == RSL_OK && ignored.code == RSL_OK &&
+            progressive.frame_bytes == ignored.frame_bytes &&
+            memcmp(progressive.frame, ignored.frame, progressive.frame_bytes) == 0 &&
+            progressive.frame[4] == 1 && progressive.frame[25] == 0 &&
+            frame_consistent(&plain, &progressive, NULL),
+        "bottom first is ignored in a progressive frame, version 1 and field mode 0", NULL);
+  rsl_result_free(&progressive);
+  rsl_result_free(&ignored);
+  picture_free(&pic);
+}
+
+/* Interlaced frames with alpha: alpha split into fields and decoded exactly */
+static void test_interlaced_alpha(void) {
+  static const struct {
+    int width, height, chroma444, depth;
+    double bpp;
+  } formats[] = {{129, 33, 0, 10, 6.0}, {81, 34, 1, 12, 4.5}};
+  int f, order, slice_mbs, kind;
+  printf("interlaced frames with alpha\n");
+  seed(229);
+  for (f = 0; f < 2; f++)
+    for (order = 0; order < 2; order++) {
+      int ok = 1, frames = 0;
+      char detail[200] = "", name[260];
+      picture pic;
+      uint16_t *alpha;
+      picture_alloc(&pic, formats[f].width, formats[f].height, formats[f].chroma444,
+                    formats[f].depth);
+      alpha = malloc((size_t)formats[f].width * (size_t)formats[f].height * 2);
+      for (slice_mbs = 1; slice_mbs <= 8 && ok; slice_mbs *= 2)
+        for (kind = 0; kind < ALPHA_KINDS && ok; kind++) {
+          rsl_params params;
+          rsl_picture view;
+          rsl_result result;
+          picture_fill(&pic, TEXTURE);
+          alpha_fill(alpha, formats[f].width, formats[f].width, formats[f].height,
+                     formats[f].depth, kind);
+          default_params(&params, &pic, slice_mbs, formats[f].bpp);
+          params.alpha = 1;
+          params.interlaced = 1;
+          params.bottom_first = order;
+          as_picture(&pic, &view);
+          view.plane[3] = alpha;
+          view.stride[3] = formats[f].width;
+          rsl_encode(&params, &view, &result);
+          ok = interlaced_checks(&pic, alpha, &params, &result, 20.0, NULL, detail);
+          if (!ok) {
+            sprintf(name, "slices of %d, %s alpha: %s", slice_mbs, alpha_kind_names[kind], detail);
+            strcpy(detail, name);
+          }
+          frames += ok;
+          rsl_result_free(&result);
+        }
+      sprintf(name, "%dx%d %s %d-bit %s first, slices of 1 to 8: alpha of %d frames exact",
+              formats[f].width, formats[f].height, formats[f].chroma444 ? "444" : "422",
+              formats[f].depth, order ? "bottom" : "top", frames);
+      check(ok, name, detail);
+      free(alpha);
+      picture_free(&pic);
+    }
+}
+
+/* Smallest valid target of an interlaced frame with one macroblock row per field */
+static void test_interlaced_limits(void) {
+  picture pic;
+  rsl_params params;
+  rsl_picture view;
+  rsl_result result;
+  char detail[200] = "";
+  uint32_t j;
+  int ok, all64 = 1;
+  printf("interlaced limits\n");
+  seed(233);
+  picture_alloc(&pic, 8192, 16, 0, 10);
+  picture_fill(&pic, TEXTURE);
+  as_picture(&pic, &view);
+  default_params(&params, &pic, 1, 0.0);
+  params.interlaced = 1;
+  params.target = params.out_size = 2208;
+  ok = rsl_params_valid(&params, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS);
+  params.target = 2207;
+  ok &= !rsl_params_valid(&params, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS);
+  params.target = 2208;
+  params.out_size = 2207;
+  ok &= !rsl_params_valid(&params, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS);
+  params.interlaced = 0;
+  params.target = params.out_size = 1184;
+  ok &= rsl_params_valid(&params, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS);
+  params.target = 1183;
+  ok &= !rsl_params_valid(&params, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS);
+  check(ok, "8192x16 slices of 1: target 2208 valid and 2207 invalid interlaced, 1184 progressive",
+        NULL);
+
+  /* Coded at the smallest target, and into a buffer of the header and table only */
+  params.interlaced = 1;
+  params.target = 2208;
+  params.out_size = 64u << 20;
+  rsl_encode_ex(&params, &view, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS, 0, &result);
+  ok = frame_consistent(&params, &result, detail) && result.num_slices == 1024 &&
+       result.data_offset == 2208;
+  for (j = 0; ok && j < result.num_slices; j++)
+    if (result.budget[j] > 0 || result.scale[j] != 64) all64 = 0;
+  check(ok && all64, "target of data_offset: 1024 slices, every budget 0 or less, every scale 64",
+        detail);
+  rsl_result_free(&result);
+  params.out_size = 2208;
+  rsl_encode_ex(&params, &view, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS, 0, &result);
+  check(result.code == RSL_OVERFLOW && result.slices_fit == 0 && result.num_slices == 1024,
+        "buffer of 2208 bytes: overflow with no slice", NULL);
+  rsl_result_free(&result);
+  picture_free(&pic);
+}
+
+/* Full-range 12-bit patterns at scale 1, interlaced, against the slice bound */
+static void test_field_checkerboard(void) {
+  static const char *const names[4] = {"field checkerboard (x + floor(y/2)) mod 2",
+                                        "field stripes floor(y/2) mod 2",
+                                        "frame checkerboard (x + y) mod 2", "random 0 and 4095"};
+  int chroma444, kind;
+  printf("interlaced checkerboards at scale 1\n");
+  seed(239);
+  for (chroma444 = 1; chroma444 >= 0; chroma444--) {
+    uint32_t bound = chroma444 ? 24580u : 16388u, largest[4] = {0, 0, 0, 0};
+    int ok = 1;
+    char name[200], detail[200] = "";
+    for (kind = 0; kind < 4; kind++) {
+      picture pic;
+      rsl_params params;
+      rsl_picture view;
+      rsl_result result;
+      double worst;
+      int p, x, y;
+      uint32_t j;
+      picture_alloc(&pic, 128, 32, chroma444, 12);
+      for (p = 0; p < 3; p++)
+        for (y = 0; y < 32; y++)
+          for (x = 0; x < pic.stride[p]; x++) {
+            int bit = kind == 0 ? (x + y / 2) & 1
+                                : kind == 1 ? (y / 2) & 1 : kind == 2 ? (x + y) & 1 : (int)(rnd() & 1);
+            pic.plane[p][y * pic.stride[p] + x] = (uint16_t)(bit * 4095);
+          }
+      default_params(&params, &pic, 8, 64.0);
+      memset(params.matrix_y, 1, 64);
+      memset(params.matrix_c, 1, 64);
+      params.target = 1u << 20;
+      params.interlaced = 1;
+      as_picture(&pic, &view);
+      rsl_encode(&params, &view, &result);
+      if (!interlaced_checks(&pic, NULL, &params, &result, 50.0, &worst, detail)) ok = 0;
+      for (j = 0; ok && j < result.num_slices; j++) {
+        if (result.scale[j] != 1) ok = 0, sprintf(detail, "%s: slice %u at %d", names[kind], j,
+                                                  result.scale[j]);
+        if (result.size[j] > largest[kind]) largest[kind] = result.size[j];
+      }
+      printf("    %s %s: largest slice %u bytes, field PSNR %.1f dB\n",
+             chroma444 ? "444" : "422", names[kind], largest[kind], worst);
+      rsl_result_free(&result);
+      picture_free(&pic);
+    }
+    sprintf(name, "%s 12-bit at scale 1: largest slices %u, %u, %u and %u bytes, bound %u",
+            chroma444 ? "444" : "422", largest[0], largest[1], largest[2], largest[3], bound);
+    check(ok && largest[0] <= bound && largest[1] <= bound && largest[2] <= bound &&
+              largest[3] <= bound,
+          name, detail);
+    check(ok && largest[0] > largest[2], "the field checkerboard codes more than the frame one",
+          NULL);
+  }
 }
 
 int main(int argc, char **argv) {
@@ -2137,10 +2470,16 @@ int main(int argc, char **argv) {
   test_alpha_frames();
   test_alpha_overrun();
   test_alpha_off();
+  test_progressive_alpha_hashes();
   test_alpha_longest();
   test_field_scan();
   test_interlaced_geometry();
   test_interlaced_frames();
+  test_field_order();
+  test_interlaced_header();
+  test_interlaced_alpha();
+  test_interlaced_limits();
+  test_field_checkerboard();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
