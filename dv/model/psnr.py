@@ -37,6 +37,8 @@ def main():
     parser.add_argument("-f", "--format", choices=["422", "444"], default="422")
     parser.add_argument("-d", "--depth", type=int, choices=[10, 12], default=10)
     parser.add_argument("--floor", type=float, help="fail when any plane is below this (dB)")
+    parser.add_argument("--fields", action="store_true",
+                        help="report the even lines (top field) and odd lines (bottom field) apart")
     args = parser.parse_args()
 
     # Read both clips
@@ -47,16 +49,22 @@ def main():
         print(f"FAIL: {len(decoded)} decoded frames for {len(source)} source frames")
         return 1
 
-    # Compare frame by frame
+    # Compare frame by frame, or field by field
+    parts = [("top", 0), ("bottom", 1)] if args.fields else [("", None)]
     worst = float("inf")
-    totals = [0.0, 0.0, 0.0]
+    totals = {name: [0.0, 0.0, 0.0] for name, _ in parts}
     for index, (src, dec) in enumerate(zip(source, decoded)):
-        values = [psnr(s, d, args.depth) for s, d in zip(src, dec)]
-        worst = min(worst, *values)
-        totals = [t + v for t, v in zip(totals, values)]
-        print(f"frame {index}: Y {values[0]:.2f} dB, Cb {values[1]:.2f} dB, Cr {values[2]:.2f} dB")
-    means = [t / len(decoded) for t in totals]
-    print(f"mean: Y {means[0]:.2f} dB, Cb {means[1]:.2f} dB, Cr {means[2]:.2f} dB")
+        for name, parity in parts:
+            lines = slice(None) if parity is None else slice(parity, None, 2)
+            values = [psnr(s[lines], d[lines], args.depth) for s, d in zip(src, dec)]
+            worst = min(worst, *values)
+            totals[name] = [t + v for t, v in zip(totals[name], values)]
+            label = f"frame {index}" + (f" {name} field" if name else "")
+            print(f"{label}: Y {values[0]:.2f} dB, Cb {values[1]:.2f} dB, Cr {values[2]:.2f} dB")
+    for name, _ in parts:
+        means = [t / len(decoded) for t in totals[name]]
+        label = "mean" + (f" {name} field" if name else "")
+        print(f"{label}: Y {means[0]:.2f} dB, Cb {means[1]:.2f} dB, Cr {means[2]:.2f} dB")
 
     # Check the floor
     if args.floor is not None:

@@ -10,11 +10,12 @@ static void usage(void) {
   fprintf(stderr,
           "usage: rslenc encode -i in.yuv -W width -H height -f 422|444 -d 10|12\n"
           "                     -s slice_mbs -r low|middle|high|<bpp> [-n frames]\n"
-          "                     -o out.rsl [-a alpha.yuv | -l] [-q] [-v]\n"
+          "                     -o out.rsl [-a alpha.yuv | -l] [-I top|bottom] [-q] [-v]\n"
           "       rslenc decode -i in.rsl -o out.yuv [-a alpha.yuv]\n"
           "  -a  encode: code an alpha plane read from this file, W x H samples a frame\n"
           "      decode: write the alpha plane of every frame with alpha to this file\n"
           "  -l  code the picture's own luma again as its alpha plane\n"
+          "  -I  code every frame interlaced, as two fields, this field first in time\n"
           "  -q  skip the smaller-fit statistic (codes 15 scales a slice, not 64)\n"
           "  -v  print every slice: scale, budget, size, luma and alpha bytes\n");
 }
@@ -35,6 +36,7 @@ static int compare_int(const void *a, const void *b) {
 
 static int encode_clip(int argc, char **argv) {
   const char *in_name = NULL, *out_name = NULL, *rate_name = NULL, *alpha_name = NULL;
+  const char *field_order = NULL;
   int alpha_luma = 0;
   int width = 0, height = 0, format = 422, depth = 10, slice_mbs = 8;
   int max_frames = -1, stat = 1, verbose = 0;
@@ -95,13 +97,16 @@ static int encode_clip(int argc, char **argv) {
       max_frames = atoi(value);
     else if (strcmp(arg, "-a") == 0)
       alpha_name = value;
+    else if (strcmp(arg, "-I") == 0)
+      field_order = value;
     else {
       usage();
       return 2;
     }
   }
   if (!in_name || !out_name || !rate_name || width <= 0 || height <= 0 ||
-      (format != 422 && format != 444) || (alpha_name && alpha_luma)) {
+      (format != 422 && format != 444) || (alpha_name && alpha_luma) ||
+      (field_order && strcmp(field_order, "top") != 0 && strcmp(field_order, "bottom") != 0)) {
     usage();
     return 2;
   }
@@ -114,6 +119,8 @@ static int encode_clip(int argc, char **argv) {
   params.bit_depth = depth;
   params.slice_mbs = slice_mbs;
   params.alpha = alpha_name || alpha_luma;
+  params.interlaced = field_order != NULL;
+  params.bottom_first = field_order && strcmp(field_order, "bottom") == 0;
   for (i = 0; i < 64; i++) {
     int u = i % 8, v = i / 8;
     params.matrix_y[i] = params.matrix_c[i] = (uint8_t)(1 + ((u + v) >> 1));
@@ -123,7 +130,7 @@ static int encode_clip(int argc, char **argv) {
   {
     rsl_geometry g;
     uint64_t worst;
-    rsl_frame_geometry(width, height, slice_mbs, &g);
+    rsl_frame_geometry_ex(width, height, slice_mbs, params.interlaced, params.bottom_first, &g);
     worst = g.data_offset + (uint64_t)g.num_slices * (params.chroma444 ? 24580u : 16388u);
     if (params.alpha) worst += (uint64_t)g.num_slices * (RSL_ALPHA_HDR_BYTES + 8192u);
     params.out_size = worst > 0xFFFFFFFFu ? 0xFFFFFFFFu : (uint32_t)worst;
@@ -150,9 +157,11 @@ static int encode_clip(int argc, char **argv) {
     }
   }
   memset(histogram, 0, sizeof(histogram));
-  printf("encode %s: %dx%d %d %d-bit, slices of %d, target %u bytes (%.3g bpp)%s%s\n",
+  printf("encode %s: %dx%d %d %d-bit, slices of %d, target %u bytes (%.3g bpp)%s%s%s\n",
          in_name, width, height, format, depth, slice_mbs, params.target, rate,
-         params.alpha ? ", alpha from " : "", alpha_name ? alpha_name : alpha_luma ? "luma" : "");
+         params.alpha ? ", alpha from " : "", alpha_name ? alpha_name : alpha_luma ? "luma" : "",
+         !field_order ? "" : params.bottom_first ? ", interlaced, bottom field first"
+                                                 : ", interlaced, top field first");
 
   /* Frames */
   while (max_frames < 0 || frames < max_frames) {
@@ -366,8 +375,11 @@ static int decode_clip(int argc, char **argv) {
       }
       free(planes[p]);
     }
-    printf("frame %d: %dx%d %s %d-bit%s, %u slices, %u bytes decoded\n", frames, h.width,
+    printf("frame %d: %dx%d %s %d-bit%s%s, %u slices, %u bytes decoded\n", frames, h.width,
            h.height, h.chroma444 ? "444" : "422", h.bit_depth, h.alpha ? " with alpha" : "",
+           h.field_mode == 0   ? ""
+           : h.field_mode == 1 ? " interlaced top field first"
+                               : " interlaced bottom field first",
            h.num_slices, h.frame_bytes);
     offset += h.frame_bytes;
     frames++;

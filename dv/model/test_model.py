@@ -22,6 +22,17 @@ CLIPS = [
     ("mandelbrot", "360x200", "422", 10, 1, "middle", 1, None),
 ]
 
+# Interlaced clips, one frame woven from two: source, size, format, depth, slice width, rate,
+# field first in time, PSNR floor of every field (None: decode only). The generated pictures
+# carry noise of +-20, which holds their PSNR near 40 dB.
+INTERLACED_CLIPS = [
+    ("testsrc2", "360x200", "422", 10, 8, "high", "top", 40.0),
+    ("mandelbrot", "200x120", "444", 12, 2, "high", "bottom", 40.0),
+    ("noise", "136x72", "444", 12, 1, "low", "top", None),
+    ("generated", "129x33", "422", 10, 4, "high", "bottom", 36.0),
+    ("generated", "97x34", "444", 12, 1, "middle", "top", 36.0),
+]
+
 # Alpha clips: colour source, size, format, depth, slice width, rate, frames, alpha source
 ALPHA_CLIPS = [
     ("testsrc2", "360x200", "422", 10, 8, "middle", 2, "luma"),
@@ -30,6 +41,12 @@ ALPHA_CLIPS = [
     ("generated", "185x45", "444", 12, 4, "middle", 1, "matte"),
     ("generated", "201x33", "422", 10, 8, "low", 2, "noise"),
     ("generated", "97x18", "422", 10, 2, "high", 1, "steps"),
+]
+
+# Interlaced alpha clips: as the alpha clips, with the field first in time
+INTERLACED_ALPHA_CLIPS = [
+    ("generated", "201x33", "422", 10, 8, "middle", 1, "matte", "bottom"),
+    ("mandelbrot", "136x72", "444", 12, 2, "high", 1, "noise", "top"),
 ]
 
 
@@ -41,13 +58,16 @@ def run(command):
     return result.returncode, result.stdout + result.stderr
 
 
-def make_clip(build, source, size, fmt, depth, frames):
+def make_clip(build, source, size, fmt, depth, frames, woven=False):
+    """Raw clip, or with woven one frame from two: even lines from the first, odd from the second"""
     pixel = f"yuv{fmt}p{depth}le"
-    path = os.path.join(build, f"{source}_{size}_{pixel}.yuv")
+    path = os.path.join(build, f"{source}_{size}_{pixel}{'_tff' if woven else ''}.yuv")
     if source == "noise":
         graph = f"color=c=gray:size={size}:rate=25,noise=alls=100:allf=t+u,format={pixel}"
     else:
         graph = f"{source}=size={size}:rate=25,format={pixel}"
+    if woven:
+        graph += ",interlace=scan=tff:lowpass=off"
     code, output = run(["ffmpeg", "-hide_banner", "-loglevel", "error", "-y", "-f", "lavfi",
                         "-i", graph, "-frames:v", str(frames), "-f", "rawvideo", path])
     return path if code == 0 else None, output
@@ -70,6 +90,24 @@ def generate_clip(build, size, fmt, depth, frames, seed):
     path = os.path.join(build, f"generated_{size}_{fmt}_{depth}.yuv")
     np.concatenate(planes).tofile(path)
     return path
+
+
+def weave_clip(path, size, fmt, frames):
+    """Weave each pair of frames into one: even lines from the first, odd from the second"""
+    width, height = (int(value) for value in size.split("x"))
+    chroma_w = width if fmt == "444" else (width + 1) // 2
+    data = np.fromfile(path, dtype="<u2").reshape(frames // 2, 2, -1)
+    woven, offset = [], 0
+    for plane_w in (width, chroma_w, chroma_w):
+        count = plane_w * height
+        pair = data[:, :, offset:offset + count].reshape(frames // 2, 2, height, plane_w)
+        plane = pair[:, 0].copy()
+        plane[:, 1::2] = pair[:, 1, 1::2]
+        woven.append(plane.reshape(frames // 2, -1))
+        offset += count
+    woven_path = path[:-4] + "_tff.yuv"
+    np.concatenate(woven, axis=1).tofile(woven_path)
+    return woven_path
 
 
 def generate_alpha(build, stem, kind, width, height, depth, frames, seed):
@@ -185,21 +223,40 @@ def decode_alpha_frames(path):
         num_slices = int.from_bytes(frame[12:16], "big")
         frame_bytes = int.from_bytes(frame[16:20], "big")
         position = int.from_bytes(frame[20:24], "big")
+        version, field_mode = frame[4], frame[25]
+        first_slices = int.from_bytes(frame[28:32], "big")
         mb_cols = (width + 15) // 16
         per_row = (mb_cols + slice_mbs - 1) // slice_mbs
+
+        # Fields in coded order: parity and lines
+        if version == 1 and field_mode == 0 and first_slices == 0:
+            fields = [(0, height)]
+        elif version == 2 and field_mode in (1, 2):
+            top, bottom = ((height + 1) // 2, 0), (height // 2, 1)
+            fields = [(parity, lines) for lines, parity in
+                      ((top, bottom) if field_mode == 1 else (bottom, top))]
+        else:
+            raise ValueError(f"version {version} with field mode {field_mode}")
+        counts = [per_row * ((lines + 15) // 16) for _, lines in fields]
+        if version == 2 and first_slices != counts[0] or num_slices != sum(counts):
+            raise ValueError(f"n0 {first_slices} and {num_slices} slices, fields give {counts}")
+
         plane = np.zeros((height, width), dtype=np.int64)
         for j in range(num_slices):
+            field = 1 if j >= counts[0] else 0
+            parity, lines = fields[field]
+            local = j - counts[0] * field
             size = int.from_bytes(frame[160 + 2 * j:162 + 2 * j], "big")
             alpha_bytes = int.from_bytes(frame[position + 4:position + 6], "big")
-            row, first_mb = j // per_row, (j % per_row) * slice_mbs
+            row, first_mb = local // per_row, (local % per_row) * slice_mbs
             mbs = min(slice_mbs, mb_cols - first_mb)
             samples = decode_alpha_slice(frame[position + size - alpha_bytes:position + size],
                                          mbs, depth)
             for n, sample in enumerate(samples):
                 x = (first_mb + (n >> 8)) * 16 + (n & 15)
                 y = row * 16 + ((n >> 4) & 15)
-                if x < width and y < height:
-                    plane[y, x] = sample
+                if x < width and y < lines:
+                    plane[2 * y + parity if version == 2 else y, x] = sample
             position += size
         if position != frame_bytes:
             raise ValueError("slice sizes do not add up to the frame size")
@@ -208,14 +265,17 @@ def decode_alpha_frames(path):
     return planes
 
 
-def alpha_clip(build, rslenc, clip_spec, index):
+def alpha_clip(build, rslenc, clip_spec, index, field_order=None):
     """Encode a clip with alpha, decode it with rslenc and with the Python decoder"""
     source, size, fmt, depth, slice_mbs, rate, frames, kind = clip_spec
     width, height = (int(value) for value in size.split("x"))
-    if source == "generated":
+    if field_order and source == "generated":
+        clip = generate_clip(build, size, fmt, depth, 2 * frames, 200 + index)
+        clip, output = weave_clip(clip, size, fmt, 2 * frames), ""
+    elif source == "generated":
         clip, output = generate_clip(build, size, fmt, depth, frames, 200 + index), ""
     else:
-        clip, output = make_clip(build, source, size, fmt, depth, frames)
+        clip, output = make_clip(build, source, size, fmt, depth, frames, woven=bool(field_order))
     if clip is None:
         print(output)
         return False
@@ -229,6 +289,9 @@ def alpha_clip(build, rslenc, clip_spec, index):
         source_alpha = np.fromfile(alpha_path, dtype="<u2").reshape(frames, -1)
         option = ["-a", alpha_path]
     source_alpha = source_alpha.reshape(frames, height, width) & ((1 << depth) - 1)
+    if field_order:
+        option += ["-I", field_order]
+        stem += f"_{field_order}"
     coded, decoded = f"{stem}_{kind}_{rate}.rsl", f"{stem}_{kind}_{rate}_alpha_dec.yuv"
     steps = [
         [rslenc, "encode", "-i", clip, "-W", str(width), "-H", str(height), "-f", fmt, "-d",
@@ -258,6 +321,40 @@ def alpha_clip(build, rslenc, clip_spec, index):
         print("        Python alpha decoder: alpha differs from the source")
         return False
     print(f"        {frames} frames of {width}x{height} alpha exact in both decoders")
+    return True
+
+
+def code_clip(rslenc, clip, output, size, fmt, depth, slice_mbs, rate, floor, order=None):
+    """Encode, decode and compare one clip, interlaced when the field order is given"""
+    if clip is None:
+        print(output)
+        return False
+    width, height = size.split("x")
+    stem = clip[:-4] + (f"_{order}" if order else "")
+    interlace = ["-I", order] if order else []
+    steps = [
+        [rslenc, "encode", "-i", clip, "-W", width, "-H", height, "-f", fmt, "-d",
+         str(depth), "-s", str(slice_mbs), "-r", rate, "-o", f"{stem}_{rate}.rsl"] + interlace,
+        [rslenc, "decode", "-i", f"{stem}_{rate}.rsl", "-o", f"{stem}_{rate}_dec.yuv"],
+        [sys.executable, os.path.join(HERE, "psnr.py"), clip, f"{stem}_{rate}_dec.yuv",
+         "-W", width, "-H", height, "-f", fmt, "-d", str(depth)]
+        + (["--floor", str(floor)] if floor is not None else [])
+        + (["--fields"] if order else []),
+    ]
+    for step in steps:
+        code, output = run(step)
+        summary = [line for line in output.splitlines()
+                   if re.match(r"(bytes|mean|scales|smaller|PASS|FAIL|decoded)", line)]
+        for line in summary:
+            print(f"        {line}")
+        if code != 0:
+            print(output)
+            return False
+
+        # The decoder reads the field order back from the header
+        if order and step[1] == "decode" and f"interlaced {order} field first" not in output:
+            print(f"        decoder did not report the {order} field first")
+            return False
     return True
 
 
@@ -292,33 +389,27 @@ def main():
         CLIPS.clear()
     rslenc = os.path.join(args.build, "rslenc")
     for source, size, fmt, depth, slice_mbs, rate, frames, floor in CLIPS:
-        width, height = size.split("x")
         name = f"{source} {size} {fmt} {depth}-bit slices of {slice_mbs} at {rate} rate"
         clip, output = make_clip(args.build, source, size, fmt, depth, frames)
-        stem = clip[:-4] if clip else ""
-        steps = []
-        if clip:
-            steps = [
-                [rslenc, "encode", "-i", clip, "-W", width, "-H", height, "-f", fmt, "-d",
-                 str(depth), "-s", str(slice_mbs), "-r", rate, "-o", f"{stem}_{rate}.rsl"],
-                [rslenc, "decode", "-i", f"{stem}_{rate}.rsl", "-o", f"{stem}_{rate}_dec.yuv"],
-                [sys.executable, os.path.join(HERE, "psnr.py"), clip, f"{stem}_{rate}_dec.yuv",
-                 "-W", width, "-H", height, "-f", fmt, "-d", str(depth)]
-                + (["--floor", str(floor)] if floor is not None else []),
-            ]
-        ok = clip is not None
-        for step in steps:
-            code, output = run(step)
-            summary = [line for line in output.splitlines()
-                       if re.match(r"(bytes|mean|scales|smaller|PASS|FAIL|decoded)", line)]
-            for line in summary:
-                print(f"        {line}")
-            if code != 0:
-                print(output)
-                ok = False
-                break
-        if not ok and clip is None:
-            print(output)
+        ok = code_clip(rslenc, clip, output, size, fmt, depth, slice_mbs, rate, floor)
+        print(f"  {'pass' if ok else 'FAIL'}  {name}", flush=True)
+        passed += ok
+        failed += not ok
+
+    # Interlaced clips, PSNR per field
+    print("interlaced clips", flush=True)
+    for index, clip_spec in enumerate(INTERLACED_CLIPS):
+        source, size, fmt, depth, slice_mbs, rate, order, floor = clip_spec
+        name = (f"{source} {size} {fmt} {depth}-bit slices of {slice_mbs} at {rate} rate, "
+                f"{order} field first")
+        if source == "generated":
+            clip = generate_clip(args.build, size, fmt, depth, 2, 400 + index)
+            clip, output = weave_clip(clip, size, fmt, 2), ""
+        elif shutil.which("ffmpeg") is None:
+            clip, output = None, "ffmpeg not found"
+        else:
+            clip, output = make_clip(args.build, source, size, fmt, depth, 1, woven=True)
+        ok = code_clip(rslenc, clip, output, size, fmt, depth, slice_mbs, rate, floor, order)
         print(f"  {'pass' if ok else 'FAIL'}  {name}", flush=True)
         passed += ok
         failed += not ok
@@ -333,6 +424,19 @@ def main():
             ok = alpha_clip(args.build, rslenc, clip_spec, index)
         print(f"  {'pass' if ok else 'FAIL'}  {source} {size} {fmt} {depth}-bit slices of "
               f"{slice_mbs} at {rate} rate, {kind} alpha", flush=True)
+        passed += ok
+        failed += not ok
+
+    # Interlaced alpha clips, alpha fields placed by both decoders
+    print("interlaced alpha clips", flush=True)
+    for index, clip_spec in enumerate(INTERLACED_ALPHA_CLIPS):
+        source, size, fmt, depth, slice_mbs, rate, frames, kind, order = clip_spec
+        if source != "generated" and shutil.which("ffmpeg") is None:
+            ok = False
+        else:
+            ok = alpha_clip(args.build, rslenc, clip_spec[:8], 50 + index, order)
+        print(f"  {'pass' if ok else 'FAIL'}  {source} {size} {fmt} {depth}-bit slices of "
+              f"{slice_mbs} at {rate} rate, {kind} alpha, {order} field first", flush=True)
         passed += ok
         failed += not ok
 
