@@ -37,7 +37,8 @@ is also in the known-issues list.
        when it equals the smallest fitting scale. The model reports how often
        a smaller scale would also have fit.
      - Model self-test with a directed slice whose size rises with scale (47
-       fits, 49 chosen); the same case at the top level is not built yet
+       fits, 49 chosen); top-level test rising, bit-exact against the
+       model
    * - 3
      - A byte target below header plus slice table gave a negative dividend,
        which an unsigned divider turns into a huge base budget.
@@ -178,7 +179,7 @@ named as such and are in the known-issues list.
        each at MAX_SLICE_MB = 8) until the pack copies them after the
        slice's chroma at one word per clock.
      - Throughput of 8K alpha frames in 4:2:2 and 4:4:4 at slice widths 8
-       and 1 (not built yet)
+       and 1 (perf_8k_alpha_* of the long set)
    * - 17
      - Registers reset to zero, so a driver written before alpha submits
        alpha off with ALPHA_STRIDE zero. Checking that stride against the
@@ -188,7 +189,7 @@ named as such and are in the known-issues list.
        bit set and are ignored otherwise (interface document, section
        Descriptor).
      - Top-level test of an alpha-off descriptor with ALPHA_STRIDE zero,
-       bit-identical to a frame without alpha support (not built yet)
+       bit-identical to a frame without alpha support (alpha_stride_zero)
    * - 18
      - Alternating 0 and the largest sample differs by -1 and +1 modulo
        2^depth, which map to the values 1 and 2, so a checkerboard meant to
@@ -198,4 +199,70 @@ named as such and are in the known-issues list.
        and the test prints the largest alpha slice against 8,192 bytes and
        the largest 4:4:4 slice with alpha against the 16-bit entry.
      - Model test of the longest-code pattern; the same frame bit-exact at
-       the top level (not built yet)
+       the top level (alpha_longest)
+
+Interlaced field scans
+----------------------
+
+The interlaced field scans change the architecture, so their plan was
+reviewed in the same way by a reviewer who had no part in it and who read
+the requirements, the whole plan and the format, buffer and interface
+documents as built. The reviewer checked the row and slice counts at 1080
+and 4320 lines against every 18-bit slice field, the row rotation for
+P mod 8 = 0 under any scan order, that rotation tables exist for a field
+scan, the 4 KB splits of doubled strides and that no group spans the field
+boundary, and found them right. The three faults below were reported.
+
+.. list-table:: Interlaced field scan findings
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 19
+     - A progressive frame at slice width 1 is followed by an interlaced
+       one. The quantizer's region is gated when the new shadow loads, so a
+       copy of the scan bit in that region keeps 0, and the first coding
+       beat of the new frame is weighted with the zigzag raster index
+       (position 2 is raster 8 instead of 16) while the ungated fine
+       counters use the field scan. The coded size then differs from the
+       fine count and the bitstream from the model.
+     - Serious
+     - The scan is captured in each group's record in rsl_sbuf and travels
+       with every beat, whose tag carries the raster index of each pair.
+       No unit outside rsl_sbuf holds a scan table or a copy of the scan
+       bit, and a checker compares the scan of every beat at the three
+       reader ports with its frame's.
+     - Top-level test il_queue_gated (progressive, interlaced and
+       progressive at slice width 1, with the regions gated between the
+       frames); sbuf testbench frames that switch scan
+   * - 20
+     - At 8192 x 16 and slice width 1 each field has one macroblock row, so
+       the frame has 1,024 slices, a 4,096-byte index table and a
+       data_offset of 2,208, against 512, 2,048 and 1,184 by the
+       progressive formulas. A driver that sizes its buffers by the
+       progressive rule is written past, and a valid-looking target is
+       rejected.
+     - Serious
+     - The interface document gives num_slices, data_offset and the
+       index-table size of an interlaced frame as formulas, and the
+       register header implements them.
+     - Top-level test il_8k_short (canary word after the last index entry,
+       byte target at its smallest valid value and one byte below it); csr
+       and model tests of the formulas
+   * - 21
+     - The frame checkerboard ((x + y) mod 2) is a set of vertical stripes
+       within each field, so every field block has four nonzero AC
+       coefficients at v = 0 and the far vertical end of the field scan is
+       never loaded. ffmpeg's interlace filter also low-passes vertically
+       by default.
+     - Moderate
+     - The field checkerboard takes its value from (x + floor(y/2)) mod 2,
+       stripes that alternate every field line load the vertical
+       frequencies, the largest interlaced slice is reported against its
+       bound, and clips are woven with the filter's low-pass off.
+     - Top-level tests il_checker_s1 and il_stripes_s1, bit-exact at the
+       top level

@@ -744,7 +744,8 @@ Interlaced frames
 -----------------
 
 An interlaced frame holds two fields that were captured at different
-times. The top field is the even frame lines (0, 2, 4 ...) and has
+times, and its height H is at least 2, so each field has at least one
+line. The top field is the even frame lines (0, 2, 4 ...) and has
 ``H_top = ceil(H / 2)`` lines, and the bottom field is the odd lines and has
 ``H_bot = floor(H / 2)`` lines. The field that comes first in time is coded
 first, and the frame header's field mode says which one that is. Line y of
