@@ -54,6 +54,10 @@ module rsl_csr #(
     output wire         cfg_alpha,
     output wire [ 39:0] cfg_alpha_addr,
     output wire [ 23:0] cfg_alpha_stride,
+    output wire         cfg_interlaced,
+    output wire         cfg_bottom_first,
+    output wire [  8:0] cfg_field_rows,
+    output wire [ 17:0] cfg_first_slices,
 
     // Frame end and errors
     input  wire        units_idle,
@@ -170,6 +174,8 @@ module rsl_csr #(
   reg                       stage_alpha_reg;
   reg  [              39:0] stage_alpha_addr_reg;
   reg  [              23:0] stage_alpha_stride_reg;
+  reg                       stage_interlaced_reg;
+  reg                       stage_bottom_first_reg;
   reg  [      MATRIX_W-1:0] stage_matrix_y_reg;
   reg  [      MATRIX_W-1:0] stage_matrix_c_reg;
 
@@ -234,6 +240,8 @@ module rsl_csr #(
   reg                       shadow_alpha_reg;
   reg  [              39:0] shadow_alpha_addr_reg;
   reg  [              23:0] shadow_alpha_stride_reg;
+  reg                       shadow_interlaced_reg;
+  reg                       shadow_bottom_first_reg;
   reg  [      MATRIX_W-1:0] shadow_matrix_y_reg;
   reg  [      MATRIX_W-1:0] shadow_matrix_c_reg;
   wire                      descriptor_ok;
@@ -344,6 +352,8 @@ module rsl_csr #(
       stage_alpha_reg        <= 1'b0;
       stage_alpha_addr_reg   <= 40'd0;
       stage_alpha_stride_reg <= 24'd0;
+      stage_interlaced_reg   <= 1'b0;
+      stage_bottom_first_reg <= 1'b0;
     end else if (write_go) begin
       case (aw_word_reg)
         WORD_Y_ADDR_LO: stage_y_addr_reg[31:0] <= (stage_y_addr_reg[31:0] & keep_mask) | write_bits;
@@ -374,7 +384,11 @@ module rsl_csr #(
           if (w_strb_reg[1]) stage_depth_reg <= w_data_reg[FORMAT_DEPTH_LSB+:FORMAT_DEPTH_W];
           if (w_strb_reg[2])
             stage_slice_mbs_reg <= w_data_reg[FORMAT_SLICE_MBS_LSB+:FORMAT_SLICE_MBS_W];
-          if (w_strb_reg[3]) stage_alpha_reg <= w_data_reg[FORMAT_ALPHA];
+          if (w_strb_reg[3]) begin
+            stage_alpha_reg        <= w_data_reg[FORMAT_ALPHA];
+            stage_interlaced_reg   <= w_data_reg[FORMAT_INTERLACED];
+            stage_bottom_first_reg <= w_data_reg[FORMAT_BOTTOM_FIRST];
+          end
         end
         WORD_TARGET: stage_target_reg <= (stage_target_reg & keep_mask) | write_bits;
         WORD_TAG: stage_tag_reg <= (stage_tag_reg & keep_mask[15:0]) | write_bits[15:0];
@@ -474,7 +488,9 @@ module rsl_csr #(
       };
       3'd1:
       copy_data = {
-        69'd0,
+        67'd0,
+        stage_bottom_first_reg,
+        stage_interlaced_reg,
         stage_alpha_stride_reg,
         stage_alpha_addr_reg,
         stage_alpha_reg,
@@ -592,6 +608,8 @@ module rsl_csr #(
       shadow_alpha_reg        <= 1'b0;
       shadow_alpha_addr_reg   <= 40'd0;
       shadow_alpha_stride_reg <= 24'd0;
+      shadow_interlaced_reg   <= 1'b0;
+      shadow_bottom_first_reg <= 1'b0;
       shadow_matrix_y_reg     <= {MATRIX_W{1'b0}};
       shadow_matrix_c_reg     <= {MATRIX_W{1'b0}};
     end else if (capture_valid_reg) begin
@@ -617,6 +635,8 @@ module rsl_csr #(
           shadow_alpha_reg        <= ram_rdata[122];
           shadow_alpha_addr_reg   <= ram_rdata[162:123];
           shadow_alpha_stride_reg <= ram_rdata[186:163];
+          shadow_interlaced_reg   <= ram_rdata[187];
+          shadow_bottom_first_reg <= ram_rdata[188];
         end
         3'd2: shadow_matrix_y_reg[255:0] <= ram_rdata;
         3'd3: shadow_matrix_y_reg[511:256] <= ram_rdata;
@@ -638,6 +658,8 @@ module rsl_csr #(
       .chroma(shadow_chroma_reg),
       .depth(shadow_depth_reg),
       .slice_mbs(shadow_slice_mbs_reg),
+      .interlaced(shadow_interlaced_reg),
+      .bottom_first(shadow_bottom_first_reg),
       .low_bits({
         shadow_y_addr_reg[4:0],
         shadow_cb_addr_reg[4:0],
@@ -658,7 +680,9 @@ module rsl_csr #(
       .matrix_c(shadow_matrix_c_reg),
       .mb_cols(cfg_mb_cols),
       .mb_rows(cfg_mb_rows),
+      .field_rows(cfg_field_rows),
       .num_slices(cfg_num_slices),
+      .first_slices(cfg_first_slices),
       .data_offset(cfg_data_offset),
       .slice_log2(cfg_slice_log2),
       .descriptor_ok(descriptor_ok)
@@ -683,6 +707,8 @@ module rsl_csr #(
   assign cfg_alpha = shadow_alpha_reg;
   assign cfg_alpha_addr = shadow_alpha_addr_reg;
   assign cfg_alpha_stride = shadow_alpha_stride_reg;
+  assign cfg_interlaced = shadow_interlaced_reg;
+  assign cfg_bottom_first = shadow_interlaced_reg && shadow_bottom_first_reg;
 
   // Pick the first flush cause, hardware errors ahead of an abort
   assign abort_write = write_go && (aw_word_reg == WORD_CONTROL) && w_strb_reg[0] &&
@@ -862,6 +888,8 @@ module rsl_csr #(
         read_value[FORMAT_DEPTH_LSB+:FORMAT_DEPTH_W] = stage_depth_reg;
         read_value[FORMAT_SLICE_MBS_LSB+:FORMAT_SLICE_MBS_W] = stage_slice_mbs_reg;
         read_value[FORMAT_ALPHA] = stage_alpha_reg;
+        read_value[FORMAT_INTERLACED] = stage_interlaced_reg;
+        read_value[FORMAT_BOTTOM_FIRST] = stage_bottom_first_reg;
       end
       WORD_TARGET: read_value = stage_target_reg;
       WORD_TAG: read_value[15:0] = stage_tag_reg;

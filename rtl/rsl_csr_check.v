@@ -13,6 +13,8 @@ module rsl_csr_check #(
     input wire [  1:0] chroma,
     input wire [  3:0] depth,
     input wire [  3:0] slice_mbs,
+    input wire         interlaced,
+    input wire         bottom_first,
     input wire [ 34:0] low_bits,
     input wire [ 23:0] y_stride,
     input wire [ 23:0] c_stride,
@@ -27,7 +29,9 @@ module rsl_csr_check #(
     // Derived values, settled CHECK_LATENCY cycles after the fields
     output wire [ 9:0] mb_cols,
     output wire [ 8:0] mb_rows,
+    output wire [ 8:0] field_rows,
     output wire [17:0] num_slices,
+    output wire [17:0] first_slices,
     output wire [31:0] data_offset,
     output wire [ 1:0] slice_log2,
     output wire        descriptor_ok
@@ -57,6 +61,8 @@ module rsl_csr_check #(
   wire [MATRIX_ENTRIES*8-1:0] matrices;
   wire [            MB_W-1:0] mb_cols_full;
   wire [            MB_W-1:0] mb_rows_full;
+  wire [            MB_W-1:0] top_rows;
+  wire [            MB_W-1:0] bottom_rows;
   wire [         PLANE_W-1:0] luma_bytes;
   wire [                15:0] chroma_samples;
   wire [                 4:0] slice_mask;
@@ -64,6 +70,7 @@ module rsl_csr_check #(
 
   reg  [            MB_W-1:0] mb_cols_reg;
   reg  [            MB_W-1:0] mb_rows_reg;
+  reg  [                 8:0] field_rows_reg;
   reg  [                 1:0] slice_log2_reg;
   reg  [         PLANE_W-1:0] chroma_bytes_reg;
   reg                         format_ok_reg;
@@ -73,6 +80,7 @@ module rsl_csr_check #(
   reg                         stride_ok_reg;
   reg                         matrix_ok_reg;
   reg  [         COUNT_W-1:0] num_slices_reg;
+  reg  [                17:0] first_slices_reg;
   reg  [                31:0] data_offset_reg;
   reg                         size_ok_reg;
   reg                         descriptor_ok_reg;
@@ -80,6 +88,12 @@ module rsl_csr_check #(
   assign matrices = {matrix_c, matrix_y};
   assign mb_cols_full = {1'b0, width[15:4]} + {12'd0, |width[3:0]};
   assign mb_rows_full = {1'b0, height[15:4]} + {12'd0, |height[3:0]};
+
+  // Count the rows of each field from H/32, because ceil(ceil(H/2)/16) equals ceil(H/32)
+  // and ceil(floor(H/2)/16) rounds up only on bits 4:1. No half-height adder is needed.
+  assign top_rows = {2'b00, height[15:5]} + {12'd0, |height[4:0]};
+  assign bottom_rows = {2'b00, height[15:5]} + {12'd0, |height[4:1]};
+
   assign luma_bytes = {width, 1'b0};
   assign chroma_samples = (chroma == CHROMA_444_CODE) ? width :
       {1'b0, width[15:1]} + {15'd0, width[0]};
@@ -94,13 +108,16 @@ module rsl_csr_check #(
     if (rst) begin
       mb_cols_reg      <= {MB_W{1'b0}};
       mb_rows_reg      <= {MB_W{1'b0}};
+      field_rows_reg   <= 9'd0;
       slice_log2_reg   <= 2'd0;
       chroma_bytes_reg <= {PLANE_W{1'b0}};
       format_ok_reg    <= 1'b0;
       align_ok_reg     <= 1'b0;
     end else begin
       mb_cols_reg <= mb_cols_full;
-      mb_rows_reg <= mb_rows_full;
+      mb_rows_reg <= interlaced ? top_rows + bottom_rows : mb_rows_full;
+      field_rows_reg <= !interlaced ? mb_rows_full[8:0] :
+          bottom_first ? bottom_rows[8:0] : top_rows[8:0];
       slice_log2_reg <= {slice_mbs[3] | slice_mbs[2], slice_mbs[3] | slice_mbs[1]};
       chroma_bytes_reg <= {chroma_samples, 1'b0};
       format_ok_reg <= (width >= WIDTH_MIN) && (width <= WIDTH_MAX) &&
@@ -153,11 +170,17 @@ module rsl_csr_check #(
   always @(posedge clk) begin
     if (rst) begin
       num_slices_reg    <= {COUNT_W{1'b0}};
+      first_slices_reg  <= 18'd0;
       data_offset_reg   <= 32'd0;
       size_ok_reg       <= 1'b0;
       descriptor_ok_reg <= 1'b0;
     end else begin
       num_slices_reg <= slices_per_row_reg * mb_rows_reg;
+
+      // Take n0 from a 10 x 8 multiply, because a valid frame has at most 512 slices a row
+      // and 135 rows a field. A progressive frame has no first field count.
+      first_slices_reg <= interlaced ?
+          {8'd0, slices_per_row_reg[9:0]} * {10'd0, field_rows_reg[7:0]} : 18'd0;
       data_offset_reg <= HEADER_BYTES + {{(32 - COUNT_W - 1) {1'b0}}, table_bytes};
       size_ok_reg <= (target >= data_offset_reg) && (out_size >= data_offset_reg);
       descriptor_ok_reg <= format_ok_reg && align_ok_reg && stride_ok_reg && matrix_ok_reg &&
@@ -167,7 +190,9 @@ module rsl_csr_check #(
 
   assign mb_cols = mb_cols_reg[9:0];
   assign mb_rows = mb_rows_reg[8:0];
+  assign field_rows = field_rows_reg;
   assign num_slices = num_slices_reg[17:0];
+  assign first_slices = first_slices_reg;
   assign data_offset = data_offset_reg;
   assign slice_log2 = slice_log2_reg;
   assign descriptor_ok = descriptor_ok_reg;
