@@ -44,15 +44,45 @@ module rsl_csr_chk (
     input logic          cfg_alpha,
     input logic [  39:0] cfg_alpha_addr,
     input logic [  23:0] cfg_alpha_stride,
-    input logic [1500:0] cfg_bits
+    input logic [  12:0] cfg_height,
+    input logic [   1:0] cfg_slice_log2,
+    input logic [   9:0] cfg_mb_cols,
+    input logic [   8:0] cfg_mb_rows,
+    input logic [  17:0] cfg_num_slices,
+    input logic [  31:0] cfg_data_offset,
+    input logic [  31:0] cfg_out_size,
+    input logic [  31:0] cfg_target,
+    input logic          cfg_interlaced,
+    input logic          cfg_bottom_first,
+    input logic [   8:0] cfg_field_rows,
+    input logic [  17:0] cfg_first_slices,
+    input logic [1529:0] cfg_bits
 );
 
   localparam int QUEUE_DEPTH = 8;
 
-  int unsigned started;
-  int unsigned ended;
-  logic [15:0] queued_tags[$];
-  logic [15:0] posted_tags[$];
+  int unsigned        started;
+  int unsigned        ended;
+  logic        [15:0] queued_tags    [$];
+  logic        [15:0] posted_tags    [$];
+  int                 mb_cols;
+  int                 top_rows;
+  int                 bottom_rows;
+  int                 mb_rows;
+  int                 slices_per_row;
+  int                 data_offset;
+
+  function automatic int ceil_div(input int value, input int divisor);
+    return (value + divisor - 1) / divisor;
+  endfunction
+
+  // Derive the geometry from the shadowed size, two fields when interlaced
+  assign mb_cols = ceil_div(int'(cfg_width), 16);
+  assign top_rows = ceil_div(ceil_div(int'(cfg_height), 2), 16);
+  assign bottom_rows = ceil_div(int'(cfg_height) / 2, 16);
+  assign mb_rows = cfg_interlaced ? top_rows + bottom_rows : ceil_div(int'(cfg_height), 16);
+  assign slices_per_row = ceil_div(mb_cols, 1 << cfg_slice_log2);
+  assign data_offset = 160 + 32 * ceil_div(2 * slices_per_row * mb_rows, 32);
 
   // Nothing is accepted or offered during reset
   a_reset_quiet :
@@ -126,6 +156,29 @@ module rsl_csr_chk (
   assert property (@(posedge clk) disable iff (rst) frame_start && cfg_alpha |->
       cfg_alpha_addr[4:0] == 5'd0 && cfg_alpha_stride[4:0] == 5'd0 &&
       cfg_alpha_stride >= {9'd0, cfg_width, 1'b0});
+
+  // Field order only with interlace, and a progressive frame is one field of every slice
+  a_bottom_first_interlaced :
+  assert property (@(posedge clk) disable iff (rst) cfg_bottom_first |-> cfg_interlaced);
+  a_progressive_fields :
+  assert property (@(posedge clk) disable iff (rst) frame_start && !cfg_interlaced |->
+      cfg_field_rows == cfg_mb_rows && cfg_first_slices == 18'd0);
+
+  // A started frame has the geometry of the interface document and fits its target
+  a_frame_rows :
+  assert property (@(posedge clk) disable iff (rst) frame_start |->
+      int'(cfg_mb_cols) == mb_cols && int'(cfg_mb_rows) == mb_rows);
+  a_first_field_rows :
+  assert property (@(posedge clk) disable iff (rst) frame_start && cfg_interlaced |->
+      int'(cfg_field_rows) == (cfg_bottom_first ? bottom_rows : top_rows));
+  a_frame_slices :
+  assert property (@(posedge clk) disable iff (rst) frame_start |->
+      int'(cfg_num_slices) == slices_per_row * mb_rows &&
+      (!cfg_interlaced || int'(cfg_first_slices) == slices_per_row * int'(cfg_field_rows)));
+  a_frame_offset :
+  assert property (@(posedge clk) disable iff (rst) frame_start |->
+      int'(cfg_data_offset) == data_offset && cfg_target >= cfg_data_offset &&
+      cfg_out_size >= cfg_data_offset);
 
   // Results are never dropped
   a_result_room :
@@ -228,6 +281,18 @@ bind rsl_csr rsl_csr_chk u_rsl_csr_chk (
     .cfg_alpha(cfg_alpha),
     .cfg_alpha_addr(cfg_alpha_addr),
     .cfg_alpha_stride(cfg_alpha_stride),
+    .cfg_height(cfg_height),
+    .cfg_slice_log2(cfg_slice_log2),
+    .cfg_mb_cols(cfg_mb_cols),
+    .cfg_mb_rows(cfg_mb_rows),
+    .cfg_num_slices(cfg_num_slices),
+    .cfg_data_offset(cfg_data_offset),
+    .cfg_out_size(cfg_out_size),
+    .cfg_target(cfg_target),
+    .cfg_interlaced(cfg_interlaced),
+    .cfg_bottom_first(cfg_bottom_first),
+    .cfg_field_rows(cfg_field_rows),
+    .cfg_first_slices(cfg_first_slices),
     .cfg_bits({
       cfg_width,
       cfg_height,
@@ -251,6 +316,10 @@ bind rsl_csr rsl_csr_chk u_rsl_csr_chk (
       cfg_matrix_c,
       cfg_alpha,
       cfg_alpha_addr,
-      cfg_alpha_stride
+      cfg_alpha_stride,
+      cfg_interlaced,
+      cfg_bottom_first,
+      cfg_field_rows,
+      cfg_first_slices
     })
 );

@@ -67,6 +67,8 @@ module tb_rsl_csr;
     bit write_alpha;
     longint unsigned alpha_addr;
     int unsigned alpha_stride;
+    bit interlaced;
+    bit bottom_first;
   } descriptor_t;
 
   // DUT ports
@@ -114,6 +116,10 @@ module tb_rsl_csr;
   logic cfg_alpha;
   logic [39:0] cfg_alpha_addr;
   logic [23:0] cfg_alpha_stride;
+  logic cfg_interlaced;
+  logic cfg_bottom_first;
+  logic [8:0] cfg_field_rows;
+  logic [17:0] cfg_first_slices;
   logic units_idle;
   logic frame_done;
   logic [31:0] frame_bytes;
@@ -208,6 +214,10 @@ module tb_rsl_csr;
       .cfg_alpha       (cfg_alpha),
       .cfg_alpha_addr  (cfg_alpha_addr),
       .cfg_alpha_stride(cfg_alpha_stride),
+      .cfg_interlaced  (cfg_interlaced),
+      .cfg_bottom_first(cfg_bottom_first),
+      .cfg_field_rows  (cfg_field_rows),
+      .cfg_first_slices(cfg_first_slices),
       .units_idle      (units_idle),
       .frame_done      (frame_done),
       .frame_bytes     (frame_bytes),
@@ -492,6 +502,8 @@ module tb_rsl_csr;
     d.write_alpha = 0;
     d.alpha_addr = 0;
     d.alpha_stride = 0;
+    d.interlaced = 0;
+    d.bottom_first = 0;
     return d;
   endfunction
 
@@ -499,8 +511,36 @@ module tb_rsl_csr;
     return (a + b - 1) / b;
   endfunction
 
+  // Field geometry after the interface document's table: the top field has ceil(H/2)
+  // lines, the bottom field floor(H/2), and the bottom field is coded first only when
+  // both bits are set.
+  function automatic int unsigned slices_per_row(input descriptor_t d);
+    return ceil_div(ceil_div(d.width, 16), d.slice_mbs);
+  endfunction
+
+  function automatic int unsigned first_field_lines(input descriptor_t d);
+    return (d.interlaced && d.bottom_first) ? d.height / 2 : ceil_div(d.height, 2);
+  endfunction
+
+  function automatic int unsigned second_field_lines(input descriptor_t d);
+    return d.height - first_field_lines(d);
+  endfunction
+
+  function automatic int unsigned expected_field_rows(input descriptor_t d);
+    return d.interlaced ? ceil_div(first_field_lines(d), 16) : ceil_div(d.height, 16);
+  endfunction
+
+  function automatic int unsigned expected_rows(input descriptor_t d);
+    if (!d.interlaced) return ceil_div(d.height, 16);
+    return ceil_div(first_field_lines(d), 16) + ceil_div(second_field_lines(d), 16);
+  endfunction
+
+  function automatic int unsigned expected_first_slices(input descriptor_t d);
+    return d.interlaced ? slices_per_row(d) * expected_field_rows(d) : 0;
+  endfunction
+
   function automatic int unsigned expected_slices(input descriptor_t d);
-    return ceil_div(ceil_div(d.width, 16), d.slice_mbs) * ceil_div(d.height, 16);
+    return slices_per_row(d) * expected_rows(d);
   endfunction
 
   function automatic int unsigned expected_offset(input descriptor_t d);
@@ -551,7 +591,17 @@ module tb_rsl_csr;
     axil_write(INDEX_ADDR + 4, {24'd0, d.index_addr[39:32]});
     axil_write(SIZE, {d.height[15:0], d.width[15:0]});
     axil_write(FORMAT, {
-               7'd0, d.alpha, 4'd0, d.slice_mbs[3:0], 4'd0, d.depth[3:0], 6'd0, d.chroma[1:0]});
+               5'd0,
+               d.bottom_first,
+               d.interlaced,
+               d.alpha,
+               4'd0,
+               d.slice_mbs[3:0],
+               4'd0,
+               d.depth[3:0],
+               6'd0,
+               d.chroma[1:0]
+               });
     axil_write(TARGET, d.target);
     axil_write(TAG, d.tag);
     if (d.write_alpha) begin
@@ -573,8 +623,8 @@ module tb_rsl_csr;
         cfg_chroma444 !== (d.chroma == 1) || cfg_depth12 !== (d.depth == 12) ||
         (1 << cfg_slice_log2) != d.slice_mbs || cfg_mb_cols !== 10'(ceil_div(
             d.width, 16
-        )) || cfg_mb_rows !== 9'(ceil_div(
-            d.height, 16
+        )) || cfg_mb_rows !== 9'(expected_rows(
+            d
         )) || cfg_num_slices !== 18'(expected_slices(
             d
         )) || cfg_data_offset !== expected_offset(
@@ -590,6 +640,17 @@ module tb_rsl_csr;
         cfg_c_stride !== 24'(d.c_stride) || cfg_out_size !== d.out_size ||
         cfg_target !== d.target || cfg_matrix_y !== d.matrix_y || cfg_matrix_c !== d.matrix_c) begin
       $display("FAIL: shadow fields for tag %0d", d.tag);
+      errors++;
+    end
+    if (cfg_interlaced !== d.interlaced || cfg_bottom_first !== (d.interlaced && d.bottom_first) ||
+        cfg_field_rows !== 9'(expected_field_rows(
+            d
+        )) || cfg_first_slices !== 18'(expected_first_slices(
+            d
+        ))) begin
+      $display(
+          "FAIL: field outputs for tag %0d: interlaced %0d, bottom first %0d, rows %0d, slices %0d",
+          d.tag, cfg_interlaced, cfg_bottom_first, cfg_field_rows, cfg_first_slices);
       errors++;
     end
     if (!d.write_alpha) begin
@@ -693,7 +754,7 @@ module tb_rsl_csr;
     axil_write(Y_STRIDE, 32'hFFFF_FFFF);
     expect_read(Y_STRIDE, 32'h00FF_FFFF, "stride width");
     axil_write(FORMAT, 32'hFFFF_FFFF);
-    expect_read(FORMAT, 32'h010F_0F03, "format fields");
+    expect_read(FORMAT, 32'h070F_0F03, "format fields");
     axil_write(FORMAT, 32'h0000_0000);
     expect_read(FORMAT, 32'h0000_0000, "format cleared");
     write_alpha_fields(64'hFF_FFFF_FFFF, 32'hFFFF_FFFF);
@@ -754,17 +815,19 @@ module tb_rsl_csr;
     // Write FORMAT and Y_STRIDE one byte at a time
     axil_write(FORMAT, 32'h0000_0000);
     axil_write(FORMAT, 32'hFFFF_FFFF, 4'b1000);
-    expect_read(FORMAT, 32'h0100_0000, "format byte 3");
+    expect_read(FORMAT, 32'h0700_0000, "format byte 3");
     axil_write(FORMAT, 32'hFFFF_FFFF, 4'b0100);
-    expect_read(FORMAT, 32'h010F_0000, "format byte 2");
+    expect_read(FORMAT, 32'h070F_0000, "format byte 2");
     axil_write(FORMAT, 32'hFFFF_FFFF, 4'b0010);
-    expect_read(FORMAT, 32'h010F_0F00, "format byte 1");
+    expect_read(FORMAT, 32'h070F_0F00, "format byte 1");
     axil_write(FORMAT, 32'hFFFF_FFFF, 4'b0001);
-    expect_read(FORMAT, 32'h010F_0F03, "format byte 0");
+    expect_read(FORMAT, 32'h070F_0F03, "format byte 0");
     axil_write(FORMAT, 32'h0000_0000, 4'b0111);
-    expect_read(FORMAT, 32'h0100_0000, "format bytes 2:0 leave the alpha bit");
+    expect_read(FORMAT, 32'h0700_0000, "format bytes 2:0 leave the byte 3 bits");
     axil_write(FORMAT, 32'hFEFF_FFFF, 4'b1000);
-    expect_read(FORMAT, 32'h0000_0000, "format byte 3 clears the alpha bit");
+    expect_read(FORMAT, 32'h0600_0000, "format byte 3 clears the alpha bit");
+    axil_write(FORMAT, 32'hF8FF_FFFF, 4'b1000);
+    expect_read(FORMAT, 32'h0000_0000, "format byte 3 clears the field bits");
     axil_write(Y_STRIDE, 32'h0000_0000);
     axil_write(Y_STRIDE, 32'hFFFF_FFFF, 4'b1000);
     expect_read(Y_STRIDE, 32'h0000_0000, "stride byte 3");
@@ -823,7 +886,24 @@ module tb_rsl_csr;
     finish_test("partial byte strobes");
   endtask
 
-  task automatic test_frame(input descriptor_t d, input string name);
+  // Compare the shadow geometry with fixed figures, where a test gives them
+  task automatic expect_geometry(input int rows, input int field_rows, input int slices,
+                                 input int first_slices, input int offset, input string what);
+    if (rows < 0) return;
+    if (int'(cfg_mb_rows) != rows || int'(cfg_field_rows) != field_rows ||
+        int'(cfg_num_slices) != slices || int'(cfg_first_slices) != first_slices ||
+        int'(cfg_data_offset) != offset) begin
+      $display("FAIL: %s: rows %0d first field %0d slices %0d first slices %0d offset %0d", what,
+               cfg_mb_rows, cfg_field_rows, cfg_num_slices, cfg_first_slices, cfg_data_offset);
+      $display("      expected %0d, %0d, %0d, %0d, %0d", rows, field_rows, slices, first_slices,
+               offset);
+      errors++;
+    end
+  endtask
+
+  task automatic test_frame(input descriptor_t d, input string name, input int rows = -1,
+                            input int field_rows = -1, input int slices = -1,
+                            input int first_slices = -1, input int offset = -1);
     bit seen;
     logic [31:0] bytes;
     $display("test %s", name);
@@ -837,6 +917,7 @@ module tb_rsl_csr;
     end
     wait_cycles(2);
     check_shadow(d);
+    expect_geometry(rows, field_rows, slices, first_slices, offset, name);
     bytes = 32'h1000 + 32'(frame_number);
     for (int i = 0; i < 200 && !irq; i++) wait_cycles(1);
     if (!irq) begin
@@ -1585,7 +1666,7 @@ module tb_rsl_csr;
     finish_test("submit in the cycle a full queue starts its head");
   endtask
 
-  task automatic test_random(input int descriptors, input bit alpha);
+  task automatic test_random(input int descriptors, input bit alpha, input bit fields = 0);
     descriptor_t d;
     int unsigned expected_tags[$];
     int expected_codes[$];
@@ -1593,7 +1674,9 @@ module tb_rsl_csr;
     logic [31:0] status;
     int submitted;
     int checked;
-    if (alpha) begin
+    if (fields) begin
+      $display("test random traffic with alpha and fields, %0d descriptors", descriptors);
+    end else if (alpha) begin
       $display("test random traffic with alpha, %0d descriptors", descriptors);
     end else begin
       $display("test random traffic, %0d descriptors", descriptors);
@@ -1629,6 +1712,15 @@ module tb_rsl_csr;
             d.alpha_stride = staged_alpha_stride;
           end
         end
+
+        // Pick the field bits, and put a third of the targets around the smallest valid one
+        if (fields) begin
+          d.interlaced   = next_random() % 2;
+          d.bottom_first = next_random() % 2;
+          if (next_random() % 3 == 0) begin
+            d.target = expected_offset(d) + next_random() % 3 - 1;
+          end
+        end
         frame_cycles = 5 + next_random() % 60;
         idle_lag = next_random() % 4;
         axil_read(STATUS, status);
@@ -1661,7 +1753,255 @@ module tb_rsl_csr;
     idle_lag = 0;
     expect_read(ERROR, 0, "no errors in random traffic");
     axil_write(IRQ_STATUS, 32'h7);
-    finish_test(alpha ? "random traffic with alpha" : "random traffic");
+    finish_test(
+        fields ? "random traffic with alpha and fields" :
+                alpha ? "random traffic with alpha" : "random traffic");
+  endtask
+
+  // Interlaced descriptors
+
+  function automatic descriptor_t make_field_descriptor(
+      input int unsigned width, input int unsigned height, input int unsigned slice_mbs,
+      input bit bottom_first, input int unsigned tag);
+    descriptor_t d;
+    d = make_descriptor(width, height, 0, 10, slice_mbs, tag);
+    d.interlaced = 1;
+    d.bottom_first = bottom_first;
+    return d;
+  endfunction
+
+  task automatic test_field_bits();
+    descriptor_t d;
+    bit seen;
+    $display("test interlaced and bottom-field-first bits");
+    axil_write(FORMAT, 32'h0200_0000);
+    expect_read(FORMAT, 32'h0200_0000, "interlaced bit alone");
+    axil_write(FORMAT, 32'h0400_0000);
+    expect_read(FORMAT, 32'h0400_0000, "bottom-field-first bit reads back without interlace");
+    axil_write(FORMAT, 32'h0600_0000);
+    expect_read(FORMAT, 32'h0600_0000, "both field bits");
+    axil_write(FORMAT, 32'h0000_0000, 4'b0111);
+    expect_read(FORMAT, 32'h0600_0000, "field bits kept without byte 3");
+    axil_write(FORMAT, 32'hF9FF_FFFF, 4'b1000);
+    expect_read(FORMAT, 32'h0100_0000, "byte 3 clears the field bits and sets alpha");
+    axil_write(FORMAT, 32'h0000_0000);
+
+    // Reset in the middle of an interlaced frame clears staging and shadow
+    frame_cycles = 2000;
+    d = make_field_descriptor(64, 33, 1, 1, 1050);
+    submit(d);
+    wait_frame_start(200, seen);
+    wait_cycles(2);
+    check_shadow(d);
+    axil_write(FORMAT, 32'h0600_0000);
+    reset_block();
+    expect_read(FORMAT, 32'h0, "format after reset");
+    expect_read(STATUS, 32'h1, "empty after reset");
+    if (cfg_interlaced !== 1'b0 || cfg_bottom_first !== 1'b0 || cfg_first_slices !== 18'd0) begin
+      $display("FAIL: field outputs after reset: %0d %0d %0d", cfg_interlaced, cfg_bottom_first,
+               cfg_first_slices);
+      errors++;
+    end
+    finish_test("interlaced and bottom-field-first bits");
+  endtask
+
+  task automatic test_field_frames();
+    descriptor_t d;
+    $display("test interlaced frame geometry");
+    d = make_field_descriptor(8192, 16, 1, 0, 1060);
+    test_frame(d, "8192x16 interlaced, single-macroblock slices", 2, 1, 1024, 512, 2208);
+    d = make_descriptor(8192, 16, 0, 10, 1, 1061);
+    test_frame(d, "8192x16 progressive, single-macroblock slices", 1, 1, 512, 0, 1184);
+    d = make_field_descriptor(64, 33, 1, 0, 1062);
+    test_frame(d, "H = 33 top field first", 3, 2, 12, 8, 192);
+    d = make_field_descriptor(64, 33, 1, 1, 1063);
+    test_frame(d, "H = 33 bottom field first", 3, 1, 12, 4, 192);
+    d = make_field_descriptor(8192, 4320, 1, 0, 1064);
+    test_frame(d, "8192x4320 interlaced, single-macroblock slices", 270, 135, 138240, 69120,
+               276640);
+    d = make_field_descriptor(8192, 4320, 1, 1, 1065);
+    test_frame(d, "8192x4320 interlaced, bottom field first", 270, 135, 138240, 69120, 276640);
+    d = make_field_descriptor(8192, 4289, 1, 1, 1066);
+    test_frame(d, "8192x4289 bottom field first, short first field", 269, 134, 137728, 68608,
+               275616);
+    d = make_field_descriptor(8192, 4289, 1, 0, 1067);
+    test_frame(d, "8192x4289 top field first", 269, 135, 137728, 69120, 275616);
+    d = make_field_descriptor(1920, 1072, 8, 0, 1068);
+    test_frame(d, "1920x1072 interlaced, one row more than progressive", 68, 34, 1020, 510, 2208);
+    d = make_descriptor(1920, 1072, 0, 10, 8, 1069);
+    test_frame(d, "1920x1072 progressive", 67, 67, 1005, 0, 2176);
+    d = make_field_descriptor(1917, 1079, 2, 1, 1070);
+    d.chroma = 1;
+    d.depth = 12;
+    d.c_stride = ceil_div(2 * 1917, 32) * 32;
+    test_frame(d, "odd size 4:4:4 interlaced, bottom field first", 68, 34, 4080, 2040, 8320);
+    d = make_field_descriptor(16, 16, 1, 0, 1071);
+    test_frame(d, "smallest interlaced picture", 2, 1, 2, 1, 192);
+    d = make_field_descriptor(64, 34, 1, 0, 1072);
+    test_frame(d, "H = 34, two rows per field", 4, 2, 16, 8, 192);
+    d = make_field_descriptor(64, 17, 1, 1, 1073);
+    test_frame(d, "H = 17 bottom field first", 2, 1, 8, 4, 192);
+    finish_test("interlaced frame geometry");
+  endtask
+
+  // The interlaced data_offset decides the smallest valid TARGET and OUT_SIZE
+  task automatic test_field_target();
+    descriptor_t d;
+    int starts;
+    $display("test byte target of interlaced frames");
+    d = make_field_descriptor(8192, 16, 1, 0, 1080);
+    d.target = 2208;
+    d.out_size = 2208;
+    test_frame(d, "interlaced target and output size at 2208", 2, 1, 1024, 512, 2208);
+    d = make_descriptor(8192, 16, 0, 10, 1, 1081);
+    d.target = 1184;
+    d.out_size = 1184;
+    d.bottom_first = 1;
+    test_frame(d, "bottom-field-first bit alone, target at 1184", 1, 1, 512, 0, 1184);
+    d = make_descriptor(8192, 16, 0, 10, 1, 1082);
+    d.target = 2207;
+    d.out_size = 2207;
+    test_frame(d, "progressive target at 2207", 1, 1, 512, 0, 1184);
+
+    starts = frame_starts;
+    for (int rule = 0; rule < 8; rule++) begin
+      d = make_field_descriptor(8192, 16, 1, rule % 2, 1090 + rule);
+      case (rule)
+        0, 1: d.target = 2207;
+        2, 3: d.out_size = 2207;
+        4: begin
+          d.height = 33;
+          d.width = 64;
+          d.y_stride = 128;
+          d.c_stride = 64;
+          d.target = 191;
+        end
+        5: d.height = 15;
+        6: d.height = 4321;
+        default: d.y_stride = 2 * 8192 - 32;
+      endcase
+      if (expected_valid(d)) begin
+        $display("FAIL: interlaced rule %0d left the descriptor valid", rule);
+        errors++;
+      end
+      submit(d);
+      wait_cycles(30);
+      expect_result(d.tag, CODE_INVALID, 0, 0, $sformatf("invalid interlaced rule %0d", rule));
+    end
+    if (frame_starts != starts) begin
+      $display("FAIL: an invalid interlaced descriptor started a frame");
+      errors++;
+    end
+    d = make_descriptor(8192, 16, 0, 10, 1, 1098);
+    d.bottom_first = 1;
+    d.target = 1183;
+    submit(d);
+    wait_cycles(30);
+    expect_result(d.tag, CODE_INVALID, 0, 0, "bottom-field-first bit alone, target at 1183");
+    axil_write(IRQ_STATUS, 32'h7);
+    finish_test("byte target of interlaced frames");
+  endtask
+
+  // A descriptor with the field bits clear, or with only bit 26, starts exactly as before
+  task automatic test_field_latency();
+    descriptor_t d;
+    longint submit_cycle;
+    longint start_cycle;
+    int latency[4];
+    $display("test start latency of interlaced descriptors");
+    reset_block();
+    for (int pass = 0; pass < 4; pass++) begin
+      d = make_descriptor(1920, 1080, 0, 10, 8, 1100 + pass);
+      d.interlaced = (pass >= 2);
+      d.bottom_first = (pass % 2 == 1);
+      frame_cycles = 40;
+      program_descriptor(d);
+      submit_cycle = -1;
+      start_cycle  = -1;
+      fork
+        axil_write(SUBMIT, 32'd1);
+        for (int cycle = 0; cycle < 100 && start_cycle < 0; cycle++) begin
+          @(negedge clk);
+          if (u_dut.submit_write && submit_cycle < 0) submit_cycle = cycle;
+          if (frame_start) start_cycle = cycle;
+        end
+      join
+      latency[pass] = int'(start_cycle - submit_cycle);
+      if (submit_cycle < 0 || start_cycle < 0) begin
+        $display("FAIL: pass %0d: submit at %0d, start at %0d", pass, submit_cycle, start_cycle);
+        errors++;
+      end
+      wait_cycles(2);
+      check_shadow(d);
+      wait_cycles(60);
+      expect_result(d.tag, CODE_OK, 0, 0, "field bit combinations");
+      axil_write(IRQ_STATUS, 32'h7);
+    end
+    $display("  submit to frame start: %0d, %0d, %0d and %0d cycles", latency[0], latency[1],
+             latency[2], latency[3]);
+    if (latency[1] != latency[0] || latency[2] != latency[0] || latency[3] != latency[0]) begin
+      $display("FAIL: the field bits change the start latency");
+      errors++;
+    end
+    finish_test("start latency of interlaced descriptors");
+  endtask
+
+  // Queue descriptors that switch between progressive and interlaced, then run them
+  task automatic test_field_queue();
+    descriptor_t queued[8];
+    descriptor_t d;
+    bit seen;
+    $display("test queued descriptors switching between progressive and interlaced");
+    frame_cycles = 30;
+    axil_write(CONTROL, 32'h2);
+    for (int i = 0; i < 8; i++) begin
+      d = make_descriptor(64 + 32 * i, (i % 3 == 0) ? 33 : 48 + i, i % 2, 10, 1 << (i % 4),
+                          1110 + i);
+      d.interlaced = (i % 2 == 1);
+      d.bottom_first = (i % 4 >= 2);
+      d.alpha = (i == 3);
+      d.write_alpha = 1;
+      d.alpha_addr = 64'h20_0000_0000 + 64'(i) * 64'h100;
+      d.alpha_stride = ceil_div(2 * d.width, 32) * 32;
+      if (i == 5) begin
+        d.target = expected_offset(d) - 1;
+      end
+      if (i == 6) begin
+        d.target = expected_offset(d);
+      end
+      queued[i] = d;
+      submit(d);
+    end
+    expect_read(STATUS, 32'h0000_0805, "eight queued");
+
+    // Overwrite the staging registers so only the queue holds the descriptors
+    axil_write(FORMAT, 32'h0600_0000);
+    axil_write(SIZE, 32'h0021_0040);
+    axil_write(CONTROL, 32'h0);
+    for (int i = 0; i < 8; i++) begin
+      if (!expected_valid(queued[i])) begin
+        continue;
+      end
+      wait_frame_start(300, seen);
+      if (!seen) begin
+        $display("FAIL: queued descriptor %0d did not start", i);
+        errors++;
+        break;
+      end
+      for (int cycle = 0; cycle < 20; cycle++) begin
+        wait_cycles(1);
+        check_shadow(queued[i]);
+      end
+    end
+    wait_cycles(100);
+    for (int i = 0; i < 8; i++) begin
+      expect_result(queued[i].tag, expected_valid(queued[i]) ? CODE_OK : CODE_INVALID, 0, 0,
+                    $sformatf("queued field descriptor %0d", i));
+    end
+    axil_write(IRQ_STATUS, 32'h7);
+    axil_write(FORMAT, 32'h0);
+    write_alpha_fields(0, 0);
+    finish_test("queued descriptors switching between progressive and interlaced");
   endtask
 
   initial begin
@@ -1731,6 +2071,12 @@ module tb_rsl_csr;
     test_submit_at_start();
     test_release10_descriptor();
     test_reset_mid_frame();
+    test_field_bits();
+    test_field_frames();
+    test_field_target();
+    test_field_latency();
+    test_field_queue();
+    test_random(60, 1, 1);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
