@@ -1,6 +1,8 @@
 [tasks]
-alpha bmc
-alpha_cover reach
+alpha bmc alpha_rules
+alpha_cover reach alpha_rules
+fields bmc field_rules
+fields_cover reach field_rules
 
 [options]
 bmc: mode bmc
@@ -13,8 +15,10 @@ bmc: smtbmc bitwuzla
 reach: smtbmc bitwuzla
 
 [script]
-read_slang rsl_csr_check.v rsl_csr_check_formal.sv --top rsl_csr_check_formal
-prep -flatten -top rsl_csr_check_formal
+alpha_rules: read_slang rsl_csr_check.v rsl_csr_check_formal.sv --top rsl_csr_check_formal
+alpha_rules: prep -flatten -top rsl_csr_check_formal
+field_rules: read_slang rsl_csr_check.v rsl_csr_check_fields_formal.sv --top rsl_csr_check_fields_formal
+field_rules: prep -flatten -top rsl_csr_check_fields_formal
 memory_map
 opt_clean
 splitcells
@@ -24,3 +28,4 @@ setundef -undriven -anyseq
 [files]
 rtl/rsl_csr_check.v
 formal/csr/rsl_csr_check_formal.sv
+formal/csr/rsl_csr_check_fields_formal.sv

@@ -27,9 +27,9 @@ module rsl_csr_check_formal (
   logic [FIELDS_W-1:0] fields;
   logic [FIELDS_W-1:0] fields_reg;
   logic                alpha_rules;
-  logic [        70:0] outputs_zero;
-  logic [        70:0] outputs_off;
-  logic [        70:0] outputs_on;
+  logic [        97:0] outputs_zero;
+  logic [        97:0] outputs_off;
+  logic [        97:0] outputs_on;
   logic                ok_zero;
   logic                ok_off;
   logic                ok_on;
@@ -84,6 +84,8 @@ module rsl_csr_check_formal (
       .chroma        (chroma),
       .depth         (depth),
       .slice_mbs     (slice_mbs),
+      .interlaced    (1'b0),
+      .bottom_first  (1'b0),
       .low_bits      (low_bits),
       .y_stride      (y_stride),
       .c_stride      (c_stride),
@@ -96,7 +98,9 @@ module rsl_csr_check_formal (
       .matrix_c      (matrix_c),
       .mb_cols       (outputs_zero[9:0]),
       .mb_rows       (outputs_zero[18:10]),
+      .field_rows    (outputs_zero[79:71]),
       .num_slices    (outputs_zero[36:19]),
+      .first_slices  (outputs_zero[97:80]),
       .data_offset   (outputs_zero[68:37]),
       .slice_log2    (outputs_zero[70:69]),
       .descriptor_ok (ok_zero)
@@ -110,6 +114,8 @@ module rsl_csr_check_formal (
       .chroma        (chroma),
       .depth         (depth),
       .slice_mbs     (slice_mbs),
+      .interlaced    (1'b0),
+      .bottom_first  (1'b0),
       .low_bits      (low_bits),
       .y_stride      (y_stride),
       .c_stride      (c_stride),
@@ -122,7 +128,9 @@ module rsl_csr_check_formal (
       .matrix_c      (matrix_c),
       .mb_cols       (outputs_off[9:0]),
       .mb_rows       (outputs_off[18:10]),
+      .field_rows    (outputs_off[79:71]),
       .num_slices    (outputs_off[36:19]),
+      .first_slices  (outputs_off[97:80]),
       .data_offset   (outputs_off[68:37]),
       .slice_log2    (outputs_off[70:69]),
       .descriptor_ok (ok_off)
@@ -136,6 +144,8 @@ module rsl_csr_check_formal (
       .chroma        (chroma),
       .depth         (depth),
       .slice_mbs     (slice_mbs),
+      .interlaced    (1'b0),
+      .bottom_first  (1'b0),
       .low_bits      (low_bits),
       .y_stride      (y_stride),
       .c_stride      (c_stride),
@@ -148,7 +158,9 @@ module rsl_csr_check_formal (
       .matrix_c      (matrix_c),
       .mb_cols       (outputs_on[9:0]),
       .mb_rows       (outputs_on[18:10]),
+      .field_rows    (outputs_on[79:71]),
       .num_slices    (outputs_on[36:19]),
+      .first_slices  (outputs_on[97:80]),
       .data_offset   (outputs_on[68:37]),
       .slice_log2    (outputs_on[70:69]),
       .descriptor_ok (ok_on)

@@ -13,6 +13,8 @@ module rsl_csr_check #(
     input  logic [  1:0] chroma,
     input  logic [  3:0] depth,
     input  logic [  3:0] slice_mbs,
+    input  logic         interlaced,
+    input  logic         bottom_first,
     input  logic [ 34:0] low_bits,
     input  logic [ 23:0] y_stride,
     input  logic [ 23:0] c_stride,
@@ -25,7 +27,9 @@ module rsl_csr_check #(
     input  logic [511:0] matrix_c,
     output logic [  9:0] mb_cols,
     output logic [  8:0] mb_rows,
+    output logic [  8:0] field_rows,
     output logic [ 17:0] num_slices,
+    output logic [ 17:0] first_slices,
     output logic [ 31:0] data_offset,
     output logic [  1:0] slice_log2,
     output logic         descriptor_ok
