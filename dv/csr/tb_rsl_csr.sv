@@ -1674,6 +1674,8 @@ module tb_rsl_csr;
     logic [31:0] status;
     int submitted;
     int checked;
+    int interlaced_frames;
+    int short_targets;
     if (fields) begin
       $display("test random traffic with alpha and fields, %0d descriptors", descriptors);
     end else if (alpha) begin
@@ -1682,7 +1684,9 @@ module tb_rsl_csr;
       $display("test random traffic, %0d descriptors", descriptors);
     end
     submitted = 0;
-    checked   = 0;
+    checked = 0;
+    interlaced_frames = 0;
+    short_targets = 0;
     while (checked < descriptors) begin
       if (submitted < descriptors && next_random() % 3 != 0) begin
         d = make_descriptor(
@@ -1731,6 +1735,8 @@ module tb_rsl_csr;
           expected_tags.push_back(d.tag);
           expected_codes.push_back(expected_valid(d) ? CODE_OK : CODE_INVALID);
           submitted++;
+          interlaced_frames += int'(d.interlaced);
+          short_targets += int'(d.target < expected_offset(d));
         end
       end else begin
         axil_read(STATUS, status);
@@ -1751,6 +1757,10 @@ module tb_rsl_csr;
       end
     end
     idle_lag = 0;
+    if (fields) begin
+      $display("  %0d interlaced, %0d with a target below the data offset", interlaced_frames,
+               short_targets);
+    end
     expect_read(ERROR, 0, "no errors in random traffic");
     axil_write(IRQ_STATUS, 32'h7);
     finish_test(
