@@ -181,6 +181,7 @@ module rsl_csr_check #(
       // and 135 rows a field. A progressive frame has no first field count.
       first_slices_reg <= interlaced ?
           {8'd0, slices_per_row_reg[9:0]} * {10'd0, field_rows_reg[7:0]} : 18'd0;
+
       data_offset_reg <= HEADER_BYTES + {{(32 - COUNT_W - 1) {1'b0}}, table_bytes};
       size_ok_reg <= (target >= data_offset_reg) && (out_size >= data_offset_reg);
       descriptor_ok_reg <= format_ok_reg && align_ok_reg && stride_ok_reg && matrix_ok_reg &&
