@@ -14,6 +14,7 @@ module rsl_sbuf #(
     input wire       frame_start,
     input wire       cfg_chroma444,
     input wire [1:0] cfg_slice_log2,
+    input wire       cfg_interlaced,
 
     // Coefficient pairs from the DCT
     input  wire            s_coef_valid,
@@ -64,6 +65,7 @@ module rsl_sbuf #(
   reg     [                   3:0] group_mbs_reg      [0:BUFFERS-1];
   reg     [           SLICE_W-1:0] first_slice_reg    [0:BUFFERS-1];
   reg                              frame_last_reg     [0:BUFFERS-1];
+  reg                              field_reg          [0:BUFFERS-1];
   reg     [           BUFFERS-1:0] fill_granted;
 
   // Fill writes
@@ -75,6 +77,7 @@ module rsl_sbuf #(
   wire    [                   3:0] record_group_mbs;
   wire    [           SLICE_W-1:0] record_first_slice;
   wire                             record_frame_last;
+  wire                             record_field;
   wire                             wr_valid;
   wire    [                   1:0] wr_buf;
   wire    [            MACROS-1:0] wr_ce;
@@ -92,6 +95,7 @@ module rsl_sbuf #(
   reg     [         4*READERS-1:0] take_group_mbs;
   reg     [   SLICE_W*READERS-1:0] take_first_slice;
   reg     [           READERS-1:0] take_frame_last;
+  reg     [           READERS-1:0] take_field;
   wire    [           READERS-1:0] rd_release;
   wire    [         2*READERS-1:0] rd_release_buf;
   wire    [           READERS-1:0] req_valid;
@@ -145,7 +149,7 @@ module rsl_sbuf #(
     end
   end
 
-  // Keep the geometry of every group for its readers
+  // Keep the geometry and scan of every group for its readers
   always @(posedge clk) begin
     if (rst) begin
       for (record_buffer = 0; record_buffer < BUFFERS; record_buffer = record_buffer + 1) begin
@@ -154,6 +158,7 @@ module rsl_sbuf #(
         group_mbs_reg[record_buffer]   <= 4'd0;
         first_slice_reg[record_buffer] <= {SLICE_W{1'b0}};
         frame_last_reg[record_buffer]  <= 1'b0;
+        field_reg[record_buffer]       <= 1'b0;
       end
     end else if (record_write) begin
       chroma444_reg[record_buf]   <= record_chroma444;
@@ -161,6 +166,7 @@ module rsl_sbuf #(
       group_mbs_reg[record_buf]   <= record_group_mbs;
       first_slice_reg[record_buf] <= record_first_slice;
       frame_last_reg[record_buf]  <= record_frame_last;
+      field_reg[record_buf]       <= record_field;
     end
   end
 
@@ -176,6 +182,7 @@ module rsl_sbuf #(
       take_group_mbs[4*offer_index+:4] = group_mbs_reg[take_buf[2*offer_index+:2]];
       take_first_slice[SLICE_W*offer_index+:SLICE_W] = first_slice_reg[take_buf[2*offer_index+:2]];
       take_frame_last[offer_index] = frame_last_reg[take_buf[2*offer_index+:2]];
+      take_field[offer_index] = field_reg[take_buf[2*offer_index+:2]];
     end
   end
 
@@ -191,6 +198,7 @@ module rsl_sbuf #(
       .granted           (fill_granted),
       .cfg_chroma444     (cfg_chroma444),
       .cfg_slice_log2    (cfg_slice_log2),
+      .cfg_interlaced    (cfg_interlaced),
       .idle              (wr_idle),
       .s_coef_valid      (s_coef_valid),
       .s_coef_ready      (s_coef_ready),
@@ -204,6 +212,7 @@ module rsl_sbuf #(
       .record_group_mbs  (record_group_mbs),
       .record_first_slice(record_first_slice),
       .record_frame_last (record_frame_last),
+      .record_field      (record_field),
       .wr_valid          (wr_valid),
       .wr_buf            (wr_buf),
       .wr_ce             (wr_ce),
@@ -269,6 +278,7 @@ module rsl_sbuf #(
           .take_group_mbs  (take_group_mbs[4*index+:4]),
           .take_first_slice(take_first_slice[SLICE_W*index+:SLICE_W]),
           .take_frame_last (take_frame_last[index]),
+          .take_field      (take_field[index]),
           .release_valid   (rd_release[index]),
           .release_buf     (rd_release_buf[2*index+:2]),
           .req_valid       (req_valid[index]),

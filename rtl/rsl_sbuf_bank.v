@@ -52,19 +52,19 @@ module rsl_sbuf_bank #(
     ce = we ? wr_ce : rd_ce[reader*MACROS+:MACROS];
   end
 
-  genvar index;
+  genvar ram;
   generate
-    for (index = 0; index < MACROS; index = index + 1) begin : g_macro
+    for (ram = 0; ram < MACROS; ram = ram + 1) begin : g_macro
       rsl_spram #(
           .WIDTH(32),
           .DEPTH(DEPTH)
       ) u_ram (
           .clk  (gclk),
-          .ce   (ce[index]),
+          .ce   (ce[ram]),
           .we   (we),
-          .addr (addr[index*RAM_ADDR_W+:RAM_ADDR_W]),
-          .wdata(wr_data[index*32+:32]),
-          .rdata(macro_rdata[index*32+:32])
+          .addr (addr[ram*RAM_ADDR_W+:RAM_ADDR_W]),
+          .wdata(wr_data[ram*32+:32]),
+          .rdata(macro_rdata[ram*32+:32])
       );
     end
   endgenerate

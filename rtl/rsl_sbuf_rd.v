@@ -21,6 +21,7 @@ module rsl_sbuf_rd #(
     input  wire [ 3:0] take_group_mbs,
     input  wire [17:0] take_first_slice,
     input  wire        take_frame_last,
+    input  wire        take_field,
     output wire        release_valid,
     output wire [ 1:0] release_buf,
 
@@ -56,7 +57,7 @@ module rsl_sbuf_rd #(
   );
   localparam integer CAPACITY_VALUE = CAPACITY;
   localparam [FIFO_LEVEL_W:0] LEVEL_LIMIT = CAPACITY_VALUE[FIFO_LEVEL_W:0];
-  localparam RECORD_W = 1 + 2 + 4 + SLICE_W + 1;
+  localparam RECORD_W = 1 + 2 + 4 + SLICE_W + 1 + 1;
   localparam RECORD_DEPTH = 8;
   localparam SELECT_W = 4;
 
@@ -134,7 +135,7 @@ module rsl_sbuf_rd #(
   assign take_load = take_granted && (!scan_valid || scan_done) && record_ready && !rst && !flush &&
       !restart;
   assign take_record = {
-    take_chroma444, take_slice_log2, take_group_mbs, take_first_slice, take_frame_last
+    take_chroma444, take_slice_log2, take_group_mbs, take_first_slice, take_frame_last, take_field
   };
 
   // Start every frame at buffer 0, as the fill does
@@ -160,6 +161,7 @@ module rsl_sbuf_rd #(
       .load_group_mbs  (take_group_mbs),
       .load_first_slice(take_first_slice),
       .load_frame_last (take_frame_last),
+      .load_field      (take_field),
       .advance         (issue),
       .valid           (scan_valid),
       .last            (scan_last),
@@ -330,8 +332,9 @@ module rsl_sbuf_rd #(
       .load_chroma444  (record_data[RECORD_W-1]),
       .load_slice_log2 (record_data[RECORD_W-2-:2]),
       .load_group_mbs  (record_data[RECORD_W-4-:4]),
-      .load_first_slice(record_data[SLICE_W:1]),
-      .load_frame_last (record_data[0]),
+      .load_first_slice(record_data[SLICE_W+1:2]),
+      .load_frame_last (record_data[1]),
+      .load_field      (record_data[0]),
       .advance         (pop),
       .valid           (out_valid),
       .last            (out_last),

@@ -12,6 +12,7 @@ module rsl_sbuf_wr #(
     input  wire [3:0] granted,
     input  wire       cfg_chroma444,
     input  wire [1:0] cfg_slice_log2,
+    input  wire       cfg_interlaced,
     output wire       idle,
 
     // Coefficient pairs from the DCT
@@ -29,6 +30,7 @@ module rsl_sbuf_wr #(
     output wire [ 3:0] record_group_mbs,
     output wire [17:0] record_first_slice,
     output wire        record_frame_last,
+    output wire        record_field,
 
     // Macro writes
     output wire                                  wr_valid,
@@ -87,6 +89,7 @@ module rsl_sbuf_wr #(
   reg     [             MB_W-1:0] a_group_mbs_reg;
   reg                             a_chroma444_reg;
   reg     [                  1:0] a_slice_log2_reg;
+  reg                             a_field_reg;
 
   // Stage B: slice geometry and scan positions
   reg                             b_valid_reg;
@@ -98,6 +101,7 @@ module rsl_sbuf_wr #(
   reg     [          INDEX_W-1:0] b_index_reg;
   reg     [          PAIRS_W-1:0] b_pairs_reg;
   reg     [       RAM_ADDR_W-1:0] b_base_reg;
+  reg                             b_field_reg;
   reg     [          PAIRS_W-1:0] b_position_reg   [0:PAIRS-1];
   wire    [          PAIRS_W-1:0] b_position_next  [0:PAIRS-1];
   reg     [             MB_W-1:0] b_width;
@@ -121,6 +125,7 @@ module rsl_sbuf_wr #(
   reg     [                  2:0] c_bank_reg       [0:PAIRS-1];
   reg     [           BEAT_W-1:0] c_beat_reg       [0:PAIRS-1];
   wire    [                  2:0] c_rotation       [0:PAIRS-1];
+  wire    [          PAIRS_W-1:0] unused_raster    [0:PAIRS-1];
   reg     [        PRODUCT_W-1:0] c_entry          [0:PAIRS-1];
 
   // Stage D: macro writes
@@ -151,6 +156,7 @@ module rsl_sbuf_wr #(
   assign record_group_mbs = s_coef_tag[TAG_GROUP_MBS_LSB+:TAG_GROUP_MBS_W];
   assign record_first_slice = s_coef_tag[TAG_FIRST_SLICE_LSB+:SLICE_W];
   assign record_frame_last = s_coef_tag[TAG_FRAME_LAST_GROUP];
+  assign record_field = cfg_interlaced;
 
   // Track the group being filled, from buffer 0 in every frame
   always @(posedge clk) begin
@@ -189,6 +195,7 @@ module rsl_sbuf_wr #(
       a_group_mbs_reg <= s_coef_tag[TAG_GROUP_MBS_LSB+:TAG_GROUP_MBS_W];
       a_chroma444_reg <= cfg_chroma444;
       a_slice_log2_reg <= cfg_slice_log2;
+      a_field_reg <= cfg_interlaced;
     end
   end
 
@@ -218,6 +225,7 @@ module rsl_sbuf_wr #(
       localparam [2:0] ROW_INDEX = row;
 
       rsl_scan_pos u_pos (
+          .field   (a_field_reg),
           .raster  ({ROW_INDEX, a_col_reg}),
           .position(b_position_next[row])
       );
@@ -244,6 +252,7 @@ module rsl_sbuf_wr #(
       b_index_reg <= b_index_next;
       b_pairs_reg <= b_pairs_next;
       b_base_reg <= b_base_next;
+      b_field_reg <= a_field_reg;
       for (b_lane = 0; b_lane < PAIRS; b_lane = b_lane + 1) begin
         b_position_reg[b_lane] <= b_position_next[b_lane];
       end
@@ -254,8 +263,10 @@ module rsl_sbuf_wr #(
   generate
     for (row = 0; row < PAIRS; row = row + 1) begin : g_rotation
       rsl_scan_rot u_rot (
+          .field    (b_field_reg),
           .position (b_position_reg[row]),
           .pairs_low(b_pairs_reg[2:0]),
+          .raster   (unused_raster[row]),
           .rotation (c_rotation[row])
       );
     end

@@ -12,6 +12,7 @@ module rsl_scan #(
     input  wire [                        3:0] load_group_mbs,
     input  wire [                       17:0] load_first_slice,
     input  wire                               load_frame_last,
+    input  wire                               load_field,
     input  wire                               advance,
     output wire                               valid,
     output wire                               last,
@@ -54,6 +55,8 @@ module rsl_scan #(
   reg     [      MB_W-1:0] group_mbs_next;
   reg                      frame_last_reg;
   reg                      frame_last_next;
+  reg                      field_reg;
+  reg                      field_next;
 
   // Current component
   reg                      valid_reg;
@@ -90,6 +93,10 @@ module rsl_scan #(
   reg     [   PAIRS_W-1:0] position_next          [0:PAIRS-1];
   reg     [   INDEX_W-1:0] index_reg              [0:PAIRS-1];
   reg     [   INDEX_W-1:0] index_next             [0:PAIRS-1];
+  reg     [   PAIRS_W-1:0] raster_reg             [0:PAIRS-1];
+  wire    [   PAIRS_W-1:0] raster_next            [0:PAIRS-1];
+  reg     [           2:0] rotation_reg;
+  wire    [           2:0] rotation_next          [0:PAIRS-1];
 
   // Component after the current one
   reg                      follow_valid_reg;
@@ -138,7 +145,6 @@ module rsl_scan #(
   reg     [   INDEX_W-1:0] step_index             [0:PAIRS-1];
   reg     [   PAIRS_W-1:0] step_position          [0:PAIRS-1];
 
-  wire    [           2:0] rotation_value;
   reg     [SCAN_TAG_W-1:0] tag_value;
 
   // Count whole multiples of the pairs per position in an offset
@@ -287,6 +293,7 @@ module rsl_scan #(
     slice_log2_next = slice_log2_reg;
     group_mbs_next = group_mbs_reg;
     frame_last_next = frame_last_reg;
+    field_next = field_reg;
     valid_next = valid_reg;
     slice_next = slice_reg;
     mb_first_next = mb_first_reg;
@@ -308,10 +315,11 @@ module rsl_scan #(
     end
 
     if (load) begin
-      chroma444_next  = load_chroma444;
+      chroma444_next = load_chroma444;
       slice_log2_next = load_slice_log2;
-      group_mbs_next  = load_group_mbs;
+      group_mbs_next = load_group_mbs;
       frame_last_next = load_frame_last;
+      field_next = load_field;
     end
 
     if (load || (advance && valid_reg && end_reg && follow_valid_reg)) begin
@@ -354,6 +362,7 @@ module rsl_scan #(
       slice_log2_reg <= 2'd0;
       group_mbs_reg <= {MB_W{1'b0}};
       frame_last_reg <= 1'b0;
+      field_reg <= 1'b0;
       valid_reg <= 1'b0;
       slice_reg <= {SLICE_W{1'b0}};
       mb_first_reg <= {MB_W{1'b0}};
@@ -376,15 +385,18 @@ module rsl_scan #(
       follow_last_slice_reg <= 1'b0;
       follow_round_reg <= 1'b0;
       follow_comp_reg <= 1'b0;
+      rotation_reg <= 3'd0;
       for (reg_pair = 0; reg_pair < PAIRS; reg_pair = reg_pair + 1) begin
         position_reg[reg_pair] <= {PAIRS_W{1'b0}};
         index_reg[reg_pair] <= {INDEX_W{1'b0}};
+        raster_reg[reg_pair] <= {PAIRS_W{1'b0}};
       end
     end else begin
       chroma444_reg <= chroma444_next;
       slice_log2_reg <= slice_log2_next;
       group_mbs_reg <= group_mbs_next;
       frame_last_reg <= frame_last_next;
+      field_reg <= field_next;
       valid_reg <= valid_next;
       slice_reg <= slice_next;
       mb_first_reg <= mb_first_next;
@@ -407,25 +419,35 @@ module rsl_scan #(
       follow_last_slice_reg <= follow_last_slice_next;
       follow_round_reg <= follow_round_next;
       follow_comp_reg <= follow_comp_next;
+      rotation_reg <= rotation_next[0];
       for (reg_pair = 0; reg_pair < PAIRS; reg_pair = reg_pair + 1) begin
         position_reg[reg_pair] <= position_next[reg_pair];
         index_reg[reg_pair] <= index_next[reg_pair];
+        raster_reg[reg_pair] <= raster_next[reg_pair];
       end
     end
   end
 
-  // Rotate the banks by the position of the first pair
-  rsl_scan_rot u_rot (
-      .position (position_reg[0]),
-      .pairs_low(pairs_reg[2:0]),
-      .rotation (rotation_value)
-  );
+  // Look up raster indices and rotation
+  // The lookup takes the next positions, so the tag and the bank rotation leave registers.
+  genvar lookup_pair;
+  generate
+    for (lookup_pair = 0; lookup_pair < PAIRS; lookup_pair = lookup_pair + 1) begin : g_lookup
+      rsl_scan_rot u_rot (
+          .field    (field_next),
+          .position (position_next[lookup_pair]),
+          .pairs_low(pairs_next[2:0]),
+          .raster   (raster_next[lookup_pair]),
+          .rotation (rotation_next[lookup_pair])
+      );
+    end
+  endgenerate
 
   // Assemble the beat tag
   always @(*) begin
     tag_value = {SCAN_TAG_W{1'b0}};
     for (tag_pair = 0; tag_pair < PAIRS; tag_pair = tag_pair + 1) begin
-      tag_value[SCAN_RASTER_LSB+tag_pair*SCAN_RASTER_W+:SCAN_RASTER_W] = position_reg[tag_pair];
+      tag_value[SCAN_RASTER_LSB+tag_pair*SCAN_RASTER_W+:SCAN_RASTER_W] = raster_reg[tag_pair];
     end
     tag_value[SCAN_SLICE_LSB+:SLICE_W] = slice_reg;
     tag_value[SCAN_COMP] = comp_reg;
@@ -436,6 +458,7 @@ module rsl_scan #(
     tag_value[SCAN_FRAME_LAST] = frame_last_reg && last_slice_reg;
     tag_value[SCAN_ROUND] = round_reg;
     tag_value[SCAN_MBS_LSB+:SCAN_MBS_W] = mbs_reg;
+    tag_value[SCAN_FIELD] = field_reg;
   end
 
   assign valid = valid_reg;
@@ -443,7 +466,7 @@ module rsl_scan #(
   assign beat = beat_reg;
   assign comp = comp_reg;
   assign chroma444 = chroma444_reg;
-  assign rotation = rotation_value;
+  assign rotation = rotation_reg;
   assign tag = tag_value;
 
 endmodule

@@ -15,7 +15,7 @@ SBUF_CFLAGS := -CFLAGS -O0
 SBUF_BUILDS := default:8:8 counters4:8:4 slice1:1:8 slice2:2:4 slice4:4:8
 SBUF_BINARIES := $(foreach build,$(SBUF_BUILDS),$(SBUF_DIR)/$(word 1,$(subst :, ,$(build)))/Vtb_rsl_sbuf)
 
-.PHONY: test-sbuf
+.PHONY: test-sbuf test-sbuf-tables
 
 define SBUF_BUILD_RULE
 $(SBUF_DIR)/$(word 1,$(subst :, ,$(1)))/Vtb_rsl_sbuf: $(SBUF_RTL) rtl/rsl_defs.vh $(MACRO_FILES) \
@@ -29,7 +29,13 @@ endef
 
 $(foreach build,$(SBUF_BUILDS),$(eval $(call SBUF_BUILD_RULE,$(build))))
 
-test-sbuf: $(SBUF_BINARIES)
+# Check the bank rotations over every group geometry of every build, and the RTL tables
+# against their generator
+test-sbuf-tables:
+	@echo "check the scan tables and bank rotations"
+	python3 tools/scan_rotation.py
+
+test-sbuf: test-sbuf-tables $(SBUF_BINARIES)
 	@passed=0; failed=0; \
 	for binary in $(SBUF_BINARIES); do \
 	  echo "run $$binary"; \
