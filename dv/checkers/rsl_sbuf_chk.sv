@@ -11,6 +11,7 @@ module rsl_sbuf_chk #(
     input logic active,
     input logic idle,
     input logic frame_start,
+    input logic cfg_interlaced,
 
     // Ports
     input logic              s_coef_valid,
@@ -39,6 +40,8 @@ module rsl_sbuf_chk #(
     input logic [          1:0] fill_buf,
     input logic [          5:0] read_buf
 );
+
+  localparam int SCAN_FIELD = 77;
 
   typedef struct {
     int                 buffer;
@@ -94,6 +97,11 @@ module rsl_sbuf_chk #(
         m_tag[port*80+:80]
     ));
 
+    // Every beat carries the scan of its frame
+    a_scan_frame :
+    assert property (@(posedge clk) disable iff (clear) m_valid[port] && m_ready[port] |->
+        m_tag[port*80+SCAN_FIELD] == cfg_interlaced);
+
     // Reads only from a buffer the reader owns, eight macros at a time
     a_read_owner :
     assert property (@(posedge clk) disable iff (clear) req_valid[port] |->
@@ -118,6 +126,17 @@ module rsl_sbuf_chk #(
       owner[2*wr_release_buf+:2] == 2'd0);
 
   for (genvar buffer = 0; buffer < 4; buffer++) begin : g_buffer
+    // At most one port reaches the RAMs of a buffer in a cycle
+    a_buffer_single :
+    assert property (@(posedge clk) disable iff (clear) $countones(
+        {
+          wr_valid && wr_buf == 2'(buffer),
+          req_valid[0] && req_buf[1:0] == 2'(buffer),
+          req_valid[1] && req_buf[3:2] == 2'(buffer),
+          req_valid[2] && req_buf[5:4] == 2'(buffer)
+        }
+    ) <= 1);
+
     // Stages take a buffer in order: fill, coarse, fine, coding
     a_owner_step :
     assert property (@(posedge clk) disable iff (clear) !$past(
@@ -188,6 +207,7 @@ bind rsl_sbuf rsl_sbuf_chk #(
     .active(active),
     .idle(idle),
     .frame_start(frame_start),
+    .cfg_interlaced(cfg_interlaced),
     .s_coef_valid(s_coef_valid),
     .s_coef_ready(s_coef_ready),
     .s_coef_data(s_coef_data),

@@ -17,6 +17,9 @@ module rsl_sbuf_rd_chk #(
     input logic               fifo_valid,
     input logic               out_valid,
     input logic               push,
+    input logic               req_valid,
+    input logic [       11:0] req_ce,
+    input logic [    8*4-1:0] req_select,
     input logic [  12*32-1:0] bank_words,
     input logic [    8*4-1:0] bank_select
 );
@@ -40,6 +43,18 @@ module rsl_sbuf_rd_chk #(
   // The pair select is isolated from the buffer outputs between beats
   a_words_isolated :
   assert property (@(posedge clk) !push |-> bank_words == '0);
+
+  // Every request reads each enabled RAM for exactly one pair of the beat
+  always_comb begin
+    logic [11:0] selected;
+    selected = '0;
+    for (int pair = 0; pair < 8; pair++) begin
+      if (req_select[pair*4+:4] < 4'd12) selected[req_select[pair*4+:4]] = 1'b1;
+    end
+    if (!clear && req_valid) begin
+      a_select_distinct : assert (selected == req_ce && $countones(req_ce) == 8);
+    end
+  end
 
   // Every pair select names one of the twelve words, before the first beat too
   for (genvar pair = 0; pair < 8; pair++) begin : g_select
@@ -70,6 +85,9 @@ bind rsl_sbuf_rd rsl_sbuf_rd_chk #(
     .fifo_valid  (fifo_valid),
     .out_valid   (out_valid),
     .push        (bank_valid_reg),
+    .req_valid   (req_valid_reg),
+    .req_ce      (req_ce_reg),
+    .req_select  (req_select_reg),
     .bank_words  (bank_words),
     .bank_select (bank_select_reg)
 );

@@ -25,6 +25,7 @@ module tb_rsl_sbuf;
 
   typedef struct {
     bit chroma444;
+    bit field;
     int slice_log2;
     int mb_cols;
     int mb_rows;
@@ -33,13 +34,19 @@ module tb_rsl_sbuf;
     string name;
   } frame_t;
 
-  // Zigzag order of the bitstream format
+  // Zigzag and field scans of the bitstream format, raster index 8v + u of every position
   // verilog_format: off
   localparam int ZIGZAG[64] = '{
       0, 1, 8, 16, 9, 2, 3, 10, 17, 24, 32, 25, 18, 11, 4, 5,
       12, 19, 26, 33, 40, 48, 41, 34, 27, 20, 13, 6, 7, 14, 21, 28,
       35, 42, 49, 56, 57, 50, 43, 36, 29, 22, 15, 23, 30, 37, 44, 51,
       58, 59, 52, 45, 38, 31, 39, 46, 53, 60, 61, 54, 47, 55, 62, 63
+  };
+  localparam int FIELD[64] = '{
+      0, 8, 1, 16, 9, 24, 2, 17, 32, 10, 25, 40, 3, 18, 33, 48,
+      11, 26, 41, 56, 4, 19, 34, 49, 12, 27, 42, 57, 5, 20, 35, 50,
+      13, 28, 43, 58, 6, 21, 36, 51, 14, 29, 44, 59, 7, 22, 37, 52,
+      15, 30, 45, 60, 23, 38, 53, 31, 46, 61, 39, 54, 47, 62, 55, 63
   };
   // verilog_format: on
 
@@ -52,6 +59,7 @@ module tb_rsl_sbuf;
   logic                  frame_start;
   logic                  cfg_chroma444;
   logic [           1:0] cfg_slice_log2;
+  logic                  cfg_interlaced;
   logic                  s_coef_valid = 1'b0;
   logic                  s_coef_ready;
   logic [      8*32-1:0] s_coef_data;
@@ -75,6 +83,7 @@ module tb_rsl_sbuf;
       .frame_start   (frame_start),
       .cfg_chroma444 (cfg_chroma444),
       .cfg_slice_log2(cfg_slice_log2),
+      .cfg_interlaced(cfg_interlaced),
       .s_coef_valid  (s_coef_valid),
       .s_coef_ready  (s_coef_ready),
       .s_coef_data   (s_coef_data),
@@ -216,9 +225,12 @@ module tb_rsl_sbuf;
   int               stage_groups         [PORTS+1];
   int               numbering_errors = 0;
 
+  logic [  8*4-1:0] req_select           [  PORTS];
+
   for (genvar reader = 0; reader < PORTS; reader++) begin : g_take
-    assign take_load[reader] = u_dut.g_reader[reader].u_rd.take_load;
-    assign take_buf[reader]  = u_dut.g_reader[reader].u_rd.take_buf;
+    assign take_load[reader]  = u_dut.g_reader[reader].u_rd.take_load;
+    assign take_buf[reader]   = u_dut.g_reader[reader].u_rd.take_buf;
+    assign req_select[reader] = u_dut.g_reader[reader].u_rd.req_select_reg;
   end
 
   always @(posedge clk) begin
@@ -241,6 +253,46 @@ module tb_rsl_sbuf;
           end
           stage_groups[reader+1] <= stage_groups[reader+1] + 1;
         end
+      end
+    end
+  end
+
+  // Count the RAM accesses and every RAM that two lanes or two ports use in one cycle
+  longint bank_writes = 0;
+  longint bank_reads = 0;
+  int     bank_conflicts = 0;
+
+  always @(posedge clk) begin
+    logic [11:0] used     [4];
+    logic [11:0] enables;
+    logic [11:0] selected;
+    int          select;
+    int          buffer;
+    for (int index = 0; index < 4; index++) used[index] = '0;
+    if (!rst && !flush && u_dut.wr_valid) begin
+      bank_writes <= bank_writes + 1;
+      if ($countones(u_dut.wr_ce) != 8) begin
+        bank_conflicts <= bank_conflicts + 1;
+        $display("  fill: %0d RAMs written by eight lanes", $countones(u_dut.wr_ce));
+      end
+      used[u_dut.wr_buf] = u_dut.wr_ce;
+    end
+    for (int reader = 0; reader < PORTS; reader++) begin
+      if (!rst && !flush && u_dut.req_valid[reader]) begin
+        buffer   = int'(u_dut.req_buf[2*reader+:2]);
+        enables  = u_dut.req_ce[12*reader+:12];
+        selected = '0;
+        for (int pair = 0; pair < 8; pair++) begin
+          select = int'(req_select[reader][4*pair+:4]);
+          if (select < 12) selected[select] = 1'b1;
+        end
+        bank_reads <= bank_reads + 1;
+        if ($countones(enables) != 8 || selected != enables || (used[buffer] & enables) != '0) begin
+          bank_conflicts <= bank_conflicts + 1;
+          $display("  port %0d: RAMs %h enabled, %h selected, %h already in use", reader, enables,
+                   selected, used[buffer]);
+        end
+        used[buffer] = used[buffer] | enables;
       end
     end
   end
@@ -317,11 +369,11 @@ module tb_rsl_sbuf;
                 int block = index % blocks;
                 int mb = mb_first + block / per_mb;
                 int inside_mb = block % per_mb;
-                int raster = ZIGZAG[position];
+                int raster = frame.field ? FIELD[position] : ZIGZAG[position];
                 beat.data[32*m+:32] = {
                   coef[mb][comp][inside_mb+1][raster], coef[mb][comp][inside_mb][raster]
                 };
-                beat.tag[SCAN_RASTER_LSB+m*SCAN_RASTER_W+:SCAN_RASTER_W] = 6'(position);
+                beat.tag[SCAN_RASTER_LSB+m*SCAN_RASTER_W+:SCAN_RASTER_W] = 6'(raster);
               end
               beat.tag[SCAN_SLICE_LSB+:SLICE_W] = SLICE_W'(first_slice + slice);
               beat.tag[SCAN_COMP] = 1'(comp);
@@ -332,6 +384,7 @@ module tb_rsl_sbuf;
               beat.tag[SCAN_FRAME_LAST] = frame_last && (slice == slices - 1);
               beat.tag[SCAN_ROUND] = 1'(round);
               beat.tag[SCAN_MBS_LSB+:SCAN_MBS_W] = 4'(mbs);
+              beat.tag[SCAN_FIELD] = frame.field;
               expected[port].push_back(beat);
             end
           end
@@ -377,6 +430,7 @@ module tb_rsl_sbuf;
     @(negedge clk);
     cfg_chroma444 = frame.chroma444;
     cfg_slice_log2 = 2'(frame.slice_log2);
+    cfg_interlaced = frame.field;
     input_rate = frame.input_rate;
     ready_rate = frame.ready_rate;
     frame_start = 1'b1;
@@ -468,6 +522,7 @@ module tb_rsl_sbuf;
     clear = 1'b0;
     cfg_chroma444 = next.chroma444;
     cfg_slice_log2 = 2'(next.slice_log2);
+    cfg_interlaced = next.field;
     input_rate = 100;
     ready_rate = next.ready_rate;
     add_frame(next);
@@ -513,16 +568,18 @@ module tb_rsl_sbuf;
   endtask
 
   function automatic frame_t make_frame(bit chroma444, int slice_log2, int mb_cols, int mb_rows,
-                                        int input_rate, int ready_rate);
+                                        int input_rate, int ready_rate, bit field = 1'b0);
     frame_t frame;
     frame.chroma444 = chroma444;
+    frame.field = field;
     frame.slice_log2 = slice_log2;
     frame.mb_cols = mb_cols;
     frame.mb_rows = mb_rows;
     frame.input_rate = input_rate;
     frame.ready_rate = ready_rate;
     frame.name = $sformatf(
-        "%s slice %0d, %0dx%0d mb, in %0d%%, ready %0d%%",
+        "%s %s slice %0d, %0dx%0d mb, in %0d%%, ready %0d%%",
+        field ? string'("field") : string'("zigzag"),
         chroma444 ? "4:4:4" : "4:2:2",
         1 << slice_log2,
         mb_cols,
@@ -544,30 +601,40 @@ module tb_rsl_sbuf;
     frame_start = 1'b0;
     cfg_chroma444 = 1'b0;
     cfg_slice_log2 = 2'd0;
+    cfg_interlaced = 1'b0;
     repeat (4) @(negedge clk);
     rst = 1'b0;
     clear_counts();
 
-    // Every slice width with random gaps and backpressure
-    for (int log2 = 0; log2 <= max_log2; log2++) begin
-      run_frame(make_frame(0, log2, 3 * MAX_SLICE_MB + 3, 2, 70, 60));
-      run_frame(make_frame(1, log2, 2 * MAX_SLICE_MB + 1, 2, 85, 75));
-    end
-
-    // Every narrow last slice at the widest slice
-    for (int rest = 1; rest < MAX_SLICE_MB; rest++) begin
-      run_frame(make_frame(rest % 2, max_log2, MAX_SLICE_MB + rest, 1, 90, 80));
-      run_frame(make_frame((rest + 1) % 2, max_log2, rest, 2, 60, 90));
-    end
-
-    // Narrow slices at half width
-    if (max_log2 >= 2) begin
-      for (int rest = 1; rest < MAX_SLICE_MB / 2; rest++) begin
-        run_frame(make_frame(1, max_log2 - 1, MAX_SLICE_MB + rest, 1, 95, 50));
+    // Every slice width and every narrow last slice, in both scans
+    for (int field = 0; field < 2; field++) begin
+      for (int log2 = 0; log2 <= max_log2; log2++) begin
+        run_frame(make_frame(0, log2, 3 * MAX_SLICE_MB + 3, 2, 70, 60, field[0]));
+        run_frame(make_frame(1, log2, 2 * MAX_SLICE_MB + 1, 2, 85, 75, field[0]));
+      end
+      for (int rest = 1; rest < MAX_SLICE_MB; rest++) begin
+        run_frame(make_frame(rest % 2, max_log2, MAX_SLICE_MB + rest, 1, 90, 80, field[0]));
+        run_frame(make_frame((rest + 1) % 2, max_log2, rest, 2, 60, 90, field[0]));
+      end
+      if (max_log2 >= 2) begin
+        for (int rest = 1; rest < MAX_SLICE_MB / 2; rest++) begin
+          run_frame(make_frame(1, max_log2 - 1, MAX_SLICE_MB + rest, 1, 95, 50, field[0]));
+        end
       end
     end
 
-    // Random geometries and rates
+    // Every group size at every slice width, in both scans and both chroma formats
+    for (int field = 0; field < 2; field++) begin
+      for (int chroma444 = 0; chroma444 < 2; chroma444++) begin
+        for (int log2 = 0; log2 <= max_log2; log2++) begin
+          for (int group_mbs = 1; group_mbs <= MAX_SLICE_MB; group_mbs++) begin
+            run_frame(make_frame(chroma444[0], log2, group_mbs, 1, 100, 100, field[0]));
+          end
+        end
+      end
+    end
+
+    // Random geometries, rates and scans
     for (int trial = 0; trial < 24; trial++) begin
       run_frame(make_frame(
                 $urandom_range(
@@ -586,21 +653,24 @@ module tb_rsl_sbuf;
                     30, 100
                 ),
                 $urandom_range(
-                    30, 100)
+                    30, 100
+                ),
+                $urandom_range(
+                    1)
                 ));
     end
 
     // Slow readers, then stalled input
-    run_frame(make_frame(0, max_log2, 4 * MAX_SLICE_MB, 1, 100, 20));
+    run_frame(make_frame(0, max_log2, 4 * MAX_SLICE_MB, 1, 100, 20, 1'b1));
     run_frame(make_frame(1, 0, 2 * MAX_SLICE_MB + 1, 1, 15, 100));
 
-    // Flush and reset in the middle of traffic
+    // Flush and reset in the middle of traffic, some of them followed by the other scan
     run_interrupted(make_frame(0, max_log2, 6 * MAX_SLICE_MB, 1, 90, 50), 0, 300, make_frame(
-                    1, 0, 2 * MAX_SLICE_MB + 1, 1, 90, 70));
-    run_interrupted(make_frame(1, 0, 6 * MAX_SLICE_MB, 1, 80, 70), 0, 1000, make_frame(
+                    1, 0, 2 * MAX_SLICE_MB + 1, 1, 90, 70, 1'b1));
+    run_interrupted(make_frame(1, 0, 6 * MAX_SLICE_MB, 1, 80, 70, 1'b1), 0, 1000, make_frame(
                     0, max_log2, 3 * MAX_SLICE_MB + 1, 1, 80, 60));
-    run_interrupted(make_frame(0, 0, 6 * MAX_SLICE_MB, 1, 90, 60), 1, 700, make_frame(
-                    0, max_log2, 2 * MAX_SLICE_MB + 3, 1, 90, 90));
+    run_interrupted(make_frame(0, 0, 6 * MAX_SLICE_MB, 1, 90, 60, 1'b1), 1, 700, make_frame(
+                    0, max_log2, 2 * MAX_SLICE_MB + 3, 1, 90, 90, 1'b1));
     run_interrupted(make_frame(1, max_log2, 6 * MAX_SLICE_MB, 1, 70, 80), 1, 90, make_frame(
                     1, max_log2, 2 * MAX_SLICE_MB, 1, 70, 80));
 
@@ -618,18 +688,38 @@ module tb_rsl_sbuf;
       run_back_to_back(frames);
     end
 
+    // Frames back to back that switch scan at every start, at the narrowest slice
+    begin
+      frame_t frames[$];
+      frames.push_back(make_frame(0, 0, MAX_SLICE_MB + 1, 2, 100, 100));
+      frames.push_back(make_frame(0, 0, 2 * MAX_SLICE_MB + 1, 1, 100, 100, 1'b1));
+      frames.push_back(make_frame(1, 0, MAX_SLICE_MB + 3, 1, 90, 80));
+      frames.push_back(make_frame(1, 0, 2 * MAX_SLICE_MB + 1, 1, 80, 90, 1'b1));
+      frames.push_back(make_frame(0, max_log2, 3 * MAX_SLICE_MB + 1, 1, 100, 100));
+      frames.push_back(make_frame(0, max_log2, MAX_SLICE_MB + 1, 1, 100, 100, 1'b1));
+      frames.push_back(make_frame(1, 0, MAX_SLICE_MB, 1, 70, 60));
+      run_back_to_back(frames);
+    end
+
     // Beats per clock with every reader always ready
-    for (int chroma444 = 0; chroma444 < 2; chroma444++) begin
-      for (int log2 = 0; log2 <= max_log2; log2 += (max_log2 > 0 ? max_log2 : 1)) begin
-        automatic int  group_beats = MAX_SLICE_MB * (chroma444 ? 48 : 32);
-        automatic real bound = real'(group_beats) / real'(group_beats + 8);
-        if (MAX_SLICE_MB != 8) bound = 0.0;
-        run_rate(make_frame(chroma444[0], log2, 24 * MAX_SLICE_MB, 1, 100, 100), bound);
+    for (int field = 0; field < 2; field++) begin
+      for (int chroma444 = 0; chroma444 < 2; chroma444++) begin
+        for (int log2 = 0; log2 <= max_log2; log2 += (max_log2 > 0 ? max_log2 : 1)) begin
+          automatic int  group_beats = MAX_SLICE_MB * (chroma444 ? 48 : 32);
+          automatic real bound = real'(group_beats) / real'(group_beats + 8);
+          if (MAX_SLICE_MB != 8) bound = 0.0;
+          run_rate(make_frame(chroma444[0], log2, 24 * MAX_SLICE_MB, 1, 100, 100, field[0]), bound);
+        end
       end
     end
 
-    // Group numbering of every frame
+    // Group numbering of every frame and RAM accesses of the whole run
     report("group g of every frame in buffer g mod 4", numbering_errors == 0);
+    report($sformatf(
+           "no RAM accessed twice in a cycle over %0d column writes and %0d beat reads",
+           bank_writes,
+           bank_reads
+           ), bank_conflicts == 0 && bank_writes != 0 && bank_reads != 0);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rsl_sbuf: FAIL");

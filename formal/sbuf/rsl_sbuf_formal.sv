@@ -11,6 +11,7 @@ module rsl_sbuf_formal #(
     input logic            frame_start,
     input logic            cfg_chroma444,
     input logic [     1:0] cfg_slice_log2,
+    input logic            cfg_interlaced,
     input logic            s_coef_valid,
     input logic [8*32-1:0] s_coef_data,
     input logic [     2:0] s_coef_col,
@@ -47,6 +48,7 @@ module rsl_sbuf_formal #(
   logic [BUFFERS-1:0][        1:0] owner;
   logic [BUFFERS-1:0][        1:0] owner_prev_reg;
   logic [BUFFERS-1:0][SLICE_W-1:0] first_slice;
+  logic [BUFFERS-1:0]              field;
   logic                            chroma444_reg;
   logic                            coef_stalled_reg;
   logic [        3:0]              stage_valid;
@@ -64,6 +66,7 @@ module rsl_sbuf_formal #(
   logic [        1:0]              tracked_buf_reg;
   logic [        1:0]              tracked_stage_reg;
   logic [SLICE_W-1:0]              tracked_slice_reg;
+  logic                            tracked_field_reg;
   logic                            wr_valid;
   logic [        1:0]              wr_buf;
   logic                            wr_release;
@@ -89,6 +92,7 @@ module rsl_sbuf_formal #(
       .frame_start   (frame_start),
       .cfg_chroma444 (cfg_chroma444),
       .cfg_slice_log2(cfg_slice_log2),
+      .cfg_interlaced(cfg_interlaced),
       .s_coef_valid  (s_coef_valid),
       .s_coef_ready  (s_coef_ready),
       .s_coef_data   (s_coef_data),
@@ -126,6 +130,7 @@ module rsl_sbuf_formal #(
     for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin : g_look
       assign owner[buffer]       = u_dut.owner_reg[buffer];
       assign first_slice[buffer] = u_dut.first_slice_reg[buffer];
+      assign field[buffer]       = u_dut.field_reg[buffer];
     end
   endgenerate
 
@@ -201,6 +206,7 @@ module rsl_sbuf_formal #(
       tracked_buf_reg   <= wr_release_buf;
       tracked_stage_reg <= 2'd1;
       tracked_slice_reg <= first_slice[wr_release_buf];
+      tracked_field_reg <= field[wr_release_buf];
     end
   end
 
@@ -249,6 +255,10 @@ module rsl_sbuf_formal #(
       a_read_order :
       assert property (@(posedge clk) clear || !started_reg || !rd_release[reader] ||
           rd_release_buf[reader] == read_count_reg[reader]);
+      a_scan_record :
+      assert property (@(posedge clk) clear || !started_reg || !u_dut.g_reader[reader].u_rd.scan_valid ||
+          u_dut.g_reader[reader].u_rd.u_address_scan.field_reg ==
+          field[u_dut.g_reader[reader].u_rd.read_buf_reg]);
     end
 
     // Owners step fill, coarse, fine, coding and back
@@ -267,6 +277,8 @@ module rsl_sbuf_formal #(
   a_tracked_record :
   assert property (@(posedge clk) clear || !tracking_reg ||
       first_slice[tracked_buf_reg] == tracked_slice_reg);
+  a_tracked_scan :
+  assert property (@(posedge clk) clear || !tracking_reg || field[tracked_buf_reg] == tracked_field_reg);
 
   // Reach a handover from fill to the coarse pass
   c_fill_release :
