@@ -159,8 +159,9 @@ zigzag tables do not work for the field scan.
 
 The script tools/scan_rotation.py keeps the zigzag tables, solves the field
 tables by backtracking (the smallest solution in index order), and writes the
-position, raster and rotation tables of both scans into rtl/rsl_scan_pos.v
-and rtl/rsl_scan_rot.v. It then addresses every group geometry of every build
+tables of both scans into rtl/rsl_scan_pos.v (position of a raster index),
+rtl/rsl_scan_raster.v (raster index of a position) and rtl/rsl_scan_rot.v
+(rotation of a position). It then addresses every group geometry of every build
 as the RTL does: MAX_SLICE_MB of 1, 2, 4 and 8, both chroma formats, every
 slice width, every group size (so every narrow last slice) and both scans.
 It fails if a column write or a scan-order read uses one RAM twice, if a
@@ -204,10 +205,13 @@ RAMs 8 to 11 are used only by 4:4:4 chroma.
 
 The fill looks up the position of every row of a column in the inverse table
 of the group's scan (rsl_scan_pos) and takes the rotation from rsl_scan_rot
-one stage later. The readers look up the raster indices and the rotation of
-the next beat's positions, so both leave registers. The tag and the bank
-selects therefore get no deeper, and the lookup sits in the next-state logic
-of the scan generator instead.
+one stage later. Each reader steps through scan positions, takes the
+rotation of a beat from its first position, and turns the positions into
+raster indices only where the tag leaves the reader port. The fill and
+rotation lookups gain a scan select on stages that already held their
+tables. The raster lookup lies between the tag registers and the port, so
+the consumers index their matrices with no table of their own. No pipeline
+stage is added.
 
 Capacity
 --------
@@ -237,8 +241,7 @@ Capacity
 With MAX_SLICE_MB below 8 the buffer RAMs shrink to 32 x MAX_SLICE_MB words,
 which the RAM wrapper builds from flops. The read-ahead FIFOs keep their size
 in every build. The field scan adds no storage, because its tables are
-constants in logic. The registered raster indices of the tag add 48 flops to
-each reader.
+constants in logic.
 
 Ownership
 ---------
@@ -380,4 +383,39 @@ times it at the slow corner. Before the field scan it gave 66,304 cells with
 8,543 flops, 48 fakeram7_256x32 and 4 fakeram7_64x256 macros, and a worst
 slack of +868 ps (+1,933 ps from register to register). The whole unit has
 not been synthesized again with the field scan, and it has not been placed
-and routed.
+and routed. Its fill and reader were synthesized and timed on their own at
+the slow corner before and after the field scan was added:
+
+.. list-table:: ``make synth-unit`` of the parts that the field scan changed
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst slack (ps)
+     - Register to register (ps)
+     - Register to output (ps)
+   * - rsl_sbuf_wr, zigzag only
+     - 10,561
+     - +748
+     - +1,994
+     - +1,474
+   * - rsl_sbuf_wr, both scans
+     - 11,646
+     - +746
+     - +2,038
+     - +1,472
+   * - rsl_sbuf_rd, zigzag only
+     - 18,596
+     - +954
+     - +1,859
+     - +1,508
+   * - rsl_sbuf_rd, both scans
+     - 19,458
+     - +973
+     - +1,845
+     - +1,439
+
+The worst paths of both parts are still input-to-output paths that the field
+scan does not touch. The reader's tag now passes the raster lookup on its way
+to the port, which costs 69 ps from register to output. The quantizer no
+longer needs its own lookup on the same path.

@@ -117,6 +117,7 @@ module rsl_sbuf_rd #(
   wire                                 out_last;
   wire                                 out_load;
   wire                                 pop;
+  wire    [            SCAN_TAG_W-1:0] scan_tag;
 
   // Outputs that one side of the reader does not need
   wire    [            SCAN_TAG_W-1:0] unused_address_tag;
@@ -342,8 +343,22 @@ module rsl_sbuf_rd #(
       .comp            (unused_tag_comp),
       .chroma444       (unused_tag_chroma444),
       .rotation        (unused_tag_rotation),
-      .tag             (m_tag)
+      .tag             (scan_tag)
   );
+
+  // Turn the scan positions of the tag into raster indices
+  genvar tag_pair;
+  generate
+    for (tag_pair = 0; tag_pair < PAIRS; tag_pair = tag_pair + 1) begin : g_raster
+      rsl_scan_raster u_raster (
+          .field   (scan_tag[SCAN_FIELD]),
+          .position(scan_tag[SCAN_RASTER_LSB+SCAN_RASTER_W*tag_pair+:SCAN_RASTER_W]),
+          .raster  (m_tag[SCAN_RASTER_LSB+SCAN_RASTER_W*tag_pair+:SCAN_RASTER_W])
+      );
+    end
+  endgenerate
+
+  assign m_tag[SCAN_TAG_W-1:PAIRS*SCAN_RASTER_W] = scan_tag[SCAN_TAG_W-1:PAIRS*SCAN_RASTER_W];
 
   assign m_valid = fifo_valid && out_valid && !rst && !flush;
   assign pop = m_valid && m_ready;

@@ -125,7 +125,6 @@ module rsl_sbuf_wr #(
   reg     [                  2:0] c_bank_reg       [0:PAIRS-1];
   reg     [           BEAT_W-1:0] c_beat_reg       [0:PAIRS-1];
   wire    [                  2:0] c_rotation       [0:PAIRS-1];
-  wire    [          PAIRS_W-1:0] unused_raster    [0:PAIRS-1];
   reg     [        PRODUCT_W-1:0] c_entry          [0:PAIRS-1];
 
   // Stage D: macro writes
@@ -266,7 +265,6 @@ module rsl_sbuf_wr #(
           .field    (b_field_reg),
           .position (b_position_reg[row]),
           .pairs_low(b_pairs_reg[2:0]),
-          .raster   (unused_raster[row]),
           .rotation (c_rotation[row])
       );
     end

@@ -93,10 +93,6 @@ module rsl_scan #(
   reg     [   PAIRS_W-1:0] position_next          [0:PAIRS-1];
   reg     [   INDEX_W-1:0] index_reg              [0:PAIRS-1];
   reg     [   INDEX_W-1:0] index_next             [0:PAIRS-1];
-  reg     [   PAIRS_W-1:0] raster_reg             [0:PAIRS-1];
-  wire    [   PAIRS_W-1:0] raster_next            [0:PAIRS-1];
-  reg     [           2:0] rotation_reg;
-  wire    [           2:0] rotation_next          [0:PAIRS-1];
 
   // Component after the current one
   reg                      follow_valid_reg;
@@ -145,6 +141,7 @@ module rsl_scan #(
   reg     [   INDEX_W-1:0] step_index             [0:PAIRS-1];
   reg     [   PAIRS_W-1:0] step_position          [0:PAIRS-1];
 
+  wire    [           2:0] rotation_value;
   reg     [SCAN_TAG_W-1:0] tag_value;
 
   // Count whole multiples of the pairs per position in an offset
@@ -315,11 +312,11 @@ module rsl_scan #(
     end
 
     if (load) begin
-      chroma444_next = load_chroma444;
+      chroma444_next  = load_chroma444;
       slice_log2_next = load_slice_log2;
-      group_mbs_next = load_group_mbs;
+      group_mbs_next  = load_group_mbs;
       frame_last_next = load_frame_last;
-      field_next = load_field;
+      field_next      = load_field;
     end
 
     if (load || (advance && valid_reg && end_reg && follow_valid_reg)) begin
@@ -385,11 +382,9 @@ module rsl_scan #(
       follow_last_slice_reg <= 1'b0;
       follow_round_reg <= 1'b0;
       follow_comp_reg <= 1'b0;
-      rotation_reg <= 3'd0;
       for (reg_pair = 0; reg_pair < PAIRS; reg_pair = reg_pair + 1) begin
         position_reg[reg_pair] <= {PAIRS_W{1'b0}};
         index_reg[reg_pair] <= {INDEX_W{1'b0}};
-        raster_reg[reg_pair] <= {PAIRS_W{1'b0}};
       end
     end else begin
       chroma444_reg <= chroma444_next;
@@ -419,35 +414,27 @@ module rsl_scan #(
       follow_last_slice_reg <= follow_last_slice_next;
       follow_round_reg <= follow_round_next;
       follow_comp_reg <= follow_comp_next;
-      rotation_reg <= rotation_next[0];
       for (reg_pair = 0; reg_pair < PAIRS; reg_pair = reg_pair + 1) begin
         position_reg[reg_pair] <= position_next[reg_pair];
         index_reg[reg_pair] <= index_next[reg_pair];
-        raster_reg[reg_pair] <= raster_next[reg_pair];
       end
     end
   end
 
-  // Look up raster indices and rotation
-  // The lookup takes the next positions, so the tag and the bank rotation leave registers.
-  genvar lookup_pair;
-  generate
-    for (lookup_pair = 0; lookup_pair < PAIRS; lookup_pair = lookup_pair + 1) begin : g_lookup
-      rsl_scan_rot u_rot (
-          .field    (field_next),
-          .position (position_next[lookup_pair]),
-          .pairs_low(pairs_next[2:0]),
-          .raster   (raster_next[lookup_pair]),
-          .rotation (rotation_next[lookup_pair])
-      );
-    end
-  endgenerate
+  // Rotate the banks by the position of the first pair
+  rsl_scan_rot u_rot (
+      .field    (field_reg),
+      .position (position_reg[0]),
+      .pairs_low(pairs_reg[2:0]),
+      .rotation (rotation_value)
+  );
 
   // Assemble the beat tag
+  // The tag carries scan positions, which the reader turns into raster indices at its port.
   always @(*) begin
     tag_value = {SCAN_TAG_W{1'b0}};
     for (tag_pair = 0; tag_pair < PAIRS; tag_pair = tag_pair + 1) begin
-      tag_value[SCAN_RASTER_LSB+tag_pair*SCAN_RASTER_W+:SCAN_RASTER_W] = raster_reg[tag_pair];
+      tag_value[SCAN_RASTER_LSB+tag_pair*SCAN_RASTER_W+:SCAN_RASTER_W] = position_reg[tag_pair];
     end
     tag_value[SCAN_SLICE_LSB+:SLICE_W] = slice_reg;
     tag_value[SCAN_COMP] = comp_reg;
@@ -466,7 +453,7 @@ module rsl_scan #(
   assign beat = beat_reg;
   assign comp = comp_reg;
   assign chroma444 = chroma444_reg;
-  assign rotation = rotation_reg;
+  assign rotation = rotation_value;
   assign tag = tag_value;
 
 endmodule

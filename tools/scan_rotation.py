@@ -278,13 +278,36 @@ def position_module(tables):
     return "\n".join(lines)
 
 
+def raster_module():
+    lines = ["// Raster index of a scan position"] + HEADER + [
+        "module rsl_scan_raster (",
+        "    input  wire       field,",
+        "    input  wire [5:0] position,",
+        "    output wire [5:0] raster",
+        ");",
+        "",
+    ]
+    lines += tables_block([
+        packed("ZIGZAG_RASTER", ZIGZAG, 6,
+               "Raster index of every zigzag position, from position 63 down to 0"),
+        packed("FIELD_RASTER", FIELD, 6, "Raster index of every field scan position"),
+    ])
+    lines += [
+        "",
+        "  assign raster = field ? FIELD_RASTER[6*position+:6] : ZIGZAG_RASTER[6*position+:6];",
+        "",
+        "endmodule",
+        "",
+    ]
+    return "\n".join(lines)
+
+
 def rotation_module(tables):
-    lines = ["// Raster index and bank rotation of a scan position"] + HEADER + [
+    lines = ["// Bank rotation of a scan position"] + HEADER + [
         "module rsl_scan_rot (",
         "    input  wire       field,",
         "    input  wire [5:0] position,",
         "    input  wire [2:0] pairs_low,",
-        "    output wire [5:0] raster,",
         "    output reg  [2:0] rotation",
         ");",
         "",
@@ -294,9 +317,10 @@ def rotation_module(tables):
         "",
     ]
     lines += tables_block([
-        packed("ZIGZAG_RASTER", ZIGZAG, 6,
-               "Raster index of every zigzag position, from position 63 down to 0"),
-        packed("FIELD_RASTER", FIELD, 6, "Raster index of every field scan position"),
+        packed("ZIGZAG_ROW", [raster // 8 for raster in ZIGZAG], 3,
+               "Row v of every zigzag position, from position 63 down to 0"),
+        packed("FIELD_ROW", [raster // 8 for raster in FIELD], 3,
+               "Row v of every field scan position"),
         packed("ZIGZAG_QUAD", tables.r2["zigzag"], 3,
                "Zigzag rotation of every run of four positions (R2)"),
         packed("FIELD_QUAD", tables.r2["field"], 3,
@@ -308,18 +332,19 @@ def rotation_module(tables):
     ])
     lines += [
         "",
+        "  wire [2:0] row;",
         "  wire [2:0] quad_rotation;",
         "  wire [2:0] pair_rotation;",
         "",
         "  // Look up the tables of the scan",
-        "  assign raster = field ? FIELD_RASTER[6*position+:6] : ZIGZAG_RASTER[6*position+:6];",
+        "  assign row = field ? FIELD_ROW[3*position+:3] : ZIGZAG_ROW[3*position+:3];",
         "  assign quad_rotation = field ? FIELD_QUAD[3*position[5:2]+:3] : ZIGZAG_QUAD[3*position[5:2]+:3];",
         "  assign pair_rotation = field ? FIELD_PAIR[3*position[5:1]+:3] : ZIGZAG_PAIR[3*position[5:1]+:3];",
         "",
         "  // Pick the table for the pairs per position, modulo 8",
         "  always @(*) begin",
         "    case (pairs_low)",
-        "      PAIRS_MOD_0: rotation = raster[5:3];",
+        "      PAIRS_MOD_0: rotation = row;",
         "      PAIRS_MOD_2: rotation = quad_rotation;",
         "      PAIRS_MOD_4: rotation = pair_rotation;",
         "      default: rotation = 3'd0 - quad_rotation;",
@@ -334,7 +359,7 @@ def rotation_module(tables):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--rtl", default="rtl", help="folder of rsl_scan_pos.v and rsl_scan_rot.v")
+    parser.add_argument("--rtl", default="rtl", help="folder of the generated RTL tables")
     parser.add_argument("--write", action="store_true",
                         help="write the RTL tables instead of comparing them with the files")
     args = parser.parse_args()
@@ -360,6 +385,7 @@ def main():
 
     status = 0
     for name, text in (("rsl_scan_pos", position_module(tables)),
+                       ("rsl_scan_raster", raster_module()),
                        ("rsl_scan_rot", rotation_module(tables))):
         path = f"{args.rtl}/{name}.v"
         if args.write:

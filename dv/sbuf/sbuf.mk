@@ -2,8 +2,8 @@
 
 SBUF_DIR := $(BUILD)/sbuf
 SBUF_RTL := rtl/rsl_fifo.v rtl/rsl_spram_tile.v rtl/rsl_spram.v rtl/rsl_clkgate.v \
-	rtl/rsl_scan_pos.v rtl/rsl_scan_rot.v rtl/rsl_scan.v rtl/rsl_sbuf_wr.v rtl/rsl_sbuf_bank.v \
-	rtl/rsl_sbuf_ahead.v rtl/rsl_sbuf_rd.v rtl/rsl_sbuf.v
+	rtl/rsl_scan_pos.v rtl/rsl_scan_raster.v rtl/rsl_scan_rot.v rtl/rsl_scan.v rtl/rsl_sbuf_wr.v \
+	rtl/rsl_sbuf_bank.v rtl/rsl_sbuf_ahead.v rtl/rsl_sbuf_rd.v rtl/rsl_sbuf.v
 SBUF_CHECKERS := dv/checkers/rsl_fifo_chk.sv dv/checkers/rsl_sbuf_chk.sv \
 	dv/checkers/rsl_sbuf_rd_chk.sv dv/checkers/rsl_sbuf_ahead_chk.sv
 SBUF_TB := dv/sbuf/tb_rsl_sbuf.sv
