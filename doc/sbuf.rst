@@ -161,8 +161,8 @@ The script tools/scan_rotation.py keeps the zigzag tables, solves the field
 tables by backtracking (the smallest solution in index order), and writes the
 tables of both scans into rtl/rsl_scan_pos.v (position of a raster index),
 rtl/rsl_scan_raster.v (raster index of a position) and rtl/rsl_scan_rot.v
-(rotation of a position). It then addresses every group geometry of every build
-as the RTL does: MAX_SLICE_MB of 1, 2, 4 and 8, both chroma formats, every
+(rotation of a position). It then addresses every group geometry of every
+build as the RTL does: MAX_SLICE_MB of 1, 2, 4 and 8, both chroma formats, every
 slice width, every group size (so every narrow last slice) and both scans.
 It fails if a column write or a scan-order read uses one RAM twice, if a
 word is written twice, or if a read finds any pair other than the one the
@@ -326,18 +326,18 @@ format (scan index i = p x N + k). Its zigzag and field scans are typed in
 from the format, apart from the RTL tables, and every expected tag carries
 the raster index of each pair and the scan bit.
 
-Every case below runs in both scans:
+It runs these cases:
 
 - 4:2:2 and 4:4:4 at every slice width the build allows, with random gaps
-  and backpressure.
+  and backpressure, in both scans.
 - Every group size at every slice width and chroma format, so every narrow
-  last slice.
-- Random geometries, rates and scans.
+  last slice, in both scans.
+- Random geometries, rates and scans, slow readers and stalled input.
 - A flush and a reset in mid-traffic with a beat in the first cycle after
   each, two of them followed by a frame in the other scan.
 - Frames of 1 to 7 groups back to back with a ``frame_start`` before each,
   including a run that switches scan at every start at slice width 1.
-- The beats per clock with every reader always ready.
+- The beats per clock with every reader always ready, in both scans.
 
 In every frame it checks that the fill and each reader take group g from
 buffer g mod 4, and over the whole run it counts every column write and
