@@ -12,6 +12,7 @@ module rsl_scan #(
     input  wire [                        3:0] load_group_mbs,
     input  wire [                       17:0] load_first_slice,
     input  wire                               load_frame_last,
+    input  wire                               load_field,
     input  wire                               advance,
     output wire                               valid,
     output wire                               last,
@@ -54,6 +55,8 @@ module rsl_scan #(
   reg     [      MB_W-1:0] group_mbs_next;
   reg                      frame_last_reg;
   reg                      frame_last_next;
+  reg                      field_reg;
+  reg                      field_next;
 
   // Current component
   reg                      valid_reg;
@@ -287,6 +290,7 @@ module rsl_scan #(
     slice_log2_next = slice_log2_reg;
     group_mbs_next = group_mbs_reg;
     frame_last_next = frame_last_reg;
+    field_next = field_reg;
     valid_next = valid_reg;
     slice_next = slice_reg;
     mb_first_next = mb_first_reg;
@@ -312,6 +316,7 @@ module rsl_scan #(
       slice_log2_next = load_slice_log2;
       group_mbs_next  = load_group_mbs;
       frame_last_next = load_frame_last;
+      field_next      = load_field;
     end
 
     if (load || (advance && valid_reg && end_reg && follow_valid_reg)) begin
@@ -354,6 +359,7 @@ module rsl_scan #(
       slice_log2_reg <= 2'd0;
       group_mbs_reg <= {MB_W{1'b0}};
       frame_last_reg <= 1'b0;
+      field_reg <= 1'b0;
       valid_reg <= 1'b0;
       slice_reg <= {SLICE_W{1'b0}};
       mb_first_reg <= {MB_W{1'b0}};
@@ -385,6 +391,7 @@ module rsl_scan #(
       slice_log2_reg <= slice_log2_next;
       group_mbs_reg <= group_mbs_next;
       frame_last_reg <= frame_last_next;
+      field_reg <= field_next;
       valid_reg <= valid_next;
       slice_reg <= slice_next;
       mb_first_reg <= mb_first_next;
@@ -416,12 +423,14 @@ module rsl_scan #(
 
   // Rotate the banks by the position of the first pair
   rsl_scan_rot u_rot (
+      .field    (field_reg),
       .position (position_reg[0]),
       .pairs_low(pairs_reg[2:0]),
       .rotation (rotation_value)
   );
 
   // Assemble the beat tag
+  // The tag carries scan positions, which the reader turns into raster indices at its port.
   always @(*) begin
     tag_value = {SCAN_TAG_W{1'b0}};
     for (tag_pair = 0; tag_pair < PAIRS; tag_pair = tag_pair + 1) begin
@@ -436,6 +445,7 @@ module rsl_scan #(
     tag_value[SCAN_FRAME_LAST] = frame_last_reg && last_slice_reg;
     tag_value[SCAN_ROUND] = round_reg;
     tag_value[SCAN_MBS_LSB+:SCAN_MBS_W] = mbs_reg;
+    tag_value[SCAN_FIELD] = field_reg;
   end
 
   assign valid = valid_reg;
