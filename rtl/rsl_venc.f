@@ -11,6 +11,7 @@ rtl/rsl_tokenize.v
 rtl/rsl_chain.v
 rtl/rsl_code.v
 rtl/rsl_scan_pos.v
+rtl/rsl_scan_raster.v
 rtl/rsl_scan_rot.v
 rtl/rsl_scan.v
 rtl/rsl_csr_check.v
