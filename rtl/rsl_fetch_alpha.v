@@ -15,7 +15,10 @@ module rsl_fetch_alpha #(
     input  wire [ 1:0] cfg_slice_log2,
     input  wire [ 9:0] cfg_mb_cols,
     input  wire [ 8:0] cfg_mb_rows,
-    input  wire [12:0] cfg_height,
+    input  wire        cfg_interlaced,
+    input  wire [ 8:0] cfg_field_rows,
+    input  wire [12:0] cfg_first_height,
+    input  wire [12:0] cfg_second_height,
     input  wire [13:0] cfg_width,
     output wire        running,
     output wire        frame_done,
@@ -88,6 +91,7 @@ module rsl_fetch_alpha #(
   wire                    mb_last;
   wire                    col_last;
   wire                    row_last;
+  wire                    field_last;
   wire [             3:0] last_line;
   wire [             3:0] line_eff;
   wire [        LX_W-1:0] lx;
@@ -124,6 +128,7 @@ module rsl_fetch_alpha #(
   assign mb_last = (mb_reg == MB_LAST);
   assign col_last = (col_reg == cfg_mb_cols - 10'd1);
   assign row_last = (row_reg == cfg_mb_rows - 9'd1);
+  assign field_last = cfg_interlaced && (row_reg == cfg_field_rows - 9'd1);
 
   // Keep room in the queue for every line in flight
   assign pending = {1'b0, push_reg[0]} + {1'b0, push_reg[1]};
@@ -207,7 +212,7 @@ module rsl_fetch_alpha #(
       row_next         = 9'd0;
       col_next         = 10'd0;
       left_next        = cfg_width;
-      h_left_next      = cfg_height;
+      h_left_next      = cfg_first_height;
       group_mb_next    = 3'd0;
       group_left_next  = cfg_mb_cols;
       first_slice_next = 18'd0;
@@ -234,7 +239,7 @@ module rsl_fetch_alpha #(
           col_next        = 10'd0;
           mb_next         = 4'd0;
           left_next       = cfg_width;
-          h_left_next     = h_left_reg - 13'd16;
+          h_left_next     = field_last ? cfg_second_height : h_left_reg - 13'd16;
           group_left_next = cfg_mb_cols;
         end else begin
           col_next = col_reg + 10'd1;

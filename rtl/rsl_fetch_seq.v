@@ -12,7 +12,10 @@ module rsl_fetch_seq #(
     input  wire [ 1:0] cfg_slice_log2,
     input  wire [ 9:0] cfg_mb_cols,
     input  wire [ 8:0] cfg_mb_rows,
-    input  wire [12:0] cfg_height,
+    input  wire        cfg_interlaced,
+    input  wire [ 8:0] cfg_field_rows,
+    input  wire [12:0] cfg_first_height,
+    input  wire [12:0] cfg_second_height,
     input  wire [13:0] cfg_y_width,
     input  wire [13:0] cfg_c_width,
     input  wire        issue_ok,
@@ -88,6 +91,7 @@ module rsl_fetch_seq #(
   wire               mb_end;
   wire               col_last;
   wire               row_last;
+  wire               field_last;
   wire               y_mb_last;
   wire               c_mb_last;
   wire [        3:0] line;
@@ -138,6 +142,7 @@ module rsl_fetch_seq #(
       (step_reg == LUMA_STEP_LAST);
   assign col_last = (col_reg == cfg_mb_cols - 10'd1);
   assign row_last = (row_reg == cfg_mb_rows - 9'd1);
+  assign field_last = cfg_interlaced && (row_reg == cfg_field_rows - 9'd1);
   assign y_mb_last = (y_mb_reg == Y_MB_LAST);
   assign c_mb_last = (c_mb_reg == (cfg_chroma444 ? Y_MB_LAST : C422_MB_LAST));
 
@@ -253,7 +258,7 @@ module rsl_fetch_seq #(
       c_mb_next        = 5'd0;
       y_left_next      = cfg_y_width;
       c_left_next      = cfg_c_width;
-      h_left_next      = cfg_height;
+      h_left_next      = cfg_first_height;
       group_mb_next    = 3'd0;
       group_left_next  = cfg_mb_cols;
       first_slice_next = 18'd0;
@@ -283,7 +288,7 @@ module rsl_fetch_seq #(
           c_mb_next       = 5'd0;
           y_left_next     = cfg_y_width;
           c_left_next     = cfg_c_width;
-          h_left_next     = h_left_reg - 13'd16;
+          h_left_next     = field_last ? cfg_second_height : h_left_reg - 13'd16;
           group_left_next = cfg_mb_cols;
         end else begin
           col_next = col_reg + 10'd1;

@@ -10,8 +10,12 @@ module rsl_fetch_walk #(
     input  wire [39:0] cfg_addr,
     input  wire [23:0] cfg_stride,
     input  wire [13:0] cfg_width,
-    input  wire [12:0] cfg_height,
+    input  wire        cfg_interlaced,
+    input  wire        cfg_bottom_first,
+    input  wire [12:0] cfg_first_height,
+    input  wire [12:0] cfg_second_height,
     input  wire [ 8:0] cfg_mb_rows,
+    input  wire [ 8:0] cfg_field_rows,
     input  wire [ 5:0] cfg_tile_mbs,
     input  wire        slot_free,
     output wire        tile_alloc,
@@ -61,9 +65,12 @@ module rsl_fetch_walk #(
   reg  [13:0] width_left_next;
   reg  [12:0] height_left_reg;
   reg  [12:0] height_left_next;
+  reg  [24:0] line_step_reg;
+  reg  [24:0] line_step_next;
 
   wire        row_last_tile;
   wire        frame_last_row;
+  wire        field_last_row;
   wire [ 4:0] width_beats;
   wire [ 4:0] tile_beats;
   wire [ 3:0] tile_len;
@@ -78,10 +85,15 @@ module rsl_fetch_walk #(
   wire [39:0] row_addr_step;
   wire [39:0] tile_addr_step;
   wire [39:0] page_addr;
+  wire [39:0] odd_addr;
+  wire [39:0] first_addr;
+  wire [39:0] second_addr;
+  wire [39:0] next_row_addr;
 
   // Shape the lines of the current tile
   assign row_last_tile = (width_left_reg <= TILE_SAMPLES_W);
   assign frame_last_row = (row_reg == cfg_mb_rows - 9'd1);
+  assign field_last_row = cfg_interlaced && (row_reg == cfg_field_rows - 9'd1);
   assign width_beats = width_left_reg[SAMPLE_SHIFT+4:SAMPLE_SHIFT] +
       {4'd0, |width_left_reg[SAMPLE_SHIFT-1:0]};
   assign tile_beats = row_last_tile ? width_beats : 5'd16;
@@ -112,8 +124,14 @@ module rsl_fetch_walk #(
   assign tile_alloc = accept && tile_first;
   assign running = running_reg;
 
-  assign row_addr_step = row_addr_reg + {12'd0, cfg_stride, 4'd0};
+  assign row_addr_step = row_addr_reg + {11'd0, line_step_reg, 4'd0};
   assign tile_addr_step = tile_addr_reg + TILE_STEP;
+
+  // Start each field on its own first line
+  assign odd_addr = cfg_addr + {16'd0, cfg_stride};
+  assign first_addr = (cfg_interlaced && cfg_bottom_first) ? odd_addr : cfg_addr;
+  assign second_addr = cfg_bottom_first ? cfg_addr : odd_addr;
+  assign next_row_addr = field_last_row ? second_addr : row_addr_step;
 
   // Step line, tile and row
   always @(*) begin
@@ -128,19 +146,21 @@ module rsl_fetch_walk #(
     slot_next        = slot_reg;
     width_left_next  = width_left_reg;
     height_left_next = height_left_reg;
+    line_step_next   = line_step_reg;
 
     if (start) begin
       running_next     = 1'b1;
       row_next         = 9'd0;
       tile_mb_next     = 10'd0;
-      row_addr_next    = cfg_addr;
-      tile_addr_next   = cfg_addr;
-      line_addr_next   = cfg_addr;
+      row_addr_next    = first_addr;
+      tile_addr_next   = first_addr;
+      line_addr_next   = first_addr;
       line_next        = 4'd0;
       split_next       = 1'b0;
       slot_next        = 2'd0;
       width_left_next  = cfg_width;
-      height_left_next = cfg_height;
+      height_left_next = cfg_first_height;
+      line_step_next   = cfg_interlaced ? {cfg_stride, 1'b0} : {1'b0, cfg_stride};
     end else if (stop) begin
       running_next = 1'b0;
     end else if (accept) begin
@@ -150,7 +170,7 @@ module rsl_fetch_walk #(
         split_next = 1'b0;
         if (!line_last) begin
           line_next      = line_reg + 4'd1;
-          line_addr_next = line_addr_reg + {16'd0, cfg_stride};
+          line_addr_next = line_addr_reg + {15'd0, line_step_reg};
         end else begin
           line_next = 4'd0;
           slot_next = (slot_reg == SLOT_LAST) ? 2'd0 : slot_reg + 2'd1;
@@ -164,11 +184,11 @@ module rsl_fetch_walk #(
           end else begin
             row_next         = row_reg + 9'd1;
             tile_mb_next     = 10'd0;
-            row_addr_next    = row_addr_step;
-            tile_addr_next   = row_addr_step;
-            line_addr_next   = row_addr_step;
+            row_addr_next    = next_row_addr;
+            tile_addr_next   = next_row_addr;
+            line_addr_next   = next_row_addr;
             width_left_next  = cfg_width;
-            height_left_next = height_left_reg - 13'd16;
+            height_left_next = field_last_row ? cfg_second_height : height_left_reg - 13'd16;
           end
         end
       end
@@ -188,6 +208,7 @@ module rsl_fetch_walk #(
       slot_reg        <= 2'd0;
       width_left_reg  <= 14'd0;
       height_left_reg <= 13'd0;
+      line_step_reg   <= 25'd0;
     end else begin
       running_reg     <= running_next;
       row_reg         <= row_next;
@@ -200,6 +221,7 @@ module rsl_fetch_walk #(
       slot_reg        <= slot_next;
       width_left_reg  <= width_left_next;
       height_left_reg <= height_left_next;
+      line_step_reg   <= line_step_next;
     end
   end
 
