@@ -311,6 +311,45 @@ module rsl_fetch_rd_chk #(
 
 endmodule
 
+module rsl_fetch_walk_chk (
+    input logic        clk,
+    input logic        rst,
+    input logic        start,
+    input logic        running_reg,
+    input logic [39:0] cfg_addr,
+    input logic [23:0] cfg_stride,
+    input logic        cfg_interlaced,
+    input logic        cfg_bottom_first,
+    input logic [12:0] cfg_first_height,
+    input logic [12:0] cfg_second_height,
+    input logic [ 8:0] cfg_field_rows,
+    input logic        m_req_valid,
+    input logic        m_req_ready,
+    input logic [39:0] m_req_addr,
+    input logic [ 3:0] m_req_line,
+    input logic [ 8:0] m_req_row
+);
+
+  // Every burst lies on the frame line of its field line: 2y + parity in fields, y otherwise
+  always @(posedge clk) begin
+    if (!rst && !start && m_req_valid && m_req_ready && cfg_stride != 24'd0) begin
+      bit     second;
+      int     field_line;
+      int     parity;
+      longint line;
+      second = cfg_interlaced && (m_req_row >= cfg_field_rows);
+      field_line = 16 * (int'(m_req_row) - (second ? int'(cfg_field_rows) : 0)) + int'(m_req_line);
+      parity = int'(cfg_interlaced && (cfg_bottom_first != second));
+      line = longint'(m_req_addr - cfg_addr) / longint'(cfg_stride);
+      a_walk_running : assert (running_reg);
+      a_walk_field_line : assert (field_line < int'(second ? cfg_second_height : cfg_first_height));
+      a_walk_frame_line :
+      assert (line == longint'(cfg_interlaced ? 2 * field_line + parity : field_line));
+    end
+  end
+
+endmodule
+
 bind rsl_fetch rsl_fetch_chk #(
     .AXI_DATA_W(AXI_DATA_W)
 ) u_rsl_fetch_chk (
@@ -380,4 +419,23 @@ bind rsl_fetch_rd rsl_fetch_rd_chk #(
     .wr_addr        (wr_addr),
     .wr_data        (wr_data),
     .filled         (filled)
+);
+
+bind rsl_fetch_walk rsl_fetch_walk_chk u_rsl_fetch_walk_chk (
+    .clk              (clk),
+    .rst              (rst),
+    .start            (start),
+    .running_reg      (running_reg),
+    .cfg_addr         (cfg_addr),
+    .cfg_stride       (cfg_stride),
+    .cfg_interlaced   (cfg_interlaced),
+    .cfg_bottom_first (cfg_bottom_first),
+    .cfg_first_height (cfg_first_height),
+    .cfg_second_height(cfg_second_height),
+    .cfg_field_rows   (cfg_field_rows),
+    .m_req_valid      (m_req_valid),
+    .m_req_ready      (m_req_ready),
+    .m_req_addr       (m_req_addr),
+    .m_req_line       (m_req_line),
+    .m_req_row        (m_req_row)
 );
