@@ -9,6 +9,7 @@ module tb_fetch
 );
 
   localparam int BEAT_SAMPLES = AXI_DATA_W / 16;
+  localparam int BEAT_BYTES = AXI_DATA_W / 8;
   localparam int GATE_HOLD = 8;
   localparam logic [39:0] PLANE_SPACING = 40'h01_0000_0000;
 
@@ -27,6 +28,9 @@ module tb_fetch
   logic [           1:0] cfg_slice_log2;
   logic [           9:0] cfg_mb_cols;
   logic [           8:0] cfg_mb_rows;
+  logic                  cfg_interlaced;
+  logic                  cfg_bottom_first;
+  logic [           8:0] cfg_field_rows;
   logic [          39:0] cfg_y_addr;
   logic [          39:0] cfg_cb_addr;
   logic [          39:0] cfg_cr_addr;
@@ -82,6 +86,9 @@ module tb_fetch
       .cfg_slice_log2  (cfg_slice_log2),
       .cfg_mb_cols     (cfg_mb_cols),
       .cfg_mb_rows     (cfg_mb_rows),
+      .cfg_interlaced  (cfg_interlaced),
+      .cfg_bottom_first(cfg_bottom_first),
+      .cfg_field_rows  (cfg_field_rows),
       .cfg_y_addr      (cfg_y_addr),
       .cfg_cb_addr     (cfg_cb_addr),
       .cfg_cr_addr     (cfg_cr_addr),
@@ -146,6 +153,13 @@ module tb_fetch
   int          plane_width      [4];
   logic [39:0] plane_base       [4];
   int          plane_stride     [4];
+
+  // Fields in coded order, a progressive frame as one field of every line
+  int          fields;
+  int          line_step;
+  int          field_parity     [2];
+  int          field_height     [2];
+  int          field_rows       [2];
 
   // AXI read memory
   int          slave_latency;
@@ -213,9 +227,15 @@ module tb_fetch
 
   row_beat_t expected[$];
 
-  function automatic logic [11:0] sample_at(int plane, int x, int y, bit depth12);
+  // Take line y of a field from its frame line, replicating the field's own last line
+  function automatic int frame_line(int field, int y);
+    int yy = (y < field_height[field]) ? y : field_height[field] - 1;
+    return line_step * yy + field_parity[field];
+  endfunction
+
+  function automatic logic [11:0] sample_at(int plane, int field, int x, int y, bit depth12);
     int xx = (x < plane_width[plane]) ? x : plane_width[plane] - 1;
-    int yy = (y < pic_height) ? y : pic_height - 1;
+    int yy = frame_line(field, y);
     logic [15:0] c = container_at(plane_base[plane] + 40'(yy * plane_stride[plane] + 2 * xx), SEED);
     return depth12 ? c[11:0] : {c[9:0], 2'b00};
   endfunction
@@ -241,9 +261,9 @@ module tb_fetch
   // Expected alpha lines, in the alpha scan of the bitstream format
   row_beat_t alpha_expected[$];
 
-  function automatic logic [11:0] alpha_at(int x, int y, bit depth12);
+  function automatic logic [11:0] alpha_at(int field, int x, int y, bit depth12);
     int xx = (x < pic_width) ? x : pic_width - 1;
-    int yy = (y < pic_height) ? y : pic_height - 1;
+    int yy = frame_line(field, y);
     logic [15:0] c = container_at(plane_base[3] + 40'(yy * plane_stride[3] + 2 * xx), SEED);
     return depth12 ? c[11:0] : {2'b00, c[9:0]};
   endfunction
@@ -265,62 +285,176 @@ module tb_fetch
 
   task automatic build_alpha_expected(bit depth12, int slice_mbs);
     int mb_cols = (pic_width + 15) / 16;
-    int mb_rows = (pic_height + 15) / 16;
+    int mb_rows = field_rows[0] + field_rows[1];
+    int row = 0;
     row_beat_t line;
     alpha_expected.delete();
-    for (int row = 0; row < mb_rows; row++) begin
-      for (int col = 0; col < mb_cols; col++) begin
-        for (int y = 0; y < 16; y++) begin
-          for (int i = 0; i < 16; i++) begin
-            line.data[i*12+:12] = alpha_at(16 * col + i, 16 * row + y, depth12);
+    for (int field = 0; field < fields; field++) begin
+      for (int field_row = 0; field_row < field_rows[field]; field_row++) begin
+        for (int col = 0; col < mb_cols; col++) begin
+          for (int y = 0; y < 16; y++) begin
+            for (int i = 0; i < 16; i++) begin
+              line.data[i*12+:12] = alpha_at(field, 16 * col + i, 16 * field_row + y, depth12);
+            end
+            line.tag = alpha_tag_of(y, col, row, mb_cols, mb_rows, slice_mbs);
+            alpha_expected.push_back(line);
           end
-          line.tag = alpha_tag_of(y, col, row, mb_cols, mb_rows, slice_mbs);
-          alpha_expected.push_back(line);
         end
+        row++;
       end
     end
   endtask
 
   task automatic build_expected(bit chroma444, bit depth12, int slice_mbs);
     int mb_cols = (pic_width + 15) / 16;
-    int mb_rows = (pic_height + 15) / 16;
+    int mb_rows = field_rows[0] + field_rows[1];
+    int row = 0;
     row_beat_t beat;
     expected.delete();
-    for (int row = 0; row < mb_rows; row++) begin
-      for (int col = 0; col < mb_cols; col++) begin
-        for (int y = 0; y < 16; y++) begin
-          for (int i = 0; i < 16; i++) begin
-            beat.data[i*12+:12] = sample_at(0, 16 * col + i, 16 * row + y, depth12);
-          end
-          beat.tag = tag_of(0, y / 8, 0, col, row, mb_cols, mb_rows, slice_mbs);
-          expected.push_back(beat);
-        end
-        if (!chroma444) begin
+    for (int field = 0; field < fields; field++) begin
+      for (int field_row = 0; field_row < field_rows[field]; field_row++) begin
+        int top = 16 * field_row;
+        for (int col = 0; col < mb_cols; col++) begin
           for (int y = 0; y < 16; y++) begin
-            for (int i = 0; i < 8; i++) begin
-              beat.data[i*12+:12] = sample_at(1, 8 * col + i, 16 * row + y, depth12);
-              beat.data[(8+i)*12+:12] = sample_at(2, 8 * col + i, 16 * row + y, depth12);
+            for (int i = 0; i < 16; i++) begin
+              beat.data[i*12+:12] = sample_at(0, field, 16 * col + i, top + y, depth12);
             end
-            beat.tag = tag_of(1, y / 8, y / 8 == 1, col, row, mb_cols, mb_rows, slice_mbs);
+            beat.tag = tag_of(0, y / 8, 0, col, row, mb_cols, mb_rows, slice_mbs);
             expected.push_back(beat);
           end
-        end else begin
-          for (int pair = 0; pair < 4; pair++) begin
-            for (int l = 0; l < 8; l++) begin
-              int y = (pair / 2) * 8 + l;
-              int x = 16 * col + (pair % 2) * 8;
+          if (!chroma444) begin
+            for (int y = 0; y < 16; y++) begin
               for (int i = 0; i < 8; i++) begin
-                beat.data[i*12+:12] = sample_at(1, x + i, 16 * row + y, depth12);
-                beat.data[(8+i)*12+:12] = sample_at(2, x + i, 16 * row + y, depth12);
+                beat.data[i*12+:12] = sample_at(1, field, 8 * col + i, top + y, depth12);
+                beat.data[(8+i)*12+:12] = sample_at(2, field, 8 * col + i, top + y, depth12);
               end
-              beat.tag = tag_of(1, pair, pair == 3, col, row, mb_cols, mb_rows, slice_mbs);
+              beat.tag = tag_of(1, y / 8, y / 8 == 1, col, row, mb_cols, mb_rows, slice_mbs);
               expected.push_back(beat);
+            end
+          end else begin
+            for (int pair = 0; pair < 4; pair++) begin
+              for (int l = 0; l < 8; l++) begin
+                int y = (pair / 2) * 8 + l;
+                int x = 16 * col + (pair % 2) * 8;
+                for (int i = 0; i < 8; i++) begin
+                  beat.data[i*12+:12] = sample_at(1, field, x + i, top + y, depth12);
+                  beat.data[(8+i)*12+:12] = sample_at(2, field, x + i, top + y, depth12);
+                end
+                beat.tag = tag_of(1, pair, pair == 3, col, row, mb_cols, mb_rows, slice_mbs);
+                expected.push_back(beat);
+              end
             end
           end
         end
+        row++;
       end
     end
   endtask
+
+  // Expected bursts of each plane in walk order: one per tile line, split at 4 KB
+  typedef struct {
+    logic [39:0] addr;
+    int          len;
+  } burst_want_t;
+
+  burst_want_t bursts_wanted            [4] [$];
+  int          first_field_bursts;
+  int          first_field_alpha_bursts;
+  int          second_field_bursts      [4];
+
+  task automatic build_bursts();
+    first_field_bursts = 0;
+    first_field_alpha_bursts = 0;
+    for (int p = 0; p < 4; p++) begin
+      int line_beats = (plane_width[p] + BEAT_SAMPLES - 1) / BEAT_SAMPLES;
+      int tiles = (line_beats + 15) / 16;
+      bursts_wanted[p].delete();
+      if (p >= planes) continue;
+      for (int field = 0; field < fields; field++) begin
+        for (int field_row = 0; field_row < field_rows[field]; field_row++) begin
+          for (int tile = 0; tile < tiles; tile++) begin
+            int beats = (line_beats - 16 * tile < 16) ? line_beats - 16 * tile : 16;
+            for (int l = 0; l < 16 && 16 * field_row + l < field_height[field]; l++) begin
+              int line = line_step * (16 * field_row + l) + field_parity[field];
+              logic [39:0] addr = plane_base[p] + 40'(line * plane_stride[p]) +
+                  40'(tile * 16 * BEAT_BYTES);
+              int room = (4096 - int'(addr[11:0])) / BEAT_BYTES;
+              if (room < beats) begin
+                bursts_wanted[p].push_back('{addr, room - 1});
+                bursts_wanted[p].push_back('{addr + 40'(room * BEAT_BYTES), beats - room - 1});
+              end else begin
+                bursts_wanted[p].push_back('{addr, beats - 1});
+              end
+            end
+          end
+        end
+        if (field == 0) begin
+          first_field_bursts += bursts_wanted[p].size();
+          if (p == 3) first_field_alpha_bursts = bursts_wanted[p].size();
+          second_field_bursts[p] = -bursts_wanted[p].size();
+        end
+      end
+      second_field_bursts[p] += bursts_wanted[p].size();
+    end
+  endtask
+
+  // Check that every plane has issued its whole first field
+  function automatic bit first_field_issued();
+    for (int p = 0; p < planes; p++) begin
+      if (bursts_wanted[p].size() > second_field_bursts[p]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int field_of_line(int line);
+    if (fields == 1) return 0;
+    return (line % 2 == field_parity[0]) ? 0 : 1;
+  endfunction
+
+  // Check every address against its plane's next burst, and find the line of the failing burst
+  int address_errors;
+  int bursts_seen;
+  int alpha_bursts_seen;
+  int error_line;
+
+  function automatic int plane_at(logic [39:0] addr);
+    for (int p = 0; p < planes; p++) begin
+      if (addr >= plane_base[p] && addr < plane_base[p] + PLANE_SPACING) return p;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (clear_counts) begin
+      bursts_seen = 0;
+      alpha_bursts_seen = 0;
+    end
+    if (!rst && arvalid && arready) begin
+      int p;
+      p = plane_at(araddr);
+      if (p < 0 || bursts_wanted[p].size() == 0) begin
+        address_errors++;
+        if (address_errors <= 4)
+          $display("  burst at %h, %0d beats, not expected", araddr, arlen + 1);
+      end else begin
+        burst_want_t want;
+        want = bursts_wanted[p].pop_front();
+        if (want.addr !== araddr || want.len != int'(arlen)) begin
+          address_errors++;
+          if (address_errors <= 4) begin
+            $display("  plane %0d burst at %h, %0d beats, want %h, %0d beats", p, araddr,
+                     arlen + 1, want.addr, want.len + 1);
+          end
+        end
+      end
+      if (p >= 0 && (inject_alpha ? (p == 3 && alpha_bursts_seen == inject_burst) :
+                                    bursts_seen == inject_burst)) begin
+        error_line = int'((araddr - plane_base[p]) / 40'(plane_stride[p]));
+      end
+      if (p == 3) alpha_bursts_seen++;
+      bursts_seen++;
+    end
+  end
 
   // Output check with random backpressure
   int     ready_percent;
@@ -331,6 +465,10 @@ module tb_fetch
   longint last_beat_cycle;
   int     mark_beat;
   longint mark_cycle;
+  int     window_first;
+  int     window_last;
+  longint window_first_cycle;
+  longint window_last_cycle;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -340,6 +478,8 @@ module tb_fetch
       if (row_valid && row_ready) begin
         if (beats_checked == 0) first_beat_cycle = cycle;
         if (beats_checked == mark_beat) mark_cycle = cycle;
+        if (beats_checked == window_first) window_first_cycle = cycle;
+        if (beats_checked == window_last) window_last_cycle = cycle;
         last_beat_cycle = cycle;
         if (expected.size() == 0) begin
           beats_unexpected++;
@@ -424,6 +564,8 @@ module tb_fetch
     int    ready_percent;
     bit    alpha;
     int    alpha_percent;
+    bit    interlaced;
+    bit    bottom_first;
   } frame_t;
 
   function automatic frame_t frame(string name, int width, int height, bit chroma444, bit depth12,
@@ -443,6 +585,16 @@ module tb_fetch
     f.ready_percent = 90;
     f.alpha = 1'b0;
     f.alpha_percent = 90;
+    f.interlaced = 1'b0;
+    f.bottom_first = 1'b0;
+    return f;
+  endfunction
+
+  function automatic frame_t field_frame(string name, int width, int height, bit chroma444,
+                                         bit depth12, int slice_log2, bit bottom_first);
+    frame_t f = frame(name, width, height, chroma444, depth12, slice_log2);
+    f.interlaced   = 1'b1;
+    f.bottom_first = bottom_first;
     return f;
   endfunction
 
@@ -464,6 +616,13 @@ module tb_fetch
     pic_width = f.width;
     pic_height = f.height;
     planes = f.alpha ? 4 : 3;
+    fields = f.interlaced ? 2 : 1;
+    line_step = f.interlaced ? 2 : 1;
+    field_parity[0] = f.interlaced && f.bottom_first;
+    field_parity[1] = !f.bottom_first;
+    field_height[0] = !f.interlaced ? f.height : (f.bottom_first ? f.height / 2 : (f.height + 1) / 2);
+    field_height[1] = !f.interlaced ? 0 : f.height - field_height[0];
+    for (int field = 0; field < 2; field++) field_rows[field] = (field_height[field] + 15) / 16;
     plane_width[0] = f.width;
     plane_width[1] = c_width;
     plane_width[2] = c_width;
@@ -485,7 +644,10 @@ module tb_fetch
     cfg_depth12 <= f.depth12;
     cfg_slice_log2 <= 2'(f.slice_log2);
     cfg_mb_cols <= 10'((f.width + 15) / 16);
-    cfg_mb_rows <= 9'((f.height + 15) / 16);
+    cfg_mb_rows <= 9'(field_rows[0] + field_rows[1]);
+    cfg_interlaced <= f.interlaced;
+    cfg_bottom_first <= f.interlaced && f.bottom_first;
+    cfg_field_rows <= 9'(field_rows[0]);
     cfg_y_addr <= plane_base[0];
     cfg_cb_addr <= plane_base[1];
     cfg_cr_addr <= plane_base[2];
@@ -502,6 +664,9 @@ module tb_fetch
     end else begin
       alpha_expected.delete();
     end
+    build_bursts();
+    address_errors = 0;
+    error_line = -1;
     beats_checked = 0;
     beat_errors = 0;
     beats_unexpected = 0;
@@ -512,6 +677,17 @@ module tb_fetch
     @(posedge clk);
     clear_counts <= 1'b0;
   endtask
+
+  function automatic int bursts_left();
+    int left = 0;
+    for (int p = 0; p < 4; p++) left += bursts_wanted[p].size();
+    return left;
+  endfunction
+
+  function automatic string field_order(frame_t f);
+    if (!f.interlaced) return "";
+    return f.bottom_first ? "bottom first " : "top first ";
+  endfunction
 
   function automatic int read_beats_expected(frame_t f);
     int total = 0;
@@ -550,17 +726,30 @@ module tb_fetch
     end
   endtask
 
+  // Rate of the last frame with print_rate, over the frame and over the two rows that meet at
+  // the middle of the frame or at the field boundary
+  longint frame_cycles;
+  real    window_rate;
+
   // Run one frame to the end and check every beat
   task automatic run_frame(frame_t f, bit print_rate = 0);
     int total;
     int limit;
+    int rows;
+    int row_beats;
+    int window_row;
     bit timed_out;
     bit ok;
     longint start_cycle;
     program_frame(f);
     total = expected.size();
     limit = 20000 + total * 40;
-    mark_beat = total / ((f.height + 15) / 16);
+    rows = field_rows[0] + field_rows[1];
+    row_beats = total / rows;
+    mark_beat = row_beats;
+    window_row = f.interlaced ? field_rows[0] : rows / 2;
+    window_first = (rows >= 2) ? row_beats * (window_row - 1) : -1;
+    window_last = (rows >= 2) ? row_beats * (window_row + 1) - 1 : -1;
     @(posedge clk);
     start_cycle = cycle;
     pulse_start();
@@ -568,11 +757,15 @@ module tb_fetch
     wait_idle(limit, timed_out);
     ok = !timed_out && expected.size() == 0 && beat_errors == 0 && beats_unexpected == 0 &&
         alpha_expected.size() == 0 && alpha_errors == 0 && alpha_unexpected == 0 &&
-        slave_errors == 0 && !read_error && beats_delivered == read_beats_expected(f);
+        slave_errors == 0 && !read_error && beats_delivered == read_beats_expected(f) &&
+        address_errors == 0 && bursts_left() == 0;
     report(f.name, ok, $sformatf(
-           "(%0dx%0d %0s %0d-bit, slice %0d, %0d beats, %0s%0d bursts, %0d read beats of %0d, %0d cycles, timeout %0d)",
+           "(%0dx%0d %0s%0s %0d-bit, slice %0d, %0d beats, %0s%0d bursts, %0d read beats of %0d, %0d cycles, timeout %0d)",
            f.width,
            f.height,
+           field_order(
+               f
+           ),
            f.chroma444 ? "4:4:4" : "4:2:2",
            f.depth12 ? 12 : 10,
            1 << f.slice_log2,
@@ -595,6 +788,14 @@ module tb_fetch
                frame_rate, row_rate);
       $display("  first beat after %0d cycles, %0d cycles in all", first_beat_cycle - start_cycle,
                last_beat_cycle - start_cycle);
+      frame_cycles = last_beat_cycle - start_cycle;
+      window_rate  = 0.0;
+      if (window_first >= 0) begin
+        window_rate = real'(window_last - window_first + 1) /
+            real'(window_last_cycle - window_first_cycle + 1);
+        $display("  beats per clock %0.3f over macroblock rows %0d and %0d%0s", window_rate,
+                 window_row - 1, window_row, f.interlaced ? ", across the field boundary" : "");
+      end
     end
 
     // Hold the rate that 4.4 cycles per block leaves, scaled to the bus width
@@ -657,12 +858,15 @@ module tb_fetch
   endtask
 
   // Read error mid-frame: drain, hold the error until flush, then a clean frame
-  task automatic run_read_error(frame_t f, int at_burst, logic [1:0] resp, bit on_alpha = 0);
+  // With second_field set, at_burst counts from the second field's first burst
+  task automatic run_read_error(frame_t f, int at_burst, logic [1:0] resp, bit on_alpha = 0,
+                                bit second_field = 0);
     bit timed_out;
     bit ok;
     int beats_before;
     int flush_delay;
     program_frame(f);
+    if (second_field) at_burst += on_alpha ? first_field_alpha_bursts : first_field_bursts;
     inject_burst = at_burst;
     inject_alpha = on_alpha;
     inject_beat  = at_burst % 16;
@@ -685,13 +889,15 @@ module tb_fetch
     @(posedge clk);
     wait_idle(20000, timed_out);
     ok = ok && !timed_out && !read_error && beat_errors == 0 && beats_unexpected == 0 &&
-        alpha_errors == 0 && alpha_unexpected == 0 && slave_errors == 0;
+        alpha_errors == 0 && alpha_unexpected == 0 && slave_errors == 0 && address_errors == 0 &&
+        (!second_field || field_of_line(error_line) == 1);
     report(f.name, ok, $sformatf(
-           "(error on %0sburst %0d, flush %0d cycles later, %0d beats out before flush, %0d bursts drained, timeout %0d)",
+           "(error on %0sburst %0d at frame line %0d, flush %0d cycles later, %0d beats out before flush, %0d bursts drained, timeout %0d)",
            on_alpha ? $sformatf(
                "alpha "
            ) : "",
            at_burst,
+           error_line,
            flush_delay,
            beats_before,
            bursts_accepted,
@@ -702,18 +908,24 @@ module tb_fetch
   endtask
 
   // Flush with an address held by the slave, then a clean frame
-  task automatic run_abort(frame_t f, int after_cycles);
+  // With second_field set, the flush also waits until every plane is into the second field
+  task automatic run_abort(frame_t f, int after_cycles, bit second_field = 0);
     bit timed_out;
     bit ok;
     bit held_at_flush;
+    int held_line;
+    int p;
     program_frame(f);
     @(posedge clk);
     pulse_start();
     repeat (after_cycles) @(posedge clk);
+    while (second_field && !first_field_issued()) @(posedge clk);
     ar_block = 1'b1;
     while (!arvalid) @(posedge clk);
     repeat (3) @(posedge clk);
     held_at_flush = arvalid && !arready;
+    p = plane_at(araddr);
+    held_line = (p < 0) ? -1 : int'((araddr - plane_base[p]) / 40'(plane_stride[p]));
     flush <= 1'b1;
     @(posedge clk);
     flush <= 1'b0;
@@ -723,10 +935,12 @@ module tb_fetch
     ar_block = 1'b0;
     wait_idle(20000, timed_out);
     ok = held_at_flush && !timed_out && beat_errors == 0 && beats_unexpected == 0 &&
-        alpha_errors == 0 && alpha_unexpected == 0 && slave_errors == 0 && !read_error;
+        alpha_errors == 0 && alpha_unexpected == 0 && slave_errors == 0 && !read_error &&
+        address_errors == 0 && (!second_field || (held_line >= 0 && field_of_line(held_line) == 1));
     report(f.name, ok, $sformatf(
-           "(flush at %0d cycles with ARVALID held, %0d beats out, %0d bursts drained, timeout %0d)",
+           "(flush at %0d cycles with ARVALID held at frame line %0d, %0d beats out, %0d bursts drained, timeout %0d)",
            after_cycles,
+           held_line,
            beats_checked,
            bursts_accepted,
            timed_out
@@ -742,7 +956,7 @@ module tb_fetch
     @(posedge clk);
     pulse_start();
     repeat (after_cycles) @(posedge clk);
-    ok = (outstanding != 0);
+    ok = (outstanding != 0) && address_errors == 0;
     rst <= 1'b1;
     @(posedge clk);
     program_frame(second);
@@ -755,13 +969,47 @@ module tb_fetch
     wait_idle(20000 + total * 40, timed_out);
     ok = ok && !timed_out && expected.size() == 0 && beat_errors == 0 &&
         beats_unexpected == 0 && alpha_expected.size() == 0 && alpha_errors == 0 &&
-        alpha_unexpected == 0 && slave_errors == 0 && !read_error;
+        alpha_unexpected == 0 && slave_errors == 0 && !read_error && address_errors == 0 &&
+        bursts_left() == 0;
     report(second.name, ok, $sformatf(
            "(reset %0d cycles into %0s with bursts outstanding, %0d beats, timeout %0d)",
            after_cycles,
            first.name,
            beats_checked,
            timed_out
+           ));
+  endtask
+
+  // Run a picture progressive and then as fields, unthrottled, and compare their rates
+  task automatic run_field_rate(frame_t f);
+    string name = f.name;
+    longint progressive_cycles;
+    real progressive_window;
+    bit ok;
+    f.stride_pad = 0;
+    f.base = 40'h20_0000_0000;
+    f.ar_percent = 100;
+    f.r_percent = 100;
+    f.ready_percent = 100;
+    f.alpha_percent = 100;
+    f.interlaced = 1'b0;
+    f.name = {name, " progressive"};
+    run_frame(f, 1);
+    progressive_cycles = frame_cycles;
+    progressive_window = window_rate;
+    f.interlaced = 1'b1;
+    f.name = {name, " fields"};
+    run_frame(f, 1);
+
+    // Allow one cycle per macroblock row of difference in all, and none at the boundary
+    ok = frame_cycles <= progressive_cycles + longint'(field_rows[0] + field_rows[1]) &&
+        window_rate >= progressive_window * 0.999;
+    report({f.name, " against progressive"}, ok, $sformatf(
+           "(%0d cycles against %0d, %0.3f beats per clock across the field boundary against %0.3f)",
+           frame_cycles,
+           progressive_cycles,
+           window_rate,
+           progressive_window
            ));
   endtask
 
@@ -794,6 +1042,9 @@ module tb_fetch
     cfg_slice_log2 = 2'd0;
     cfg_mb_cols = 10'd1;
     cfg_mb_rows = 9'd1;
+    cfg_interlaced = 1'b0;
+    cfg_bottom_first = 1'b0;
+    cfg_field_rows = 9'd1;
     cfg_y_addr = 40'd0;
     cfg_cb_addr = 40'd0;
     cfg_cr_addr = 40'd0;
@@ -996,6 +1247,122 @@ module tb_fetch
     f.ready_percent = 100;
     f.alpha_percent = 100;
     run_frame(f, 1);
+
+    // Interlaced frames in both field orders
+    run_frame(field_frame("fields top first 4:2:2", 64, 64, 0, 0, 0, 0));
+    run_frame(field_frame("fields bottom first 4:2:2", 64, 64, 0, 1, MAX_SLICE_MB >= 2 ? 1 : 0, 1));
+    run_frame(field_frame("fields top first 4:4:4", 300, 40, 1, 1, MAX_SLICE_MB >= 4 ? 2 : 0, 0));
+    run_frame(field_frame("fields bottom first 4:4:4", 150, 50, 1, 0, 0, 1));
+    run_frame(frame("progressive after fields", 150, 50, 1, 0, 0));
+    run_frame(field_frame("fields after progressive", 64, 48, 0, 0, 0, 1));
+
+    // Fields of different row counts and of eight lines
+    run_frame(field_frame("fields H 33 top first", 48, 33, 0, 0, 0, 0));
+    run_frame(field_frame("fields H 33 bottom first", 48, 33, 1, 1, 0, 1));
+    run_frame(field_frame("fields H 34 bottom first", 40, 34, 0, 1, 0, 1));
+    run_frame(field_frame("fields H 17 bottom first", 24, 17, 0, 0, 0, 1));
+    run_frame(field_frame("fields H 16 top first", 100, 16, 0, 0, 0, 0));
+    run_frame(field_frame("fields H 16 bottom first", 100, 16, 1, 1, 0, 1));
+    run_frame(field_frame("fields full width H 16", 8192, 16, 0, 0, 0, 0));
+    run_frame(field_frame("fields full width 4:4:4", 8191, 33, 1, 1, 0, 1));
+
+    // Narrow last slice column on odd widths
+    run_frame(field_frame("fields narrow last slice", 201, 33, 0, 0, MAX_SLICE_MB >= 8 ? 3 : 0, 0));
+    run_frame(field_frame(
+              "fields narrow last slice bottom first", 33, 33, 1, 0, MAX_SLICE_MB >= 2 ? 1 : 0, 1));
+
+    // Doubled strides across 4 KB pages
+    f = field_frame("fields 4 KB splits 4:2:2", 1000, 40, 0, 0, MAX_SLICE_MB >= 4 ? 2 : 0, 1);
+    f.stride_pad = 3;
+    f.base = 40'h00_FFFF_F000 + 40'h0E0;
+    run_frame(f);
+    f = field_frame("fields 4 KB splits 4:4:4", 700, 35, 1, 1, 0, 0);
+    f.stride_pad = 5;
+    f.base = 40'h7F_0000_0F20;
+    run_frame(f);
+
+    // Backpressure
+    f = field_frame("fields slow sink", 270, 35, 0, 1, MAX_SLICE_MB >= 8 ? 3 : 0, 1);
+    f.ready_percent = 30;
+    f.latency = 20;
+    run_frame(f);
+    f = field_frame("fields slow memory", 100, 30, 1, 0, MAX_SLICE_MB >= 2 ? 1 : 0, 0);
+    f.r_percent = 30;
+    f.ar_percent = 40;
+    run_frame(f);
+
+    // Alpha plane in fields
+    f = field_frame("fields alpha top first", 64, 64, 0, 0, 0, 0);
+    f.alpha = 1'b1;
+    run_frame(f);
+    f = field_frame("fields alpha H 33 bottom first", 201, 33, 1, 1, MAX_SLICE_MB >= 8 ? 3 : 0, 1);
+    f.alpha = 1'b1;
+    run_frame(f);
+    f = field_frame("fields alpha H 33 top first", 33, 33, 0, 1, MAX_SLICE_MB >= 2 ? 1 : 0, 0);
+    f.alpha = 1'b1;
+    f.alpha_percent = 20;
+    run_frame(f);
+    run_frame(frame("no alpha after field alpha", 100, 30, 0, 0, 0));
+
+    // Random interlaced shapes, strides, addresses and throttling
+    for (int i = 0; i < 8; i++) begin
+      f = field_frame(
+          $sformatf(
+              "fields random frame %0d", i
+          ),
+          16 + $urandom_range(
+              600
+          ),
+          16 + $urandom_range(
+              80
+          ),
+          1'($urandom_range(
+              1
+          )),
+          1'($urandom_range(
+              1
+          )),
+          $urandom_range(
+              $clog2(MAX_SLICE_MB)
+          ),
+          1'($urandom_range(
+              1))
+      );
+      f.alpha = 1'($urandom_range(1));
+      f.stride_pad = $urandom_range(6);
+      f.base = {8'h60 + 8'(i), 20'($urandom), 7'($urandom), 5'd0};
+      f.latency = 1 + $urandom_range(300);
+      f.ar_percent = 20 + $urandom_range(80);
+      f.r_percent = 20 + $urandom_range(80);
+      f.ready_percent = 20 + $urandom_range(80);
+      f.alpha_percent = 10 + $urandom_range(90);
+      run_frame(f);
+    end
+
+    // Errors, abort and reset in the second field
+    run_read_error(field_frame("fields SLVERR in second field", 400, 64, 0, 0, 0, 0), 9, 2'b10, 0,
+                   1);
+    run_frame(frame("progressive after field read error", 48, 48, 0, 1, 0));
+    run_read_error(field_frame("fields DECERR in second field", 96, 66, 1, 1, 0, 1), 3, 2'b11, 0,
+                   1);
+    f = field_frame("fields SLVERR on alpha in second field", 300, 48, 0, 0, 0, 1);
+    f.alpha = 1'b1;
+    run_read_error(f, 2, 2'b10, 1, 1);
+    run_frame(field_frame("fields after alpha read error", 48, 48, 0, 1, 0, 0));
+    f = field_frame("fields abort in second field", 256, 64, 0, 0, 0, 1);
+    f.latency = 20;
+    f.ready_percent = 100;
+    run_abort(f, 1500, 1);
+    run_frame(field_frame("fields after abort", 40, 17, 1, 0, 0, 0));
+    run_reset(field_frame("fields cut by reset", 512, 64, 0, 0, 0, 1), frame(
+              "progressive started after reset", 72, 20, 0, 1, 0), 700);
+    run_reset(frame("progressive cut by reset", 512, 64, 0, 0, 0), field_frame(
+              "fields started after reset", 72, 20, 0, 1, 0, 0), 260);
+
+    // Throughput across the field boundary against the progressive frame
+    run_field_rate(frame("rate 4:2:2", 1024, 64, 0, 0, MAX_SLICE_MB >= 8 ? 3 : 0));
+    run_field_rate(frame("rate 4:4:4", 512, 64, 1, 1, 0));
+    run_field_rate(alpha_frame("rate alpha 4:2:2", 1024, 64, 0, 0, 0));
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_fetch: FAIL");
