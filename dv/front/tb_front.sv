@@ -23,6 +23,9 @@ module tb_front;
   logic [           1:0] cfg_slice_log2;
   logic [           9:0] cfg_mb_cols;
   logic [           8:0] cfg_mb_rows;
+  logic                  cfg_interlaced;
+  logic                  cfg_bottom_first;
+  logic [           8:0] cfg_field_rows;
   logic [          39:0] cfg_y_addr;
   logic [          39:0] cfg_cb_addr;
   logic [          39:0] cfg_cr_addr;
@@ -107,6 +110,9 @@ module tb_front;
       .cfg_slice_log2  (cfg_slice_log2),
       .cfg_mb_cols     (cfg_mb_cols),
       .cfg_mb_rows     (cfg_mb_rows),
+      .cfg_interlaced  (cfg_interlaced),
+      .cfg_bottom_first(cfg_bottom_first),
+      .cfg_field_rows  (cfg_field_rows),
       .cfg_y_addr      (cfg_y_addr),
       .cfg_cb_addr     (cfg_cb_addr),
       .cfg_cr_addr     (cfg_cr_addr),
@@ -243,7 +249,7 @@ module tb_front;
   longint cycle;
   int     row_beats;
   int     coef_beats;
-  int     reader_beats      [3];
+  int     reader_beats       [3];
   longint last_reader_cycle;
   int     frame_beats;
   int     mark_beat;
@@ -251,6 +257,11 @@ module tb_front;
   int     dct_stalls;
   int     fetch_gaps;
   int     alpha_lines;
+  int     window_first;
+  int     window_last;
+  longint window_first_cycle;
+  longint window_last_cycle;
+  int     window_gaps;
 
   // Take alpha lines at the alpha coder's rate, one every two clocks
   always @(posedge clk) begin
@@ -267,12 +278,15 @@ module tb_front;
     if (!rst) begin
       if (row_valid && row_ready) begin
         if (row_beats == mark_beat) mark_cycle = cycle;
+        if (row_beats == window_first) window_first_cycle = cycle;
+        if (row_beats == window_last) window_last_cycle = cycle;
         row_beats++;
       end
       if (row_beats > mark_beat && row_beats < frame_beats) begin
         if (row_valid && !row_ready) dct_stalls++;
         if (!row_valid) fetch_gaps++;
       end
+      if (row_beats > window_first && row_beats <= window_last && !row_valid) window_gaps++;
       if (coef_valid && coef_ready) coef_beats++;
       for (int port = 0; port < 3; port++) begin
         if (reader_valid[port]) begin
@@ -283,14 +297,21 @@ module tb_front;
     end
   end
 
-  int passed;
-  int failed;
+  int  passed;
+  int  failed;
+
+  // Figures of the last frame
+  real block_cycles;
+  real window_rate;
+  int  window_row;
 
   // Run one frame through fetch, DCT and buffers, all readers drained at full rate
   task automatic run_frame(string name, int width, int height, bit chroma444, int slice_log2,
-                           bit alpha = 0);
+                           bit alpha = 0, bit interlaced = 0, bit bottom_first = 0);
     int     mb_cols = (width + 15) / 16;
-    int     mb_rows = (height + 15) / 16;
+    int     first_height = !interlaced ? height : (bottom_first ? height / 2 : (height + 1) / 2);
+    int     first_rows = (first_height + 15) / 16;
+    int     mb_rows = first_rows + (height - first_height + 15) / 16;
     int     macroblocks = mb_cols * mb_rows;
     int     beats_per_mb = chroma444 ? 48 : 32;
     int     blocks = macroblocks * (chroma444 ? 12 : 8);
@@ -301,7 +322,8 @@ module tb_front;
     bit     ok;
     real    row_rate;
     real    steady_rate;
-    real    block_cycles;
+    string  field_text;
+    string  boundary_text;
 
     pic_height = height;
     planes = alpha ? 4 : 3;
@@ -320,6 +342,9 @@ module tb_front;
     cfg_slice_log2 <= 2'(slice_log2);
     cfg_mb_cols <= 10'(mb_cols);
     cfg_mb_rows <= 9'(mb_rows);
+    cfg_interlaced <= interlaced;
+    cfg_bottom_first <= interlaced && bottom_first;
+    cfg_field_rows <= 9'(first_rows);
     cfg_y_addr <= plane_base[0];
     cfg_cb_addr <= plane_base[1];
     cfg_cr_addr <= plane_base[2];
@@ -337,6 +362,12 @@ module tb_front;
     frame_beats = macroblocks * beats_per_mb;
     dct_stalls = 0;
     fetch_gaps = 0;
+    field_text = !interlaced ? "" : (bottom_first ? " bottom field first" : " top field first");
+    boundary_text = interlaced ? ", across the field boundary" : "";
+    window_row = interlaced ? first_rows : mb_rows / 2;
+    window_first = (mb_rows >= 2) ? mb_cols * beats_per_mb * (window_row - 1) : -1;
+    window_last = (mb_rows >= 2) ? mb_cols * beats_per_mb * (window_row + 1) - 1 : -1;
+    window_gaps = 0;
     @(posedge clk);
     clear_counts <= 1'b0;
 
@@ -366,8 +397,8 @@ module tb_front;
     block_cycles = real'(last_reader_cycle - start_cycle) / real'(blocks);
     if (ok) begin
       passed++;
-      $display("PASS %s (%0dx%0d, slice %0d, %0d macroblocks%0s)", name, width, height,
-               1 << slice_log2, macroblocks, alpha ? $sformatf(", alpha") : "");
+      $display("PASS %s (%0dx%0d%0s, slice %0d, %0d macroblocks%0s)", name, width, height,
+               field_text, 1 << slice_log2, macroblocks, alpha ? $sformatf(", alpha") : "");
     end else begin
       failed++;
       $display(
@@ -382,6 +413,36 @@ module tb_front;
              last_reader_cycle - start_cycle);
     $display("  after the first row: %0d cycles with a row held by the DCT, %0d without a row",
              dct_stalls, fetch_gaps);
+    window_rate = 0.0;
+    if (window_first >= 0) begin
+      window_rate = 16.0 * real'(window_last - window_first + 1) /
+          real'(window_last_cycle - window_first_cycle + 1);
+      $display(
+          "  samples per clock over macroblock rows %0d and %0d%0s: %0.2f, %0d cycles without a row",
+          window_row - 1, window_row, boundary_text, window_rate, window_gaps);
+    end
+  endtask
+
+  // Run a picture progressive and then as fields, and hold the fields to the progressive rate
+  task automatic run_fields(string name, int width, int height, bit chroma444, int slice_log2,
+                            bit alpha = 0, bit bottom_first = 0);
+    real progressive_cycles;
+    real progressive_window;
+    int  progressive_gaps;
+    bit  ok;
+    run_frame({name, " progressive"}, width, height, chroma444, slice_log2, alpha);
+    progressive_cycles = block_cycles;
+    progressive_window = window_rate;
+    progressive_gaps   = window_gaps;
+    run_frame({name, " fields"}, width, height, chroma444, slice_log2, alpha, 1, bottom_first);
+    ok = block_cycles <= progressive_cycles * 1.001 && window_rate >= progressive_window * 0.999 &&
+        window_gaps <= progressive_gaps;
+    if (ok) passed++;
+    else failed++;
+    $display(
+        "%0s %s fields against progressive (%0.3f cycles per block against %0.3f, %0.2f samples per clock across the field boundary against %0.2f)",
+        ok ? "PASS" : "FAIL", name, block_cycles, progressive_cycles, window_rate,
+        progressive_window);
   endtask
 
   initial begin
@@ -394,6 +455,11 @@ module tb_front;
     failed = 0;
     pic_height = 16;
     planes = 3;
+    cfg_interlaced = 1'b0;
+    cfg_bottom_first = 1'b0;
+    cfg_field_rows = 9'd1;
+    window_first = -1;
+    window_last = -1;
     cfg_alpha = 1'b0;
     cfg_alpha_addr = 40'd0;
     cfg_alpha_stride = 24'd0;
@@ -413,6 +479,13 @@ module tb_front;
     run_frame("4:4:4 slice 8", 512, 64, 1, 3);
     run_frame("4:2:2 slice 8 with alpha", 1024, 64, 0, 3, 1);
     run_frame("4:4:4 slice 8 with alpha", 512, 64, 1, 3, 1);
+
+    // Interlaced frames, no bubble at the field boundary
+    run_fields("4:2:2 slice 8", 1024, 64, 0, 3);
+    run_fields("4:2:2 slice 1", 1024, 64, 0, 0, 0, 1);
+    run_fields("4:4:4 slice 8", 512, 64, 1, 3, 0, 1);
+    run_fields("4:2:2 slice 8 with alpha", 1024, 64, 0, 3, 1);
+    run_fields("4:2:2 slice 2, H 96", 512, 96, 0, 1);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_front: FAIL");
