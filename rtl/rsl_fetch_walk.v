@@ -67,6 +67,9 @@ module rsl_fetch_walk #(
   reg  [12:0] height_left_next;
   reg  [24:0] line_step_reg;
   reg  [24:0] line_step_next;
+  reg         odd_start_reg;
+  reg         odd_start_next;
+  reg  [39:0] odd_addr_reg;
 
   wire        row_last_tile;
   wire        frame_last_row;
@@ -85,8 +88,7 @@ module rsl_fetch_walk #(
   wire [39:0] row_addr_step;
   wire [39:0] tile_addr_step;
   wire [39:0] page_addr;
-  wire [39:0] odd_addr;
-  wire [39:0] first_addr;
+  wire        odd_start;
   wire [39:0] second_addr;
   wire [39:0] next_row_addr;
 
@@ -127,10 +129,10 @@ module rsl_fetch_walk #(
   assign row_addr_step = row_addr_reg + {11'd0, line_step_reg, 4'd0};
   assign tile_addr_step = tile_addr_reg + TILE_STEP;
 
-  // Start each field on its own first line
-  assign odd_addr = cfg_addr + {16'd0, cfg_stride};
-  assign first_addr = (cfg_interlaced && cfg_bottom_first) ? odd_addr : cfg_addr;
-  assign second_addr = cfg_bottom_first ? cfg_addr : odd_addr;
+  // Start each field on its own first line. A frame that starts with the bottom field waits
+  // one cycle for the registered odd line address, to keep the add off the port paths.
+  assign odd_start = cfg_interlaced && cfg_bottom_first;
+  assign second_addr = cfg_bottom_first ? cfg_addr : odd_addr_reg;
   assign next_row_addr = field_last_row ? second_addr : row_addr_step;
 
   // Step line, tile and row
@@ -147,22 +149,31 @@ module rsl_fetch_walk #(
     width_left_next  = width_left_reg;
     height_left_next = height_left_reg;
     line_step_next   = line_step_reg;
+    odd_start_next   = odd_start_reg;
 
     if (start) begin
-      running_next     = 1'b1;
+      running_next     = !odd_start;
       row_next         = 9'd0;
       tile_mb_next     = 10'd0;
-      row_addr_next    = first_addr;
-      tile_addr_next   = first_addr;
-      line_addr_next   = first_addr;
+      row_addr_next    = cfg_addr;
+      tile_addr_next   = cfg_addr;
+      line_addr_next   = cfg_addr;
       line_next        = 4'd0;
       split_next       = 1'b0;
       slot_next        = 2'd0;
       width_left_next  = cfg_width;
       height_left_next = cfg_first_height;
       line_step_next   = cfg_interlaced ? {cfg_stride, 1'b0} : {1'b0, cfg_stride};
+      odd_start_next   = odd_start;
     end else if (stop) begin
-      running_next = 1'b0;
+      running_next   = 1'b0;
+      odd_start_next = 1'b0;
+    end else if (odd_start_reg) begin
+      running_next   = 1'b1;
+      row_addr_next  = odd_addr_reg;
+      tile_addr_next = odd_addr_reg;
+      line_addr_next = odd_addr_reg;
+      odd_start_next = 1'b0;
     end else if (accept) begin
       if (crosses && !split_reg) begin
         split_next = 1'b1;
@@ -209,6 +220,8 @@ module rsl_fetch_walk #(
       width_left_reg  <= 14'd0;
       height_left_reg <= 13'd0;
       line_step_reg   <= 25'd0;
+      odd_start_reg   <= 1'b0;
+      odd_addr_reg    <= 40'd0;
     end else begin
       running_reg     <= running_next;
       row_reg         <= row_next;
@@ -222,6 +235,8 @@ module rsl_fetch_walk #(
       width_left_reg  <= width_left_next;
       height_left_reg <= height_left_next;
       line_step_reg   <= line_step_next;
+      odd_start_reg   <= odd_start_next;
+      odd_addr_reg    <= cfg_addr + {16'd0, cfg_stride};
     end
   end
 
