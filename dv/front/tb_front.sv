@@ -179,6 +179,7 @@ module tb_front;
       .frame_start   (frame_start),
       .cfg_chroma444 (cfg_chroma444),
       .cfg_slice_log2(cfg_slice_log2),
+      .cfg_interlaced(cfg_interlaced),
       .s_coef_valid  (coef_valid),
       .s_coef_ready  (coef_ready),
       .s_coef_data   (coef_data),
