@@ -24,6 +24,9 @@ module rsl_pack #(
     input  wire [511:0] cfg_matrix_y,
     input  wire [511:0] cfg_matrix_c,
     input  wire         cfg_alpha,
+    input  wire         cfg_interlaced,
+    input  wire         cfg_bottom_first,
+    input  wire [ 17:0] cfg_first_slices,
     output wire         frame_done,
     output wire [ 31:0] frame_bytes,
     output wire         write_error,
@@ -163,6 +166,8 @@ module rsl_pack #(
   wire [       BEAT_W-1:0] hdr_beat0;
   wire [       BEAT_W-1:0] hdr_beat_data;
   wire [              7:0] depth_value;
+  wire [              7:0] version_value;
+  wire [              7:0] field_mode;
   wire                     info_take;
   wire                     word_take;
   wire                     alpha_take;
@@ -195,10 +200,19 @@ module rsl_pack #(
   };
   assign header_bytes = alpha_reg ? 6'd6 : 6'd4;
   assign depth_value = cfg_depth12 ? 8'd12 : 8'd10;
+  assign version_value = cfg_interlaced ? FORMAT_VERSION_FIELDS : FORMAT_VERSION;
+  assign field_mode = !cfg_interlaced ? FIELD_MODE_PROGRESSIVE :
+      cfg_bottom_first ? FIELD_MODE_BOTTOM_FIRST : FIELD_MODE_TOP_FIRST;
 
   // Frame header fields, big-endian, byte i at bits [8i +: 8]
   assign hdr_beat0 = {
-    56'd0,
+    cfg_first_slices[7:0],
+    cfg_first_slices[15:8],
+    6'd0,
+    cfg_first_slices[17:16],
+    8'd0,
+    16'd0,
+    field_mode,
     7'd0,
     alpha_reg,
     cfg_data_offset[7:0],
@@ -225,7 +239,7 @@ module rsl_pack #(
     depth_value,
     7'd0,
     cfg_chroma444,
-    FORMAT_VERSION,
+    version_value,
     FRAME_MAGIC[7:0],
     FRAME_MAGIC[15:8],
     FRAME_MAGIC[23:16],

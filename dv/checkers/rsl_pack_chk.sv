@@ -6,6 +6,10 @@ module rsl_pack_chk (
     input logic         flush,
     input logic         frame_start,
     input logic [ 17:0] cfg_num_slices,
+    input logic         cfg_interlaced,
+    input logic         cfg_bottom_first,
+    input logic [ 17:0] cfg_first_slices,
+    input logic [  3:0] state_reg,
     input logic         s_info_valid,
     input logic         s_info_ready,
     input logic [ 95:0] s_info_data,
@@ -59,6 +63,25 @@ module rsl_pack_chk (
       s_alpha_valid |-> s_alpha_bytes != 6'd0 && s_alpha_bytes <= 6'd32);
   a_alpha_ready :
   assert property (@(posedge clk) disable iff (rst) s_alpha_ready |-> s_alpha_valid && alpha_reg);
+
+  // A progressive frame has no field split, and each field of an interlaced one has a slice
+  a_progressive_split :
+  assert property (@(posedge clk) disable iff (rst)
+      frame_start && !cfg_interlaced |-> !cfg_bottom_first && cfg_first_slices == '0);
+  a_interlaced_split :
+  assert property (@(posedge clk) disable iff (rst)
+      frame_start && cfg_interlaced |-> cfg_first_slices != '0 && cfg_first_slices < cfg_num_slices);
+
+  // The frame header is written last, from the field configuration that the frame started with
+  a_fields_held :
+  assert property (@(posedge clk) disable iff (rst || flush)
+      !frame_start && state_reg != 4'd0 |-> $stable(
+      cfg_interlaced
+  ) && $stable(
+      cfg_bottom_first
+  ) && $stable(
+      cfg_first_slices
+  ));
 
   // The merge shifter is isolated while no chunk is offered
   a_chunk_isolated :

@@ -23,6 +23,9 @@ module tb_pack;
   logic [511:0] cfg_matrix_y;
   logic [511:0] cfg_matrix_c;
   logic cfg_alpha = 1'b0;
+  logic cfg_interlaced = 1'b0;
+  logic cfg_bottom_first = 1'b0;
+  logic [17:0] cfg_first_slices = 18'd0;
   wire frame_done;
   wire [31:0] frame_bytes;
   wire write_error;
@@ -89,6 +92,9 @@ module tb_pack;
       .cfg_matrix_y   (cfg_matrix_y),
       .cfg_matrix_c   (cfg_matrix_c),
       .cfg_alpha      (cfg_alpha),
+      .cfg_interlaced  (cfg_interlaced),
+      .cfg_bottom_first(cfg_bottom_first),
+      .cfg_first_slices(cfg_first_slices),
       .frame_done     (frame_done),
       .frame_bytes    (frame_bytes),
       .write_error    (write_error),
@@ -209,6 +215,11 @@ module tb_pack;
   int slice_alpha[$];
   int n_slices;
   int header_bytes;
+
+  // Field split of the next frame: interlaced, bottom field first, slices of the first field
+  bit frame_interlaced = 0;
+  bit frame_bottom_first = 0;
+  int frame_first_slices = 0;
 
   // Draw the slices, with alpha sizes of 1 to max_alpha bytes when max_alpha is not zero
   function automatic void make_frame(int n, int max_bytes, int max_alpha = 0);
@@ -349,7 +360,7 @@ module tb_pack;
     image[1]  = "S";
     image[2]  = "L";
     image[3]  = "V";
-    image[4]  = 1;
+    image[4]  = frame_interlaced ? 2 : 1;
     image[5]  = cfg_chroma444;
     image[6]  = cfg_depth12 ? 12 : 10;
     image[7]  = cfg_slice_log2;
@@ -370,6 +381,11 @@ module tb_pack;
     image[22] = data_offset >> 8;
     image[23] = data_offset;
     image[24] = (header_bytes == 6);
+    image[25] = !frame_interlaced ? 0 : (frame_bottom_first ? 2 : 1);
+    image[28] = frame_first_slices >> 24;
+    image[29] = frame_first_slices >> 16;
+    image[30] = frame_first_slices >> 8;
+    image[31] = frame_first_slices;
     for (int i = 0; i < 64; i++) begin
       image[32+i] = cfg_matrix_y[8*i+:8];
       image[96+i] = cfg_matrix_c[8*i+:8];
@@ -429,6 +445,9 @@ module tb_pack;
     cfg_index_addr  = index;
     cfg_out_size    = size;
     cfg_alpha       = (header_bytes == 6);
+    cfg_interlaced   = frame_interlaced;
+    cfg_bottom_first = frame_bottom_first;
+    cfg_first_slices = 18'(frame_first_slices);
     for (int i = 0; i < 16; i++) begin
       cfg_matrix_y[32*i+:32] = $urandom();
       cfg_matrix_c[32*i+:32] = $urandom();
@@ -618,6 +637,44 @@ module tb_pack;
     errors = 0;
   endtask
 
+  // A frame of the given picture, progressive or interlaced, with the slice counts of the
+  // interface document. A nonzero want_slices is checked against the count and data offset.
+  task automatic run_geometry(string name, int width, int height, int slice_log2, bit interlaced,
+                              bit bottom_first, int max_bytes, longint out, longint index,
+                              int max_alpha = 0, int want_slices = 0, int want_offset = 0);
+    int per_row = ((width + 15) / 16 + (1 << slice_log2) - 1) >> slice_log2;
+    int top_rows = ((height + 1) / 2 + 15) / 16;
+    int bottom_rows = (height / 2 + 15) / 16;
+    int n;
+    frame_interlaced   = interlaced;
+    frame_bottom_first = interlaced && bottom_first;
+    if (interlaced) begin
+      n = per_row * (top_rows + bottom_rows);
+      frame_first_slices = per_row * (bottom_first ? bottom_rows : top_rows);
+    end else begin
+      n = per_row * ((height + 15) / 16);
+      frame_first_slices = 0;
+    end
+    cfg_width      = 14'(width);
+    cfg_height     = 13'(height);
+    cfg_slice_log2 = 2'(slice_log2);
+    $display("%s: %0d x %0d, field mode %0d, %0d slices, %0d in the first field", name, width,
+             height, !interlaced ? 0 : (bottom_first ? 2 : 1), n, frame_first_slices);
+    if (want_slices != 0 && (n != want_slices || 160 + 32 * ((2 * n + 31) / 32) != want_offset))
+    begin
+      $display("FAIL %s: %0d slices and data offset %0d, expected %0d and %0d", name, n,
+               160 + 32 * ((2 * n + 31) / 32), want_slices, want_offset);
+      failed++;
+    end
+    run_frame(name, n, max_bytes, out, index, max_alpha);
+    frame_interlaced   = 0;
+    frame_bottom_first = 0;
+    frame_first_slices = 0;
+    cfg_width          = 14'd1920;
+    cfg_height         = 13'd1080;
+    cfg_slice_log2     = 2'd3;
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -646,6 +703,18 @@ module tb_pack;
     run_alpha_rate("alpha_rate", 40'h10_000B_0000, 40'h20_0009_0000);
     run_alpha_flush("alpha_flush", 40'h10_000C_0000, 40'h20_000A_0000);
     run_frame("alpha_after_flush", 16, 100, 40'h10_000D_0020, 40'h20_000B_0000, 500);
+    run_geometry("interlaced_top_first", 256, 33, 0, 1, 0, 80, 40'h10_000E_0000,
+                 40'h20_000C_0000);
+    run_geometry("interlaced_bottom_first", 256, 33, 0, 1, 1, 80, 40'h10_000F_0040,
+                 40'h20_000D_0000);
+    run_geometry("progressive_after_interlaced", 256, 33, 0, 0, 0, 80, 40'h10_0010_0000,
+                 40'h20_000E_0000);
+    run_geometry("interlaced_8192x16", 8192, 16, 0, 1, 0, 12, 40'h10_0011_0000, 40'h20_000F_0000,
+                 0, 1024, 2208);
+    run_geometry("progressive_8192x16", 8192, 16, 0, 0, 0, 12, 40'h10_0012_0000,
+                 40'h20_0010_0000, 0, 512, 1184);
+    run_geometry("interlaced_alpha", 640, 48, 1, 1, 1, 200, 40'h10_0013_0FE0, 40'h20_0011_0000,
+                 300);
     $display("tb_pack: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_pack failed");
     $finish;
