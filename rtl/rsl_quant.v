@@ -40,7 +40,7 @@ module rsl_quant (
   localparam PRE_STAGES = 3;
   localparam MUL_STAGES = 2;
   localparam TAG_STAGES = PRE_STAGES + MUL_STAGES;
-  localparam POS_FIELD_W = PAIRS * SCAN_RASTER_W;
+  localparam RASTER_ALL_W = PAIRS * SCAN_RASTER_W;
   localparam OUT_W = LANES * LEVEL_W + SCAN_TAG_W;
   localparam OUT_DEPTH = 2;
   localparam OUT_LEVEL_W = 2;
@@ -61,7 +61,7 @@ module rsl_quant (
   wire    [      SCALE_W-1:0] beat_scale;
   wire    [      RECIP_W-1:0] beat_recip;
   wire    [ PAIRS*PAIR_W-1:0] scan_data;
-  wire    [  POS_FIELD_W-1:0] scan_pos;
+  wire    [ RASTER_ALL_W-1:0] scan_raster;
   wire                        scan_chroma;
   wire                        pre_valid;
   wire    [  LANES*MAG_W-1:0] pre_mag;
@@ -111,8 +111,8 @@ module rsl_quant (
 
   // Zero the weighting inputs while no beat is offered. The coding port shows a stale entry once
   // its read-ahead queue runs empty, and its tag moves on to the next group before the data.
-  assign scan_data = s_scan_data & {PAIRS * PAIR_W{s_scan_valid}};
-  assign scan_pos = s_scan_tag[SCAN_RASTER_LSB+:POS_FIELD_W] & {POS_FIELD_W{s_scan_valid}};
+  assign scan_data   = s_scan_data & {PAIRS * PAIR_W{s_scan_valid}};
+  assign scan_raster = s_scan_tag[SCAN_RASTER_LSB+:RASTER_ALL_W] & {RASTER_ALL_W{s_scan_valid}};
   assign scan_chroma = s_scan_tag[SCAN_COMP] && s_scan_valid;
 
   // Weight each coefficient by its matrix entry
@@ -125,7 +125,7 @@ module rsl_quant (
       .cfg_matrix_c(cfg_matrix_c),
       .s_valid     (take),
       .s_data      (scan_data),
-      .s_pos       (scan_pos),
+      .s_raster    (scan_raster),
       .s_chroma    (scan_chroma),
       .m_valid     (pre_valid),
       .m_mag       (pre_mag),

@@ -39,7 +39,7 @@ module rsl_rcount #(
 
   localparam SCALES_W = NUM_COUNTERS * SCALE_W;
   localparam SIZES_W = NUM_COUNTERS * SIZE_W;
-  localparam POS_ALL_W = PAIRS * SCAN_RASTER_W;
+  localparam RASTER_ALL_W = PAIRS * SCAN_RASTER_W;
   localparam RECIP_W = 17;
   localparam MAG_W = 19;
   localparam BYTES_W = 16;
@@ -99,7 +99,7 @@ module rsl_rcount #(
   reg  [        SIZE_LEVEL_W-1:0] inflight_reg;
   reg                             in_valid_reg;
   reg  [                8*32-1:0] in_data_reg;
-  reg  [           POS_ALL_W-1:0] in_pos_reg;
+  reg  [        RASTER_ALL_W-1:0] in_raster_reg;
   reg                             in_chroma_reg;
   reg                             in_first_reg;
   reg                             in_last_reg;
@@ -172,7 +172,7 @@ module rsl_rcount #(
   always @(posedge clk) begin
     if (accept) begin
       in_data_reg        <= s_scan_data;
-      in_pos_reg         <= s_scan_tag[SCAN_RASTER_LSB+:POS_ALL_W];
+      in_raster_reg      <= s_scan_tag[SCAN_RASTER_LSB+:RASTER_ALL_W];
       in_chroma_reg      <= s_scan_tag[SCAN_COMP];
       in_first_reg       <= s_scan_tag[SCAN_COMP_FIRST];
       in_last_reg        <= s_scan_tag[SCAN_COMP_LAST];
@@ -197,7 +197,7 @@ module rsl_rcount #(
       .cfg_matrix_c(cfg_matrix_c),
       .s_valid     (in_valid_reg),
       .s_data      (in_data_reg),
-      .s_pos       (in_pos_reg),
+      .s_raster    (in_raster_reg),
       .s_chroma    (in_chroma_reg),
       .m_valid     (qpre_valid),
       .m_mag       (qpre_mag),
@@ -209,7 +209,7 @@ module rsl_rcount #(
   always @(*) begin : dc_lanes
     integer lane;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      in_dc[lane] = ~|in_pos_reg[SCAN_RASTER_W*(lane/2)+:SCAN_RASTER_W];
+      in_dc[lane] = ~|in_raster_reg[SCAN_RASTER_W*(lane/2)+:SCAN_RASTER_W];
     end
   end
 

@@ -20,7 +20,7 @@ module rsl_quant_chk (
     input logic [ 79:0] m_level_tag,
     input logic [  3:0] flight,
     input logic [255:0] qpre_data,
-    input logic [ 47:0] qpre_pos,
+    input logic [ 47:0] qpre_raster,
     input logic         qpre_chroma,
     input logic         recip_load,
     input logic [ 16:0] recip_last
@@ -28,6 +28,8 @@ module rsl_quant_chk (
 
   localparam int SCAN_SLICE_LSB = 48;
   localparam int SCAN_SLICE_FIRST = 67;
+  localparam int SCAN_COMP_FIRST = 69;
+  localparam int SCAN_FIELD = 77;
   localparam int FLIGHT_MAX = 5;
 
   // Producers hold their offers
@@ -69,6 +71,46 @@ module rsl_quant_chk (
   assert property (@(posedge clk) disable iff (rst)
       s_scan_valid && s_scan_ready && s_scan_tag[SCAN_SLICE_FIRST] |-> s_scale_valid && s_scale_ready);
 
+  // Every beat of a slice has the scan of its first beat, and the DC pairs (raster index 0) of a
+  // component come before its first AC pair in either scan
+  logic take;
+  logic slice_field;
+  logic component_ac;
+  logic [1:0] dc_order;
+
+  function automatic logic [1:0] dc_before_ac(input logic [47:0] raster, input logic ac_before);
+    logic ac;
+    logic late;
+    ac   = ac_before;
+    late = 1'b0;
+    for (int pair = 0; pair < 8; pair++) begin
+      if (raster[6*pair+:6] == 6'd0) late = late || ac;
+      else ac = 1'b1;
+    end
+    return {late, ac};
+  endfunction
+
+  assign take = s_scan_valid && s_scan_ready;
+  assign dc_order = dc_before_ac(s_scan_tag[47:0], component_ac && !s_scan_tag[SCAN_COMP_FIRST]);
+
+  always @(posedge clk) begin
+    if (rst || flush) begin
+      component_ac <= 1'b0;
+    end else if (take) begin
+      if (s_scan_tag[SCAN_SLICE_FIRST]) begin
+        slice_field <= s_scan_tag[SCAN_FIELD];
+      end else begin
+        a_slice_scan :
+        assert (s_scan_tag[SCAN_FIELD] == slice_field)
+        else $error("beat of slice %0d changes the scan inside the slice", s_scan_tag[65:48]);
+      end
+      a_dc_first :
+      assert (!dc_order[1])
+      else $error("raster index 0 after an AC pair in slice %0d", s_scan_tag[65:48]);
+      component_ac <= dc_order[0];
+    end
+  end
+
   // Clock runs whenever work is held, and through reset and flush
   a_gate_busy :
   assert property (@(posedge clk) disable iff (rst) !idle |-> gate_en);
@@ -78,7 +120,7 @@ module rsl_quant_chk (
   // Weighting inputs are isolated while no beat is offered
   a_qpre_isolated :
   assert property (@(posedge clk) !s_scan_valid |->
-      qpre_data == '0 && qpre_pos == '0 && !qpre_chroma);
+      qpre_data == '0 && qpre_raster == '0 && !qpre_chroma);
 
   // The multipliers' reciprocal moves only with a beat
   a_recip_held :
@@ -112,7 +154,7 @@ bind rsl_quant rsl_quant_chk u_rsl_quant_chk (
     .m_level_tag  (m_level_tag),
     .flight       (flight_reg),
     .qpre_data    (scan_data),
-    .qpre_pos     (scan_pos),
+    .qpre_raster     (scan_raster),
     .qpre_chroma  (scan_chroma),
     .recip_load   (ce_reg[CE_FRONT] && stage_valid_reg[PRE_STAGES-2]),
     .recip_last   (recip_reg[PRE_STAGES-1])

@@ -39,6 +39,7 @@ module rsl_rcount_chk #(
   localparam int SCAN_SLICE_FIRST = 67;
   localparam int SCAN_SLICE_LAST = 68;
   localparam int SCAN_COMP_FIRST = 69;
+  localparam int SCAN_FIELD = 77;
   // Every counter closes 19 cycles after the last beat is taken
   localparam int WORK_CYCLES = 24;
 
@@ -86,6 +87,44 @@ module rsl_rcount_chk #(
   a_pass_inside :
   assert property (@(posedge clk) disable iff (rst || flush)
       accept && pass_open_reg |-> !s_scan_tag[SCAN_SLICE_FIRST]);
+
+  // Every beat of a pass has the scan of its first beat, and the DC pairs (raster index 0) of a
+  // component come before its first AC pair in either scan
+  logic pass_field;
+  logic component_ac;
+  logic [1:0] dc_order;
+
+  function automatic logic [1:0] dc_before_ac(input logic [47:0] raster, input logic ac_before);
+    logic ac;
+    logic late;
+    ac   = ac_before;
+    late = 1'b0;
+    for (int pair = 0; pair < 8; pair++) begin
+      if (raster[6*pair+:6] == 6'd0) late = late || ac;
+      else ac = 1'b1;
+    end
+    return {late, ac};
+  endfunction
+
+  assign dc_order = dc_before_ac(s_scan_tag[47:0], component_ac && !s_scan_tag[SCAN_COMP_FIRST]);
+
+  always @(posedge clk) begin
+    if (rst || flush) begin
+      component_ac <= 1'b0;
+    end else if (accept) begin
+      if (!pass_open_reg) begin
+        pass_field <= s_scan_tag[SCAN_FIELD];
+      end else begin
+        a_pass_scan :
+        assert (s_scan_tag[SCAN_FIELD] == pass_field)
+        else $error("beat of slice %0d changes the scan inside its pass", s_scan_tag[65:48]);
+      end
+      a_dc_first :
+      assert (!dc_order[1])
+      else $error("raster index 0 after an AC pair in slice %0d", s_scan_tag[65:48]);
+      component_ac <= dc_order[0];
+    end
+  end
 
   // Size and slice records never overflow their queues
   a_size_room :

@@ -148,7 +148,17 @@ int ent_tb_coef(void) {
 
 int ent_tb_quantize(int coef, int w, int scale) { return rsl_quantize(coef, w, scale); }
 
-int ent_tb_zigzag(int p) { return rsl_zigzag[p]; }
+/* Field scan of the format document, raster index 8v+u of each scan position */
+static const uint8_t field_scan[64] = {
+    0,  8,  1,  16, 9,  24, 2,  17, 32, 10, 25, 40, 3,  18, 33, 48,
+    11, 26, 41, 56, 4,  19, 34, 49, 12, 27, 42, 57, 5,  20, 35, 50,
+    13, 28, 43, 58, 6,  21, 36, 51, 14, 29, 44, 59, 7,  22, 37, 52,
+    15, 30, 45, 60, 23, 38, 53, 31, 46, 61, 39, 54, 47, 62, 55, 63};
+
+/* Raster index at scan position p of the zigzag (0) or the field scan (1) */
+int ent_tb_raster(int field_scan_used, int p) {
+  return field_scan_used ? field_scan[p & 63] : rsl_zigzag[p & 63];
+}
 
 #ifdef __cplusplus
 }

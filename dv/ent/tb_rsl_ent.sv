@@ -23,6 +23,10 @@ module tb_rsl_ent;
     input int index
   );
   import "DPI-C" function int ent_tb_random(input int n);
+  import "DPI-C" function int ent_tb_raster(
+    input int field_scan_used,
+    input int p
+  );
 
   localparam int LANES = 16;
   localparam int LEVEL_W = 15;
@@ -51,6 +55,7 @@ module tb_rsl_ent;
   localparam int SCAN_COMP_LAST = 70;
   localparam int SCAN_FRAME_LAST = 71;
   localparam int SCAN_MBS_LSB = 73;
+  localparam int SCAN_FIELD = 77;
 
   typedef struct {
     logic [LANES*LEVEL_W-1:0] data;
@@ -288,7 +293,8 @@ module tb_rsl_ent;
     end
   endfunction
 
-  // Queue one slice's beats in scan order
+  // Queue one slice's beats in scan order, the tag carrying each pair's raster index in the
+  // zigzag or, on odd slices, the field scan
   task automatic queue_slice(input int kind, input int mbs, input int chroma444,
                              input bit frame_last);
     int    slice = next_slice;
@@ -311,8 +317,9 @@ module tb_rsl_ent;
           beat.data[LEVEL_W*i+:LEVEL_W] = LEVEL_W'(ent_tb_level(slice, comp, LANES * b + i));
         end
         for (int j = 0; j < LANES / 2; j++) begin
-          beat.tag[6*j+:6] = 6'((LANES * b + 2 * j) / blocks);
+          beat.tag[6*j+:6] = 6'(ent_tb_raster(slice % 2, (LANES * b + 2 * j) / blocks));
         end
+        beat.tag[SCAN_FIELD] = slice[0];
         beat.tag[SCAN_SLICE_LSB+:SLICE_W] = SLICE_W'(slice);
         beat.tag[SCAN_COMP] = comp[0];
         beat.tag[SCAN_SLICE_FIRST] = (comp == 0 && b == 0);

@@ -10,7 +10,10 @@ module tb_rsl_quant;
     input int w,
     input int scale
   );
-  import "DPI-C" function int ent_tb_zigzag(input int p);
+  import "DPI-C" function int ent_tb_raster(
+    input int field_scan_used,
+    input int p
+  );
 
   localparam int LANES = 16;
   localparam int LEVEL_W = 15;
@@ -26,6 +29,7 @@ module tb_rsl_quant;
   localparam int SCAN_COMP_FIRST = 69;
   localparam int SCAN_COMP_LAST = 70;
   localparam int SCAN_MBS_LSB = 73;
+  localparam int SCAN_FIELD = 77;
 
   typedef struct {
     logic [8*32-1:0]  data;
@@ -187,18 +191,18 @@ module tb_rsl_quant;
     end
   end
 
-  function automatic int entry(input bit chroma, input int position);
-    int raster = ent_tb_zigzag(position);
+  function automatic int entry(input bit chroma, input int raster);
     return chroma ? int'(matrix_c[8*raster+:8]) : int'(matrix_y[8*raster+:8]);
   endfunction
 
-  // Queue one slice of random coefficients at a random scale
-  task automatic queue_slice(input int blocks_y, input int blocks_c, input int scale);
+  // Queue one slice of random coefficients at a random scale, in the zigzag or the field scan
+  task automatic queue_slice(input int blocks_y, input int blocks_c, input int scale,
+                             input bit field);
     int      slice = next_slice;
     int      blocks;
     int      count;
     int      coef;
-    int      position;
+    int      raster;
     beat_t   beat;
     result_t result;
     scale_t  record;
@@ -212,13 +216,13 @@ module tb_rsl_quant;
       for (int b = 0; b < count; b++) begin
         beat.tag = '0;
         for (int j = 0; j < LANES / 2; j++) begin
-          position = (LANES * b + 2 * j) / blocks;
-          beat.tag[6*j+:6] = 6'(position);
+          raster = ent_tb_raster(int'(field), (LANES * b + 2 * j) / blocks);
+          beat.tag[6*j+:6] = 6'(raster);
           for (int h = 0; h < 2; h++) begin
             coef = ent_tb_coef();
             beat.data[32*j+16*h+:16] = 16'(coef);
             result.levels[LEVEL_W*(2*j+h)+:LEVEL_W] =
-                LEVEL_W'(ent_tb_quantize(coef, entry(comp[0], position), scale));
+                LEVEL_W'(ent_tb_quantize(coef, entry(comp[0], raster), scale));
           end
         end
         beat.tag[SCAN_SLICE_LSB+:SLICE_W] = SLICE_W'(slice);
@@ -228,6 +232,7 @@ module tb_rsl_quant;
         beat.tag[SCAN_COMP_FIRST] = (b == 0);
         beat.tag[SCAN_COMP_LAST] = (b == count - 1);
         beat.tag[SCAN_MBS_LSB+:4] = 4'(blocks_y / 4);
+        beat.tag[SCAN_FIELD] = field;
         result.tag = beat.tag;
         beats.push_back(beat);
         results.push_back(result);
@@ -249,7 +254,8 @@ module tb_rsl_quant;
     ready_percent     = ready;
     for (int n = 0; n < slices; n++) begin
       mbs = 1 << ent_tb_random(2);
-      queue_slice(4 * mbs, (ent_tb_random(2) != 0 ? 8 : 4) * mbs, 1 + ent_tb_random(64));
+      queue_slice(4 * mbs, (ent_tb_random(2) != 0 ? 8 : 4) * mbs, 1 + ent_tb_random(64),
+                  ent_tb_random(2) != 0);
     end
     while ((results.size() != 0 || beats.size() != 0) && waited < 100000) begin
       @(posedge clk);
@@ -331,7 +337,7 @@ module tb_rsl_quant;
     set_matrices(0);
     gap_percent   = 0;
     ready_percent = 30;
-    queue_slice(8, 8, 1 + ent_tb_random(64));
+    queue_slice(8, 8, 1 + ent_tb_random(64), 1'b1);
     repeat (20) @(posedge clk);
     @(negedge clk);
     flush = 1'b1;
@@ -343,6 +349,29 @@ module tb_rsl_quant;
     @(posedge clk);
     check(idle && !m_level_valid, "idle after flush");
     run_phase("after flush", 8, 10, 10, 70);
+
+    // Alternate the scans between single-macroblock slices, each started with the gate closed
+    $display("phase scan switches with the gate closed");
+    set_matrices(1);
+    gap_percent = 0;
+    scale_gap_percent = 0;
+    ready_percent = 100;
+    begin
+      int errors_before = beat_errors;
+      int closed = 0;
+      int waited;
+      for (int n = 0; n < 12; n++) begin
+        queue_slice(4, (n % 4 < 2) ? 4 : 8, 1 + ent_tb_random(64), n[0]);
+        waited = 0;
+        while ((results.size() != 0 || gate_en) && waited < 10000) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (!gate_en) closed++;
+      end
+      check(closed == 12 && results.size() == 0 && beat_errors == errors_before,
+            $sformatf("%0d of 12 slices followed by a closed gate, levels as expected", closed));
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

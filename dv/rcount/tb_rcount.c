@@ -27,8 +27,16 @@ enum {
   KIND_COUNT
 };
 
+/* Field scan of the format document, raster index 8v+u of each scan position */
+static const uint8_t field_scan[64] = {
+    0,  8,  1,  16, 9,  24, 2,  17, 32, 10, 25, 40, 3,  18, 33, 48,
+    11, 26, 41, 56, 4,  19, 34, 49, 12, 27, 42, 57, 5,  20, 35, 50,
+    13, 28, 43, 58, 6,  21, 36, 51, 14, 29, 44, 59, 7,  22, 37, 52,
+    15, 30, 45, 60, 23, 38, 53, 31, 46, 61, 39, 54, 47, 62, 55, 63};
+
 static int coef[SLOTS][COMPONENTS][64 * MAX_BLOCKS];
 static int blocks[SLOTS][COMPONENTS];
+static int field[SLOTS];
 static int32_t expected[SLOTS][RSL_NUM_SCALES + 1][COMPONENTS];
 static int expected_ready[SLOTS][RSL_NUM_SCALES + 1];
 static uint8_t matrix[COMPONENTS][64];
@@ -119,18 +127,40 @@ static void make_block(int kind, int block_index, int raster[64]) {
   }
 }
 
-/* Fill a slot with a slice of n_y luma and n_c chroma blocks */
-void tb_slice_make(int slot, int kind, int n_y, int n_c, int seed) {
+/* Raster index at scan position p of the zigzag (0) or the field scan (1) */
+int tb_raster(int field_scan_used, int p) {
+  return field_scan_used ? field_scan[p & 63] : rsl_zigzag[p & 63];
+}
+
+/* 0 when the typed field scan is the order by 2u + v, ties by rising v, with DC first */
+int tb_field_scan_check(void) {
+  int p, seen[64] = {0};
+  if (field_scan[0] != 0) return 1;
+  for (p = 0; p < 64; p++) {
+    int r = field_scan[p];
+    if (seen[r]++) return 2;
+    if (p > 0) {
+      int q = field_scan[p - 1];
+      int key = 2 * (r & 7) + (r >> 3), last = 2 * (q & 7) + (q >> 3);
+      if (key < last || (key == last && (r >> 3) <= (q >> 3))) return 3;
+    }
+  }
+  return 0;
+}
+
+/* Fill a slot with a slice of n_y luma and n_c chroma blocks in the given scan */
+void tb_slice_make(int slot, int kind, int n_y, int n_c, int field_scan_used, int seed) {
   int component, k, p;
   int raster[64];
   rng_state = (uint32_t)seed * 2246822519u + 7u;
   blocks[slot][0] = n_y;
   blocks[slot][1] = n_c;
+  field[slot] = field_scan_used;
   for (component = 0; component < COMPONENTS; component++) {
     int n = blocks[slot][component];
     for (k = 0; k < n; k++) {
       make_block(kind, k, raster);
-      for (p = 0; p < 64; p++) coef[slot][component][p * n + k] = raster[rsl_zigzag[p]];
+      for (p = 0; p < 64; p++) coef[slot][component][p * n + k] = raster[tb_raster(field_scan_used, p)];
     }
   }
   for (k = 0; k <= RSL_NUM_SCALES; k++) expected_ready[slot][k] = 0;
@@ -138,15 +168,21 @@ void tb_slice_make(int slot, int kind, int n_y, int n_c, int seed) {
 
 int tb_slice_coef(int slot, int component, int index) { return coef[slot][component][index]; }
 
-/* Bytes of each component at a scale, from the reference model */
+/* Bytes of each component at a scale: levels weighted by the entry at each position's raster
+   index in the slot's scan, then coded by the reference model */
 int tb_slice_expect(int slot, int scale, int component) {
+  static int levels[64 * MAX_BLOCKS];
   if (scale < 1 || scale > RSL_NUM_SCALES) return 0;
   if (!expected_ready[slot][scale]) {
-    uint32_t luma = 0, chroma = 0;
-    rsl_slice_bytes(coef[slot][0], blocks[slot][0], coef[slot][1], blocks[slot][1], matrix[0],
-                    matrix[1], scale, &luma, &chroma);
-    expected[slot][scale][0] = (int32_t)luma;
-    expected[slot][scale][1] = (int32_t)chroma;
+    int c, i;
+    for (c = 0; c < COMPONENTS; c++) {
+      int n = blocks[slot][c];
+      for (i = 0; i < 64 * n; i++) {
+        int w = matrix[c][tb_raster(field[slot], i / n)];
+        levels[i] = rsl_quantize(coef[slot][c][i], w, scale);
+      }
+      expected[slot][scale][c] = (rsl_code_component(levels, n, NULL) + 7) / 8;
+    }
     expected_ready[slot][scale] = 1;
   }
   return expected[slot][scale][component];

@@ -25,8 +25,14 @@ module tb_rsl_rcount #(
     input int kind,
     input int n_y,
     input int n_c,
+    input int field_scan_used,
     input int seed
   );
+  import "DPI-C" function int tb_raster(
+    input int field_scan_used,
+    input int p
+  );
+  import "DPI-C" function int tb_field_scan_check();
   import "DPI-C" function int tb_slice_coef(
     input int slot,
     input int component,
@@ -46,6 +52,7 @@ module tb_rsl_rcount #(
     int       slice;
     bit       round;
     bit       frame_last;
+    bit       field;
     bit [6:0] scale[NUM_COUNTERS];
   } pass_t;
 
@@ -194,8 +201,10 @@ module tb_rsl_rcount #(
     base = 16 * beat;
     tag = '0;
     for (int pair = 0; pair < PAIRS; pair++) begin
-      tag[SCAN_RASTER_LSB+SCAN_RASTER_W*pair+:SCAN_RASTER_W] = 6'((base + 2 * pair) / n);
+      tag[SCAN_RASTER_LSB+SCAN_RASTER_W*pair+:SCAN_RASTER_W] =
+          6'(tb_raster(int'(pass.field), (base + 2 * pair) / n));
     end
+    tag[SCAN_FIELD] = pass.field;
     tag[SCAN_SLICE_LSB+:SLICE_W] = 18'(pass.slice);
     tag[SCAN_COMP] = component[0];
     tag[SCAN_SLICE_FIRST] = component == 0 && beat == 0;
@@ -339,7 +348,7 @@ module tb_rsl_rcount #(
 
   // Queue one slice counted at the given scale records
   task automatic queue_slice(int kind, int mbs, bit chroma444, int records, int scale_mode,
-                             bit frame_last);
+                             bit frame_last, bit field = 1'b0);
     pass_t pass;
     int slot;
     slot = slice_count % SLOTS;
@@ -349,7 +358,8 @@ module tb_rsl_rcount #(
     pass.n_c = chroma444 ? 8 * mbs : 4 * mbs;
     pass.slice = slice_count;
     pass.frame_last = frame_last;
-    tb_slice_make(slot, kind, pass.n_y, pass.n_c, slice_count * 7919 + kind);
+    pass.field = field;
+    tb_slice_make(slot, kind, pass.n_y, pass.n_c, int'(field), slice_count * 7919 + kind);
     for (int record = 0; record < records; record++) begin
       pass.round = record[0];
       for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
@@ -477,6 +487,33 @@ module tb_rsl_rcount #(
     end
     report("matrices");
 
+    // Field scan, every kind at every scale, with a matrix that tells the two scans apart
+    if (tb_field_scan_check() != 0) begin
+      $display("field scan table is not ordered by 2u + v");
+      failures++;
+    end
+    load_matrix(1, 21);
+    for (int kind = 0; kind < KINDS; kind++) begin
+      queue_slice(kind, 1, 1'b0, all_records, 0, 1'b0, 1'b1);
+      queue_slice(kind, 8, 1'b1, all_records, 0, 1'b0, 1'b1);
+      queue_slice(kind, 3, 1'b0, all_records, 0, kind == KINDS - 1, 1'b1);
+      wait_drained(200000);
+    end
+    report("field scan at all scales");
+
+    // Switch scans between single-macroblock slices while every counter's gate is closed
+    for (int slice = 0; slice < 12; slice++) begin
+      gate_mode = slice % 2;
+      queue_slice(pick(0, KINDS - 1), 1, pick(0, 1), 1, 1, slice == 11, slice[1]);
+      wait_drained(200000);
+      repeat (PAUSE_CYCLES) @(posedge clk);
+      if (active != '0) begin
+        $display("counters still active %0d cycles after slice %0d", PAUSE_CYCLES, slice);
+        failures++;
+      end
+    end
+    report("scan switches with the gates closed");
+
     // Random slices, scales, gaps, backpressure and clock enables
     load_matrix(0, 1);
     for (int slice = 0; slice < 160; slice++) begin
@@ -484,7 +521,8 @@ module tb_rsl_rcount #(
       gap_percent = pick(0, 2) * 10;
       stall_percent = pick(0, 3) * 20;
       scale_gap_percent = pick(0, 1) * 30;
-      queue_slice(pick(0, KINDS - 1), pick(1, 8), pick(0, 1), pick(1, 2), 1, chance(20));
+      queue_slice(pick(0, KINDS - 1), pick(1, 8), pick(0, 1), pick(1, 2), 1, chance(20),
+                  chance(50));
       if (slice % 4 == 3) wait_drained(200000);
       if (slice % 40 == 39) report("random");
     end
