@@ -154,7 +154,7 @@ bind rsl_quant rsl_quant_chk u_rsl_quant_chk (
     .m_level_tag  (m_level_tag),
     .flight       (flight_reg),
     .qpre_data    (scan_data),
-    .qpre_raster     (scan_raster),
+    .qpre_raster  (scan_raster),
     .qpre_chroma  (scan_chroma),
     .recip_load   (ce_reg[CE_FRONT] && stage_valid_reg[PRE_STAGES-2]),
     .recip_last   (recip_reg[PRE_STAGES-1])

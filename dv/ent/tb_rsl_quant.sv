@@ -369,8 +369,8 @@ module tb_rsl_quant;
         end
         if (!gate_en) closed++;
       end
-      check(closed == 12 && results.size() == 0 && beat_errors == errors_before,
-            $sformatf("%0d of 12 slices followed by a closed gate, levels as expected", closed));
+      check(closed == 12 && results.size() == 0 && beat_errors == errors_before, $sformatf(
+            "%0d of 12 slices followed by a closed gate, levels as expected", closed));
     end
 
     $display("%0d passed, %0d failed", passed, failed);

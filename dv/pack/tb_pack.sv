@@ -72,66 +72,66 @@ module tb_pack;
   rsl_pack #(
       .AXI_DATA_W(AXI_DATA_W)
   ) dut (
-      .clk            (clk),
-      .rst            (rst),
-      .flush          (flush),
-      .gate_en        (active | rst | flush),
-      .active         (active),
-      .idle           (idle),
-      .frame_start    (frame_start),
-      .cfg_width      (cfg_width),
-      .cfg_height     (cfg_height),
-      .cfg_chroma444  (cfg_chroma444),
-      .cfg_depth12    (cfg_depth12),
-      .cfg_slice_log2 (cfg_slice_log2),
-      .cfg_num_slices (cfg_num_slices),
-      .cfg_data_offset(cfg_data_offset),
-      .cfg_out_addr   (cfg_out_addr),
-      .cfg_out_size   (cfg_out_size),
-      .cfg_index_addr (cfg_index_addr),
-      .cfg_matrix_y   (cfg_matrix_y),
-      .cfg_matrix_c   (cfg_matrix_c),
-      .cfg_alpha      (cfg_alpha),
+      .clk             (clk),
+      .rst             (rst),
+      .flush           (flush),
+      .gate_en         (active | rst | flush),
+      .active          (active),
+      .idle            (idle),
+      .frame_start     (frame_start),
+      .cfg_width       (cfg_width),
+      .cfg_height      (cfg_height),
+      .cfg_chroma444   (cfg_chroma444),
+      .cfg_depth12     (cfg_depth12),
+      .cfg_slice_log2  (cfg_slice_log2),
+      .cfg_num_slices  (cfg_num_slices),
+      .cfg_data_offset (cfg_data_offset),
+      .cfg_out_addr    (cfg_out_addr),
+      .cfg_out_size    (cfg_out_size),
+      .cfg_index_addr  (cfg_index_addr),
+      .cfg_matrix_y    (cfg_matrix_y),
+      .cfg_matrix_c    (cfg_matrix_c),
+      .cfg_alpha       (cfg_alpha),
       .cfg_interlaced  (cfg_interlaced),
       .cfg_bottom_first(cfg_bottom_first),
       .cfg_first_slices(cfg_first_slices),
-      .frame_done     (frame_done),
-      .frame_bytes    (frame_bytes),
-      .write_error    (write_error),
-      .overflow       (overflow),
-      .s_info_valid   (info_valid),
-      .s_info_ready   (info_ready),
-      .s_info_data    (info_data),
-      .s_word_valid   (word_valid),
-      .s_word_ready   (word_ready),
-      .s_word_data    (word_data),
-      .s_word_bytes   (word_bytes),
-      .s_word_last    (word_last),
-      .s_word_slice   (word_slice),
-      .s_alpha_valid  (alpha_valid),
-      .s_alpha_ready  (alpha_ready),
-      .s_alpha_data   (alpha_data),
-      .s_alpha_bytes  (alpha_bytes),
-      .s_alpha_last   (alpha_last),
-      .s_alpha_slice  (alpha_slice),
-      .m_axi_awvalid  (awvalid),
-      .m_axi_awready  (awready),
-      .m_axi_awaddr   (awaddr),
-      .m_axi_awlen    (awlen),
-      .m_axi_awsize   (awsize),
-      .m_axi_awburst  (awburst),
-      .m_axi_awid     (awid),
-      .m_axi_awcache  (awcache),
-      .m_axi_awprot   (awprot),
-      .m_axi_wvalid   (wvalid),
-      .m_axi_wready   (wready),
-      .m_axi_wdata    (wdata),
-      .m_axi_wstrb    (wstrb),
-      .m_axi_wlast    (wlast),
-      .m_axi_bvalid   (bvalid),
-      .m_axi_bready   (bready),
-      .m_axi_bresp    (bresp),
-      .m_axi_bid      (4'd0)
+      .frame_done      (frame_done),
+      .frame_bytes     (frame_bytes),
+      .write_error     (write_error),
+      .overflow        (overflow),
+      .s_info_valid    (info_valid),
+      .s_info_ready    (info_ready),
+      .s_info_data     (info_data),
+      .s_word_valid    (word_valid),
+      .s_word_ready    (word_ready),
+      .s_word_data     (word_data),
+      .s_word_bytes    (word_bytes),
+      .s_word_last     (word_last),
+      .s_word_slice    (word_slice),
+      .s_alpha_valid   (alpha_valid),
+      .s_alpha_ready   (alpha_ready),
+      .s_alpha_data    (alpha_data),
+      .s_alpha_bytes   (alpha_bytes),
+      .s_alpha_last    (alpha_last),
+      .s_alpha_slice   (alpha_slice),
+      .m_axi_awvalid   (awvalid),
+      .m_axi_awready   (awready),
+      .m_axi_awaddr    (awaddr),
+      .m_axi_awlen     (awlen),
+      .m_axi_awsize    (awsize),
+      .m_axi_awburst   (awburst),
+      .m_axi_awid      (awid),
+      .m_axi_awcache   (awcache),
+      .m_axi_awprot    (awprot),
+      .m_axi_wvalid    (wvalid),
+      .m_axi_wready    (wready),
+      .m_axi_wdata     (wdata),
+      .m_axi_wstrb     (wstrb),
+      .m_axi_wlast     (wlast),
+      .m_axi_bvalid    (bvalid),
+      .m_axi_bready    (bready),
+      .m_axi_bresp     (bresp),
+      .m_axi_bid       (4'd0)
   );
 
   // Write memory
@@ -439,12 +439,12 @@ module tb_pack;
   endfunction
 
   task automatic start_frame(int n, longint out, longint index, int size);
-    cfg_num_slices  = n;
-    cfg_data_offset = 160 + 32 * ((2 * n + 31) / 32);
-    cfg_out_addr    = out;
-    cfg_index_addr  = index;
-    cfg_out_size    = size;
-    cfg_alpha       = (header_bytes == 6);
+    cfg_num_slices   = n;
+    cfg_data_offset  = 160 + 32 * ((2 * n + 31) / 32);
+    cfg_out_addr     = out;
+    cfg_index_addr   = index;
+    cfg_out_size     = size;
+    cfg_alpha        = (header_bytes == 6);
     cfg_interlaced   = frame_interlaced;
     cfg_bottom_first = frame_bottom_first;
     cfg_first_slices = 18'(frame_first_slices);
@@ -703,16 +703,15 @@ module tb_pack;
     run_alpha_rate("alpha_rate", 40'h10_000B_0000, 40'h20_0009_0000);
     run_alpha_flush("alpha_flush", 40'h10_000C_0000, 40'h20_000A_0000);
     run_frame("alpha_after_flush", 16, 100, 40'h10_000D_0020, 40'h20_000B_0000, 500);
-    run_geometry("interlaced_top_first", 256, 33, 0, 1, 0, 80, 40'h10_000E_0000,
-                 40'h20_000C_0000);
+    run_geometry("interlaced_top_first", 256, 33, 0, 1, 0, 80, 40'h10_000E_0000, 40'h20_000C_0000);
     run_geometry("interlaced_bottom_first", 256, 33, 0, 1, 1, 80, 40'h10_000F_0040,
                  40'h20_000D_0000);
     run_geometry("progressive_after_interlaced", 256, 33, 0, 0, 0, 80, 40'h10_0010_0000,
                  40'h20_000E_0000);
-    run_geometry("interlaced_8192x16", 8192, 16, 0, 1, 0, 12, 40'h10_0011_0000, 40'h20_000F_0000,
-                 0, 1024, 2208);
-    run_geometry("progressive_8192x16", 8192, 16, 0, 0, 0, 12, 40'h10_0012_0000,
-                 40'h20_0010_0000, 0, 512, 1184);
+    run_geometry("interlaced_8192x16", 8192, 16, 0, 1, 0, 12, 40'h10_0011_0000, 40'h20_000F_0000, 0,
+                 1024, 2208);
+    run_geometry("progressive_8192x16", 8192, 16, 0, 0, 0, 12, 40'h10_0012_0000, 40'h20_0010_0000,
+                 0, 512, 1184);
     run_geometry("interlaced_alpha", 640, 48, 1, 1, 1, 200, 40'h10_0013_0FE0, 40'h20_0011_0000,
                  300);
     $display("tb_pack: %0d passed, %0d failed", passed, failed);

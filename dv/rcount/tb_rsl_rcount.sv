@@ -517,12 +517,13 @@ module tb_rsl_rcount #(
     // Random slices, scales, gaps, backpressure and clock enables
     load_matrix(0, 1);
     for (int slice = 0; slice < 160; slice++) begin
+      bit field;
+      field = chance(50);
       gate_mode = pick(0, 2);
       gap_percent = pick(0, 2) * 10;
       stall_percent = pick(0, 3) * 20;
       scale_gap_percent = pick(0, 1) * 30;
-      queue_slice(pick(0, KINDS - 1), pick(1, 8), pick(0, 1), pick(1, 2), 1, chance(20),
-                  chance(50));
+      queue_slice(pick(0, KINDS - 1), pick(1, 8), pick(0, 1), pick(1, 2), 1, chance(20), field);
       if (slice % 4 == 3) wait_drained(200000);
       if (slice % 40 == 39) report("random");
     end
