@@ -5,7 +5,7 @@ module rsl_tokenize (
     input wire flush,
     input wire ce,
 
-    // Levels in scan order; s_dc marks lanes at zigzag position 0
+    // Levels in scan order; s_dc marks lanes at scan position 0
     input wire             s_valid,
     input wire [16*15-1:0] s_level,
     input wire [     15:0] s_dc,

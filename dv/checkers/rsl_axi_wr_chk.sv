@@ -112,6 +112,9 @@ module rsl_axi_wr_chk #(
     longint slice_mbs = longint'(format[19:16]);
     longint mb_cols = (width + 15) / 16;
     if (slice_mbs == 0) return 0;
+    if (format[25])
+      return 4 * ((mb_cols + slice_mbs - 1) / slice_mbs) *
+          (((height + 1) / 2 + 15) / 16 + (height / 2 + 15) / 16);
     return 4 * ((mb_cols + slice_mbs - 1) / slice_mbs) * ((height + 15) / 16);
   endfunction
 
