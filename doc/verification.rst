@@ -6,13 +6,14 @@ Top-level builds
 
 ``make test`` builds the top-level testbench once for each shipped build and
 runs one set of dv/tb/tests.txt on it. The default build runs the ``ci``
-set, which holds every top-level test of the short run, the alpha tests
-and the ``build_*`` tests included. Every other build runs the ``builds``
-set, the six ``build_*`` tests: frames in both formats at every slice width
-the build allows, descriptors beyond its limits, an abort and read errors
-mid-slice, the cycles per block of one larger frame, and alpha frames at
-every slice width and at the widest picture, with a read error on the alpha
-plane.
+set, which holds every top-level test of the short run, the alpha tests,
+the interlaced tests and the ``build_*`` tests included. Every other build
+runs the ``builds`` set, the seven ``build_*`` tests: frames in both formats
+at every slice width the build allows, descriptors beyond its limits, an
+abort and read errors mid-slice, the cycles per block of one larger frame,
+alpha frames at every slice width and at the widest picture, with a read
+error on the alpha plane, and interlaced frames in both field orders at
+every slice width and at the widest picture.
 
 The testbench's read memory checks every read burst against the planes of
 the descriptors submitted so far, so a burst into line padding or outside
@@ -176,6 +177,108 @@ and chroma blocks, leaving the alpha samples out. Its targets, 6.6 cycles in
 4:2:2 and 5.87 in 4:4:4, are the 4.4 of the main target scaled by the read
 beats of a macroblock with and without alpha (48 against 32 in 4:2:2, 64
 against 48 in 4:4:4).
+
+Interlaced frame tests
+----------------------
+
+The tests of interlaced frames run in ``make test`` like the alpha tests:
+the directed and clip tests in the ``ci`` set of the default build,
+``build_interlaced`` in the ``builds`` set of every build, and the 8K
+throughput tests in ``make test-top-long``. The sets ``fields``,
+``fields_builds`` and ``fields_long`` select them alone, for example
+``make test-top TB_SET=fields``.
+
+Every frame is coded by the reference model as well and compared byte for
+byte with the written bitstream and index table. The testbench also works
+out the frame header's version, field mode, ``n0``, ``num_slices`` and
+``data_offset`` from the formulas of the interface document, without the
+model, and checks them in every frame that completes, progressive frames
+included. It decodes each interlaced frame that matched and prints the PSNR
+of the top and bottom field of every plane. The clips are made by
+tests/clips.sh, which weaves two consecutive frames of each source into one
+with the vertical low-pass filter off. The same woven clip serves both field
+orders.
+
+The read memory takes the field of each burst of an interlaced frame from
+the parity of its line. It counts the bursts and beats of the second coded
+field, can answer a chosen burst of that field with an error, and notes
+whether bursts of the first field are still in flight when the second field
+starts. The points below are in dv/tb/tb_field_cover.sv.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - Case
+     - Tests
+     - Cover points
+   * - Woven testsrc2, mandelbrot and noise clips of 128 x 64, 256 x 48
+       and 66 x 32 in both field orders,
+       4:2:2 10-bit and 4:4:4 12-bit at slice widths 1, 2, 4 and 8, with
+       read gaps, write backpressure and latency
+     - ``field_clips_422_sw*``, ``field_clips_444_sw*``
+     - ``c_field_422_10_sw*``, ``c_field_444_12_sw*``,
+       ``c_field_top_first``, ``c_field_bottom_first``
+   * - Second field started with bursts of the first still outstanding
+     - every interlaced frame
+     - ``c_field_change_in_flight``
+   * - H = 33, fields of 2 and 1 macroblock rows, in both field orders
+     - ``field_odd``
+     - ``c_field_odd_height``
+   * - 8192 x 16 at slice width 1 (1,024 slices, data_offset 2,208), a
+       canary word after the last index entry, the byte target equal to
+       data_offset, and TARGET or OUT_SIZE one byte below it, or at the
+       progressive data_offset, rejected with code 5
+     - ``field_wide``
+     - ``c_field_wide_min_target``
+   * - Odd widths and heights with a narrow last slice column
+     - ``field_narrow``
+     - ``c_field_narrow_slice``
+   * - Full-range checkerboards within each field, stripes that alternate
+       from one field line to the next and vertical stripes at scale 1, with
+       the largest slice checked against its bound
+     - ``field_patterns``
+     - ``c_field_pattern``
+   * - White noise at the low rate
+     - ``field_noise_low``
+     - ``c_field_noise_low``
+   * - Alpha planes split into fields, decoded alpha equal to the source
+     - ``field_alpha``
+     - ``c_field_alpha``
+   * - SLVERR and DECERR in the middle of the second coded field, then a
+       clean frame
+     - ``field_read_error``
+     - ``c_field_read_error_second``
+   * - Abort once half of the second coded field has been read
+     - ``field_abort``
+     - ``c_field_abort_second``
+   * - Queued descriptors that switch between progressive and interlaced
+     - ``field_queue``
+     - ``c_field_switch_on``, ``c_field_switch_off``
+   * - Progressive, interlaced and progressive frames at slice width 1, each
+       after an idle window in which no clock region is enabled for more
+       than 64 cycles
+     - ``field_gated``
+     - ``c_field_switch_gated``
+   * - Reset with second-field reads or writes in flight, an access in the
+       first cycle after reset, then an interlaced frame
+     - ``field_reset``
+     - ``c_field_after_reset``
+   * - Bottom-first bit without the interlace bit, coded progressive
+     - ``field_order_alone``
+     - ``c_field_order_alone``
+   * - FORMAT bits 25 and 26, reset value and read-back, and the slice count
+       and data_offset formulas of the register header against the model
+     - ``field_regs``
+     - none, register checks only
+   * - Interlaced frames at every slice width and the widest picture of a
+       build
+     - ``build_interlaced``
+     - none, the other builds are not instrumented
+   * - 8192 x 4320 4:2:2 10-bit woven testsrc2 at slice widths 8 and 1,
+       at most 4.4 cycles per 8 x 8 block
+     - ``perf_8k_il_sw8``, ``perf_8k_il_sw1``
+     - none, outside the coverage check
 
 Formal proofs
 -------------

@@ -39,13 +39,18 @@ module tb_axi_rd_mem #(
     longint unsigned due;
     int unsigned     number;
     bit              alpha;
-    bit              alpha_error;
+    bit              second;
+    bit              marked_error;
   } burst_t;
 
   burst_t              bursts    [$];
   int unsigned         beat;
   int unsigned         accepted;
   int unsigned         alpha_accepted;
+  int unsigned         second_accepted;
+  int unsigned         field_changes;
+  int unsigned         field_changes_in_flight;
+  logic                beat_second;
   int unsigned         completed;
   logic                beat_alpha;
   logic        [255:0] line;
@@ -61,6 +66,8 @@ module tb_axi_rd_mem #(
     longint unsigned stride[PLANES];
     longint unsigned line_bytes[PLANES];
     longint unsigned lines;
+    bit              interlaced;
+    bit              bottom_first;
   } planes_t;
 
   logic        [11:0] lite_addr       [          $];
@@ -72,6 +79,8 @@ module tb_axi_rd_mem #(
   int unsigned        outside_reads;
   int unsigned        outside_reports;
   int                 burst_plane;
+  bit                 burst_second;
+  bit                 second_started  [          $];
 
   initial trace = $test$plusargs("trace_axi");
   initial outside_reads = 0;
@@ -109,6 +118,8 @@ module tb_axi_rd_mem #(
     planes.stride[ALPHA_PLANE] = staging[(REG_ALPHA_STRIDE-STAGE_FIRST)/4][23:0];
     planes.line_bytes[ALPHA_PLANE] = alpha ? beat_round(2 * width) : 0;
     planes.lines = height;
+    planes.interlaced = staging[(REG_FORMAT-STAGE_FIRST)/4][FORMAT_INTERLACED];
+    planes.bottom_first = planes.interlaced && staging[(REG_FORMAT-STAGE_FIRST)/4][FORMAT_BOTTOM_FIRST];
     for (int c = 0; c < PLANES; c++) begin
       planes.high[c] = planes.low[c];
       if (height != 0 && width != 0) begin
@@ -124,6 +135,7 @@ module tb_axi_rd_mem #(
     if (strobe == 4'h0) return;
     if ({addr[11:2], 2'b00} == REG_SUBMIT) begin
       submitted.push_back(staged_planes());
+      second_started.push_back(1'b0);
       count_submit(submitted[$]);
       if (trace) begin
         for (int c = 0; c < PLANES; c++) begin
@@ -182,6 +194,22 @@ module tb_axi_rd_mem #(
     return 1'b1;
   endfunction
 
+  // Take the field of a burst of an interlaced frame from the parity of its first line, and
+  // count the first burst of the second coded field, with the bursts then in flight
+  function automatic void note_field(int index, longint unsigned low);
+    planes_t planes = submitted[index];
+    longint unsigned line = (low - planes.low[burst_plane]) / planes.stride[burst_plane];
+    burst_second = planes.interlaced && line[0] != planes.bottom_first;
+    if (!burst_second || second_started[index]) return;
+    second_started[index] = 1'b1;
+    field_changes++;
+    if (accepted != completed) field_changes_in_flight++;
+    if (trace) begin
+      $display("[%0d] second field of submit %0d starts with %0d bursts in flight", ctl.cycle,
+               index, accepted - completed);
+    end
+  endfunction
+
   // Check a read burst against the samples of the active frame's planes
   // Frames run in submission order, so a burst may move on to a later
   // descriptor but never back to an earlier one.
@@ -189,13 +217,15 @@ module tb_axi_rd_mem #(
     longint unsigned low = longint'(addr) & ~longint'(BYTES - 1);
     longint unsigned high = low + longint'(beats) * BYTES;
     string           where = "outside the planes of every submitted descriptor";
-    burst_plane = -1;
+    burst_plane  = -1;
+    burst_second = 1'b0;
     for (int i = active; i < submitted.size(); i++) begin
       if (inside_samples(submitted[i], low, beats)) begin
         active = i;
         if (ctl.read_beats.exists(submitted[i].low[0])) begin
           ctl.read_beats[submitted[i].low[0]] += longint'(beats);
         end
+        note_field(i, low);
         return;
       end
     end
@@ -225,6 +255,7 @@ module tb_axi_rd_mem #(
       lite_addr.delete();
       lite_data.delete();
       submitted.delete();
+      second_started.delete();
       active = 0;
       ctl.read_beats.delete();
       ctl.read_expected.delete();
@@ -251,6 +282,7 @@ module tb_axi_rd_mem #(
       rvalid <= 1'b0;
       rlast <= 1'b0;
       beat_alpha <= 1'b0;
+      beat_second <= 1'b0;
       rresp <= RESP_OKAY;
       rid <= '0;
       rdata <= '0;
@@ -261,7 +293,15 @@ module tb_axi_rd_mem #(
       ctl.alpha_ar_count <= 0;
       ctl.alpha_r_beats <= 0;
       ctl.alpha_errors <= 0;
+      ctl.second_ar_count <= 0;
+      ctl.second_r_beats <= 0;
+      ctl.second_errors <= 0;
+      ctl.field_changes <= 0;
+      ctl.field_changes_in_flight <= 0;
       alpha_accepted = 0;
+      second_accepted = 0;
+      field_changes = 0;
+      field_changes_in_flight = 0;
     end else begin
       // Take a burst
       if (trace && arvalid && arready) begin
@@ -269,18 +309,23 @@ module tb_axi_rd_mem #(
       end
       if (arvalid && arready) begin
         bit alpha;
+        bit marked;
         check_burst(araddr, int'(arlen) + 1);
         alpha = burst_plane == ALPHA_PLANE;
+        marked = (alpha && int'(alpha_accepted) == ctl.rd_error_alpha_burst) ||
+            (burst_second && int'(second_accepted) == ctl.rd_error_second_burst);
         bursts.push_back('{araddr, int'(arlen) + 1, arid, ctl.cycle + ctl.rd_latency, accepted,
-                           alpha, alpha && int'(alpha_accepted) == ctl.rd_error_alpha_burst});
+                           alpha, burst_second, marked});
         accepted = accepted + 1;
         if (alpha) alpha_accepted = alpha_accepted + 1;
+        if (burst_second) second_accepted = second_accepted + 1;
       end
 
       // Retire a beat
       if (rvalid && rready && rlast) completed = completed + 1;
       if (rvalid && rready) ctl.r_beats <= ctl.r_beats + 1;
       if (rvalid && rready && beat_alpha) ctl.alpha_r_beats <= ctl.alpha_r_beats + 1;
+      if (rvalid && rready && beat_second) ctl.second_r_beats <= ctl.second_r_beats + 1;
 
       // Present the next beat
       if (!rvalid || rready) begin
@@ -293,11 +338,13 @@ module tb_axi_rd_mem #(
           rid    <= bursts[0].id;
           rlast  <= beat + 1 == bursts[0].beats;
           beat_alpha <= bursts[0].alpha;
-          if ((int'(bursts[0].number) == ctl.rd_error_burst || bursts[0].alpha_error) &&
+          beat_second <= bursts[0].second;
+          if ((int'(bursts[0].number) == ctl.rd_error_burst || bursts[0].marked_error) &&
               (beat == ctl.rd_error_beat ||
                (beat + 1 == bursts[0].beats && ctl.rd_error_beat >= bursts[0].beats))) begin
             rresp <= ctl.rd_error_resp;
             if (bursts[0].alpha) ctl.alpha_errors <= ctl.alpha_errors + 1;
+            if (bursts[0].second) ctl.second_errors <= ctl.second_errors + 1;
             if (trace)
               $display(
                   "[%0d] R  error %0d on beat %0d of burst %0d",
@@ -323,6 +370,9 @@ module tb_axi_rd_mem #(
       arready <= !ctl.ar_hold && ($urandom % 100) < ctl.ar_ready_percent;
       ctl.ar_count <= accepted;
       ctl.alpha_ar_count <= alpha_accepted;
+      ctl.second_ar_count <= second_accepted;
+      ctl.field_changes <= field_changes;
+      ctl.field_changes_in_flight <= field_changes_in_flight;
       ctl.r_bursts <= completed;
       ctl.rd_outstanding <= accepted - completed;
     end

@@ -17,6 +17,7 @@ interface tb_ctl_if (
   int unsigned           rd_error_beat;
   logic            [1:0] rd_error_resp;
   int                    rd_error_alpha_burst;
+  int                    rd_error_second_burst;
 
   // Write memory knobs
   int unsigned           aw_ready_percent;
@@ -42,6 +43,14 @@ interface tb_ctl_if (
   int unsigned           alpha_r_beats;
   int unsigned           alpha_errors;
 
+  // Reads of the second coded field of interlaced frames, and the field changes
+  // met with bursts of the first field still outstanding
+  int unsigned           second_ar_count;
+  int unsigned           second_r_beats;
+  int unsigned           second_errors;
+  int unsigned           field_changes;
+  int unsigned           field_changes_in_flight;
+
   // Read beats of each submitted descriptor, keyed by its luma plane address
   longint unsigned       read_beats         [longint unsigned];
   longint unsigned       read_expected      [longint unsigned];
@@ -51,6 +60,7 @@ interface tb_ctl_if (
   int unsigned           result_count;
   logic            [3:0] result_code;
   logic                  result_alpha;
+  logic            [1:0] result_field_mode;
   logic            [3:0] result_format;
   int                    result_case;
 

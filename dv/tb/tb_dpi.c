@@ -124,6 +124,7 @@ typedef struct {
   uint64_t index_addr;
   int have_buffers;
   int submitted;
+  int canary;
 } tb_job;
 
 static tb_job jobs[MAX_JOBS];
@@ -219,6 +220,19 @@ int tb_job_create(int width, int height, int chroma444, int bit_depth, int slice
   return id;
 }
 
+/*
+ * Code a job as an interlaced frame (the field order is kept even for a
+ * progressive job, whose descriptor then carries bit 26 alone). Call it
+ * before tb_job_buffers, which sizes the index table from the slice count.
+ */
+void tb_job_fields(int id, int interlaced, int bottom_first) {
+  tb_job *job = job_get(id);
+  job->params.interlaced = interlaced;
+  job->params.bottom_first = interlaced ? bottom_first : 0;
+  rsl_frame_geometry_ex(job->params.width, job->params.height, job->params.slice_mbs, interlaced,
+                        job->params.bottom_first, &job->geometry);
+}
+
 /* Picture sources */
 
 static int load_clip(tb_job *job, const char *path) {
@@ -263,6 +277,14 @@ static void make_pattern(tb_job *job, const char *kind, uint32_t seed) {
                                                : (3u << (depth - 3)) + (rng_next() & (top >> 2));
         } else if (!strcmp(kind, "checker")) {
           value = ((x ^ y) & 1) ? top : 0;
+        } else if (!strcmp(kind, "fieldchecker")) {
+          /* A checkerboard within each field, where the frame pattern gives stripes */
+          value = ((x + y / 2) & 1) ? top : 0;
+        } else if (!strcmp(kind, "fieldstripes")) {
+          /* Lines of each field alternate, the highest vertical frequency of a field */
+          value = ((y / 2) & 1) ? top : 0;
+        } else if (!strcmp(kind, "columns")) {
+          value = (x & 1) ? top : 0;
         } else if (!strcmp(kind, "ramp")) {
           value = ((uint32_t)(x * 7 + y * 3 + c * 100)) & top;
         } else {
@@ -392,6 +414,38 @@ void tb_job_buffers(int id, int target, int out_size) {
   job->have_buffers = 1;
 }
 
+/*
+ * Put a canary word right after the last index-table entry, and keep later
+ * allocations clear of it, so that a write past the table shows.
+ */
+#define CANARY_WORD 0xC0DEFACEu
+
+static uint64_t canary_addr(const tb_job *job) {
+  return job->index_addr + 4ull * job->geometry.num_slices;
+}
+
+void tb_job_canary(int id) {
+  tb_job *job = job_get(id);
+  uint64_t a = canary_addr(job);
+  int i;
+  if (next_address < a + 4u) next_address = (a + 4u + RSL_ALIGN - 1u) & ~(uint64_t)(RSL_ALIGN - 1u);
+  for (i = 0; i < 4; i++) mem_set(a + (uint64_t)i, (uint8_t)(CANARY_WORD >> (8 * i)));
+  job->canary = 1;
+}
+
+static int check_canary(const tb_job *job) {
+  uint64_t a = canary_addr(job);
+  uint32_t seen = (uint32_t)mem_get(a) | (uint32_t)mem_get(a + 1) << 8 |
+                  (uint32_t)mem_get(a + 2) << 16 | (uint32_t)mem_get(a + 3) << 24;
+  if (seen != CANARY_WORD) {
+    printf("  FAIL canary word after index entry %u: 0x%08x, expected 0x%08x\n",
+           job->geometry.num_slices - 1u, seen, CANARY_WORD);
+    return 1;
+  }
+  printf("  canary word after index entry %u untouched\n", job->geometry.num_slices - 1u);
+  return 0;
+}
+
 void tb_job_set_matrix(int id, int chroma, int entry, int value) {
   tb_job *job = job_get(id);
   if (chroma) {
@@ -442,6 +496,12 @@ int tb_job_param(int id, int which) {
       return (int)job->params.target;
     case 7:
       return job->params.alpha;
+    case 8:
+      return job->params.interlaced;
+    case 9:
+      return job->params.bottom_first;
+    case 10:
+      return (int)job->geometry.first_slices;
     default:
       return (int)job->params.out_size;
   }
@@ -464,12 +524,45 @@ int tb_num_slices(int width, int height, int slice_mbs) {
   return (int)g.num_slices;
 }
 
+/*
+ * Geometry of an interlaced frame (field_mode 1 top first, 2 bottom first)
+ * or a progressive one (0): which 0 gives num_slices, 1 data_offset, 2 the
+ * slices of the first coded field
+ */
+int tb_field_geometry(int width, int height, int slice_mbs, int field_mode, int which) {
+  rsl_geometry g;
+  rsl_frame_geometry_ex(width, height, slice_mbs, field_mode != 0, field_mode == 2, &g);
+  switch (which) {
+    case 0:
+      return (int)g.num_slices;
+    case 1:
+      return (int)g.data_offset;
+    default:
+      return (int)g.first_slices;
+  }
+}
+
+/* data_offset by the register header's formulas, which software sizes its buffers from */
+int tb_header_data_offset(int width, int height, int slice_mbs, int interlaced) {
+  return (int)rsl_data_offset(
+      rsl_num_slices((unsigned)width, (unsigned)height, (unsigned)slice_mbs, interlaced));
+}
+
 int tb_job_data_offset(int id) { return (int)job_get(id)->geometry.data_offset; }
 int tb_job_num_slices(int id) { return (int)job_get(id)->geometry.num_slices; }
 
+/* Macroblocks of a frame, which an interlaced frame counts field by field */
+static int job_mbs(const tb_job *job) {
+  const rsl_geometry *g = &job->geometry;
+  if (job->params.interlaced) return g->mb_cols * (g->mb_rows_first + g->mb_rows_second);
+  return g->mb_cols * g->mb_rows;
+}
+
+int tb_job_mbs(int id) { return job_mbs(job_get(id)); }
+
 int tb_job_blocks(int id) {
   tb_job *job = job_get(id);
-  int mbs = job->geometry.mb_cols * job->geometry.mb_rows;
+  int mbs = job_mbs(job);
   return mbs * (job->params.chroma444 ? 12 : 8);
 }
 
@@ -738,6 +831,99 @@ static int check_alpha_decode(const tb_job *job, uint32_t bytes) {
   return failures;
 }
 
+static uint32_t read_be32(uint64_t address) {
+  return (uint32_t)mem_get(address) << 24 | (uint32_t)mem_get(address + 1) << 16 |
+         (uint32_t)mem_get(address + 2) << 8 | (uint32_t)mem_get(address + 3);
+}
+
+/*
+ * Check the frame header fields that tell fields apart against the interface
+ * document's formulas, worked out here without the model
+ */
+static int check_field_header(const tb_job *job) {
+  int width = job->params.width, height = job->params.height;
+  uint32_t per_row = (uint32_t)(((width + 15) / 16 + job->params.slice_mbs - 1) / job->params.slice_mbs);
+  uint32_t rows_top = (uint32_t)(((height + 1) / 2 + 15) / 16);
+  uint32_t rows_bottom = (uint32_t)((height / 2 + 15) / 16);
+  int interlaced = job->params.interlaced;
+  uint32_t num_slices = per_row * (interlaced ? rows_top + rows_bottom : (uint32_t)((height + 15) / 16));
+  uint32_t n0 = interlaced ? per_row * (job->params.bottom_first ? rows_bottom : rows_top) : 0;
+  uint32_t data_offset = 160u + 32u * ((2u * num_slices + 31u) / 32u);
+  int version = interlaced ? 2 : 1;
+  int mode = interlaced ? (job->params.bottom_first ? 2 : 1) : 0;
+  uint64_t a = job->out_addr;
+  int seen_version = mem_get(a + 4), seen_mode = mem_get(a + 25);
+  int seen_zero = mem_get(a + 26) | mem_get(a + 27);
+  uint32_t seen_slices = read_be32(a + 12), seen_offset = read_be32(a + 20);
+  uint32_t seen_n0 = read_be32(a + 28);
+
+  if (seen_version != version || seen_mode != mode || seen_zero || seen_slices != num_slices ||
+      seen_offset != data_offset || seen_n0 != n0) {
+    printf("  FAIL frame header: version %d, field mode %d, bytes 26-27 %s, num_slices %u, "
+           "data_offset %u, n0 %u; expected %d, %d, zero, %u, %u, %u\n",
+           seen_version, seen_mode, seen_zero ? "nonzero" : "zero", seen_slices, seen_offset,
+           seen_n0, version, mode, num_slices, data_offset, n0);
+    return 1;
+  }
+  if (interlaced) {
+    printf("  frame header: version 2, field mode %d, n0 %u of %u slices, data_offset %u\n", mode,
+           n0, num_slices, data_offset);
+  }
+  return 0;
+}
+
+/* Decode the frame as written and print the PSNR of each field of every plane */
+static int report_field_psnr(const tb_job *job, uint32_t bytes) {
+  static const char *names[3] = {"Y", "Cb", "Cr"};
+  uint8_t *frame = (uint8_t *)malloc(bytes ? bytes : 1u);
+  uint16_t *plane[4] = {NULL, NULL, NULL, NULL};
+  int stride[4];
+  int height = job->params.height;
+  int status, c;
+  uint32_t i;
+  char text[160];
+  size_t used = 0;
+
+  if (!frame) {
+    fprintf(stderr, "tb: out of memory for a decode\n");
+    exit(2);
+  }
+  for (i = 0; i < bytes; i++) frame[i] = mem_get(job->out_addr + i);
+  for (c = 0; c < 4; c++) {
+    stride[c] = c == 3 || c == 0 ? job->params.width : job->plane_width[c];
+    plane[c] = (uint16_t *)calloc((size_t)stride[c] * (size_t)height, 2);
+    if (!plane[c]) {
+      fprintf(stderr, "tb: out of memory for a decode\n");
+      exit(2);
+    }
+  }
+  status = rsl_decode_ex(frame, bytes, plane, stride);
+  if (status != 0) {
+    printf("  FAIL written frame does not decode (status %d)\n", status);
+  } else {
+    for (c = 0; c < 3; c++) {
+      double psnr[2];
+      uint16_t *source = (uint16_t *)malloc((size_t)stride[c] * (size_t)height * 2u);
+      size_t k;
+      uint16_t top = (uint16_t)((1u << job->params.bit_depth) - 1u);
+      if (!source) {
+        fprintf(stderr, "tb: out of memory for a decode\n");
+        exit(2);
+      }
+      for (k = 0; k < (size_t)stride[c] * (size_t)height; k++) source[k] = job->plane[c][k] & top;
+      rsl_field_psnr(source, plane[c], stride[c], job->plane_width[c], height,
+                     job->params.bit_depth, psnr);
+      used += (size_t)snprintf(text + used, sizeof(text) - used, "%s %s %.2f/%.2f dB",
+                               c ? "," : "", names[c], psnr[0], psnr[1]);
+      free(source);
+    }
+    printf("  PSNR per field (top/bottom):%s\n", text);
+  }
+  for (c = 0; c < 4; c++) free(plane[c]);
+  free(frame);
+  return status != 0;
+}
+
 /*
  * Check one descriptor's outcome. expect_code < 0 takes the code from the
  * model and compares the frame and index table on code 0. Returns the
@@ -790,6 +976,7 @@ int tb_job_check(int id, int tag, int result, int result_bytes, int expect_code,
 
   if (expect_code == 0 && model_code == RSL_OK && code == 0) {
     uint32_t mismatches = 0, first = 0;
+    int frame_differs;
     if ((uint32_t)result_bytes != r.frame_bytes) {
       printf("  FAIL RESULT_BYTES: expected %u, seen %u\n", r.frame_bytes, (uint32_t)result_bytes);
       failures++;
@@ -808,6 +995,7 @@ int tb_job_check(int id, int tag, int result, int result_bytes, int expect_code,
              mem_get(job->out_addr + first));
       failures++;
     }
+    frame_differs = mismatches != 0;
     mismatches = 0;
     for (i = 0; i < r.num_slices; i++) {
       uint64_t a = job->index_addr + 4ull * i;
@@ -828,6 +1016,8 @@ int tb_job_check(int id, int tag, int result, int result_bytes, int expect_code,
            job->params.target, 100.0 * r.frame_bytes / (job->params.target ? job->params.target : 1),
            r.num_slices);
     report_fill(&r, middle_rate);
+    failures += check_field_header(job);
+    if (job->params.interlaced && !frame_differs) failures += report_field_psnr(job, r.frame_bytes);
     if (job->params.alpha) {
       printf("  model: alpha data up to %u bytes a slice, slices up to %u bytes, %u slices over "
              "budget on header and alpha alone\n",
@@ -840,6 +1030,7 @@ int tb_job_check(int id, int tag, int result, int result_bytes, int expect_code,
     printf("  model: overflow after %u of %u slices\n", r.slices_fit, r.num_slices);
   }
 
+  if (job->canary) failures += check_canary(job);
   rsl_result_free(&r);
   return failures;
 }
@@ -961,6 +1152,8 @@ long long tb_reg_header(const char *name) {
       {"ERROR_POP_EMPTY", RSL_ERROR_POP_EMPTY},
       {"RESULT_INDEX_VALID", RSL_RESULT_INDEX_VALID},
       {"FORMAT_ALPHA", RSL_FORMAT_ALPHA},
+      {"FORMAT_INTERLACED", RSL_FORMAT_INTERLACED},
+      {"FORMAT_BOTTOM_FIRST", RSL_FORMAT_BOTTOM_FIRST},
   };
   size_t i;
 

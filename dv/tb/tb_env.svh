@@ -25,8 +25,25 @@ typedef enum int {
   CASE_ALPHA_LARGE,
   CASE_ALPHA_STEPS,
   CASE_ALPHA_RESET,
-  CASE_ALPHA_REGIONS
+  CASE_ALPHA_REGIONS,
+  CASE_FIELD_ODD,
+  CASE_FIELD_WIDE,
+  CASE_FIELD_NARROW,
+  CASE_FIELD_PATTERN,
+  CASE_FIELD_NOISE,
+  CASE_FIELD_ALPHA,
+  CASE_FIELD_READ_ERROR,
+  CASE_FIELD_ABORT,
+  CASE_FIELD_QUEUE,
+  CASE_FIELD_GATED,
+  CASE_FIELD_RESET,
+  CASE_FIELD_ORDER_ALONE
 } test_case_e;
+
+// Field mode of a job, as in the frame header
+localparam int FIELDS_NONE = 0;
+localparam int FIELDS_TOP_FIRST = 1;
+localparam int FIELDS_BOTTOM_FIRST = 2;
 
 // One descriptor as software writes it
 class tb_desc;
@@ -53,18 +70,25 @@ class tb_desc;
   function string describe();
     string chroma = format[1:0] == 0 ? "4:2:2" : format[1:0] == 1 ? "4:4:4" : "bad-chroma";
     string alpha = "";
+    string fields = "";
+    if (format[FORMAT_INTERLACED]) begin
+      fields = format[FORMAT_BOTTOM_FIRST] ? ", interlaced bottom first" : ", interlaced top first";
+    end else if (format[FORMAT_BOTTOM_FIRST]) begin
+      fields = ", bottom-first bit without interlace";
+    end
     if (format[FORMAT_ALPHA]) begin
       alpha = $sformatf(", alpha 0x%010h stride %0d", alpha_addr, alpha_stride);
     end else if (write_alpha) begin
       alpha = $sformatf(", alpha off with 0x%010h stride %0d", alpha_addr, alpha_stride);
     end
     return $sformatf(
-        "%0dx%0d %s %0d-bit slice %0d, target %0d, out 0x%010h size %0d, index 0x%010h, tag 0x%04h%s",
+        "%0dx%0d %s %0d-bit slice %0d%s, target %0d, out 0x%010h size %0d, index 0x%010h, tag 0x%04h%s",
         size[15:0],
         size[31:16],
         chroma,
         format[11:8],
         format[19:16],
+        fields,
         target,
         out_addr,
         out_size,
@@ -123,6 +147,7 @@ class tb_env;
     ctl.result_count = 0;
     ctl.result_code = '0;
     ctl.result_alpha = 1'b0;
+    ctl.result_field_mode = '0;
     ctl.result_format = '0;
     ctl.result_case = CASE_NONE;
     ctl.rst = 1'b1;
@@ -157,6 +182,7 @@ class tb_env;
     ctl.rd_error_beat    = 0;
     ctl.rd_error_resp    = 2'b10;
     ctl.rd_error_alpha_burst = -1;
+    ctl.rd_error_second_burst = -1;
     ctl.aw_ready_percent = $value$plusargs("wready=%d", value) ? value : 90;
     ctl.w_ready_percent  = ctl.aw_ready_percent;
     ctl.aw_hold          = 1'b0;
@@ -266,7 +292,7 @@ class tb_env;
 
   // Largest frame the format allows, used for buffers that must never overflow
   function longint unsigned max_frame_bytes(int id, int width, int height, bit chroma444);
-    longint unsigned mbs = longint'((width + 15) / 16) * longint'((height + 15) / 16);
+    longint unsigned mbs = longint'(tb_job_mbs(id));
     longint unsigned bytes = longint'(tb_job_data_offset(
         id
     )) + 4 * longint'(tb_job_num_slices(
@@ -276,22 +302,26 @@ class tb_env;
     return bytes;
   endfunction
 
-  function string clip_path(string source, int width, int height, bit chroma444);
-    return $sformatf("%s/%s_%0dx%0d_%s.yuv", clip_dir, source, width, height,
-                     chroma444 ? "444p12" : "422p10");
+  // An interlaced clip is one frame woven from two, and serves either field order
+  function string clip_path(string source, int width, int height, bit chroma444,
+                            bit woven = 1'b0);
+    return $sformatf("%s/%s_%0dx%0d_%s%s.yuv", clip_dir, source, width, height,
+                     chroma444 ? "444p12" : "422p10", woven ? "_tff" : "");
   endfunction
 
-  // Make a job; target 0 picks the rate, out_size 0 a buffer that cannot overflow, and a
-  // named alpha kind adds an alpha plane
+  // Make a job; target 0 picks the rate, out_size 0 a buffer that cannot overflow, a
+  // named alpha kind adds an alpha plane, and a field mode codes the frame interlaced
   function int new_job(string source, int width, int height, bit chroma444, int slice_mbs, int rate,
                        longint unsigned target = 0, longint unsigned out_size = 0,
-                       int picture_seed = 1, string alpha = "", int alpha_pad = -1);
+                       int picture_seed = 1, string alpha = "", int alpha_pad = -1,
+                       int field_mode = FIELDS_NONE);
     int id = tb_job_create(width, height, int'(chroma444), chroma444 ? 12 : 10, slice_mbs);
     string kind = source;
     string path = "";
+    if (field_mode != FIELDS_NONE) tb_job_fields(id, 1, int'(field_mode == FIELDS_BOTTOM_FIRST));
     if (source == "testsrc2" || source == "mandelbrot" || source == "noise") begin
       kind = "clip";
-      path = clip_path(source, width, height, chroma444);
+      path = clip_path(source, width, height, chroma444, field_mode != FIELDS_NONE);
     end
     if (tb_job_picture(id, kind, path, picture_seed) != 0) begin
       fail($sformatf("picture %s for %0dx%0d cannot be loaded", source, width, height));
@@ -333,6 +363,8 @@ class tb_env;
       d.alpha_stride = tb_job_stride(id, 2);
       d.write_alpha = 1'b1;
     end
+    d.format[FORMAT_INTERLACED] = tb_job_param(id, 8) != 0;
+    d.format[FORMAT_BOTTOM_FIRST] = tb_job_param(id, 9) != 0;
     d.tag = tag;
     return d;
   endfunction
@@ -537,6 +569,8 @@ class tb_env;
   function void publish_result(int id, bit [31:0] word, bit clean);
     ctl.result_code = clean ? word[3:0] : 4'hF;
     ctl.result_alpha = tb_job_param(id, 7) != 0;
+    ctl.result_field_mode = tb_job_param(id, 8) == 0 ? 2'(FIELDS_NONE) :
+        tb_job_param(id, 9) != 0 ? 2'(FIELDS_BOTTOM_FIRST) : 2'(FIELDS_TOP_FIRST);
     ctl.result_format = {
       tb_job_param(id, 2) == 1, tb_job_param(id, 3) == 12, 2'($clog2(tb_job_param(id, 4)))
     };

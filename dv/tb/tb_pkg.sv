@@ -28,6 +28,26 @@ package tb_pkg;
     input int seed,
     input int pad_units
   );
+  import "DPI-C" function void tb_job_fields(
+    input int id,
+    input int interlaced,
+    input int bottom_first
+  );
+  import "DPI-C" function void tb_job_canary(input int id);
+  import "DPI-C" function int tb_field_geometry(
+    input int width,
+    input int height,
+    input int slice_mbs,
+    input int field_mode,
+    input int which
+  );
+  import "DPI-C" function int tb_header_data_offset(
+    input int width,
+    input int height,
+    input int slice_mbs,
+    input int interlaced
+  );
+  import "DPI-C" function int tb_job_mbs(input int id);
   import "DPI-C" function void tb_job_buffers(
     input int id,
     input int target,

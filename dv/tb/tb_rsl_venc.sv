@@ -177,6 +177,12 @@ module tb_rsl_venc;
       .ctl(ctl)
   );
 
+  // Cover points of interlaced frames
+  tb_field_cover u_field_cover (
+      .clk(clk),
+      .ctl(ctl)
+  );
+
   // Signals the tests watch
   assign ctl.irq     = irq;
   assign ctl.arvalid = arvalid;
@@ -258,6 +264,8 @@ module tb_rsl_venc;
         "FORMAT_SLICE_MBS_LSB",
         "FORMAT_SLICE_MBS_W",
         "FORMAT_ALPHA",
+        "FORMAT_INTERLACED",
+        "FORMAT_BOTTOM_FIRST",
         "CHROMA_422",
         "CHROMA_444",
         "SIZE_HEIGHT_LSB",
@@ -327,6 +335,8 @@ module tb_rsl_venc;
         FORMAT_SLICE_MBS_LSB,
         FORMAT_SLICE_MBS_W,
         FORMAT_ALPHA,
+        FORMAT_INTERLACED,
+        FORMAT_BOTTOM_FIRST,
         CHROMA_422,
         CHROMA_444,
         16,

@@ -57,6 +57,7 @@ class tb_tests extends tb_env;
       default: begin
         bit found;
         run_alpha(name, found);
+        if (!found) run_interlaced(name, found);
         if (!found) fail($sformatf("unknown test %s", name));
       end
     endcase
@@ -1106,5 +1107,6 @@ class tb_tests extends tb_env;
 `include "tb_tests_rate.svh"
 `include "tb_tests_power.svh"
 `include "tb_tests_alpha.svh"
+`include "tb_tests_interlaced.svh"
 
 endclass
