@@ -510,7 +510,7 @@ static void picture_free(picture *pic) {
   for (p = 0; p < 3; p++) free(pic->plane[p]);
 }
 
-enum { FLAT, GRADIENT, CHECKER, NOISE, TEXTURE };
+enum { FLAT, GRADIENT, CHECKER, NOISE, TEXTURE, SMOOTH, WOVEN };
 
 static void picture_fill(picture *pic, int kind) {
   int p, x, y, top = (1 << pic->bit_depth) - 1;
@@ -523,6 +523,13 @@ static void picture_fill(picture *pic, int kind) {
           case GRADIENT: value = (x * 7 + y * 5 + p * 100) % (top + 1); break;
           case CHECKER: value = ((x ^ y) & 1) ? top : 0; break;
           case NOISE: value = rnd_range(0, top); break;
+          case SMOOTH:
+          case WOVEN:
+            value = (int)((top + 1) / 2 + (top / 4) * sin(x * 0.05 + p) * cos(y * 0.04)) +
+                    rnd_range(-2, 2);
+            /* Odd lines inverted, so the two fields are unlike pictures */
+            if (kind == WOVEN && (y & 1)) value = top - value;
+            break;
           default:
             value = (int)((top + 1) / 2 + (top / 4) * sin(x * 0.11 + p) * cos(y * 0.07) +
                           (top / 16) * sin(x * 0.9 + y * 0.6)) +
@@ -595,9 +602,16 @@ static int frame_consistent(const rsl_params *p, const rsl_result *r, char *deta
   rsl_geometry g;
   uint32_t j, offset, header = p->alpha ? 6u : 4u;
   uint32_t largest = (p->chroma444 ? 24580u : 16388u) + (p->alpha ? 8194u : 0u);
-  rsl_frame_geometry(p->width, p->height, p->slice_mbs, &g);
+  int field_mode = p->interlaced ? 1 + (p->bottom_first != 0) : 0;
+  rsl_frame_geometry_ex(p->width, p->height, p->slice_mbs, p->interlaced, p->bottom_first, &g);
   if (r->code != RSL_OK) return sprintf(detail, "code %d", r->code), 0;
   if (rsl_parse_header(r->frame, r->frame_bytes, &h)) return sprintf(detail, "header"), 0;
+  if (h.version != 1 + p->interlaced || r->frame[4] != 1 + p->interlaced ||
+      h.field_mode != field_mode || r->frame[25] != field_mode || r->frame[26] || r->frame[27] ||
+      h.first_slices != g.first_slices ||
+      ((uint32_t)r->frame[28] << 24 | (uint32_t)r->frame[29] << 16 |
+       (uint32_t)r->frame[30] << 8 | r->frame[31]) != g.first_slices)
+    return sprintf(detail, "version, field mode or n0"), 0;
   if (h.width != p->width || h.height != p->height || h.chroma444 != p->chroma444 ||
       h.bit_depth != p->bit_depth || h.slice_mbs != p->slice_mbs || h.frame_bytes != r->frame_bytes ||
       h.num_slices != g.num_slices || h.data_offset != g.data_offset || h.alpha != p->alpha ||
@@ -623,9 +637,10 @@ static int frame_consistent(const rsl_params *p, const rsl_result *r, char *deta
   return 1;
 }
 
-/* Coefficients of a slice in scan order, from the forward transform rules */
-static void slice_coefficients(const picture *pic, const rsl_params *params,
-                               const rsl_slice_geom *sg, int *coef_y, int *coef_c) {
+/* Coefficients of a slice in a scan, from the forward transform rules */
+static void slice_coefficients_scan(const picture *pic, const rsl_params *params,
+                                    const rsl_slice_geom *sg, const uint8_t *scan, int *coef_y,
+                                    int *coef_c) {
   int component, k;
   for (component = 0; component < 2; component++) {
     int n = component ? sg->n_chroma : sg->n_luma;
@@ -642,9 +657,14 @@ static void slice_coefficients(const picture *pic, const rsl_params *params,
           in[y * 8 + x] = ((pic->plane[plane][yy * pw + xx] & mask) << (12 - pic->bit_depth)) - 2048;
         }
       rsl_fdct(in, coef);
-      for (pos = 0; pos < 64; pos++) dest[pos * n + k] = coef[rsl_zigzag[pos]];
+      for (pos = 0; pos < 64; pos++) dest[pos * n + k] = coef[scan[pos]];
     }
   }
+}
+
+static void slice_coefficients(const picture *pic, const rsl_params *params,
+                               const rsl_slice_geom *sg, int *coef_y, int *coef_c) {
+  slice_coefficients_scan(pic, params, sg, rsl_zigzag, coef_y, coef_c);
 }
 
 static int decode_into(const rsl_result *r, picture *out, char *detail) {
@@ -1656,6 +1676,54 @@ static void test_alpha_off(void) {
   }
 }
 
+/* Progressive frames with alpha. The sizes and FNV-1a hashes were recorded
+   with the model before interlace support was added. */
+static void test_progressive_alpha_hashes(void) {
+  static const struct {
+    int width, height, chroma444, depth, slice_mbs, kind, alpha_kind;
+    double bpp;
+    uint32_t bytes, hash;
+  } cases[] = {
+      {129, 33, 0, 10, 8, TEXTURE, ALPHA_MATTE, 6.0, 2031, 0x5611e6a9u},
+      {83, 34, 1, 12, 1, TEXTURE, ALPHA_SOFT, 4.5, 4750, 0x4c7a164au},
+      {64, 48, 0, 12, 2, NOISE, ALPHA_NOISE, 3.0, 7395, 0x910f66cau},
+  };
+  int c;
+  printf("progressive frames with alpha\n");
+  for (c = 0; c < (int)(sizeof(cases) / sizeof(cases[0])); c++) {
+    picture pic;
+    uint16_t *alpha;
+    rsl_params params;
+    rsl_picture view;
+    rsl_result result;
+    char detail[200] = "", name[200];
+    uint32_t hash = 0;
+    seed(241 + (uint32_t)c);
+    picture_alloc(&pic, cases[c].width, cases[c].height, cases[c].chroma444, cases[c].depth);
+    alpha = malloc((size_t)cases[c].width * (size_t)cases[c].height * 2);
+    picture_fill(&pic, cases[c].kind);
+    alpha_fill(alpha, cases[c].width, cases[c].width, cases[c].height, cases[c].depth,
+               cases[c].alpha_kind);
+    default_params(&params, &pic, cases[c].slice_mbs, cases[c].bpp);
+    params.alpha = 1;
+    as_picture(&pic, &view);
+    view.plane[3] = alpha;
+    view.stride[3] = cases[c].width;
+    rsl_encode(&params, &view, &result);
+    if (result.code == RSL_OK) hash = fnv1a(result.frame, result.frame_bytes);
+    if (result.frame_bytes != cases[c].bytes || hash != cases[c].hash)
+      sprintf(detail, "%u bytes hash 0x%08x, recorded %u bytes hash 0x%08x", result.frame_bytes,
+              hash, cases[c].bytes, cases[c].hash);
+    sprintf(name, "%dx%d %s %d-bit slices of %d with %s alpha: the frame before interlace support",
+            cases[c].width, cases[c].height, cases[c].chroma444 ? "444" : "422", cases[c].depth,
+            cases[c].slice_mbs, alpha_kind_names[cases[c].alpha_kind]);
+    check(result.code == RSL_OK && !detail[0], name, detail);
+    rsl_result_free(&result);
+    free(alpha);
+    picture_free(&pic);
+  }
+}
+
 /*
  * Largest alpha bits of one slice over every value sequence. The mapping from
  * a sample to its value is one to one for any prediction, so every value
@@ -1815,6 +1883,567 @@ static void test_alpha_longest(void) {
   }
 }
 
+/* Field scan against its rule: positions by 2u + v, ties by rising v */
+static void test_field_scan(void) {
+  int order[64], seen[64], i, j, ok = 1;
+  printf("field scan\n");
+  for (i = 0; i < 64; i++) {
+    order[i] = i;
+    seen[i] = 0;
+  }
+  for (i = 1; i < 64; i++) {
+    int raster = order[i], key = (2 * (raster % 8) + raster / 8) * 8 + raster / 8;
+    for (j = i - 1; j >= 0 && (2 * (order[j] % 8) + order[j] / 8) * 8 + order[j] / 8 > key; j--)
+      order[j + 1] = order[j];
+    order[j + 1] = raster;
+  }
+  for (i = 0; i < 64; i++)
+    if (rsl_field_scan[i] > 63 || seen[rsl_field_scan[i]]++) ok = 0;
+  check(ok && rsl_field_scan[0] == 0, "field scan is a permutation with DC at position 0", NULL);
+  for (i = 0; i < 64; i++)
+    if (rsl_field_scan[i] != order[i]) ok = 0;
+  check(ok, "field scan ordered by 2u + v, then by rising v", NULL);
+}
+
+/* Slice counts and sizes of interlaced frames against the interface table */
+static void test_interlaced_geometry(void) {
+  static const struct {
+    int width, height, slice_mbs, bottom_first;
+    int lines_first, rows_first, lines_second, rows_second;
+    uint32_t first_slices, num_slices, data_offset;
+  } cases[] = {
+      {8192, 16, 1, 0, 8, 1, 8, 1, 512, 1024, 2208},
+      {8192, 16, 1, 1, 8, 1, 8, 1, 512, 1024, 2208},
+      {64, 33, 1, 0, 17, 2, 16, 1, 8, 12, 192},
+      {64, 33, 1, 1, 16, 1, 17, 2, 4, 12, 192},
+      {64, 34, 2, 0, 17, 2, 17, 2, 4, 8, 192},
+      {64, 48, 4, 1, 24, 2, 24, 2, 2, 4, 192},
+      {1920, 1080, 8, 0, 540, 34, 540, 34, 510, 1020, 2208},
+      {1920, 1072, 8, 1, 536, 34, 536, 34, 510, 1020, 2208},
+      {8192, 4320, 1, 0, 2160, 135, 2160, 135, 69120, 138240, 276640},
+  };
+  int c;
+  printf("interlaced geometry\n");
+  for (c = 0; c < (int)(sizeof(cases) / sizeof(cases[0])); c++) {
+    rsl_geometry g;
+    char name[200];
+    int top = (cases[c].height + 1) / 2, bottom = cases[c].height / 2;
+    int first = cases[c].bottom_first ? bottom : top, second = cases[c].bottom_first ? top : bottom;
+    int per_row = ((cases[c].width + 15) / 16 + cases[c].slice_mbs - 1) / cases[c].slice_mbs;
+    uint32_t slices = (uint32_t)per_row * (uint32_t)((top + 15) / 16 + (bottom + 15) / 16);
+    rsl_frame_geometry_ex(cases[c].width, cases[c].height, cases[c].slice_mbs, 1,
+                          cases[c].bottom_first, &g);
+    sprintf(name, "%dx%d slices of %d, %s first: fields of %d and %d lines, %u + %u slices, "
+            "index table %u bytes, data_offset %u",
+            cases[c].width, cases[c].height, cases[c].slice_mbs,
+            cases[c].bottom_first ? "bottom" : "top", g.lines_first, g.lines_second,
+            g.first_slices, g.num_slices - g.first_slices, 4 * g.num_slices, g.data_offset);
+    check(g.lines_first == cases[c].lines_first && g.lines_second == cases[c].lines_second &&
+              g.lines_first == first && g.lines_second == second &&
+              g.mb_rows_first == cases[c].rows_first && g.mb_rows_second == cases[c].rows_second &&
+              g.mb_rows == g.mb_rows_first + g.mb_rows_second &&
+              g.first_slices == cases[c].first_slices &&
+              g.first_slices == (uint32_t)per_row * (uint32_t)((first + 15) / 16) &&
+              g.num_slices == cases[c].num_slices && g.num_slices == slices &&
+              g.data_offset == cases[c].data_offset &&
+              g.data_offset == 160 + 32 * ((2 * slices + 31) / 32) &&
+              g.field_mode == 1 + cases[c].bottom_first,
+          name, NULL);
+  }
+
+  /* Progressive frames, whatever the field order says */
+  {
+    rsl_geometry plain, ignored;
+    rsl_frame_geometry(8192, 16, 1, &plain);
+    rsl_frame_geometry_ex(8192, 16, 1, 0, 1, &ignored);
+    check(memcmp(&plain, &ignored, sizeof(plain)) == 0 && plain.num_slices == 512 &&
+              plain.data_offset == 1184 && plain.mb_rows_first == plain.mb_rows &&
+              plain.mb_rows_second == 0 && plain.first_slices == 0 && plain.field_mode == 0,
+          "8192x16 progressive: 512 slices, data_offset 1184, n0 0, field order ignored", NULL);
+  }
+}
+
+/* One field of a picture as a picture of its own */
+static void field_picture(const picture *frame, int parity, picture *field) {
+  int lines = (frame->height + 1 - parity) / 2, p, y;
+  picture_alloc(field, frame->width, lines, frame->chroma444, frame->bit_depth);
+  for (p = 0; p < 3; p++)
+    for (y = 0; y < lines; y++)
+      memcpy(field->plane[p] + y * field->stride[p],
+             frame->plane[p] + (2 * y + parity) * frame->stride[p], (size_t)field->stride[p] * 2);
+}
+
+/*
+ * Interlaced frame checks: header and table, every slice's size, luma bytes
+ * and alpha bits from its own field in the field scan, the rate rule over
+ * both fields, and the decoded frame (alpha exact, luma and chroma PSNR per
+ * field at least floor_db).
+ */
+static int interlaced_checks(const picture *pic, const uint16_t *alpha, const rsl_params *params,
+                             const rsl_result *result, double floor_db, double *worst_out,
+                             char *detail) {
+  static bit_string expected;
+  static char text[1 << 17];
+  static int coef_y[64 * 32], coef_c[64 * 64];
+  picture field[2], decoded_field[2], out, plain;
+  uint16_t *planes[4], *field_alpha[2];
+  int strides[4], lines[2], parity_of[2], per_row, ok = 1, p, f, x, y;
+  int mask = (1 << params->bit_depth) - 1;
+  uint32_t n[2], j, total, data_offset, *sizes;
+  uint8_t *scales;
+  int64_t *budgets;
+  double worst = 999.0;
+
+  if (worst_out) *worst_out = 0.0;
+  if (!frame_consistent(params, result, detail)) return 0;
+
+  /* Fields in coded order and the interface formulas */
+  per_row = ((params->width + 15) / 16 + params->slice_mbs - 1) / params->slice_mbs;
+  parity_of[0] = params->bottom_first;
+  parity_of[1] = !params->bottom_first;
+  for (f = 0; f < 2; f++) {
+    field_picture(pic, parity_of[f], &field[f]);
+    lines[f] = field[f].height;
+    n[f] = (uint32_t)per_row * (uint32_t)((lines[f] + 15) / 16);
+    field_alpha[f] = malloc((size_t)params->width * (size_t)(lines[f] + 1) * 2);
+    for (y = 0; alpha && y < lines[f]; y++)
+      memcpy(field_alpha[f] + y * params->width, alpha + (2 * y + parity_of[f]) * params->width,
+             (size_t)params->width * 2);
+  }
+  total = n[0] + n[1];
+  data_offset = 160 + 32 * ((2 * total + 31) / 32);
+  if (result->num_slices != total || result->data_offset != data_offset ||
+      (uint32_t)result->frame[31] + ((uint32_t)result->frame[30] << 8) != n[0])
+    ok = 0, sprintf(detail, "%u slices, data_offset %u, formulas give %u + %u and %u",
+                    result->num_slices, result->data_offset, n[0], n[1], data_offset);
+
+  /* Every slice from its own field */
+  sizes = calloc(64u * total, sizeof(uint32_t));
+  scales = calloc(total, 1);
+  budgets = calloc(total, sizeof(int64_t));
+  for (j = 0; ok && j < total; j++) {
+    rsl_geometry g;
+    rsl_slice_geom sg;
+    uint32_t extra = 0;
+    int s;
+    f = j >= n[0];
+    rsl_frame_geometry(params->width, lines[f], params->slice_mbs, &g);
+    rsl_slice_geometry(&g, params->slice_mbs, params->chroma444, j - (f ? n[0] : 0), &sg);
+    slice_coefficients_scan(&field[f], params, &sg, rsl_field_scan, coef_y, coef_c);
+    if (alpha) {
+      alpha_count count;
+      const uint8_t *data =
+          result->frame + result->index[j] + result->size[j] - result->alpha_bytes[j];
+      str_alpha_slice(&expected, field_alpha[f], params->width, params->width, lines[f],
+                      params->bit_depth, sg.first_mb, sg.row, sg.mbs, &count);
+      bytes_to_string(data, expected.length, text);
+      if (result->alpha_bytes[j] != (uint32_t)(expected.length + 7) / 8 ||
+          memcmp(text, expected.bits, (size_t)expected.length))
+        ok = 0, sprintf(detail, "slice %u: alpha bits differ from the rules", j);
+      extra = 2 + result->alpha_bytes[j];
+    }
+    for (s = 1; s <= 64; s++) {
+      uint32_t luma;
+      sizes[j * 64 + s - 1] = rsl_slice_bytes_scan(coef_y, sg.n_luma, coef_c, sg.n_chroma,
+                                                   params->matrix_y, params->matrix_c,
+                                                   rsl_field_scan, s, &luma, NULL) + extra;
+      if (s == result->scale[j] && luma != result->luma_bytes[j])
+        ok = 0, sprintf(detail, "slice %u: luma bytes differ from its field", j);
+    }
+  }
+  if (ok) {
+    reference_rate(sizes, total, params->target, data_offset, scales, budgets);
+    for (j = 0; j < total; j++)
+      if (scales[j] != result->scale[j] || budgets[j] != result->budget[j] ||
+          sizes[j * 64 + scales[j] - 1] != result->size[j])
+        ok = 0;
+    if (!ok) sprintf(detail, "scales, budgets or sizes differ from the rate rule");
+  }
+  free(sizes);
+  free(scales);
+  free(budgets);
+
+  /* Decode with and without alpha */
+  picture_alloc(&out, params->width, params->height, params->chroma444, params->bit_depth);
+  picture_alloc(&plain, params->width, params->height, params->chroma444, params->bit_depth);
+  for (p = 0; p < 3; p++) {
+    planes[p] = out.plane[p];
+    strides[p] = out.stride[p];
+  }
+  planes[3] = calloc((size_t)params->width * (size_t)params->height, 2);
+  strides[3] = params->width;
+  if (ok && rsl_decode_ex(result->frame, result->frame_bytes, planes, strides) != 0)
+    ok = 0, sprintf(detail, "rsl_decode_ex failed");
+  if (ok && rsl_decode(result->frame, result->frame_bytes, plain.plane, plain.stride) != 0)
+    ok = 0, sprintf(detail, "rsl_decode failed");
+  for (p = 0; ok && p < 3; p++)
+    if (memcmp(out.plane[p], plain.plane[p], (size_t)out.stride[p] * (size_t)out.height * 2))
+      ok = 0, sprintf(detail, "rsl_decode and rsl_decode_ex differ in plane %d", p);
+  for (y = 0; ok && alpha && y < params->height; y++)
+    for (x = 0; ok && x < params->width; x++)
+      if (planes[3][y * params->width + x] != (alpha[y * params->width + x] & mask))
+        ok = 0, sprintf(detail, "alpha at (%d, %d) decoded %u, source %u", x, y,
+                        planes[3][y * params->width + x], alpha[y * params->width + x] & mask);
+
+  /* PSNR per field, and rsl_field_psnr against the fields taken apart */
+  for (f = 0; f < 2; f++) field_picture(&out, parity_of[f], &decoded_field[f]);
+  for (p = 0; ok && p < 3; p++) {
+    double value[2];
+    rsl_field_psnr(pic->plane[p], out.plane[p], pic->stride[p], pic->stride[p], pic->height,
+                   params->bit_depth, value);
+    for (f = 0; f < 2; f++) {
+      double apart = plane_psnr(&field[f], &decoded_field[f], p);
+      double own = value[parity_of[f]];
+      if (apart == 999.0 ? own != RSL_PSNR_CAP : fabs(apart - own) > 1e-9)
+        ok = 0, sprintf(detail, "rsl_field_psnr %.4f, field apart %.4f", own, apart);
+      if (own < worst) worst = own;
+    }
+  }
+  if (ok && worst < floor_db) ok = 0, sprintf(detail, "field PSNR %.2f dB", worst);
+  if (worst_out) *worst_out = worst;
+  for (f = 0; f < 2; f++) {
+    picture_free(&field[f]);
+    picture_free(&decoded_field[f]);
+    free(field_alpha[f]);
+  }
+  free(planes[3]);
+  picture_free(&out);
+  picture_free(&plain);
+  return ok;
+}
+
+static void test_interlaced_frames(void) {
+  static const struct {
+    int width, height, chroma444, depth, kind;
+    double bpp, floor_db;
+  } formats[] = {{129, 33, 0, 10, SMOOTH, 6.0, 40.0},  {64, 48, 1, 12, SMOOTH, 9.0, 40.0},
+                 {83, 34, 0, 12, SMOOTH, 3.0, 40.0},   {48, 16, 1, 10, SMOOTH, 4.5, 40.0},
+                 {200, 40, 0, 10, TEXTURE, 3.0, 28.0}, {72, 24, 1, 12, TEXTURE, 9.0, 34.0},
+                 {96, 34, 0, 10, WOVEN, 6.0, 40.0},    {65, 33, 1, 12, WOVEN, 9.0, 40.0}};
+  int f, order;
+  printf("interlaced frames\n");
+  seed(211);
+  for (f = 0; f < (int)(sizeof(formats) / sizeof(formats[0])); f++)
+    for (order = 0; order < 2; order++) {
+      int slice_mbs, ok = 1;
+      double worst = 999.0;
+      char detail[200] = "", name[200];
+      picture pic;
+      picture_alloc(&pic, formats[f].width, formats[f].height, formats[f].chroma444,
+                    formats[f].depth);
+      picture_fill(&pic, formats[f].kind);
+      for (slice_mbs = 1; slice_mbs <= 8 && ok; slice_mbs *= 2) {
+        rsl_params params;
+        rsl_picture view;
+        rsl_result result, quick;
+        double value;
+        default_params(&params, &pic, slice_mbs, formats[f].bpp);
+        params.interlaced = 1;
+        params.bottom_first = order;
+        as_picture(&pic, &view);
+        rsl_encode(&params, &view, &result);
+        ok = interlaced_checks(&pic, NULL, &params, &result, 0.0, &value, detail);
+        if (value < worst) worst = value;
+
+        /* Same frame with the coarse and fine passes alone */
+        rsl_encode_ex(&params, &view, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS, 0, &quick);
+        if (ok && (quick.code != RSL_OK || quick.frame_bytes != result.frame_bytes ||
+                   memcmp(quick.frame, result.frame, result.frame_bytes)))
+          ok = 0, sprintf(detail, "frame differs without the smaller-fit statistic");
+        rsl_result_free(&quick);
+        rsl_result_free(&result);
+      }
+      sprintf(name, "%dx%d %s %d-bit %s %s first, slices of 1 to 8 at %.1f bpp: field PSNR "
+              "%.1f dB >= %.0f",
+              formats[f].width, formats[f].height, formats[f].chroma444 ? "444" : "422",
+              formats[f].depth,
+              formats[f].kind == SMOOTH ? "smooth" : formats[f].kind == WOVEN ? "woven" : "texture",
+              order ? "bottom" : "top", formats[f].bpp, worst, formats[f].floor_db);
+      check(ok && worst >= formats[f].floor_db, name, detail);
+      picture_free(&pic);
+    }
+}
+
+/* The field order changes only the coded order of the same slices */
+static void test_field_order(void) {
+  picture pic, decoded[2];
+  rsl_params params;
+  rsl_picture view;
+  rsl_result result[2];
+  uint32_t n_top, n_bottom, i;
+  int order, ok = 1, p;
+  char detail[200] = "";
+  printf("field order\n");
+  seed(223);
+  picture_alloc(&pic, 96, 33, 0, 10);
+  picture_fill(&pic, TEXTURE);
+  for (order = 0; order < 2; order++) {
+    default_params(&params, &pic, 2, 40.0);
+    params.interlaced = 1;
+    params.bottom_first = order;
+    as_picture(&pic, &view);
+    rsl_encode(&params, &view, &result[order]);
+    picture_alloc(&decoded[order], 96, 33, 0, 10);
+    if (!frame_consistent(&params, &result[order], detail) ||
+        !decode_into(&result[order], &decoded[order], detail))
+      ok = 0;
+  }
+
+  /* Top field slices 0 to n_top - 1 top first, n_bottom and on bottom first */
+  n_top = (uint32_t)result[0].frame[31];
+  n_bottom = (uint32_t)result[1].frame[31];
+  if (ok && (n_top != 6 || n_bottom != 3 || result[0].num_slices != 9 ||
+             result[1].num_slices != 9 || result[0].frame_bytes != result[1].frame_bytes))
+    ok = 0, sprintf(detail, "n0 %u and %u", n_top, n_bottom);
+  for (i = 0; ok && i < result[0].num_slices; i++) {
+    uint32_t other = i < n_top ? n_bottom + i : i - n_top;
+    if (result[0].scale[i] != 1 || result[0].size[i] != result[1].size[other] ||
+        memcmp(result[0].frame + result[0].index[i], result[1].frame + result[1].index[other],
+               result[0].size[i]))
+      ok = 0, sprintf(detail, "slice %u top first and slice %u bottom first differ", i, other);
+  }
+  check(ok, "96x33 at scale 1: the same 9 slices in both orders, the top field's 6 first or last",
+        detail);
+  for (p = 0; ok && p < 3; p++)
+    if (memcmp(decoded[0].plane[p], decoded[1].plane[p],
+               (size_t)decoded[0].stride[p] * 33 * 2))
+      ok = 0;
+  check(ok, "both orders decode to the same frame", NULL);
+  for (order = 0; order < 2; order++) {
+    rsl_result_free(&result[order]);
+    picture_free(&decoded[order]);
+  }
+  picture_free(&pic);
+}
+
+/* Version, field mode and n0, and the descriptor's interlace fields */
+static void test_interlaced_header(void) {
+  static const struct {
+    int offset, value;
+    const char *name;
+  } damage[] = {{4, 3, "version 3"},          {4, 1, "version 1 with a field mode"},
+                {25, 0, "version 2, field mode 0"}, {25, 3, "field mode 3"},
+                {25, 2, "field mode 2 with the top field's n0"}, {26, 1, "nonzero byte 26"},
+                {31, 9, "n0 of 9"},             {28, 1, "n0 above 2^24"}};
+  picture pic;
+  rsl_params params, plain;
+  rsl_picture view;
+  rsl_result result, progressive, ignored;
+  rsl_header h;
+  int order, i, ok;
+  printf("interlaced header and descriptor fields\n");
+  seed(227);
+  picture_alloc(&pic, 64, 33, 1, 12);
+  picture_fill(&pic, TEXTURE);
+  as_picture(&pic, &view);
+  for (order = 0; order < 2; order++) {
+    char name[200];
+    default_params(&params, &pic, 1, 9.0);
+    params.interlaced = 1;
+    params.bottom_first = order;
+    rsl_encode(&params, &view, &result);
+    ok = result.code == RSL_OK && rsl_parse_header(result.frame, result.frame_bytes, &h) == 0 &&
+         h.version == 2 && result.frame[4] == 2 && h.field_mode == 1 + order &&
+         result.frame[25] == 1 + order && h.first_slices == (order ? 4u : 8u) &&
+         result.frame[28] == 0 && result.frame[29] == 0 && result.frame[30] == 0 &&
+         result.frame[31] == (order ? 4 : 8) && h.num_slices == 12;
+    sprintf(name, "64x33 %s first: version 2, field mode %d, n0 %u of 12 slices",
+            order ? "bottom" : "top", 1 + order, h.first_slices);
+    check(ok, name, NULL);
+
+    /* Damaged headers */
+    for (i = 0; ok && order == 0 && i < (int)(sizeof(damage) / sizeof(damage[0])); i++) {
+      uint8_t keep = result.frame[damage[i].offset];
+      result.frame[damage[i].offset] = (uint8_t)damage[i].value;
+      sprintf(name, "%s is refused", damage[i].name);
+      check(rsl_parse_header(result.frame, result.frame_bytes, &h) != 0, name, NULL);
+      result.frame[damage[i].offset] = keep;
+    }
+    rsl_result_free(&result);
+  }
+
+  /* Descriptor fields */
+  default_params(&params, &pic, 1, 9.0);
+  params.interlaced = 2;
+  ok = !rsl_params_valid(&params, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS);
+  params.interlaced = 1;
+  params.bottom_first = 2;
+  ok &= !rsl_params_valid(&params, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS);
+  check(ok, "interlaced of 2, or bottom first of 2 when interlaced, is invalid", NULL);
+  default_params(&plain, &pic, 1, 9.0);
+  params = plain;
+  params.bottom_first = 2;
+  rsl_encode(&plain, &view, &progressive);
+  rsl_encode(&params, &view, &ignored);
+  check(progressive.code == RSL_OK && ignored.code == RSL_OK &&
+            progressive.frame_bytes == ignored.frame_bytes &&
+            memcmp(progressive.frame, ignored.frame, progressive.frame_bytes) == 0 &&
+            progressive.frame[4] == 1 && progressive.frame[25] == 0 &&
+            frame_consistent(&plain, &progressive, NULL),
+        "bottom first is ignored in a progressive frame, version 1 and field mode 0", NULL);
+  rsl_result_free(&progressive);
+  rsl_result_free(&ignored);
+  picture_free(&pic);
+}
+
+/* Interlaced frames with alpha: alpha split into fields and decoded exactly */
+static void test_interlaced_alpha(void) {
+  static const struct {
+    int width, height, chroma444, depth;
+    double bpp;
+  } formats[] = {{129, 33, 0, 10, 6.0}, {81, 34, 1, 12, 4.5}};
+  int f, order, slice_mbs, kind;
+  printf("interlaced frames with alpha\n");
+  seed(229);
+  for (f = 0; f < 2; f++)
+    for (order = 0; order < 2; order++) {
+      int ok = 1, frames = 0;
+      char detail[200] = "", name[260];
+      picture pic;
+      uint16_t *alpha;
+      picture_alloc(&pic, formats[f].width, formats[f].height, formats[f].chroma444,
+                    formats[f].depth);
+      alpha = malloc((size_t)formats[f].width * (size_t)formats[f].height * 2);
+      for (slice_mbs = 1; slice_mbs <= 8 && ok; slice_mbs *= 2)
+        for (kind = 0; kind < ALPHA_KINDS && ok; kind++) {
+          rsl_params params;
+          rsl_picture view;
+          rsl_result result;
+          picture_fill(&pic, TEXTURE);
+          alpha_fill(alpha, formats[f].width, formats[f].width, formats[f].height,
+                     formats[f].depth, kind);
+          default_params(&params, &pic, slice_mbs, formats[f].bpp);
+          params.alpha = 1;
+          params.interlaced = 1;
+          params.bottom_first = order;
+          as_picture(&pic, &view);
+          view.plane[3] = alpha;
+          view.stride[3] = formats[f].width;
+          rsl_encode(&params, &view, &result);
+          ok = interlaced_checks(&pic, alpha, &params, &result, 20.0, NULL, detail);
+          if (!ok) {
+            sprintf(name, "slices of %d, %s alpha: %s", slice_mbs, alpha_kind_names[kind], detail);
+            strcpy(detail, name);
+          }
+          frames += ok;
+          rsl_result_free(&result);
+        }
+      sprintf(name, "%dx%d %s %d-bit %s first, slices of 1 to 8: alpha of %d frames exact",
+              formats[f].width, formats[f].height, formats[f].chroma444 ? "444" : "422",
+              formats[f].depth, order ? "bottom" : "top", frames);
+      check(ok, name, detail);
+      free(alpha);
+      picture_free(&pic);
+    }
+}
+
+/* Smallest valid target of an interlaced frame with one macroblock row per field */
+static void test_interlaced_limits(void) {
+  picture pic;
+  rsl_params params;
+  rsl_picture view;
+  rsl_result result;
+  char detail[200] = "";
+  uint32_t j;
+  int ok, all64 = 1;
+  printf("interlaced limits\n");
+  seed(233);
+  picture_alloc(&pic, 8192, 16, 0, 10);
+  picture_fill(&pic, TEXTURE);
+  as_picture(&pic, &view);
+  default_params(&params, &pic, 1, 0.0);
+  params.interlaced = 1;
+  params.target = params.out_size = 2208;
+  ok = rsl_params_valid(&params, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS);
+  params.target = 2207;
+  ok &= !rsl_params_valid(&params, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS);
+  params.target = 2208;
+  params.out_size = 2207;
+  ok &= !rsl_params_valid(&params, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS);
+  params.interlaced = 0;
+  params.target = params.out_size = 1184;
+  ok &= rsl_params_valid(&params, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS);
+  params.target = 1183;
+  ok &= !rsl_params_valid(&params, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS);
+  check(ok, "8192x16 slices of 1: target 2208 valid and 2207 invalid interlaced, 1184 progressive",
+        NULL);
+
+  /* Coded at the smallest target, and into a buffer of the header and table only */
+  params.interlaced = 1;
+  params.target = 2208;
+  params.out_size = 64u << 20;
+  rsl_encode_ex(&params, &view, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS, 0, &result);
+  ok = frame_consistent(&params, &result, detail) && result.num_slices == 1024 &&
+       result.data_offset == 2208;
+  for (j = 0; ok && j < result.num_slices; j++)
+    if (result.budget[j] > 0 || result.scale[j] != 64) all64 = 0;
+  check(ok && all64, "target of data_offset: 1024 slices, every budget 0 or less, every scale 64",
+        detail);
+  rsl_result_free(&result);
+  params.out_size = 2208;
+  rsl_encode_ex(&params, &view, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS, 0, &result);
+  check(result.code == RSL_OVERFLOW && result.slices_fit == 0 && result.num_slices == 1024,
+        "buffer of 2208 bytes: overflow with no slice", NULL);
+  rsl_result_free(&result);
+  picture_free(&pic);
+}
+
+/* Full-range 12-bit patterns at scale 1, interlaced, against the slice bound */
+static void test_field_checkerboard(void) {
+  static const char *const names[4] = {"field checkerboard (x + floor(y/2)) mod 2",
+                                        "field stripes floor(y/2) mod 2",
+                                        "frame checkerboard (x + y) mod 2", "random 0 and 4095"};
+  int chroma444, kind;
+  printf("interlaced checkerboards at scale 1\n");
+  seed(239);
+  for (chroma444 = 1; chroma444 >= 0; chroma444--) {
+    uint32_t bound = chroma444 ? 24580u : 16388u, largest[4] = {0, 0, 0, 0};
+    int ok = 1;
+    char name[200], detail[200] = "";
+    for (kind = 0; kind < 4; kind++) {
+      picture pic;
+      rsl_params params;
+      rsl_picture view;
+      rsl_result result;
+      double worst;
+      int p, x, y;
+      uint32_t j;
+      picture_alloc(&pic, 128, 32, chroma444, 12);
+      for (p = 0; p < 3; p++)
+        for (y = 0; y < 32; y++)
+          for (x = 0; x < pic.stride[p]; x++) {
+            int bit = kind == 0 ? (x + y / 2) & 1
+                                : kind == 1 ? (y / 2) & 1 : kind == 2 ? (x + y) & 1 : (int)(rnd() & 1);
+            pic.plane[p][y * pic.stride[p] + x] = (uint16_t)(bit * 4095);
+          }
+      default_params(&params, &pic, 8, 64.0);
+      memset(params.matrix_y, 1, 64);
+      memset(params.matrix_c, 1, 64);
+      params.target = 1u << 20;
+      params.interlaced = 1;
+      as_picture(&pic, &view);
+      rsl_encode(&params, &view, &result);
+      if (!interlaced_checks(&pic, NULL, &params, &result, 50.0, &worst, detail)) ok = 0;
+      for (j = 0; ok && j < result.num_slices; j++) {
+        if (result.scale[j] != 1) ok = 0, sprintf(detail, "%s: slice %u at %d", names[kind], j,
+                                                  result.scale[j]);
+        if (result.size[j] > largest[kind]) largest[kind] = result.size[j];
+      }
+      printf("    %s %s: largest slice %u bytes, field PSNR %.1f dB\n",
+             chroma444 ? "444" : "422", names[kind], largest[kind], worst);
+      rsl_result_free(&result);
+      picture_free(&pic);
+    }
+    sprintf(name, "%s 12-bit at scale 1: largest slices %u, %u, %u and %u bytes, bound %u",
+            chroma444 ? "444" : "422", largest[0], largest[1], largest[2], largest[3], bound);
+    check(ok && largest[0] <= bound && largest[1] <= bound && largest[2] <= bound &&
+              largest[3] <= bound,
+          name, detail);
+    check(ok && largest[0] > largest[2], "the field checkerboard codes more than the frame one",
+          NULL);
+  }
+}
+
 int main(int argc, char **argv) {
   const char *dump = NULL;
   if (argc == 2 && strcmp(argv[1], "--alpha-longest") == 0) {
@@ -1841,7 +2470,16 @@ int main(int argc, char **argv) {
   test_alpha_frames();
   test_alpha_overrun();
   test_alpha_off();
+  test_progressive_alpha_hashes();
   test_alpha_longest();
+  test_field_scan();
+  test_interlaced_geometry();
+  test_interlaced_frames();
+  test_field_order();
+  test_interlaced_header();
+  test_interlaced_alpha();
+  test_interlaced_limits();
+  test_field_checkerboard();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
