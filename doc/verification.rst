@@ -184,9 +184,9 @@ Interlaced frame tests
 The tests of interlaced frames run in ``make test`` like the alpha tests:
 the directed and clip tests in the ``ci`` set of the default build,
 ``build_interlaced`` in the ``builds`` set of every build, and the 8K
-throughput tests in ``make test-top-long``. The sets ``fields``,
-``fields_builds`` and ``fields_long`` select them alone, for example
-``make test-top TB_SET=fields``.
+throughput tests in ``make test-top-long``. The sets ``interlaced``,
+``interlaced_builds`` and ``interlaced_long`` select them alone, for example
+``make test-top TB_SET=interlaced``.
 
 Every frame is coded by the reference model as well and compared byte for
 byte with the written bitstream and index table. The testbench also works
@@ -203,7 +203,7 @@ The read memory takes the field of each burst of an interlaced frame from
 the parity of its line. It counts the bursts and beats of the second coded
 field, can answer a chosen burst of that field with an error, and notes
 whether bursts of the first field are still in flight when the second field
-starts. The points below are in dv/tb/tb_field_cover.sv.
+starts. The points below are in dv/tb/tb_interlaced_cover.sv.
 
 .. list-table::
    :header-rows: 1
@@ -216,60 +216,63 @@ starts. The points below are in dv/tb/tb_field_cover.sv.
        and 66 x 32 in both field orders,
        4:2:2 10-bit and 4:4:4 12-bit at slice widths 1, 2, 4 and 8, with
        read gaps, write backpressure and latency
-     - ``field_clips_422_sw*``, ``field_clips_444_sw*``
-     - ``c_field_422_10_sw*``, ``c_field_444_12_sw*``,
-       ``c_field_top_first``, ``c_field_bottom_first``
+     - ``il_clips_422_sw*``, ``il_clips_444_sw*``
+     - ``c_il_422_10_sw*``, ``c_il_444_12_sw*``,
+       ``c_il_top_first``, ``c_il_bottom_first``
    * - Second field started with bursts of the first still outstanding
      - every interlaced frame
-     - ``c_field_change_in_flight``
+     - ``c_il_change_in_flight``
    * - H = 33, fields of 2 and 1 macroblock rows, in both field orders
-     - ``field_odd``
-     - ``c_field_odd_height``
+     - ``il_odd_height``
+     - ``c_il_odd_height``
    * - 8192 x 16 at slice width 1 (1,024 slices, data_offset 2,208), a
        canary word after the last index entry, the byte target equal to
        data_offset, and TARGET or OUT_SIZE one byte below it, or at the
        progressive data_offset, rejected with code 5
-     - ``field_wide``
-     - ``c_field_wide_min_target``
+     - ``il_8k_short``
+     - ``c_il_wide_min_target``
    * - Odd widths and heights with a narrow last slice column
-     - ``field_narrow``
-     - ``c_field_narrow_slice``
-   * - Full-range checkerboards within each field, stripes that alternate
-       from one field line to the next and vertical stripes at scale 1, with
-       the largest slice checked against its bound
-     - ``field_patterns``
-     - ``c_field_pattern``
+     - ``il_narrow``
+     - ``c_il_narrow_slice``
+   * - Full-range checkerboards within each field at scale 1, with the
+       largest slice checked against its bound
+     - ``il_checker_s1``
+     - ``c_il_pattern``
+   * - Stripes that alternate from one field line to the next, and vertical
+       stripes, at scale 1 with the largest slice checked against its bound
+     - ``il_stripes_s1``
+     - ``c_il_pattern``
    * - White noise at the low rate
-     - ``field_noise_low``
-     - ``c_field_noise_low``
+     - ``il_noise_low``
+     - ``c_il_noise_low``
    * - Alpha planes split into fields, decoded alpha equal to the source
-     - ``field_alpha``
-     - ``c_field_alpha``
+     - ``il_alpha``
+     - ``c_il_alpha``
    * - SLVERR and DECERR in the middle of the second coded field, then a
        clean frame
-     - ``field_read_error``
-     - ``c_field_read_error_second``
+     - ``il_read_error``
+     - ``c_il_read_error_second``
    * - Abort once half of the second coded field has been read
-     - ``field_abort``
-     - ``c_field_abort_second``
+     - ``il_abort``
+     - ``c_il_abort_second``
    * - Queued descriptors that switch between progressive and interlaced
-     - ``field_queue``
-     - ``c_field_switch_on``, ``c_field_switch_off``
+     - ``il_queue``
+     - ``c_il_switch_on``, ``c_il_switch_off``
    * - Progressive, interlaced and progressive frames at slice width 1, each
        after an idle window in which no clock region is enabled for more
        than 64 cycles
-     - ``field_gated``
-     - ``c_field_switch_gated``
+     - ``il_queue_gated``
+     - ``c_il_switch_gated``
    * - Reset with second-field reads or writes in flight, an access in the
        first cycle after reset, then an interlaced frame
-     - ``field_reset``
-     - ``c_field_after_reset``
+     - ``il_reset``
+     - ``c_il_after_reset``
    * - Bottom-first bit without the interlace bit, coded progressive
-     - ``field_order_alone``
-     - ``c_field_order_alone``
+     - ``il_bottom_alone``
+     - ``c_il_order_alone``
    * - FORMAT bits 25 and 26, reset value and read-back, and the slice count
        and data_offset formulas of the register header against the model
-     - ``field_regs``
+     - ``il_regs``
      - none, register checks only
    * - Interlaced frames at every slice width and the widest picture of a
        build

@@ -119,7 +119,8 @@ module tb_axi_rd_mem #(
     planes.line_bytes[ALPHA_PLANE] = alpha ? beat_round(2 * width) : 0;
     planes.lines = height;
     planes.interlaced = staging[(REG_FORMAT-STAGE_FIRST)/4][FORMAT_INTERLACED];
-    planes.bottom_first = planes.interlaced && staging[(REG_FORMAT-STAGE_FIRST)/4][FORMAT_BOTTOM_FIRST];
+    planes.bottom_first = planes.interlaced &&
+        staging[(REG_FORMAT-STAGE_FIRST)/4][FORMAT_BOTTOM_FIRST];
     for (int c = 0; c < PLANES; c++) begin
       planes.high[c] = planes.low[c];
       if (height != 0 && width != 0) begin
@@ -315,7 +316,7 @@ module tb_axi_rd_mem #(
         marked = (alpha && int'(alpha_accepted) == ctl.rd_error_alpha_burst) ||
             (burst_second && int'(second_accepted) == ctl.rd_error_second_burst);
         bursts.push_back('{araddr, int'(arlen) + 1, arid, ctl.cycle + ctl.rd_latency, accepted,
-                           alpha, burst_second, marked});
+                         alpha, burst_second, marked});
         accepted = accepted + 1;
         if (alpha) alpha_accepted = alpha_accepted + 1;
         if (burst_second) second_accepted = second_accepted + 1;

@@ -842,11 +842,13 @@ static uint32_t read_be32(uint64_t address) {
  */
 static int check_field_header(const tb_job *job) {
   int width = job->params.width, height = job->params.height;
-  uint32_t per_row = (uint32_t)(((width + 15) / 16 + job->params.slice_mbs - 1) / job->params.slice_mbs);
+  int slice_mbs = job->params.slice_mbs;
+  uint32_t per_row = (uint32_t)(((width + 15) / 16 + slice_mbs - 1) / slice_mbs);
+  uint32_t rows = (uint32_t)((height + 15) / 16);
   uint32_t rows_top = (uint32_t)(((height + 1) / 2 + 15) / 16);
   uint32_t rows_bottom = (uint32_t)((height / 2 + 15) / 16);
   int interlaced = job->params.interlaced;
-  uint32_t num_slices = per_row * (interlaced ? rows_top + rows_bottom : (uint32_t)((height + 15) / 16));
+  uint32_t num_slices = per_row * (interlaced ? rows_top + rows_bottom : rows);
   uint32_t n0 = interlaced ? per_row * (job->params.bottom_first ? rows_bottom : rows_top) : 0;
   uint32_t data_offset = 160u + 32u * ((2u * num_slices + 31u) / 32u);
   int version = interlaced ? 2 : 1;

@@ -305,8 +305,10 @@ class tb_env;
   // An interlaced clip is one frame woven from two, and serves either field order
   function string clip_path(string source, int width, int height, bit chroma444,
                             bit woven = 1'b0);
+    string suffix = "";
+    if (woven) suffix = "_tff";
     return $sformatf("%s/%s_%0dx%0d_%s%s.yuv", clip_dir, source, width, height,
-                     chroma444 ? "444p12" : "422p10", woven ? "_tff" : "");
+                     chroma444 ? "444p12" : "422p10", suffix);
   endfunction
 
   // Make a job; target 0 picks the rate, out_size 0 a buffer that cannot overflow, a

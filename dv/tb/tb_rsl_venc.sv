@@ -178,7 +178,7 @@ module tb_rsl_venc;
   );
 
   // Cover points of interlaced frames
-  tb_field_cover u_field_cover (
+  tb_interlaced_cover u_interlaced_cover (
       .clk(clk),
       .ctl(ctl)
   );

@@ -4,21 +4,21 @@
   task run_interlaced(string name, output bit found);
     found = 1'b1;
     case (name)
-      "field_regs": test_field_regs();
-      "field_clips": test_field_clips();
-      "field_clip": test_field_clip();
-      "field_odd": test_field_odd();
-      "field_wide": test_field_wide();
-      "field_narrow": test_field_narrow();
-      "field_patterns": test_field_patterns();
-      "field_noise_low": test_field_noise_low();
-      "field_alpha": test_field_alpha();
-      "field_read_error": test_field_read_error();
-      "field_abort": test_field_abort();
-      "field_queue": test_field_queue();
-      "field_gated": test_field_gated();
-      "field_reset": test_field_reset();
-      "field_order_alone": test_field_order_alone();
+      "il_regs": test_il_regs();
+      "il_clips": test_il_clips();
+      "il_clip": test_il_clip();
+      "il_odd_height": test_il_odd();
+      "il_8k_short": test_il_wide();
+      "il_narrow": test_il_narrow();
+      "il_patterns": test_il_patterns();
+      "il_noise_low": test_il_noise_low();
+      "il_alpha": test_il_alpha();
+      "il_read_error": test_il_read_error();
+      "il_abort": test_il_abort();
+      "il_queue": test_il_queue();
+      "il_queue_gated": test_il_gated();
+      "il_reset": test_il_reset();
+      "il_bottom_alone": test_il_order_alone();
       "build_interlaced": test_build_interlaced();
       default: found = 1'b0;
     endcase
@@ -90,7 +90,7 @@
 
   // Registers and formulas
 
-  task test_field_regs();
+  task test_il_regs();
     bit [31:0] base = 32'h00080A00;
     bit first_cycle;
     bit [31:0] data;
@@ -145,7 +145,7 @@
               tb_field_geometry(8192, 16, 1, FIELDS_TOP_FIRST, 1) == 2208 &&
               tb_field_geometry(8192, 16, 1, FIELDS_NONE, 0) == 512 &&
               tb_field_geometry(8192, 16, 1, FIELDS_NONE, 1) == 1184,
-          "8192x16 at slice width 1: 1,024 slices and data_offset 2,208, 512 and 1,184 progressive");
+          "8192x16 at slice width 1: 1,024 slices, data_offset 2,208 (progressive 512 and 1,184)");
     check(tb_field_geometry(8192, 4320, 1, FIELDS_BOTTOM_FIRST, 0) == 138240 &&
               tb_field_geometry(8192, 4320, 1, FIELDS_BOTTOM_FIRST, 2) == 69120,
           "8192x4320 at slice width 1: 138,240 slices, 69,120 in the first field");
@@ -170,7 +170,7 @@
 
   // Woven clips of each source and size in both field orders at one slice width and format.
   // H = 48 gives two fields of 2 macroblock rows, one row more than the progressive frame.
-  task test_field_clips();
+  task test_il_clips();
     string sources[3] = '{"testsrc2", "mandelbrot", "noise"};
     int widths[3] = '{128, 256, 66};
     int heights[3] = '{64, 48, 32};
@@ -194,7 +194,7 @@
   endtask
 
   // One woven clip timed against the main throughput target
-  task test_field_clip();
+  task test_il_clip();
     string source = plus_string("clip", "testsrc2");
     bit chroma444 = plus_string("fmt", "422") == "444";
     int width = plus_int("w", 128);
@@ -225,7 +225,7 @@
 
   // H = 33 gives fields of 17 and 16 lines, 2 and 1 macroblock rows, so the first coded field
   // has fewer rows when the bottom field comes first
-  task test_field_odd();
+  task test_il_odd();
     int tag = 16'h8200;
     for (int f = 0; f < 2; f++) begin
       for (int mode = FIELDS_TOP_FIRST; mode <= FIELDS_BOTTOM_FIRST; mode++) begin
@@ -243,12 +243,13 @@
 
   // 8192 x 16 at slice width 1, one row per field: the index table is twice the progressive
   // one, with a canary word after its last entry, and the byte target at its smallest
-  task test_field_wide();
+  task test_il_wide();
     int width = max_width < 8192 ? max_width : 8192;
     int offset = tb_field_geometry(width, 16, 1, FIELDS_TOP_FIRST, 1);
     int progressive = tb_data_offset(width, 16, 1);
     int tag = 16'h8300;
-    string names[3] = '{
+    string names[$];
+    names = '{
         "TARGET one byte below the interlaced data_offset",
         "TARGET at the progressive data_offset",
         "OUT_SIZE one byte below the interlaced data_offset"
@@ -257,11 +258,12 @@
              tb_field_geometry(width, 16, 1, FIELDS_TOP_FIRST, 0), offset, progressive);
 
     // Descriptors that only the interlaced sizes make invalid
-    foreach (names[i]) begin
+    for (int i = 0; i < names.size(); i++) begin
+      string what = names[i];
       int id = field_job("ramp", width, 16, 1'b0, 1, RATE_MIDDLE, FIELDS_TOP_FIRST,
                          i == 0 ? offset - 1 : i == 1 ? progressive : offset,
                          i == 2 ? offset - 1 : 0, tag);
-      run_rejected(id, tag++, names[i]);
+      run_rejected(id, tag++, what);
     end
 
     // The smallest valid target, in both field orders
@@ -281,7 +283,7 @@
   endtask
 
   // Narrow last slice columns on odd widths, with odd heights as well
-  task test_field_narrow();
+  task test_il_narrow();
     int sizes[3][2] = '{'{81, 37}, '{50, 20}, '{17, 17}};
     int tag = 16'h8400;
     int mode = FIELDS_TOP_FIRST;
@@ -297,51 +299,57 @@
     end
   endtask
 
-  // Full-range patterns at scale 1: checkerboards within each field, stripes that alternate
-  // from one field line to the next, and vertical stripes
-  task test_field_patterns();
-    string patterns[4] = '{"fieldchecker", "fieldchecker", "fieldstripes", "columns"};
+  // Full-range patterns at scale 1: checkerboards within each field (+patterns=checker), and
+  // stripes that alternate from one field line to the next and vertical stripes (stripes)
+  task test_il_patterns();
+    string wanted = plus_string("patterns", "checker,stripes");
+    string patterns[5] = '{"fieldchecker", "fieldchecker", "fieldstripes", "fieldstripes", "columns"};
+    bit formats[5] = '{1'b1, 1'b0, 1'b1, 1'b0, 1'b1};
     int tag = 16'h8500;
     int slice_mbs = max_slice_mb;
     int width = 16 * slice_mbs < 64 ? 64 : 16 * slice_mbs;
     foreach (patterns[k]) begin
-      bit chroma444 = k != 1;
+      bit chroma444 = formats[k];
       int mode = k % 2 == 0 ? FIELDS_TOP_FIRST : FIELDS_BOTTOM_FIRST;
       longint unsigned huge = longint'(tb_field_geometry(width, 32, slice_mbs, mode, 1));
       int bound = 4 + slice_mbs * (chroma444 ? 3072 : 2048);
+      string name = patterns[k];
       int id;
+      if (!rate_wanted(wanted, k < 2 ? "checker" : "stripes")) continue;
       huge += longint'(width / 16) * 2 * (chroma444 ? 3072 : 2048) * 2;
-      id = field_job(patterns[k], width, 32, chroma444, slice_mbs, RATE_HIGH, mode, huge, huge);
+      id = field_job(name, width, 32, chroma444, slice_mbs, RATE_HIGH, mode, huge, huge);
       if (id < 0) continue;
       mark_case(id, CASE_FIELD_PATTERN);
       run_checked(id, tag++);
       if (!model_figures_valid(id)) continue;
-      $display("  model: %s %s, largest interlaced slice %0d bytes, format bound %0d at slice width %0d",
-               patterns[k], chroma444 ? "4:4:4 12-bit" : "4:2:2 10-bit", tb_last_slice_max(), bound,
-               slice_mbs);
+      $display("  model: %s %s, %s, largest interlaced slice %0d bytes, format bound %0d",
+               name, chroma444 ? "4:4:4 12-bit" : "4:2:2 10-bit", field_order(mode),
+               tb_last_slice_max(), bound);
       check(tb_last_slice_max() <= bound, $sformatf(
-            "largest slice of %0d bytes within the bound of %0d", tb_last_slice_max(), bound));
+            "largest slice of %0d bytes within the bound of %0d at slice width %0d",
+            tb_last_slice_max(), bound, slice_mbs));
     end
   endtask
 
   // White noise at the lowest rate, both formats, both field orders
-  task test_field_noise_low();
+  task test_il_noise_low();
     int tag = 16'h8600;
     for (int f = 0; f < 2; f++) begin
       for (int sw = 1; sw <= max_slice_mb; sw *= 8) begin
         int mode = (f + sw) % 2 == 1 ? FIELDS_TOP_FIRST : FIELDS_BOTTOM_FIRST;
         int id = field_job("noise", 128, 64, f == 1, sw, RATE_LOW, mode);
+        int slices = tb_field_geometry(128, 64, sw, mode, 0);
         mark_case(id, CASE_FIELD_NOISE);
         run_checked(id, tag++);
         if (!model_figures_valid(id)) continue;
         $display("  model: %0d of %0d slices over budget, %0d at scale 64", tb_last_overruns(),
-                 tb_job_num_slices(id), tb_last_scale64());
+                 slices, tb_last_scale64());
       end
     end
   endtask
 
   // Interlaced frames with alpha, whose decoded alpha must equal the source
-  task test_field_alpha();
+  task test_il_alpha();
     int tag = 16'h8700;
     for (int k = 0; k < 3; k++) begin
       int id;
@@ -364,7 +372,7 @@
   // Errors, aborts and resets
 
   // SLVERR and DECERR on a burst in the middle of the second coded field
-  task test_field_read_error();
+  task test_il_read_error();
     int tag = 16'h8800;
     for (int kind = 0; kind < 2; kind++) begin
       int mode = kind == 0 ? FIELDS_TOP_FIRST : FIELDS_BOTTOM_FIRST;
@@ -386,7 +394,7 @@
   endtask
 
   // Abort once half of the second coded field has been read
-  task test_field_abort();
+  task test_il_abort();
     int tag = 16'h8900;
     for (int kind = 0; kind < 2; kind++) begin
       int mode = kind == 0 ? FIELDS_BOTTOM_FIRST : FIELDS_TOP_FIRST;
@@ -422,7 +430,7 @@
   endtask
 
   // Queued descriptors that switch between progressive and interlaced, back to back
-  task test_field_queue();
+  task test_il_queue();
     int ids[$];
     int tags[$];
     string sources[5] = '{"testsrc2", "testsrc2", "mandelbrot", "mandelbrot", "noise"};
@@ -469,21 +477,21 @@
 
   // Progressive, interlaced and progressive at slice width 1, each submitted after every clock
   // region has been idle for 256 cycles, so that every gate closes between the frames
-  task test_field_gated();
+  task test_il_gated();
     string sources[3] = '{"testsrc2", "testsrc2", "mandelbrot"};
     int modes[3] = '{FIELDS_NONE, FIELDS_TOP_FIRST, FIELDS_NONE};
     int tag = 16'h8B00;
     mem_defaults();
     for (int i = 0; i < 3; i++) begin
       activity_t idle_first, idle_last;
+      string kind = "progressive";
       int id;
+      if (modes[i] != FIELDS_NONE) kind = field_order(modes[i]);
       cycles(100);
       read_activity(idle_first);
       cycles(256);
       read_activity(idle_last);
-      check_idle_window(idle_first, idle_last, $sformatf(
-                        "idle before frame %0d (%s)", i, modes[i] == FIELDS_NONE ? "progressive" :
-                        "interlaced"));
+      check_idle_window(idle_first, idle_last, $sformatf("idle before frame %0d (%s)", i, kind));
       id = field_job(sources[i], 128, 64, i == 2, 1, RATE_MIDDLE, modes[i]);
       mark_case(id, CASE_FIELD_GATED);
       run_checked(id, tag++);
@@ -492,7 +500,7 @@
 
   // Reset with reads in the second field in flight, and with writes in flight, then an access
   // in the first cycle after reset and a clean interlaced frame
-  task test_field_reset();
+  task test_il_reset();
     int tag = 16'h8C00;
     for (int kind = 0; kind < 2; kind++) begin
       int mode = kind == 0 ? FIELDS_TOP_FIRST : FIELDS_BOTTOM_FIRST;
@@ -533,7 +541,7 @@
   endtask
 
   // The bottom-first bit without the interlace bit codes the frame as progressive
-  task test_field_order_alone();
+  task test_il_order_alone();
     int tag = 16'h8D00;
     for (int f = 0; f < 2; f++) begin
       int id = new_job(f == 0 ? "testsrc2" : "mandelbrot", 128, 64, f == 1, f == 0 ? 8 : 1,
