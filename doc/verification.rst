@@ -213,9 +213,9 @@ starts. The points below are in dv/tb/tb_interlaced_cover.sv.
      - Tests
      - Cover points
    * - Woven testsrc2, mandelbrot and noise clips of 128 x 64, 256 x 48
-       and 66 x 32 in both field orders,
-       4:2:2 10-bit and 4:4:4 12-bit at slice widths 1, 2, 4 and 8, with
-       read gaps, write backpressure and latency
+       and 66 x 32 in both field orders, 4:2:2 10-bit and 4:4:4 12-bit at
+       slice widths 1, 2, 4 and 8, with read gaps, write backpressure and
+       latency
      - ``il_clips_422_sw*``, ``il_clips_444_sw*``
      - ``c_il_422_10_sw*``, ``c_il_444_12_sw*``,
        ``c_il_top_first``, ``c_il_bottom_first``
