@@ -41,9 +41,10 @@
     return field_mode == FIELDS_TOP_FIRST ? FIELDS_BOTTOM_FIRST : FIELDS_TOP_FIRST;
   endfunction
 
-  function bit rate_wanted(string rates, string rate_name);
-    for (int k = 0; k + rate_name.len() <= rates.len(); k++) begin
-      if (rates.substr(k, k + rate_name.len() - 1) == rate_name) return 1'b1;
+  // Find a name in a comma-separated plusarg list
+  function bit listed(string list, string name);
+    for (int k = 0; k + name.len() <= list.len(); k++) begin
+      if (list.substr(k, k + name.len() - 1) == name) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -180,7 +181,7 @@
     int tag = 16'h8000;
     for (int r = RATE_LOW; r <= RATE_HIGH; r++) begin
       string rate_name = r == RATE_LOW ? "low" : r == RATE_MIDDLE ? "middle" : "high";
-      if (!rate_wanted(rates, rate_name)) continue;
+      if (!listed(rates, rate_name)) continue;
       foreach (sources[s]) begin
         for (int z = 0; z < 3; z++) begin
           for (int mode = FIELDS_TOP_FIRST; mode <= FIELDS_BOTTOM_FIRST; mode++) begin
@@ -315,7 +316,7 @@
       int bound = 4 + slice_mbs * (chroma444 ? 3072 : 2048);
       string name = patterns[k];
       int id;
-      if (!rate_wanted(wanted, k < 2 ? "checker" : "stripes")) continue;
+      if (!listed(wanted, k < 2 ? "checker" : "stripes")) continue;
       huge += longint'(width / 16) * 2 * (chroma444 ? 3072 : 2048) * 2;
       id = field_job(name, width, 32, chroma444, slice_mbs, RATE_HIGH, mode, huge, huge);
       if (id < 0) continue;
