@@ -205,11 +205,11 @@ field, can answer a chosen burst of that field with an error, and notes
 whether bursts of the first field are still in flight when the second field
 starts. The points below are in dv/tb/tb_interlaced_cover.sv.
 
-The 23 interlaced tests of the ``ci`` set run 298 descriptors, most of them
-small frames, and took 156 CPU-seconds in one run on the shared machine, two tests
-at a time. That run was made before the RTL supported interlaced frames, so
-every test but ``il_bottom_alone`` failed on its first interlaced frame and
-went on to its end.
+The 23 interlaced tests of the ``ci`` set run 298 descriptors, most of
+them small frames, and took 156 CPU-seconds in one run on the shared
+machine, two tests at a time. That run was made before the RTL supported
+interlaced frames, so every test but ``il_bottom_alone`` failed, and each
+ran to its end.
 
 .. list-table::
    :header-rows: 1
