@@ -221,9 +221,8 @@ int tb_job_create(int width, int height, int chroma444, int bit_depth, int slice
 }
 
 /*
- * Code a job as an interlaced frame (the field order is kept even for a
- * progressive job, whose descriptor then carries bit 26 alone). Call it
- * before tb_job_buffers, which sizes the index table from the slice count.
+ * Code a job as an interlaced frame. Call it before tb_job_buffers, which
+ * sizes the index table from the slice count.
  */
 void tb_job_fields(int id, int interlaced, int bottom_first) {
   tb_job *job = job_get(id);
