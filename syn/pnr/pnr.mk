@@ -11,16 +11,20 @@ PNR_CORES ?= 3
 #   rsl_pwr           6,266    rsl_ent_pack    28,588    rsl_qpre        46,983
 #   rsl_sbuf_wr      10,686    rsl_qsearch     29,059    rsl_pack        66,846
 #   rsl_ent_word     17,628                              rsl_alpha       68,604
+#   rsl_alpha_token   5,070    rsl_alpha_word   8,924    rsl_alpha_buf   14,496
+#   rsl_alpha_chain   8,276    rsl_alpha_pack  11,118    rsl_alpha_code  15,947
 # A block of up to 70,000 cells can be laid out whole. The larger units are taken by their
 # sub-modules, and so is rsl_sbuf (about 66,000), whose parts were signed off before the
 # limit was raised from 40,000: rsl_sbuf by rsl_sbuf_bank, rsl_sbuf_rd and rsl_sbuf_wr,
 # rsl_dct by rsl_dct_lane, rsl_ent by rsl_tokenize, rsl_code, rsl_chain, rsl_ent_pack and
 # rsl_ent_word, and rsl_quant and each counter of rsl_rcount (132,255) by rsl_qpre,
 # rsl_qmul and the same shared modules. rsl_pack holds rsl_pack_wr (56,816), so the
-# write master is laid out with it rather than on its own.
-PNR_BLOCKS ?= rsl_sbuf_bank rsl_code rsl_tokenize rsl_pwr rsl_sbuf_wr rsl_ent_word rsl_sbuf_rd \
-	rsl_csr rsl_fetch rsl_ent_pack rsl_qsearch rsl_qmul rsl_dct_lane rsl_chain rsl_qpre rsl_pack \
-	rsl_alpha
+# write master is laid out with it rather than on its own. rsl_alpha is taken by its
+# sub-modules, because laid out whole its token logic crowded the input pins.
+PNR_BLOCKS ?= rsl_sbuf_bank rsl_code rsl_alpha_token rsl_tokenize rsl_pwr rsl_alpha_chain \
+	rsl_alpha_word rsl_sbuf_wr rsl_alpha_pack rsl_alpha_buf rsl_alpha_code rsl_ent_word \
+	rsl_sbuf_rd rsl_csr rsl_fetch rsl_ent_pack rsl_qsearch rsl_qmul rsl_dct_lane rsl_chain \
+	rsl_qpre rsl_pack
 
 # Instance of each block in the top-level testbench whose activity it takes. The counter's
 # sub-modules take theirs from the same modules in rsl_ent and rsl_quant, because the
@@ -47,10 +51,18 @@ PNR_SCOPE_rsl_sbuf_rd := dut.u_sbuf.g_reader[0].u_rd
 PNR_SCOPE_rsl_sbuf_bank := dut.u_sbuf.g_bank[0].u_bank
 PNR_SCOPE_rsl_ent_pack := dut.u_ent.u_pack
 PNR_SCOPE_rsl_ent_word := dut.u_ent.u_word
+PNR_SCOPE_rsl_alpha_token := dut.u_alpha.u_token
+PNR_SCOPE_rsl_alpha_chain := dut.u_alpha.u_chain
+PNR_SCOPE_rsl_alpha_code := dut.u_alpha.u_code
+PNR_SCOPE_rsl_alpha_pack := dut.u_alpha.u_pack
+PNR_SCOPE_rsl_alpha_word := dut.u_alpha.u_word
+PNR_SCOPE_rsl_alpha_buf := dut.u_alpha.u_buf
 
 # Clip for the activity: 128 x 32 4:2:2 at slice width 1 is 16 slices
 PNR_CLIP ?= +test=clip +clip=testsrc2 +w=128 +h=32 +fmt=422 +rate=middle +sw=1 +seed=60
 PNR_CLIP_SIZE := 128x32:testsrc2:422p10
+# The alpha blocks take their activity from the same clip with its luma as alpha
+PNR_ALPHA_CLIP ?= $(PNR_CLIP) +alpha=luma
 
 # Traced testbench, dumping only the laid-out blocks
 PNR_TB_VARIANT := vcd
@@ -59,17 +71,23 @@ PNR_TB_BIN := $(PNR_TB_DIR)/obj/Vtb_rsl_venc
 PNR_TRACE_CONFIG := $(PNR_TB_DIR)/trace.vlt
 PNR_VCD := $(PNR_TB_DIR)/clip.vcd
 PNR_ACTIVITY := $(PNR_TB_DIR)/clip_activity.txt
+PNR_ALPHA_VCD := $(PNR_TB_DIR)/clip_alpha.vcd
+PNR_ALPHA_ACTIVITY := $(PNR_TB_DIR)/clip_alpha_activity.txt
+PNR_ALPHA_BLOCKS := $(filter rsl_alpha%,$(PNR_BLOCKS))
+PNR_MAIN_BLOCKS := $(filter-out rsl_alpha%,$(PNR_BLOCKS))
 # Every unit but the two counter banks is traced. The banks hold most of the design's
 # nets, and no layout takes a bank whole.
 PNR_TRACE_SCOPES ?= dut.u_csr dut.u_fetch dut.u_dct dut.u_sbuf dut.u_qsearch dut.u_quant \
-	dut.u_ent dut.u_pack dut.u_pwr
+	dut.u_ent dut.u_pack dut.u_pwr dut.u_alpha
 
 .PHONY: pnr pnr-layout pnr-stage pnr-vcd pnr-tb
 
 # Lay out every block, then time and measure each one, and fail unless every figure is met
 pnr: pnr-layout pnr-vcd
 	syn/pnr/signoff.sh $(PNR_DIR) $(abspath $(PNR_VCD)) $(abspath $(PNR_ACTIVITY)) \
-		$(foreach block,$(PNR_BLOCKS),$(block)@$(PNR_SCOPE_$(firstword $(subst :, ,$(block))))) || true
+		$(foreach block,$(PNR_MAIN_BLOCKS),$(block)@$(PNR_SCOPE_$(firstword $(subst :, ,$(block))))) || true
+	$(if $(PNR_ALPHA_BLOCKS),syn/pnr/signoff.sh $(PNR_DIR) $(abspath $(PNR_ALPHA_VCD)) $(abspath $(PNR_ALPHA_ACTIVITY)) \
+		$(foreach block,$(PNR_ALPHA_BLOCKS),$(block)@$(PNR_SCOPE_$(firstword $(subst :, ,$(block))))) || true)
 	python3 syn/pnr/report.py $(PNR_DIR) $(PNR_BLOCKS)
 
 pnr-layout:
@@ -115,3 +133,10 @@ pnr-vcd: pnr-tb
 	python3 syn/pnr/vcd_time.py $(PNR_VCD).raw $(PNR_VCD)
 	@rm -f $(PNR_VCD).raw
 	python3 syn/pnr/vcd_activity.py $(PNR_VCD) tb_rsl_venc.dut $(PNR_ACTIVITY)
+	@echo "pnr: simulating $(PNR_ALPHA_CLIP) for the alpha blocks' activity"
+	$(PNR_TB_BIN) $(SIM_RUN_FLAGS) +clipdir=$(TB_CLIPS) $(PNR_ALPHA_CLIP) +vcd=$(PNR_ALPHA_VCD).raw \
+		> $(PNR_TB_DIR)/clip_alpha.log 2>&1 || { tail -n 20 $(PNR_TB_DIR)/clip_alpha.log; exit 1; }
+	@grep -q '^PASS' $(PNR_TB_DIR)/clip_alpha.log || { tail -n 20 $(PNR_TB_DIR)/clip_alpha.log; echo "pnr: alpha clip test failed"; exit 1; }
+	python3 syn/pnr/vcd_time.py $(PNR_ALPHA_VCD).raw $(PNR_ALPHA_VCD)
+	@rm -f $(PNR_ALPHA_VCD).raw
+	python3 syn/pnr/vcd_activity.py $(PNR_ALPHA_VCD) tb_rsl_venc.dut $(PNR_ALPHA_ACTIVITY)
