@@ -206,10 +206,8 @@ whether bursts of the first field are still in flight when the second field
 starts. The points below are in dv/tb/tb_interlaced_cover.sv.
 
 The 23 interlaced tests of the ``ci`` set run 298 descriptors, most of
-them small frames, and took 156 CPU-seconds in one run on the shared
-machine, two tests at a time. That run was made before the RTL supported
-interlaced frames, so every test but ``il_bottom_alone`` failed, and each
-ran to its end.
+them small frames, and took 189 CPU-seconds in one run on the shared
+machine, two tests at a time.
 
 .. list-table::
    :header-rows: 1
