@@ -25,6 +25,31 @@ here. A release has none of the feature or corruption entries.
        detailed routing on it, rsl_pack reached global routing,
        and rsl_fetch, rsl_qsearch and rsl_sbuf_rd have layout rows from
        their RTL before the alpha plane only.
+   * - Interlaced field scans sign-off
+     - Interlaced frames code at the top level, and their tests run in
+       ``make test`` on every build, bit-exact against the reference model.
+       These closure runs were not made on this RTL yet: the 8K interlaced
+       throughput (perf_8k_il_sw8 and perf_8k_il_sw1 of
+       ``make test-top-long``), the progressive 8K figure (perf_8k_sw8) and
+       the 4K60 duty (``make test-duty-4k``) measured again, ``make synth``
+       and ``make netlist-test`` with an interlaced frame, and ``make pnr``
+       of the blocks that the feature changed (rsl_fetch, rsl_csr,
+       rsl_sbuf_rd, rsl_sbuf_wr, rsl_sbuf_bank, rsl_qpre and rsl_pack). The
+       figures of those rows in the README come from the RTL before this
+       feature. ``make region-flops`` was not run again, so the duty
+       weights of the changed regions are those of the alpha RTL.
+   * - Field quality under the frame's rate control
+     - The rate rule of the bitstream format spreads the frame's bytes over
+       the slices of both fields in coded order, and unspent bytes only
+       flow forward. A first field that is cheap to code therefore leaves
+       its surplus to the second field. On testsrc2 at 360 x 200, top field
+       first, at the high rate the reference model gives 49 dB in the first
+       field and 65 dB in the second. This is the specified behaviour.
+   * - Field-order start cost
+     - A bottom-field-first frame starts one cycle later than a progressive
+       or top-field-first frame, because the fetch takes the first line
+       address of the bottom field (plane address plus one stride) from a
+       register to keep a 40-bit add off its input ports.
    * - Alpha pairing of the group buffers
      - Both the slice buffers and the alpha group buffers number the groups
        of a frame from buffer 0, and the pairing proof (``sbuf_pair_mb1``)

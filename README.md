@@ -39,6 +39,8 @@ ASAP7.
   counters of every region readable over AXI4-Lite.
 - A lossless alpha plane per frame (FORMAT bit 24), coded at fill time by
   rsl_alpha at 8 samples per clock and copied after each slice's chroma.
+- Interlaced frames (FORMAT bits 25 and 26), coded as two fields in one
+  bitstream frame with a field scan, top or bottom field first.
 
 The bitstream is specified in [doc/format.rst](doc/format.rst), the ports,
 registers and power control in [doc/interface.rst](doc/interface.rst), and
@@ -87,6 +89,41 @@ so the version stays 1.0. What is missing is listed in the known issues
 (alpha plane sign-off), chiefly the layout of rsl_alpha and of the units
 that alpha changed.
 
+## Interlaced frames
+
+A descriptor with FORMAT bit 25 set marks its frame interlaced, and bit 26
+says that the bottom field comes first in time. The block then codes the
+frame's two fields one after the other as pictures of W x H/2 lines (the
+top field has the extra line when H is odd), with their own macroblock
+rows, slices and bottom-edge replication, in one frame with one slice
+table, one result word and one interrupt. The fetch walks the first field's
+rows and then the second's in every plane, alpha included, at twice the
+line stride, with no pause at the boundary. Every block of an interlaced
+frame is scanned in the field scan, which visits vertical frequencies twice
+as fast as horizontal ones. rsl_sbuf keeps the scan in each group's record
+and sends the raster index of every pair with the beat, so the counters and
+the quantizer hold no scan table and no copy of the scan bit. The frame
+header carries format version 2, the field mode and the slice count of the
+first field. A frame can have one row of slices more than the same picture
+coded progressive, so size the index table and check the byte target with
+the formulas of the interface document (section Interlaced frames), which
+the register header implements. A descriptor without bit 25 is coded
+exactly as before, whatever bit 26 holds.
+
+`make test` runs 23 interlaced tests on the default build (clips woven
+from two frames of testsrc2, mandelbrot and noise in 4:2:2 10-bit and
+4:4:4 12-bit at every slice width and in both field orders, and the
+directed cases of the test plan in
+[doc/verification.rst](doc/verification.rst)), and `build_interlaced` on
+every other build. Each checks the bitstream bit-exact against the
+reference model and reports the PSNR of each field. The unit testbenches
+of the fetch, front end, slice buffers, counters, quantizer, pack and
+register block cover the mode too.
+
+The interlaced frames are built but not signed off. Their 8K throughput,
+the progressive figures on this RTL and the closure runs listed in the
+known issues (interlaced field scans) were not run yet.
+
 ## Release 1.0
 
 This is version 1.0. It has every feature listed above except the alpha
@@ -132,8 +169,8 @@ coverage data of the unit tests and the default build's top-level tests and
 fails below 90% of lines or branches or on a missed cover point. `make test`
 builds the top-level testbench for every shipped build: the default build
 runs the whole short set, and the NUM_COUNTERS = 4, MAX_SLICE_MB = 1, 2 and
-4, AXI_DATA_W = 128 and MAX_WIDTH = 512 builds each run the six `build_*`
-tests, `build_alpha` among them. `make mutants` plants each deliberate one-line fault of the mutant
+4, AXI_DATA_W = 128 and MAX_WIDTH = 512 builds each run the seven `build_*`
+tests, `build_alpha` and `build_interlaced` among them. `make mutants` plants each deliberate one-line fault of the mutant
 table in a copy of the RTL and runs the test named in its row, which must
 fail.
 
