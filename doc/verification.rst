@@ -374,13 +374,14 @@ the assumptions leave the interesting cases reachable.
      - Only a buffer's owner writes, reads or releases it. Owners step fill,
        coarse, fine, coding and back. Every stage releases the buffers in
        ring order from buffer 0 at each frame start, a frame start takes no
-       beat and returns the fill and every reader to buffer 0, and a group
-       keeps its record from its fill until its coding ends.
+       beat and returns the fill and every reader to buffer 0, a group
+       keeps its record, scan included, from its fill until its coding
+       ends, and every reader scans with the scan of the buffer it reads.
      - smtbmc bitwuzla, k-induction depth 3
      - 13 s
      - MAX_SLICE_MB = 1, slice width 1, clock gate open, one chroma format
-       per run, free coefficient data and tags, frame starts only while the
-       unit is idle
+       per run, scan bit free from group to group, free coefficient data
+       and tags, frame starts only while the unit is idle
    * - ``sbuf_pair_mb1``
      - rsl_sbuf and rsl_alpha_buf side by side, with groups numbered from
        each frame start, flush and reset. In both units group g takes buffer
@@ -434,6 +435,18 @@ the assumptions leave the interesting cases reachable.
        every state that such a descriptor can give. The comparison needs
        three copies of the check, so the bound checker of rsl_csr asserts
        only the alpha rules of every alpha frame that starts
+   * - ``csr_check_fields``
+     - With the interlaced bit clear the bottom-field-first bit changes no
+       verdict or geometry. With it set, the rows of both fields, the first
+       coded field's rows, the slices per row and the data offset follow
+       the formulas of the interface document, and the verdict is that of
+       the same descriptor with an unlimited target and buffer, together
+       with the size rule at the interlaced data offset.
+     - smtbmc bitwuzla, bmc depth 12
+     - 2 s
+     - Bounded, one descriptor held. The solvers did not finish the two
+       slice products (slice count and n0) within 300 s, so the bound
+       checker asserts them at every frame start instead
 
 Each time is one task's wall-clock time on a shared 8-core machine, most of
 them with two tasks at a time under a load average of 20 to 30. The chain
