@@ -714,7 +714,19 @@ module tb_rsl_csr;
     rst = 1'b1;
     wait_cycles(3);
     rst = 1'b0;
+    check_geometry_reset();
     wait_cycles(1);
+  endtask
+
+  // Check that the frame geometry leaves reset at zero, in the first cycle after it
+  task automatic check_geometry_reset();
+    if ({cfg_mb_cols, cfg_mb_rows, cfg_field_rows, cfg_num_slices, cfg_first_slices,
+         cfg_data_offset, cfg_interlaced, cfg_bottom_first} != '0) begin
+      $display("FAIL: geometry after reset: cols %0d rows %0d field rows %0d slices %0d n0 %0d offset %0d interlaced %0d bottom first %0d",
+               cfg_mb_cols, cfg_mb_rows, cfg_field_rows, cfg_num_slices, cfg_first_slices,
+               cfg_data_offset, cfg_interlaced, cfg_bottom_first);
+      errors++;
+    end
   endtask
 
   // Tests

@@ -214,12 +214,12 @@ placement come from synthesis only.
 | Slices of the clip set where a scale below the chosen one also fits | none | 7 (0.008%) | `make fill` |
 | Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure | at most 35% | 26.24% and 26.15% over two frame periods, of 191,298 flops (alpha off, its two regions never enabled) | `make test-duty-4k` (duty_4k), weights from `make region-flops` |
 | Region enables after the block goes idle | none after 64 cycles | 0 enabled cycles in each of the 25 regions over about 4.9 million idle cycles per frame | `make test-duty-4k` (duty_4k) |
-| Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4) | `make test-front` |
-| Line coverage of rtl/, unit and top-level tests merged, the alpha coder's unit tests included | at least 90% | 100% (4,060 of 4,060) | `make coverage` after `make test` |
-| Branch coverage of rtl/, same tests | at least 90% | 100% (1,728 of 1,728) | `make coverage` after `make test` |
-| Test-plan cover points hit | all | 93 of 93 (42 of the top level, 27 of the alpha coder, 24 `c_alpha_*`) | `make coverage` after `make test` |
-| Mutants killed or proved equivalent | every row, at most two waived | 42 rows (30 of release 1.0, 6 on the alpha coder, 6 on the lines that alpha added to other units): 37 killed, 4 proved equivalent, 1 waived (m32, reason in the table) | `make mutants` |
-| Formal proofs | every task decided | 28 of 28 tasks pass: 13 unbounded proofs, 2 bounded (depth 40 and 12), 13 cover tasks | `make formal` |
+| Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4), progressive and across the field boundary of an interlaced frame alike | `make test-front` |
+| Line coverage of rtl/, unit and top-level tests merged, the alpha coder's unit tests included | at least 90% | 100% (3,868 of 3,868; the scan tables are now generated as one case statement each) | `make coverage` after `make test` |
+| Branch coverage of rtl/, same tests | at least 90% | 100% (1,530 of 1,530) | `make coverage` after `make test` |
+| Test-plan cover points hit | all | 117 of 117 (42 of the top level, 27 of the alpha coder, 24 `c_alpha_*`, 24 `c_il_*`) | `make coverage` after `make test` |
+| Mutants killed or proved equivalent | every row, at most two waived | 50 rows (30 of release 1.0, 6 on the alpha coder, 6 on the lines that alpha added to other units, 8 on the lines of the interlaced frames): 45 killed, 4 proved equivalent, 1 waived (m32, reason in the table). The interlaced rows m43 to m50 were run on their own | `make mutants` |
+| Formal proofs | every task decided | 30 of 30 tasks pass: 13 unbounded proofs, 3 bounded (depth 40, 12 and 12), 14 cover tasks | `make formal` |
 | Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models, rsl_alpha included | at least 0 | +1160 ps (rsl_csr flush to an rsl_pwr counter) | `make synth` |
 | Worst setup slack, whole netlist in one OpenSTA run, counters included (release 1.0 RTL before its last two changes and before the alpha plane, not re-run) | at least 0 | +1206 ps (8.8 GB peak) | `make synth SYNTH_FLAT=1` |
 | Worst setup slack of one counter on its own, ports at the constraint budgets | at least 0 | +528 ps | `make synth` |
