@@ -16,15 +16,15 @@ here. A release has none of the feature or corruption entries.
      - The alpha plane codes at the top level, its tests run in ``make test``
        on every build, its 8K throughput meets every limit and
        ``make netlist-test`` passes with rsl_alpha as a netlist, but its
-       layout is not complete. rsl_alpha (68,604 cells) was taken twice: the
-       first run was ended by a machine restart, and global routing of the
-       second ended with overflow where its token logic crowds the input
-       pins at the left die edge (+24 ps setup at WC and +20 ps hold at BC
-       after the clock tree). Of the units that alpha changed, rsl_pwr
-       and rsl_sbuf_wr pass on their alpha RTL, rsl_csr was stopped in
-       detailed routing on it, rsl_pack reached global routing,
-       and rsl_fetch, rsl_qsearch and rsl_sbuf_rd have layout rows from
-       their RTL before the alpha plane only.
+       layout is not complete. Laid out whole, rsl_alpha (68,604 cells)
+       overflowed global routing where its token logic crowds the input
+       pins, so it is now taken by its sub-modules. rsl_alpha_token,
+       rsl_alpha_chain, rsl_alpha_word and rsl_alpha_pack pass, and
+       rsl_alpha_buf and rsl_alpha_code have not finished routing. Of the
+       units that alpha changed, rsl_pwr and rsl_sbuf_wr passed on their
+       alpha RTL, rsl_csr was stopped in detailed routing on it, rsl_pack
+       reached global routing, and rsl_fetch, rsl_qsearch and rsl_sbuf_rd
+       have layout rows from their RTL before the alpha plane only.
    * - Interlaced field scans sign-off
      - Interlaced frames code at the top level, and their tests run in
        ``make test`` on every build, bit-exact against the reference model.
@@ -91,18 +91,20 @@ here. A release has none of the feature or corruption entries.
        end.
    * - Layout (``make pnr``)
      - Not every block has been signed off. The README's Layout section
-       lists every block with its result. Listed as misses after two
-       attempts each, with their best figures there: rsl_ent_word (in
-       detailed routing after three attempts), rsl_fetch and rsl_qsearch
-       (on the RTL before the alpha plane), rsl_dct_lane (to global
-       routing), rsl_chain (stopped in detailed routing to free memory),
-       rsl_pack (to global routing, on the alpha RTL) and rsl_alpha (global
-       routing ended with overflow at its input pins). rsl_csr passed on
-       the RTL before the alpha plane and was stopped in detailed routing
-       on the alpha RTL (7,101 violations after the first iteration) to
-       free the cores for the 8-core CI run. rsl_fetch,
-       rsl_qsearch and rsl_sbuf_rd have not been laid out again since the
-       alpha plane changed them.
+       lists every block with its result. rsl_ent_word and four of the six
+       rsl_alpha sub-modules (rsl_alpha_token, rsl_alpha_chain,
+       rsl_alpha_word and rsl_alpha_pack) now pass. Not finished, because
+       only one block of more than 30,000 cells is routed at a time and the
+       rsl_chain route took the machine: rsl_dct_lane (at global routing,
+       +204 ps setup at WC and +20 ps hold at BC), rsl_qsearch on this RTL
+       (at the clock tree), rsl_alpha_buf (its first route stopped at
+       8.9 GB to keep the rsl_chain route alive) and rsl_alpha_code (at
+       global routing). rsl_chain is described in the README. rsl_pack (to
+       global routing on the alpha RTL) and the blocks that the interlaced
+       frames changed (rsl_fetch, rsl_csr, rsl_sbuf_rd, rsl_sbuf_wr,
+       rsl_sbuf_bank, rsl_qpre and rsl_pack) are to be laid out on the
+       interlaced RTL. Each of rsl_pack, rsl_chain and rsl_dct_lane needs
+       the machine alone for its detailed route.
    * - Gated clock trees
      - The gates of rsl_alpha (4,912 and 2,637 sinks, 746 and 691 ps of
        insertion delay at WC) and rsl_dct_lane (3,614 and 1,075 sinks) have

@@ -284,19 +284,25 @@ that step.
 | rsl_pwr | unit, whole | 6,235 | +710 | +31 | 0.844 | pass | 27 min with a peak of 2.5 GB, load average about 10 on 8 cores |
 | rsl_tokenize | part of rsl_ent and of every counter, whole | 6,058 | +1241 | +23 | 0.754 | pass | not recorded |
 | rsl_sbuf_wr | part of rsl_sbuf, whole | 10,561 | +629 | +28 | 1.117 | pass | 77 min with a peak of 3.7 GB, load average about 10 on 8 cores |
-| rsl_ent_word | part of rsl_ent, whole, at 30% utilization and 0.45 placement density | 17,628 | +308 after global routing | +31 after global routing | not measured | miss after three attempts: stopped in detailed routing with 3,366 violations at 80% of the second iteration (8,250 after the first) | 36 min to global routing, then over 160 min of detailed routing, load average 13 to 22 on 8 cores |
+| rsl_ent_word | part of rsl_ent, whole, at 30% utilization and 0.45 placement density | 17,628 | +354 | +30 | 1.057 | pass: its router violations fell from 8,250 after the first detailed-routing iteration through 1,889, 1,485, 74, 4 and 4 to none | 87 min with a peak of 7.2 GB, beside the rsl_chain route for its first hour, load average 7 to 18 on 8 cores |
 | rsl_sbuf_rd | part of rsl_sbuf, whole | 18,582 | +692 | +30 | 1.519 | pass, on the RTL before the alpha plane | not recorded |
 | rsl_csr | unit, whole | 22,037 (21,862 before the alpha plane) | +704 after global routing (+708 signed off before the alpha plane) | +20 after global routing (+30 before the alpha plane) | 3.564, before the alpha plane | pass on the RTL before the alpha plane. On this RTL detailed routing had 7,101 violations after its first iteration when it was stopped to free the cores for the 8-core CI run | 12 min to global routing on this RTL, then 40 min of detailed routing, load average about 10 on 8 cores |
 | rsl_fetch | unit, whole, with the ring macros placed by syn/pnr/fetch_macros.tcl | 23,303 | +387 after global routing | +22 after global routing | not measured | miss after two attempts, on the RTL before the alpha plane: passed clock-tree synthesis (4,936 hold buffers) and global routing, stopped before detailed routing for lack of time | 117 min to global routing, load average 13 to 22 on 8 cores |
 | rsl_ent_pack | part of rsl_ent, whole | 28,588 | +893 | +22 | 1.441 | pass | 121 min with a peak of 7.5 GB, beside two other detailed routes at a load average of about 10 on 8 cores |
-| rsl_qsearch | unit, whole | 29,059 | +604 after global routing | +29.8 at WC after global routing | not measured | miss after two attempts, on the RTL before the alpha plane: the first stopped at the hold-buffer limit of the clock tree, the second in detailed routing | not recorded |
+| rsl_qsearch | unit, whole | 32,098 (29,059 before the alpha plane) | +604 after global routing, RTL before the alpha plane | +29.8 at WC after global routing, RTL before the alpha plane | not measured | on this RTL, taken to the clock tree only and not routed, because only one block of more than 30,000 cells is routed at a time. Earlier, two attempts on the RTL before the alpha plane: the first stopped at the hold-buffer limit of the clock tree, the second in detailed routing | 3 min to the clock tree on this RTL |
 | rsl_qmul | part of rsl_quant and of every counter, whole | 34,885 | +469 | +30 | 1.349 | pass | 87 min with a peak of 8.9 GB, beside two other detailed routes at a load average of about 10 on 8 cores |
-| rsl_dct_lane | part of rsl_dct, whole | 37,092 | +209 after the clock tree (+204 after global routing in the first attempt) | +20 after the clock tree (+20 after global routing in the first attempt) | not measured | miss after two attempts: the second stopped in global routing for lack of time | 50 min to the clock tree on one core, then 100 min in global routing before it was stopped, load average 13 to 22 on 8 cores |
+| rsl_dct_lane | part of rsl_dct, whole | 37,092 | +204 after global routing | +20 after global routing | not measured | not finished: a third run reached global routing and waits for its detailed route, which must run alone (the first attempt reached global routing, the second stopped in it for lack of time) | 26 min to global routing on 2 cores beside the rsl_chain route, load average about 10 on 8 cores |
 | rsl_chain | part of rsl_ent and of every counter, whole | 42,608 | +1131 after global routing | +24 after global routing | not measured | miss after two attempts: the second was stopped at 70% of the first detailed-routing iteration (4,809 violations) after 55 minutes, to free memory for the other routes | not recorded |
 | rsl_qpre | part of rsl_quant and rsl_rcount, whole | 46,983 | +718 | +31 | 1.382 | pass | 164 min with a peak of 11.5 GB, of which detailed routing was paused for 30 min while the 2-core CI run was measured, beside two other detailed routes at a load average of about 10 on 8 cores |
 | rsl_pack_wr | part of rsl_pack | 56,816 | | | | laid out only within rsl_pack | |
 | rsl_pack | unit, whole (holds rsl_pack_wr) | 66,846 | +263 after global routing | +32 after global routing | not measured | miss after two attempts: the second, on the alpha RTL, was stopped at the start of detailed routing, because a route of this size needs about 18 GB and other routes held the memory | not recorded |
-| rsl_alpha | unit, whole | 68,604 | +24 after the clock tree | +20 after the clock tree | not measured | miss after two attempts: the first was ended by a machine restart, and global routing of the second ended with overflow on 30 gcell edges (19 horizontal, 11 vertical, 16% of the routing resources in use), where the token logic crowds the input pins at the left die edge | 45 min to the clock tree and 29 min of global routing, peak 1.7 GB, load average about 10 on 8 cores |
+| rsl_alpha | unit, whole, before it was taken by its sub-modules | 68,604 | +24 after the clock tree | +20 after the clock tree | not measured | miss after two attempts: the first was ended by a machine restart, and global routing of the second ended with overflow on 30 gcell edges (19 horizontal, 11 vertical, 16% of the routing resources in use), where the token logic crowds the input pins at the left die edge | 45 min to the clock tree and 29 min of global routing, peak 1.7 GB, load average about 10 on 8 cores |
+| rsl_alpha_token | part of rsl_alpha, whole | 5,070 | +1341 | +28 | 0.594 | pass | 18 min with a peak of 3.3 GB, load average 10 to 17 on 8 cores |
+| rsl_alpha_chain | part of rsl_alpha, whole | 8,276 | +1138 | +30 | 0.646 | pass | 26 min with a peak of 3.1 GB, load average about 10 on 8 cores |
+| rsl_alpha_word | part of rsl_alpha, whole | 8,924 | +1037 | +25 | 0.538 | pass | 29 min with a peak of 3.5 GB, load average about 10 on 8 cores |
+| rsl_alpha_pack | part of rsl_alpha, whole | 11,118 | +1017 | +30 | 0.536 | pass | 37 min with a peak of 4.1 GB, load average about 10 on 8 cores |
+| rsl_alpha_buf | part of rsl_alpha, whole (its four group RAMs are macros) | 14,496 | | | | not finished: the first attempt was stopped in detailed routing at 8.9 GB to keep the rsl_chain route from running out of memory | |
+| rsl_alpha_code | part of rsl_alpha, whole | 15,947 | | | | not finished: taken to global routing only, after rsl_alpha_buf was stopped | |
 
 AXI_DATA_W = 128, the shipped parameter that might have shrunk rsl_pack,
 leaves it at 67,333 cells, so rsl_pack is laid out at its full size.
@@ -311,16 +317,20 @@ figures below come from the `clock_tree` lines that `make pnr` and
 | rsl_alpha | behind u_coder_gate | 4,912 | 746 | 86 | 444 | 65 | the clock tree |
 | rsl_alpha | behind u_buffer_gate | 2,637 | 691 | 129 | 442 | 130 | the clock tree |
 | rsl_alpha | clk, to the two gates | 2 | 364 | 221 | 217 | 119 | the clock tree |
-| rsl_dct_lane | behind u_lane_gate | 3,614 | 373 | 49 | 223 | 39 | the clock tree |
-| rsl_dct_lane | behind u_row_gate | 1,075 | 347 | 28 | 199 | 22 | the clock tree |
-| rsl_dct_lane | clk, to the two gates | 2 | 135 | 32 | 85 | 17 | the clock tree |
+| rsl_dct_lane | behind u_lane_gate | 3,614 | 344 | 35 | 195 | 25 | global routing |
+| rsl_dct_lane | behind u_row_gate | 1,075 | 327 | 25 | 182 | 19 | global routing |
+| rsl_dct_lane | clk, to the two gates | 2 | 114 | 32 | 69 | 17 | global routing |
 | rsl_fetch | behind u_gate | 1,956 | 548 | 68 | 323 | 46 | global routing, RTL before the alpha plane |
 | rsl_fetch | clk, to the gate and the ungated flops | 1,008 | 546 | 422 | 321 | 237 | global routing, RTL before the alpha plane |
 | rsl_pack | behind u_gate | 11,535 | 374 | 18 | 217 | 12 | global routing |
 | rsl_pack | clk, to the gate | 1 | 29 | 0 | 27 | 0 | global routing |
 | rsl_sbuf_rd | clk | 470 | 125 | 11 | 65 | 8 | routing, RTL before the alpha plane |
 | rsl_sbuf_rd | gclk | 1,638 | 183 | 21 | 97 | 11 | routing, RTL before the alpha plane |
-| rsl_ent_word | clk | 1,105 | 171 | 24 | 102 | 20 | global routing |
+| rsl_ent_word | clk | 1,105 | 158 | 20 | 87 | 16 | routing |
+| rsl_alpha_token | clk | 821 | 164 | 10 | 77 | 7 | routing |
+| rsl_alpha_chain | clk | 867 | 143 | 15 | 75 | 11 | routing |
+| rsl_alpha_word | clk | 573 | 122 | 7 | 64 | 5 | routing |
+| rsl_alpha_pack | clk | 594 | 133 | 9 | 69 | 8 | routing |
 | rsl_ent_pack | clk | 1,694 | 198 | 29 | 109 | 16 | routing |
 | rsl_qmul | clk | 994 | 191 | 16 | 109 | 11 | routing |
 | rsl_chain | clk | 3,798 | 284 | 32 | 174 | 23 | global routing |
@@ -328,27 +338,31 @@ figures below come from the `clock_tree` lines that `make pnr` and
 | rsl_sbuf_wr | gclk | 1,470 | 175 | 18 | 92 | 12 | routing |
 | rsl_sbuf_wr | clk | 19 | 63 | 3 | 35 | 2 | routing |
 
-The rows of rsl_ent_pack, rsl_qmul, rsl_qpre, rsl_pwr, rsl_sbuf_wr,
-rsl_chain, rsl_pack and rsl_alpha, and the global-routing figures of
-rsl_csr, come from this tree's RTL. The rows of rsl_ent_word and rsl_dct_lane come
-from the release 1.0 RTL, and those of rsl_sbuf_bank, rsl_code and
-rsl_tokenize from earlier passes. The alpha plane did not change these
-blocks. The signed-off figures of rsl_csr and rsl_sbuf_rd, and
-the rows of rsl_fetch and rsl_qsearch, come from the RTL before the alpha
-plane, which has changed these units since. Run time is the sum of
-the elapsed times that the flow's step logs give. The units are covered as
-follows.
+The rows of rsl_ent_word, rsl_dct_lane, rsl_qsearch and the rsl_alpha
+sub-modules come from this tree's layout pass, on RTL that the interlaced
+frames did not change. rsl_ent_pack, rsl_chain, rsl_code, rsl_tokenize,
+rsl_qmul and rsl_pwr are also unchanged by them. The rows of rsl_fetch,
+rsl_csr, rsl_sbuf_rd, rsl_sbuf_wr, rsl_sbuf_bank, rsl_qpre and rsl_pack
+come from the RTL before the interlaced frames (rsl_fetch, rsl_sbuf_rd and
+the signed-off figures of rsl_csr from the RTL before the alpha plane), and
+these blocks are to be laid out again on the interlaced RTL. Run time is
+the sum of the elapsed times that the flow's step logs give. The rsl_alpha
+sub-modules take their power from the same clip with its luma as the alpha
+plane (`PNR_ALPHA_CLIP`). The units are covered as follows.
 
-- Laid out whole: rsl_pwr, rsl_csr, rsl_fetch, rsl_qsearch, rsl_pack with
-  rsl_pack_wr, and rsl_alpha.
+- Laid out whole: rsl_pwr, rsl_csr, rsl_fetch, rsl_qsearch and rsl_pack
+  with rsl_pack_wr.
 - By sub-module: rsl_sbuf (rsl_sbuf_bank, rsl_sbuf_rd and rsl_sbuf_wr),
   rsl_ent (rsl_code, rsl_tokenize, rsl_ent_word, rsl_ent_pack and
-  rsl_chain), rsl_dct (rsl_dct_lane), and rsl_quant and the counters of
-  rsl_rcount (rsl_qmul, rsl_qpre and the shared rsl_code, rsl_tokenize and
-  rsl_chain).
-- Not laid out: the logic that rsl_ent, rsl_dct, rsl_quant, rsl_rcount
-  and rsl_sbuf hold beside these sub-modules (their clock gates, FIFOs and
-  ROMs).
+  rsl_chain), rsl_dct (rsl_dct_lane), rsl_alpha (rsl_alpha_token,
+  rsl_alpha_chain, rsl_alpha_code, rsl_alpha_pack, rsl_alpha_word and
+  rsl_alpha_buf), and rsl_quant and the counters of rsl_rcount (rsl_qmul,
+  rsl_qpre and the shared rsl_code, rsl_tokenize and rsl_chain).
+- Not laid out: the logic that rsl_ent, rsl_dct, rsl_quant, rsl_rcount,
+  rsl_sbuf and rsl_alpha hold beside these sub-modules (their clock gates,
+  FIFOs and ROMs). In rsl_alpha that is its two clock gates, the alpha size
+  FIFO of four groups and the stream joins, about 4,800 of its 68,604
+  cells.
 
 Two blocks have settings of their own in syn/config.mk. rsl_ent_word is
 placed at 30% core utilization and 0.45 placement density instead of 40%
@@ -374,10 +388,14 @@ endpoints, and repair at the clock tree closes it with 4,936 hold buffers
 global routing, so most of those buffers sit on the R data and
 configuration inputs.
 
-This pass ran beside the 2-core CI measurement and simulations at a load
-average of about 10 on 8 cores, with up to three detailed routes at once.
-`syn/pnr/layout.sh build/pnr BLOCK` continues a stopped layout from its
-last finished step.
+This pass routed one block of more than 30,000 cells at a time, with
+smaller blocks beside it, while the interlaced RTL was built and tested on
+the same 8 cores (load average 7 to 18). Detailed routing of rsl_chain
+peaks at about 12.7 GB, and of rsl_alpha_buf, whose four group RAMs are
+macros, at 8.9 GB or more. The first rsl_chain route of this pass was ended
+by the out-of-memory killer at 12.1 GB while rsl_ent_word routed beside it
+and testbenches were compiled. `syn/pnr/layout.sh build/pnr BLOCK`
+continues a stopped layout from its last finished step.
 
 ## Known issues
 
