@@ -91,15 +91,16 @@ here. A release has none of the feature or corruption entries.
        end.
    * - Layout (``make pnr``)
      - Not every block has been signed off. The README's Layout section
-       lists every block with its result. rsl_ent_word and four of the six
-       rsl_alpha sub-modules (rsl_alpha_token, rsl_alpha_chain,
+       lists every block with its result. rsl_chain, rsl_ent_word and four
+       of the six rsl_alpha sub-modules (rsl_alpha_token, rsl_alpha_chain,
        rsl_alpha_word and rsl_alpha_pack) now pass. Not finished, because
-       only one block of more than 30,000 cells is routed at a time and the
-       rsl_chain route took the machine: rsl_dct_lane (at global routing,
+       only one block of more than 30,000 cells is routed at a time and
+       rsl_chain needed three routes (the first two were ended by the
+       out-of-memory killer): rsl_dct_lane (at global routing,
        +204 ps setup at WC and +20 ps hold at BC), rsl_qsearch on this RTL
        (at the clock tree), rsl_alpha_buf (its first route stopped at
        8.9 GB to keep the rsl_chain route alive) and rsl_alpha_code (at
-       global routing). rsl_chain is described in the README. rsl_pack (to
+       global routing). rsl_pack (to
        global routing on the alpha RTL) and the blocks that the interlaced
        frames changed (rsl_fetch, rsl_csr, rsl_sbuf_rd, rsl_sbuf_wr,
        rsl_sbuf_bank, rsl_qpre and rsl_pack) are to be laid out on the

@@ -127,26 +127,30 @@ known issues (interlaced field scans) were not run yet.
 ## Release 1.0
 
 This is version 1.0. It has every feature listed above except the alpha
-plane, which is the first later feature and is built but not yet signed off
-(see its section). The known issues hold no missing feature of release 1.0,
-no data corruption and no hang. The sign-off of release 1.0 is not complete.
-`make synth` times the whole design, rsl_alpha included, at 360 MHz with no
-negative setup slack at the slow corner. `make netlist-test` passes on
-this RTL, rsl_alpha included, with the units as netlists in groups and each
-counter bank represented by one counter. `make pnr` has signed off the
-blocks marked pass in the Layout section below, ten in all. rsl_qmul,
-rsl_ent_pack, rsl_qpre, rsl_pwr and rsl_sbuf_wr passed on this RTL, and
-rsl_sbuf_bank, rsl_code and rsl_tokenize, which the alpha plane left alone,
-in earlier passes. rsl_sbuf_rd and rsl_csr passed on the RTL before the
-alpha plane. The other blocks are listed there with their best figures and
-in the known issues. One clean `.ci/run` of this tree took 72.0 minutes on
-2 cores and 24.5 minutes on 8 cores.
+plane and the interlaced frames, the first two later features, which are
+built but not yet signed off (see their sections). The known issues hold no
+missing feature of release 1.0, no data corruption and no hang. The
+sign-off of release 1.0 is not complete. On the alpha RTL, before the
+interlaced frames, `make synth` timed the whole design at 360 MHz with no
+negative setup slack at the slow corner, and `make netlist-test` passed
+with the units as netlists in groups and each counter bank represented by
+one counter. Neither was run on this tree. `make pnr` has signed off the
+blocks marked pass in the Layout section below, sixteen in all. rsl_chain,
+rsl_ent_word and the four rsl_alpha sub-modules marked pass passed in this
+tree's pass, on RTL that the interlaced frames left alone, and so did
+rsl_ent_pack, rsl_qmul and rsl_pwr on the alpha RTL and rsl_code and
+rsl_tokenize in earlier passes. The rows of rsl_qpre, rsl_sbuf_wr,
+rsl_sbuf_bank, rsl_sbuf_rd and rsl_csr come from RTL that the interlaced
+frames have changed since. The other blocks are listed there with their
+best figures and in the known issues. One clean `.ci/run` of the alpha RTL
+took 72.0 minutes on 2 cores and 24.5 minutes on 8 cores.
 
 These were not run on this tree:
 
+- `make synth`, `make netlist-test`, `make region-flops`,
+  `make test-duty-4k` and the 8K tests of `make test-top-long`.
 - `make pnr` to the end on the blocks not marked pass in the Layout
-  section, and on the alpha RTL of rsl_csr, rsl_fetch, rsl_qsearch and
-  rsl_sbuf_rd.
+  section, and on the blocks that the interlaced frames changed.
 - `make synth SYNTH_FLAT=1`, which times the whole netlist in one OpenSTA
   run. Its figure comes from the release 1.0 RTL before its last two
   changes (the reset of the slice buffer readers' pair selects and the keep
@@ -292,7 +296,7 @@ that step.
 | rsl_qsearch | unit, whole | 32,098 (29,059 before the alpha plane) | +604 after global routing, RTL before the alpha plane | +29.8 at WC after global routing, RTL before the alpha plane | not measured | on this RTL, taken to the clock tree only and not routed, because only one block of more than 30,000 cells is routed at a time. Earlier, two attempts on the RTL before the alpha plane: the first stopped at the hold-buffer limit of the clock tree, the second in detailed routing | 3 min to the clock tree on this RTL |
 | rsl_qmul | part of rsl_quant and of every counter, whole | 34,885 | +469 | +30 | 1.349 | pass | 87 min with a peak of 8.9 GB, beside two other detailed routes at a load average of about 10 on 8 cores |
 | rsl_dct_lane | part of rsl_dct, whole | 37,092 | +204 after global routing | +20 after global routing | not measured | not finished: a third run reached global routing and waits for its detailed route, which must run alone (the first attempt reached global routing, the second stopped in it for lack of time) | 26 min to global routing on 2 cores beside the rsl_chain route, load average about 10 on 8 cores |
-| rsl_chain | part of rsl_ent and of every counter, whole | 42,608 | +1131 after global routing | +24 after global routing | not measured | miss after two attempts: the second was stopped at 70% of the first detailed-routing iteration (4,809 violations) after 55 minutes, to free memory for the other routes | not recorded |
+| rsl_chain | part of rsl_ent and of every counter, whole | 42,608 | +1147 | +28 | 3.020 | pass on the third attempt of this pass: its router violations fell from 12,737 after the first iteration through 1,805, 1,288, 28, 3 and 3 to none. The first two routes were ended by the out-of-memory killer at about 12.2 GB, while rsl_ent_word and later rsl_alpha_buf routed beside them and testbenches were compiled | 57 min of detailed routing on 3 threads with a peak of 12.2 GB, beside placement and global routing of smaller blocks and unit tests, load average 7 to 11 on 8 cores |
 | rsl_qpre | part of rsl_quant and rsl_rcount, whole | 46,983 | +718 | +31 | 1.382 | pass | 164 min with a peak of 11.5 GB, of which detailed routing was paused for 30 min while the 2-core CI run was measured, beside two other detailed routes at a load average of about 10 on 8 cores |
 | rsl_pack_wr | part of rsl_pack | 56,816 | | | | laid out only within rsl_pack | |
 | rsl_pack | unit, whole (holds rsl_pack_wr) | 66,846 | +263 after global routing | +32 after global routing | not measured | miss after two attempts: the second, on the alpha RTL, was stopped at the start of detailed routing, because a route of this size needs about 18 GB and other routes held the memory | not recorded |
@@ -333,15 +337,15 @@ figures below come from the `clock_tree` lines that `make pnr` and
 | rsl_alpha_pack | clk | 594 | 133 | 9 | 69 | 8 | routing |
 | rsl_ent_pack | clk | 1,694 | 198 | 29 | 109 | 16 | routing |
 | rsl_qmul | clk | 994 | 191 | 16 | 109 | 11 | routing |
-| rsl_chain | clk | 3,798 | 284 | 32 | 174 | 23 | global routing |
+| rsl_chain | clk | 3,798 | 252 | 30 | 142 | 17 | routing |
 | rsl_qpre | clk | 1,035 | 185 | 21 | 104 | 13 | routing |
 | rsl_sbuf_wr | gclk | 1,470 | 175 | 18 | 92 | 12 | routing |
 | rsl_sbuf_wr | clk | 19 | 63 | 3 | 35 | 2 | routing |
 
-The rows of rsl_ent_word, rsl_dct_lane, rsl_qsearch and the rsl_alpha
-sub-modules come from this tree's layout pass, on RTL that the interlaced
-frames did not change. rsl_ent_pack, rsl_chain, rsl_code, rsl_tokenize,
-rsl_qmul and rsl_pwr are also unchanged by them. The rows of rsl_fetch,
+The rows of rsl_chain, rsl_ent_word, rsl_dct_lane, rsl_qsearch and the
+rsl_alpha sub-modules come from this tree's layout pass, on RTL that the interlaced
+frames did not change. rsl_ent_pack, rsl_code, rsl_tokenize, rsl_qmul and
+rsl_pwr are also unchanged by them. The rows of rsl_fetch,
 rsl_csr, rsl_sbuf_rd, rsl_sbuf_wr, rsl_sbuf_bank, rsl_qpre and rsl_pack
 come from the RTL before the interlaced frames (rsl_fetch, rsl_sbuf_rd and
 the signed-off figures of rsl_csr from the RTL before the alpha plane), and
@@ -392,9 +396,9 @@ This pass routed one block of more than 30,000 cells at a time, with
 smaller blocks beside it, while the interlaced RTL was built and tested on
 the same 8 cores (load average 7 to 18). Detailed routing of rsl_chain
 peaks at about 12.7 GB, and of rsl_alpha_buf, whose four group RAMs are
-macros, at 8.9 GB or more. The first rsl_chain route of this pass was ended
-by the out-of-memory killer at 12.1 GB while rsl_ent_word routed beside it
-and testbenches were compiled. `syn/pnr/layout.sh build/pnr BLOCK`
+macros, at 8.9 GB or more. The first two rsl_chain routes of this pass
+were ended by the out-of-memory killer at about 12.2 GB while other routes
+ran beside them and testbenches were compiled. `syn/pnr/layout.sh build/pnr BLOCK`
 continues a stopped layout from its last finished step.
 
 ## Known issues
