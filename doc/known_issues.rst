@@ -38,6 +38,13 @@ here. A release has none of the feature or corruption entries.
        figures of those rows in the README come from the RTL before this
        feature. ``make region-flops`` was not run again, so the duty
        weights of the changed regions are those of the alpha RTL.
+   * - CI time on 2 cores
+     - The interlaced frames added 23 top-level tests (about 190
+       CPU-seconds), eight mutant rows and two formal tasks to CI. The
+       8-core run of this tree took 24.6 minutes, but the 2-core run was not
+       measured again, because no CI run may share the machine with the
+       detailed route of a large block. It was 72.0 minutes on the alpha
+       RTL.
    * - Field quality under the frame's rate control
      - The rate rule of the bitstream format spreads the frame's bytes over
        the slices of both fields in coded order, and unspent bytes only

@@ -142,8 +142,9 @@ rsl_ent_pack, rsl_qmul and rsl_pwr on the alpha RTL and rsl_code and
 rsl_tokenize in earlier passes. The rows of rsl_qpre, rsl_sbuf_wr,
 rsl_sbuf_bank, rsl_sbuf_rd and rsl_csr come from RTL that the interlaced
 frames have changed since. The other blocks are listed there with their
-best figures and in the known issues. One clean `.ci/run` of the alpha RTL
-took 72.0 minutes on 2 cores and 24.5 minutes on 8 cores.
+best figures and in the known issues. One clean `.ci/run` of this tree took
+24.6 minutes on 8 cores. Its 2-core time was last measured on the alpha
+RTL (72.0 minutes).
 
 These were not run on this tree:
 
@@ -235,8 +236,8 @@ placement come from synthesis only.
 | Units as netlists started from unknown state in Icarus, in three groups (rsl_alpha with the second) | every VALID, READY and interrupt output known after reset | known in every group | `make netlist-reset` |
 | Counter bank testbench with counter 0 as a netlist | pass | 4,264 checks, none failed | `make netlist-rcount` |
 | Every netlist target above, on the netlists of `make synth` of this RTL | pass | every target and group passes. The targets ran as separate invocations, up to three side by side under a load average of 10 to 23, from 2 h 38 min first start to last finish. Verilator builds took 11 to 122 minutes at up to 4.5 GB (the rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch group) | `make netlist-test` |
-| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, pinned to cores 6 and 7 | under 100 minutes | 72.0 minutes (4,322 s) on this tree before the coder testbench gained its held-words phase (0.7 s more simulation), while the other six cores ran layouts, an 8K simulation and a traced testbench build at a load average of about 10, with up to 10 GB of swap in use. Formal took 4.6 minutes, the seven top-level testbenches were built by minute 47, the mutants took 31 minutes beside the builds, and coverage passed at minute 72. ccache hit 45% of 3,827 compilations | `.ci/run` |
-| CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | 24.5 minutes (1,469 s), with one layout sign-off running beside it for its first minutes. Formal took 4.4 minutes (one proof, chain_lanes16, took 263 s of it), the mutants 8.3 minutes, and coverage passed at 100% of lines and branches | `.ci/run` |
+| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, pinned to cores 6 and 7 | under 100 minutes | not measured on this tree. 72.0 minutes (4,322 s) on the alpha RTL before the coder testbench gained its held-words phase (0.7 s more simulation), while the other six cores ran layouts, an 8K simulation and a traced testbench build at a load average of about 10, with up to 10 GB of swap in use. Formal took 4.6 minutes, the seven top-level testbenches were built by minute 47, the mutants took 31 minutes beside the builds, and coverage passed at minute 72. ccache hit 45% of 3,827 compilations | `.ci/run` |
+| CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | 24.6 minutes (1,476 s) on this tree, with the detailed route of rsl_alpha_code (16,000 cells, 2 threads) beside it. Formal took 3.0 minutes with 8 jobs, the 50 mutant rows and every unit and top-level test passed, and coverage passed at 100% of lines and branches with 117 of 117 cover points | `.ci/run` |
 
 The fill figure follows the definition in the bitstream format document: it
 leaves out slices coded at scale 1, which cannot spend more, and slices
