@@ -19,8 +19,8 @@ here. A release has none of the feature or corruption entries.
        layout is not complete. Laid out whole, rsl_alpha (68,604 cells)
        overflowed global routing where its token logic crowds the input
        pins, so it is now taken by its sub-modules. rsl_alpha_token,
-       rsl_alpha_chain, rsl_alpha_word and rsl_alpha_pack pass, and
-       rsl_alpha_buf and rsl_alpha_code have not finished routing. Of the
+       rsl_alpha_chain, rsl_alpha_word, rsl_alpha_pack and rsl_alpha_code
+       pass, and rsl_alpha_buf has not finished routing. Of the
        units that alpha changed, rsl_pwr and rsl_sbuf_wr passed on their
        alpha RTL, rsl_csr was stopped in detailed routing on it, rsl_pack
        reached global routing, and rsl_fetch, rsl_qsearch and rsl_sbuf_rd
@@ -98,16 +98,16 @@ here. A release has none of the feature or corruption entries.
        end.
    * - Layout (``make pnr``)
      - Not every block has been signed off. The README's Layout section
-       lists every block with its result. rsl_chain, rsl_ent_word and four
+       lists every block with its result. rsl_chain, rsl_ent_word and five
        of the six rsl_alpha sub-modules (rsl_alpha_token, rsl_alpha_chain,
-       rsl_alpha_word and rsl_alpha_pack) now pass. Not finished, because
+       rsl_alpha_word, rsl_alpha_pack and rsl_alpha_code) now pass. Not finished, because
        only one block of more than 30,000 cells is routed at a time and
        rsl_chain needed three routes (the first two were ended by the
        out-of-memory killer): rsl_dct_lane (at global routing,
        +204 ps setup at WC and +20 ps hold at BC), rsl_qsearch on this RTL
-       (at the clock tree), rsl_alpha_buf (its first route stopped at
-       8.9 GB to keep the rsl_chain route alive) and rsl_alpha_code (at
-       global routing). rsl_pack (to
+       (at the clock tree) and rsl_alpha_buf (its first route was stopped
+       at 8.9 GB to keep the rsl_chain route alive, and the second was in
+       its first detailed-routing iteration when the pass ended). rsl_pack (to
        global routing on the alpha RTL) and the blocks that the interlaced
        frames changed (rsl_fetch, rsl_csr, rsl_sbuf_rd, rsl_sbuf_wr,
        rsl_sbuf_bank, rsl_qpre and rsl_pack) are to be laid out on the

@@ -135,8 +135,8 @@ interlaced frames, `make synth` timed the whole design at 360 MHz with no
 negative setup slack at the slow corner, and `make netlist-test` passed
 with the units as netlists in groups and each counter bank represented by
 one counter. Neither was run on this tree. `make pnr` has signed off the
-blocks marked pass in the Layout section below, sixteen in all. rsl_chain,
-rsl_ent_word and the four rsl_alpha sub-modules marked pass passed in this
+blocks marked pass in the Layout section below, seventeen in all. rsl_chain,
+rsl_ent_word and the five rsl_alpha sub-modules marked pass passed in this
 tree's pass, on RTL that the interlaced frames left alone, and so did
 rsl_ent_pack, rsl_qmul and rsl_pwr on the alpha RTL and rsl_code and
 rsl_tokenize in earlier passes. The rows of rsl_qpre, rsl_sbuf_wr,
@@ -306,8 +306,8 @@ that step.
 | rsl_alpha_chain | part of rsl_alpha, whole | 8,276 | +1138 | +30 | 0.646 | pass | 26 min with a peak of 3.1 GB, load average about 10 on 8 cores |
 | rsl_alpha_word | part of rsl_alpha, whole | 8,924 | +1037 | +25 | 0.538 | pass | 29 min with a peak of 3.5 GB, load average about 10 on 8 cores |
 | rsl_alpha_pack | part of rsl_alpha, whole | 11,118 | +1017 | +30 | 0.536 | pass | 37 min with a peak of 4.1 GB, load average about 10 on 8 cores |
-| rsl_alpha_buf | part of rsl_alpha, whole (its four group RAMs are macros) | 14,496 | | | | not finished: the first attempt was stopped in detailed routing at 8.9 GB to keep the rsl_chain route from running out of memory | |
-| rsl_alpha_code | part of rsl_alpha, whole | 15,947 | | | | not finished: taken to global routing only, after rsl_alpha_buf was stopped | |
+| rsl_alpha_buf | part of rsl_alpha, whole (its four group RAMs are macros) | 14,496 | | | | not finished: the first route was stopped at 8.9 GB to keep the rsl_chain route from running out of memory, and the second was in its first detailed-routing iteration when this pass ended | |
+| rsl_alpha_code | part of rsl_alpha, whole | 15,947 | +1098 | +29 | 0.831 | pass | 43 min with a peak of 6.4 GB, its detailed route beside the 8-core CI run, load average about 10 on 8 cores |
 
 AXI_DATA_W = 128, the shipped parameter that might have shrunk rsl_pack,
 leaves it at 67,333 cells, so rsl_pack is laid out at its full size.
@@ -336,6 +336,7 @@ figures below come from the `clock_tree` lines that `make pnr` and
 | rsl_alpha_chain | clk | 867 | 143 | 15 | 75 | 11 | routing |
 | rsl_alpha_word | clk | 573 | 122 | 7 | 64 | 5 | routing |
 | rsl_alpha_pack | clk | 594 | 133 | 9 | 69 | 8 | routing |
+| rsl_alpha_code | clk | 987 | 174 | 18 | 94 | 12 | routing |
 | rsl_ent_pack | clk | 1,694 | 198 | 29 | 109 | 16 | routing |
 | rsl_qmul | clk | 994 | 191 | 16 | 109 | 11 | routing |
 | rsl_chain | clk | 3,798 | 252 | 30 | 142 | 17 | routing |
