@@ -264,9 +264,10 @@ read a netlist flop's new value on the edge that wrote it.
 one config (syn/config.mk) and one SDC (syn/constraint.sdc) at 360 MHz,
 with separate minimum and maximum delays on every port, and signs it off at
 the WC and BC corners. A block of up to 70,000 cells after synthesis is
-laid out whole. A larger unit is taken by its sub-modules, and so is
+laid out whole. A larger unit is taken by its sub-modules, and so are
 rsl_sbuf (about 66,000 cells), whose parts were signed off while the limit
-was 40,000. No block is laid out at a reduced size. Power is OpenSTA's
+was 40,000, and rsl_alpha (68,604), whose global routing overflowed at its
+input pins when it was laid out whole. No block is laid out at a reduced size. Power is OpenSTA's
 total at WC with the activity of a 128 x 32 4:2:2 testsrc2 clip at slice
 width 1 (16 slices, 2,821 cycles), taken from its VCD at every port and
 every flop output whose name matches the RTL register. Every row that
