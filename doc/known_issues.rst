@@ -45,6 +45,12 @@ here. A release has none of the feature or corruption entries.
        measured again, because no CI run may share the machine with the
        detailed route of a large block. It was 72.0 minutes on the alpha
        RTL.
+   * - Checks of the top-level tests
+     - perf_8k_sw8 prints the cycles per 8x8 block of the progressive 8K
+       frame but does not compare it with 4.4, which the two 8K interlaced
+       tests do. il_queue_gated shows that the regions gate between its
+       frames only by the existing rule that no region counts more than 64
+       enabled cycles in an idle window of 256, not by a count of zero.
    * - Field quality under the frame's rate control
      - The rate rule of the bitstream format spreads the frame's bytes over
        the slices of both fields in coded order, and unspent bytes only
