@@ -614,19 +614,38 @@ class tb_tests extends tb_env;
     return RATE_MIDDLE;
   endfunction
 
+  // Clip frames, with +timed checking the cycles per 8x8 block against the main throughput target
   task test_clip();
     string source = plus_string("clip", "testsrc2");
     bit chroma444 = plus_string("fmt", "422") == "444";
     int rate = rate_of(plus_string("rate", "middle"));
     int frames = plus_int("frames", 1);
     string alpha = plus_string("alpha", "");
+    int width = plus_int("w", 128);
+    int height = plus_int("h", 64);
+    int slice_mbs = plus_int("sw", 8);
+    real target = 4.4;
+    int frames_before = frame_count;
+    real cycles_before = block_cycles_sum;
+    longint unsigned blocks_before = blocks_sum;
+    real per_block;
     for (int f = 0; f < frames; f++) begin
-      int id = new_job(
-          source, plus_int("w", 128), plus_int("h", 64), chroma444, plus_int("sw", 8), rate, 0, 0,
-          1, alpha
-      );
+      int id = new_job(source, width, height, chroma444, slice_mbs, rate, 0, 0, 1, alpha);
       run_checked(id, 16'h1000 + f, EXPECT_MODEL, rate == RATE_MIDDLE);
     end
+    if (!$test$plusargs("timed")) return;
+
+    // Time the frames of this test only
+    if (frame_count == frames_before) begin
+      fail("no timed frame, so no cycles-per-block figure");
+      return;
+    end
+    per_block = (block_cycles_sum - cycles_before) / real'(blocks_sum - blocks_before);
+    $display("cycles per 8x8 block, %0dx%0d %s at slice width %0d: %.2f, target at most %.2f",
+             width, height, chroma444 ? "4:4:4 12-bit" : "4:2:2 10-bit", slice_mbs, per_block,
+             target);
+    check(per_block <= target, $sformatf(
+          "%.2f cycles per 8x8 block within %.2f", per_block, target));
   endtask
 
   task test_clip_set();
