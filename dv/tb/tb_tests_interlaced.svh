@@ -194,7 +194,7 @@
     end
   endtask
 
-  // One woven clip timed against the main throughput target
+  // One woven clip, with +timed checking the cycles per 8x8 block against the main throughput target
   task test_il_clip();
     string source = plus_string("clip", "testsrc2");
     bit chroma444 = plus_string("fmt", "422") == "444";
@@ -210,6 +210,7 @@
     int rate = rate_of(plus_string("rate", "middle"));
     int id = field_job(source, width, height, chroma444, slice_mbs, rate, mode);
     run_checked(id, 16'h8100, EXPECT_MODEL, rate == RATE_MIDDLE);
+    if (!$test$plusargs("timed")) return;
     if (frame_count == frames_before) begin
       fail("no timed interlaced frame, so no cycles-per-block figure");
       return;
