@@ -76,11 +76,101 @@ instrumentation, which their runs would not add to the merged figures.
 instrumented. ``make test-top-builds`` runs the ``builds`` set of the six
 builds other than the default on its own.
 
+``make test-top-long`` runs the ``long`` set on the default build. It repeats
+the short tests and adds a random run of 40 frames, 1920 x 1080 frames and
+8192 x 4320 frames. The four 8K frames without alpha (``perf_8k_sw8``,
+``perf_8k_sw1``, ``perf_8k_il_sw8`` and ``perf_8k_il_sw1``, also the set
+``perf_8k``) carry ``+timed`` and fail above 4.4 cycles per 8 x 8 block. The
+1080p frames print their figure without a limit, because the target is
+stated for the 8K frame.
+
 Verilator compiles its C++ through ccache when ccache is installed, with the
 cache in ``build/ccache``. A build that finds its files in the cache skips
 their compilation, so later builds of the same flags take the Verilator
 runtime library from the cache, and the mutant copies recompile only what
 their fault changes.
+
+Power tests
+-----------
+
+The power tests read the ACTIVITY registers over AXI4-Lite around frames and
+around idle windows. ``duty_short`` and ``duty_alpha`` each run one 256 x 48
+frame (the second with alpha), ``duty_4k`` runs two 3840 x 2160 frames at 60
+frames per second, and each prints the clock-enable duty of its frame
+period. ``idle_counters`` stalls a frame by holding WREADY low and then
+another by holding ARREADY low. ``il_queue_gated`` runs three frames, each
+after an idle window.
+
+The specification requires that no datapath flop is enabled after 64 idle
+cycles. The testbench counts the idle cycles from the last activity of the
+block that it sees at the ports, which is the latest of these events:
+
+* the last cycle of reset
+* a handshake on any channel of the AXI4 read and write masters
+* a handshake on the AW, W or B channel of the register port
+* the rise of the interrupt that reports a frame's result
+
+Register reads are not counted, because they start no work and the ACTIVITY
+reads that bound a window would otherwise count as activity inside it.
+
+A window that starts after the 64th idle cycle must leave every ACTIVITY
+count where it was, so it is judged by the registers alone. Any other window
+is judged cycle by cycle, because a count cannot say in which cycle a region
+was enabled. The testbench records each region's enables over the window and
+keeps the cycle of its last enable. A region fails if it is enabled in the
+window after the 64th idle cycle or if its last enable comes after that
+cycle, and the test prints the last enable of every region it checks.
+
+A window inside a stall always takes the cycle-by-cycle rule and checks the
+coarse and fine counter regions only, because the regions that hold data
+stay enabled through a stall and a counter may still be finishing a pass
+when the window starts. For the other windows the rule is chosen from the
+cycle at which the window's first count stood and the last activity at the
+window's end, so activity inside a window always selects the cycle-by-cycle
+rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Test
+     - Window
+     - Rule
+   * - ``duty_short``, ``duty_alpha``, ``duty_4k``
+     - Two back-to-back reads of every counter, 256 cycles after reset
+     - No count moves
+   * - ``duty_short``, ``duty_alpha``, ``duty_4k``
+     - From 1,000 cycles after each frame's result to 400 cycles before the
+       end of its period
+     - No count moves
+   * - ``idle_counters``
+     - 4,000 cycles, starting 3,000 cycles into each stall
+     - No counter region enabled after the 64th idle cycle
+   * - ``il_queue_gated``
+     - 256 cycles, starting 100 cycles after reset or the previous frame
+     - No count moves
+
+The bound checker of rsl_pwr judges each region by its unit's own active
+signal, so it cannot see a unit that reports itself active while the block
+is idle. The ACTIVITY counts are the check from outside. The record of
+enables comes from a monitor in dv/tb/tb_power_mon.sv, which its own bind
+statement places in the testbench top. It samples the power controller's
+enable outputs (``gate_en`` of rsl_pwr) through the one hierarchical path
+``dut.u_pwr.gate_en`` and also keeps the last activity and the cycle at
+which the count of each ACTIVITY read stood. If the monitor is missing or
+holds another number of regions, every window check fails.
+
+``duty_4k`` simulates the idle end of each frame period only in part. The
+rest is counted at each region's rate over the idle window after the frame.
+The window check requires that rate to be zero, so the rest adds no enabled
+cycles to a run that passes.
+
+In one run of the default build, ``duty_short``, ``duty_alpha``,
+``idle_counters``, ``il_queue_gated`` and ``alpha_regions`` passed. No region
+counted an enabled cycle in any window of the duty tests or of
+``il_queue_gated``, and in both stalls of ``idle_counters`` every counter
+region's last enable came before the block's last activity. ``duty_4k`` has
+not been run with these rules.
 
 Alpha plane tests
 -----------------
@@ -263,8 +353,7 @@ machine, two tests at a time.
      - ``il_queue``
      - ``c_il_switch_on``, ``c_il_switch_off``
    * - Progressive, interlaced and progressive frames at slice width 1, each
-       after an idle window in which no clock region is enabled for more
-       than 64 cycles
+       after an idle window of 256 cycles in which no ACTIVITY count moves
      - ``il_queue_gated``
      - ``c_il_switch_gated``
    * - Reset with second-field reads or writes in flight, an access in the

@@ -477,8 +477,8 @@
     end
   endtask
 
-  // Progressive, interlaced and progressive at slice width 1, each submitted after every clock
-  // region has been idle for 256 cycles, so that every gate closes between the frames
+  // Progressive, interlaced and progressive at slice width 1, each submitted after an idle window
+  // of 256 cycles in which no clock region may be enabled
   task test_il_gated();
     string sources[3] = '{"testsrc2", "testsrc2", "mandelbrot"};
     int modes[3] = '{FIELDS_NONE, FIELDS_TOP_FIRST, FIELDS_NONE};
@@ -490,7 +490,7 @@
       int id;
       if (modes[i] != FIELDS_NONE) kind = field_order(modes[i]);
       cycles(100);
-      read_activity(idle_first);
+      open_idle_window(idle_first);
       cycles(256);
       read_activity(idle_last);
       check_idle_window(idle_first, idle_last, $sformatf("idle before frame %0d (%s)", i, kind));

@@ -5,10 +5,12 @@
   longint unsigned region_flops  [$];
   longint unsigned ungated_flops;
 
-  // One read of every ACTIVITY register, with the cycle of each read
+  // One read of every ACTIVITY register, with the cycle of each read and the cycle at which
+  // each count stood (the cycle after its read address was accepted)
   typedef struct {
     bit [31:0]       value[$];
     longint unsigned cycle[$];
+    longint unsigned stood[$];
   } activity_t;
 
   function int num_counters();
@@ -128,12 +130,20 @@
   task read_activity(output activity_t snapshot);
     snapshot.value.delete();
     snapshot.cycle.delete();
+    snapshot.stood.delete();
     for (int r = 0; r < num_regions(); r++) begin
       bit [31:0] data;
       reg_read(REG_ACTIVITY + 12'(4 * r), data);
       snapshot.value.push_back(data);
       snapshot.cycle.push_back(ctl.cycle);
+      snapshot.stood.push_back(tb_power_pkg::read_stood);
     end
+  endtask
+
+  // Start the power monitor's enable record, then read the counters at a window's start
+  task open_idle_window(output activity_t first);
+    tb_power_pkg::start_record(ctl.cycle);
+    read_activity(first);
   endtask
 
   // Counters wrap at 2^32, so differences are taken in 32 bits
@@ -142,32 +152,76 @@
     return longint'(delta);
   endfunction
 
-  // Check that no region's count moves by more than 64 cycles over an idle window
-  function void check_idle_window(activity_t first, activity_t last, string what,
-                                  bit counters_only = 0);
-    int moved = 0;
+  // No region may be enabled after the 64th idle cycle, counted from the block's last activity at
+  // the ports. A window that starts after that cycle must leave every count unchanged. Any other
+  // window, and every stall window, is judged from the monitor's enable record instead, because a
+  // count cannot tell when a region was enabled. A stall checks the counter regions only, because
+  // the regions that hold data stay enabled through it.
+  function void check_idle_window(activity_t first, activity_t last, string what, bit stall = 0);
+    longint unsigned activity = tb_power_pkg::last_activity;
+    longint unsigned deadline = activity + tb_power_pkg::IDLE_LIMIT;
+    longint unsigned start = first.stood[0];
+    longint unsigned finish = last.stood[num_regions()-1];
+    string regions = stall ? "counter region" : "region";
+    int failed = 0;
+
+    // Refuse a window that the monitor did not record
+    if (tb_power_pkg::regions != num_regions() || tb_power_pkg::record_start > start) begin
+      fail($sformatf(
+           "%s: power monitor holds %0d regions and a record from cycle %0d, need %0d from %0d",
+           what, tb_power_pkg::regions, tb_power_pkg::record_start, num_regions(), start));
+      return;
+    end
+
+    // Counts over a window that starts past the 64th idle cycle
+    if (!stall && start > deadline) begin
+      $display("  %s: cycles %0d to %0d, last activity at cycle %0d, so no count may move", what,
+               start, finish, activity);
+      for (int r = 0; r < num_regions(); r++) begin
+        longint unsigned delta = activity_delta(last, first, r);
+        if (delta != 0) begin
+          fail($sformatf(
+               "%s: region %0d (%s) enabled %0d of %0d idle cycles, first at cycle %0d and last at %0d",
+               what, r, region_name(r), delta, last.stood[r] - first.stood[r],
+               tb_power_pkg::first_enable[r], tb_power_pkg::last_enable[r]));
+          failed++;
+        end
+      end
+      if (failed == 0) pass($sformatf("%s: no region enabled", what));
+      return;
+    end
+
+    // Enables by cycle over any other window
+    $display("  %s: cycles %0d to %0d, last activity at cycle %0d, so no %s may be enabled",
+             what, start, finish, activity, regions);
+    $display("  after cycle %0d", deadline);
+    begin
+      string text = "";
+      for (int r = 0; r < num_regions(); r++) begin
+        if (stall && !is_counter_region(r)) continue;
+        text = {text, $sformatf(" %s=%0d", region_name(r), tb_power_pkg::last_enable[r])};
+      end
+      $display("  last enable by region:%s", text);
+    end
+
+    // Fail a late enable in the window, or a last enable past the deadline before it opened
     for (int r = 0; r < num_regions(); r++) begin
-      longint unsigned delta = activity_delta(last, first, r);
-      if (counters_only && !is_counter_region(r)) continue;
-      if (delta > 64) begin
+      if (stall && !is_counter_region(r)) continue;
+      if (tb_power_pkg::late_cycles[r] != 0) begin
         fail($sformatf(
-             "%s: region %0d (%s) enabled %0d of %0d cycles",
-             what,
-             r,
-             region_name(
-                 r
-             ),
-             delta,
-             last.cycle[r] - first.cycle[r]
-             ));
-        moved++;
+             "%s: region %0d (%s) enabled %0d cycles past the 64th idle cycle, first at %0d, %0d cycles after the activity at %0d, last at %0d",
+             what, r, region_name(r), tb_power_pkg::late_cycles[r], tb_power_pkg::first_late[r],
+             tb_power_pkg::first_late[r] - tb_power_pkg::late_activity[r],
+             tb_power_pkg::late_activity[r], tb_power_pkg::last_enable[r]));
+        failed++;
+      end else if (tb_power_pkg::last_enable[r] > deadline) begin
+        fail($sformatf("%s: region %0d (%s) last enabled at %0d, %0d cycles after the activity at %0d",
+                       what, r, region_name(r), tb_power_pkg::last_enable[r],
+                       tb_power_pkg::last_enable[r] - activity, activity));
+        failed++;
       end
     end
-    if (moved == 0) begin
-      string regions = "region";
-      if (counters_only) regions = "counter region";
-      pass($sformatf("%s: every %s enabled at most 64 cycles", what, regions));
-    end
+    if (failed == 0) pass($sformatf("%s: no %s enabled after the 64th idle cycle", what, regions));
   endfunction
 
   // Check that neither alpha region was enabled between two reads
@@ -217,7 +271,7 @@
 
     // Let every gate close after reset, then read the counters twice while idle
     cycles(256);
-    read_activity(idle_start);
+    open_idle_window(idle_start);
     read_activity(idle_again);
     check_idle_window(idle_start, idle_again, "idle after reset");
     begin
@@ -264,7 +318,7 @@
 
       // Let the enables fall, then measure an idle window up to the period's end or the sample
       cycles(1000);
-      read_activity(idle_first);
+      open_idle_window(idle_first);
       remaining = period_start + frame_period - ctl.cycle;
       if (idle_sample != 0 && idle_sample + 400 < remaining) cycles(idle_sample);
       else if (remaining > 400) cycles(remaining - 400);
@@ -277,10 +331,10 @@
       for (int r = 0; r < num_regions(); r++) begin
         longint unsigned enabled = activity_delta(idle_last, start, r);
         longint unsigned elapsed = idle_last.cycle[r] - start.cycle[r];
+        longint unsigned idle_enabled = activity_delta(idle_last, idle_first, r);
+        longint unsigned idle_cycles = idle_last.stood[r] - idle_first.stood[r];
         longint unsigned rest = 0;
-        real idle_rate = real'(activity_delta(
-            idle_last, idle_first, r
-        )) / real'(idle_last.cycle[r] - idle_first.cycle[r]);
+        real rest_enabled = 0.0;
         real period_enabled;
         real fraction;
         if (period_start + frame_period > idle_last.cycle[r]) begin
@@ -290,7 +344,12 @@
           extrapolated = 1;
           extrapolated_cycles = rest;
         end
-        period_enabled = real'(enabled) + idle_rate * real'(rest);
+
+        // Scale only a count that moved, so a passing window adds exactly nothing
+        if (idle_enabled != 0 && idle_cycles != 0) begin
+          rest_enabled = real'(idle_enabled) * real'(rest) / real'(idle_cycles);
+        end
+        period_enabled = real'(enabled) + rest_enabled;
         fraction = period_enabled / real'(frame_period);
         if (enabled > elapsed) beyond_window++;
         if (is_alpha_region(r) && alpha == "") begin
@@ -333,10 +392,9 @@
         $display("  extrapolated: %0d of the %0d cycles were simulated, and the last %0d idle",
                  frame_period - extrapolated_cycles, frame_period, extrapolated_cycles);
         $display("  cycles are counted at each region's rate over the idle window of cycles %0d",
-                 idle_first.cycle[0]);
-        $display("  to %0d, on the strength of the rsl_pwr checker's rule that no enable stays",
-                 idle_last.cycle[num_regions()-1]);
-        $display("  high 64 cycles after its region's activity ends");
+                 idle_first.stood[0]);
+        $display("  to %0d, which the idle check requires to be zero",
+                 idle_last.stood[num_regions()-1]);
       end
       $display("clock-enable duty, frame %0d: %.2f%% of %0.0f flops over %0d cycles%s (target %s)",
                f, 100.0 * enabled_sum / (flops_sum * real'(frame_period)), flops_sum, frame_period,
@@ -397,7 +455,7 @@
 
       // Measure inside the stall
       cycles(settle);
-      read_activity(first);
+      open_idle_window(first);
       reads  = ctl.r_beats;
       writes = ctl.w_beats;
       cycles(window_cycles);
