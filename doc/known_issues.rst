@@ -28,16 +28,25 @@ here. A release has none of the feature or corruption entries.
    * - Interlaced field scans sign-off
      - Interlaced frames code at the top level, and their tests run in
        ``make test`` on every build, bit-exact against the reference model.
-       These closure runs were not made on this RTL yet: the 8K interlaced
-       throughput (perf_8k_il_sw8 and perf_8k_il_sw1 of
-       ``make test-top-long``), the progressive 8K figure (perf_8k_sw8) and
-       the 4K60 duty (``make test-duty-4k``) measured again, ``make synth``
-       and ``make netlist-test`` with an interlaced frame, and ``make pnr``
-       of the blocks that the feature changed (rsl_fetch, rsl_csr,
-       rsl_sbuf_rd, rsl_sbuf_wr, rsl_sbuf_bank, rsl_qpre and rsl_pack). The
-       figures of those rows in the README come from the RTL before this
-       feature. ``make region-flops`` was not run again, so the duty
-       weights of the changed regions are those of the alpha RTL.
+       On this RTL the 8K interlaced frames meet the throughput target, the
+       progressive 8K figure is unchanged, ``make synth`` times the whole
+       design with positive slack and ``make region-flops`` has run again
+       (README, Measured results). Not run on this RTL yet:
+       ``make netlist-test``, which now includes an interlaced frame, and
+       ``make pnr`` of the changed blocks that the Layout section does not
+       mark as passed on this RTL.
+   * - 4K60 duty of the interlaced RTL
+     - duty_4k measured 26.33% and 26.24% over its two frame periods, against
+       26.24% and 26.15% on the alpha RTL, so this progressive figure rose by
+       0.09 points while it stays within 35%. The frames take the same cycles
+       per block (4.19 and 4.16). The rise matches the flop weights of the new
+       region table, which counts 211 more flops on the free-running clock,
+       239 of them in the fetch (1,490 against 1,251). Most of those are
+       the field state that the interlaced frames added to the four burst
+       walkers, whose odd-line address registers alone hold 160 flops, and
+       the duty counts every ungated flop as enabled in every cycle. Moving
+       the walkers' field state behind the fetch clock gate would take the
+       figure back.
    * - CI time on 2 cores
      - The interlaced frames added 23 top-level tests (about 190
        CPU-seconds), eight mutant rows and two formal tasks to CI. The
@@ -45,12 +54,6 @@ here. A release has none of the feature or corruption entries.
        measured again, because no CI run may share the machine with the
        detailed route of a large block. It was 72.0 minutes on the alpha
        RTL.
-   * - Checks of the top-level tests
-     - perf_8k_sw8 prints the cycles per 8x8 block of the progressive 8K
-       frame but does not compare it with 4.4, which the two 8K interlaced
-       tests do. il_queue_gated shows that the regions gate between its
-       frames only by the existing rule that no region counts more than 64
-       enabled cycles in an idle window of 256, not by a count of zero.
    * - Field quality under the frame's rate control
      - The rate rule of the bitstream format spreads the frame's bytes over
        the slices of both fields in coded order, and unspent bytes only
@@ -166,7 +169,10 @@ here. A release has none of the feature or corruption entries.
        of the RTL top level by their netlists. The two counter banks
        (1.11 million cells each) have run only one counter at a time, never
        whole, and no build has every unit as a netlist at once. A unit that
-       runs as a netlist loses its own bound checkers in that build.
+       runs as a netlist loses its own bound checkers in that build. The
+       top-level testbench now samples the power controller's ``gate_en``
+       port, which the netlist of rsl_pwr keeps, but no netlist build has run
+       with that monitor yet.
    * - Cell models in Verilator
      - The netlist builds in Verilator take DFFHQx4 and ICGx1 from behavioural
        models in the testbench, because with the stock UDP models the fetch
@@ -180,8 +186,8 @@ here. A release has none of the feature or corruption entries.
        netlists.
    * - Ungated flops of the datapath
      - The counter banks' input stage and matrix weighting (about 2,800
-       flops per bank), 2,510 flops of the slice buffers, 1,479 of the DCT
-       and 978 of the fetch run on the free-running clock. Their data are
+       flops per bank), 2,548 flops of the slice buffers, 1,479 of the DCT
+       and 1,490 of the fetch run on the free-running clock. Their data are
        held between beats, but their clock pins toggle every cycle. The duty
        figure counts them as always enabled.
    * - Region flop table of other builds

@@ -120,9 +120,14 @@ reference model and reports the PSNR of each field. The unit testbenches
 of the fetch, front end, slice buffers, counters, quantizer, pack and
 register block cover the mode too.
 
-The interlaced frames are built but not signed off. Their 8K throughput,
-the progressive figures on this RTL and the closure runs listed in the
-known issues (interlaced field scans) were not run yet.
+`make test-top-long TB_LONG_SET=perf_8k` times an 8192 x 4320 4:2:2 10-bit
+interlaced frame at 4.18 cycles per 8x8 block at slice width 8 and 4.29 at
+slice width 1, within the 4.4 of the main target, and the progressive 8K
+frame keeps its 4.29. The interlaced frames are built but not signed off.
+`make netlist-test` and the layouts listed in the known issues
+(interlaced field scans sign-off) were not run on this RTL yet, and the 4K60
+duty rose by 0.09 points because the field walk added flops on the
+free-running clock.
 
 ## Release 1.0
 
@@ -194,7 +199,7 @@ Targets outside CI:
 | `make test-duty-4k` | the clock-enable duty at 4K60 (about 90 minutes) |
 | `make region-flops` | the flops of every clock region, written to dv/tb/region_flops.txt |
 | `make fill` | the reference model's mean slice fill over the clip set |
-| `make synth` | ASAP7 synthesis of the default build and its slow-corner timing, about 36 minutes at three parts at a time on a quiet machine (90 minutes under a load average of 15) and at most 2.2 GB (`SYNTH_FLAT=1` also times the whole netlist in one OpenSTA run, which needs about 9 GB) |
+| `make synth` | ASAP7 synthesis of the default build and its slow-corner timing, 11 minutes at three parts at a time under a load average of about 7 on 8 cores, at most 2.5 GB (`SYNTH_FLAT=1` also times the whole netlist in one OpenSTA run, which needs about 9 GB) |
 | `make synth-unit UNIT=name` | synthesis and timing of one unit |
 | `make netlist-test` | reset and functional tests of the synthesized netlist, about 2.5 hours while layouts ran and at most 4.6 GB |
 | `make pnr` | the OpenROAD flow on ASAP7, unit by unit, with power from a traced simulation |
@@ -207,7 +212,9 @@ placement come from synthesis only.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cycles per 8x8 block, 8192 x 4320 4:2:2 10-bit frame, slice width 8, 200-cycle read latency, 10% write backpressure | at most 4.4 | 4.29 (alpha RTL, the same as release 1.0) | `make test-top-long` (perf_8k_sw8) |
+| Cycles per 8x8 block, 8192 x 4320 4:2:2 10-bit frame, slice width 8, 200-cycle read latency, 10% write backpressure | at most 4.4 | 4.29 (the same as on the alpha RTL and in release 1.0) | `make test-top-long TB_LONG_SET=perf_8k` (perf_8k_sw8) |
+| Cycles per 8x8 block, the same frame at slice width 1 | at most 4.4 | 4.33 | `make test-top-long TB_LONG_SET=perf_8k` (perf_8k_sw1) |
+| Cycles per 8x8 block, 8192 x 4320 4:2:2 10-bit interlaced frame woven from two testsrc2 frames, top field first, slice widths 8 and 1, same latency and backpressure | at most 4.4 | 4.18 at slice width 8, 4.29 at slice width 1 | `make test-top-long TB_LONG_SET=perf_8k` (perf_8k_il_sw8, perf_8k_il_sw1) |
 | Cycles per 8x8 block, 3840 x 2160 4:2:2 10-bit frames, slice width 8, 200-cycle read latency, 10% write backpressure | at most 4.4 (stated for 8K 4:2:2) | 4.17 over two frames (4.19 and 4.16) | `make test-duty-4k` (duty_4k) |
 | Cycles per 8x8 block, 1920 x 1080, 4:2:2 at slice widths 8 and 1, 4:4:4 at width 8 | at most 4.4 (stated for 8K 4:2:2) | 4.29 each | `make test-top-long` (perf_1080_*) |
 | Cycles per 8x8 block of each build, one 512 x 128 4:2:2 frame, start-up included | at most 4.4 for the default build only | default 4.97, NUM_COUNTERS = 4 9.05, MAX_SLICE_MB = 1 4.89, 2 4.79, 4 4.80, AXI_DATA_W = 128 8.83, MAX_WIDTH = 512 4.97 | `make test` (build_speed) |
@@ -217,18 +224,18 @@ placement come from synthesis only.
 | Mean slice fill at the middle rate, 33 clips at slice widths 8 and 1 | at least 93% | 95.8%, over the 64.3% of slices that the definition counts | `make fill` |
 | Mean slice fill over every slice with a positive budget (not the format's figure) | none | 81.6% | `make fill` |
 | Slices of the clip set where a scale below the chosen one also fits | none | 7 (0.008%) | `make fill` |
-| Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure | at most 35% | 26.24% and 26.15% over two frame periods, of 191,298 flops (alpha off, its two regions never enabled) | `make test-duty-4k` (duty_4k), weights from `make region-flops` |
-| Region enables after the block goes idle | none after 64 cycles | 0 enabled cycles in each of the 25 regions over about 4.9 million idle cycles per frame | `make test-duty-4k` (duty_4k) |
+| Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure | at most 35% | 26.33% and 26.24% over two frame periods, of 191,463 flops (alpha off, its two regions never enabled). 26.24% and 26.15% on the alpha RTL, see the known issues | `make test-duty-4k` (duty_4k), weights from `make region-flops` |
+| Region enables after the block goes idle | none after 64 cycles | no ACTIVITY count of the 25 regions moved over the idle rest of either frame period (about 4.9 million cycles each, starting about 1,000 cycles after the last port activity), nor after reset | `make test-duty-4k` (duty_4k) |
 | Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4), progressive and across the field boundary of an interlaced frame alike | `make test-front` |
 | Line coverage of rtl/, unit and top-level tests merged, the alpha coder's unit tests included | at least 90% | 100% (3,868 of 3,868; the scan tables are now generated as one case statement each) | `make coverage` after `make test` |
 | Branch coverage of rtl/, same tests | at least 90% | 100% (1,530 of 1,530) | `make coverage` after `make test` |
 | Test-plan cover points hit | all | 117 of 117 (42 of the top level, 27 of the alpha coder, 24 `c_alpha_*`, 24 `c_il_*`) | `make coverage` after `make test` |
 | Mutants killed or proved equivalent | every row, at most two waived | 50 rows (30 of release 1.0, 6 on the alpha coder, 6 on the lines that alpha added to other units, 8 on the lines of the interlaced frames): 45 killed, 4 proved equivalent, 1 waived (m32, reason in the table). The interlaced rows m43 to m50 were run on their own | `make mutants` |
 | Formal proofs | every task decided | 30 of 30 tasks pass: 13 unbounded proofs, 3 bounded (depth 40, 12 and 12), 14 cover tasks | `make formal` |
-| Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models, rsl_alpha included | at least 0 | +1160 ps (rsl_csr flush to an rsl_pwr counter) | `make synth` |
+| Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models, rsl_alpha included | at least 0 | +1207 ps (the DCT's read bank select to the column pass of lane 0) | `make synth` |
 | Worst setup slack, whole netlist in one OpenSTA run, counters included (release 1.0 RTL before its last two changes and before the alpha plane, not re-run) | at least 0 | +1206 ps (8.8 GB peak) | `make synth SYNTH_FLAT=1` |
 | Worst setup slack of one counter on its own, ports at the constraint budgets | at least 0 | +528 ps | `make synth` |
-| Cells, flops and RAM macros of the default build | none | 2,848,131 cells, 205,874 flops, 69 macros (rsl_alpha 68,305 cells, 7,545 flops, 4 macros) | `make synth` |
+| Cells, flops and RAM macros of the default build | none | 2,854,687 cells, 206,205 flops, 69 macros (rsl_alpha 69,093 cells, 7,545 flops, 4 macros) | `make synth` |
 | Worst setup slack per unit at 360 MHz, ASAP7 slow corner, after synthesis (an earlier RTL, not re-run) | at least 0 | +427 ps (rsl_pack) to +1593 ps (rsl_csr) | `make synth-unit UNIT=...` |
 | rsl_code netlist in its own testbench | pass | 207,240 codes, none failed | `make netlist-code` |
 | Counter netlist from unknown state in Icarus | every output known after reset | known | `make netlist-reset-counter` |
