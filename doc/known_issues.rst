@@ -15,16 +15,13 @@ here. A release has none of the feature or corruption entries.
    * - Alpha plane sign-off
      - The alpha plane codes at the top level, its tests run in ``make test``
        on every build, its 8K throughput meets every limit and
-       ``make netlist-test`` passes with rsl_alpha as a netlist, but its
-       layout is not complete. Laid out whole, rsl_alpha (68,604 cells)
-       overflowed global routing where its token logic crowds the input
-       pins, so it is now taken by its sub-modules. rsl_alpha_token,
-       rsl_alpha_chain, rsl_alpha_word, rsl_alpha_pack and rsl_alpha_code
-       pass, and rsl_alpha_buf has not finished routing. Of the
-       units that alpha changed, rsl_pwr and rsl_sbuf_wr passed on their
-       alpha RTL, rsl_csr was stopped in detailed routing on it, rsl_pack
-       reached global routing, and rsl_fetch, rsl_qsearch and rsl_sbuf_rd
-       have layout rows from their RTL before the alpha plane only.
+       ``make netlist-test`` passed with rsl_alpha as a netlist on the alpha
+       RTL. Laid out whole, rsl_alpha (68,604 cells) overflowed global
+       routing where its token logic crowds the input pins, so it is taken
+       by its sub-modules, and all six of them pass. Of the other units that
+       alpha changed, rsl_csr, rsl_pwr, rsl_qsearch, rsl_sbuf_rd and
+       rsl_sbuf_wr pass on this RTL, and rsl_fetch and rsl_pack have no
+       passing layout of it yet (README, Layout).
    * - Interlaced field scans sign-off
      - Interlaced frames code at the top level, and their tests run in
        ``make test`` on every build, bit-exact against the reference model.
@@ -48,12 +45,13 @@ here. A release has none of the feature or corruption entries.
        the walkers' field state behind the fetch clock gate would take the
        figure back.
    * - CI time on 2 cores
-     - The interlaced frames added 23 top-level tests (about 190
-       CPU-seconds), eight mutant rows and two formal tasks to CI. The
-       8-core run of this tree took 24.6 minutes, but the 2-core run was not
-       measured again, because no CI run may share the machine with the
-       detailed route of a large block. It was 72.0 minutes on the alpha
-       RTL.
+     - A ``.ci/run`` of this tree pinned to 2 cores (``CI_NPROC=2``), beside
+       a 6-core run and two routes on the other cores, had passed formal, the
+       50 mutant rows, lint and elaboration and was still running the unit
+       and top-level tests after 80 minutes, when the pass that started it
+       ended. Its time is not known. It was 72.0 minutes on the alpha RTL,
+       and this tree adds the 23 interlaced top-level tests (about 190
+       CPU-seconds), eight mutant rows and two formal tasks to it.
    * - Field quality under the frame's rate control
      - The rate rule of the bitstream format spreads the frame's bytes over
        the slices of both fields in coded order, and unspent bytes only
@@ -107,41 +105,40 @@ here. A release has none of the feature or corruption entries.
        end.
    * - Layout (``make pnr``)
      - Not every block has been signed off. The README's Layout section
-       lists every block with its result. rsl_chain, rsl_ent_word and five
-       of the six rsl_alpha sub-modules (rsl_alpha_token, rsl_alpha_chain,
-       rsl_alpha_word, rsl_alpha_pack and rsl_alpha_code) now pass. Not finished, because
-       only one block of more than 30,000 cells is routed at a time and
-       rsl_chain needed three routes (the first two were ended by the
-       out-of-memory killer): rsl_dct_lane (at global routing,
-       +204 ps setup at WC and +20 ps hold at BC), rsl_qsearch on this RTL
-       (at the clock tree) and rsl_alpha_buf (its first route was stopped
-       at 8.9 GB to keep the rsl_chain route alive, and the second was in
-       its first detailed-routing iteration when the pass ended). rsl_pack (to
-       global routing on the alpha RTL) and the blocks that the interlaced
-       frames changed (rsl_fetch, rsl_csr, rsl_sbuf_rd, rsl_sbuf_wr,
-       rsl_sbuf_bank, rsl_qpre and rsl_pack) are to be laid out on the
-       interlaced RTL. Each of rsl_pack, rsl_chain and rsl_dct_lane needs
-       the machine alone for its detailed route.
+       lists every block with its result. Every block that the interlaced
+       frames left alone now passes, rsl_dct_lane, rsl_qsearch and
+       rsl_alpha_buf among them, and so do rsl_csr, rsl_sbuf_bank,
+       rsl_sbuf_rd and rsl_sbuf_wr on this RTL. Left for the closure of the
+       interlaced frames: rsl_fetch (36,828 cells on this RTL, up from 23,303
+       before the alpha plane, so its detailed route now needs the machine
+       with no other large route, and this pass stopped it in clock-tree
+       synthesis), rsl_qpre (passed on the RTL before the interlaced frames)
+       and rsl_pack (to global routing on the alpha RTL,
+       about 67,000 cells, whose detailed route needs about 18 GB and the
+       machine alone).
    * - Gated clock trees
-     - The gates of rsl_alpha (4,912 and 2,637 sinks, 746 and 691 ps of
-       insertion delay at WC) and rsl_dct_lane (3,614 and 1,075 sinks) have
-       been through clock-tree synthesis, those of rsl_pack (11,535 sinks,
-       374 ps and 18 ps of skew at WC) and rsl_fetch (1,956 sinks, 548 ps)
-       through global routing, but none of these blocks through detailed
-       routing. A sub-module's gated clock input is timed as an ideal clock
+     - The gates of rsl_dct_lane (3,614 and 1,075 sinks, 317 and 298 ps of
+       insertion delay at WC) have been through routing. Those of rsl_pack
+       (11,535 sinks, 374 ps and 18 ps of skew at WC) and rsl_fetch (1,956
+       sinks, 548 ps, RTL before the alpha plane) have been only through
+       global routing. The two gates of rsl_alpha sit outside its laid-out
+       sub-modules, and were last through a clock tree when rsl_alpha was
+       laid out whole (4,912 and 2,637 sinks, 746 and 691 ps at WC). A
+       sub-module's gated clock input is timed as an ideal clock
        in phase with the parent clock, so the parent's gate delay and the
        skew between the two trees are not modelled.
    * - Clock insertion delay against the minimum input delay
      - The SDC's 10% minimum input delay assumes 150 to 300 ps of insertion
        delay in the neighbouring units. Behind the clock gates it reached
-       746 ps at WC in rsl_alpha and 373 ps in rsl_dct_lane after the clock
-       tree, and 548 ps in rsl_fetch and 374 ps in rsl_pack after global
-       routing. rsl_fetch needs 4,936 hold buffers on the paths from its
+       746 ps at WC in rsl_alpha laid out whole after the clock tree, 317 ps
+       in rsl_dct_lane after routing, and 548 ps in rsl_fetch and 374 ps in
+       rsl_pack after global routing. rsl_fetch needs 4,936 hold buffers on the paths from its
        inputs to close hold at the clock tree.
    * - Hold uncertainty
      - The SDC gives hold 20 ps of clock uncertainty and setup 50 ps. With
        50 ps on hold, repair reached its buffer limit in rsl_qsearch and
-       rsl_tokenize.
+       rsl_tokenize. rsl_csr passes hold at BC on this RTL with 2 ps to
+       spare, so its margin rests on the 20 ps.
    * - BC timing of XOR, XNOR and half-adder cells
      - OpenSTA warns (STA-1111) that the timing groups of these cells in the
        fast-corner library do not match the slow-corner cells, so their BC
@@ -150,8 +147,11 @@ here. A release has none of the feature or corruption entries.
    * - Power from VCD activity
      - Power is measured only on blocks that finished routing. Flops take
        their activity from the VCD by register name. The few that synthesis
-       renamed (4 of 3,778 in rsl_csr, 66 of 2,108 in rsl_sbuf_rd) and every
-       combinational net keep OpenSTA's propagated activity. rsl_code and
+       renamed (4 of 3,778 in rsl_csr, 66 of 2,118 in rsl_sbuf_rd, 21 of 4,994
+       in rsl_qsearch) and every combinational net keep OpenSTA's propagated
+       activity. In rsl_dct_lane 2,016 of 4,689 flops found no VCD signal,
+       which was not looked into, so its power figure rests more on
+       propagated activity than the others do. rsl_code and
        rsl_tokenize take their activity from their instances in rsl_ent,
        because the counter banks are not traced.
    * - Whole-design timing before placement

@@ -5,11 +5,11 @@ PNR_CORES ?= 3
 
 # Blocks in the order they are laid out, smallest first, as NAME or NAME:PARAM=VALUE,...
 # Cells after synthesis:
-#   rsl_sbuf_bank     1,510    rsl_sbuf_rd     18,582    rsl_qmul        34,885
-#   rsl_code          2,898    rsl_csr         21,862    rsl_dct_lane    37,092
-#   rsl_tokenize      6,058    rsl_fetch       23,303    rsl_chain       42,608
-#   rsl_pwr           6,266    rsl_ent_pack    28,588    rsl_qpre        46,983
-#   rsl_sbuf_wr      10,686    rsl_qsearch     29,059    rsl_pack        66,846
+#   rsl_sbuf_bank     1,510    rsl_sbuf_rd     19,458    rsl_fetch       36,828
+#   rsl_code          2,898    rsl_csr         24,082    rsl_dct_lane    37,092
+#   rsl_tokenize      6,058    rsl_ent_pack    28,588    rsl_chain       42,608
+#   rsl_pwr           6,266    rsl_qsearch     32,098    rsl_qpre        46,983
+#   rsl_sbuf_wr      11,646    rsl_qmul        34,885    rsl_pack        66,846
 #   rsl_ent_word     17,628                              rsl_alpha       68,604
 #   rsl_alpha_token   5,070    rsl_alpha_word   8,924    rsl_alpha_buf   14,496
 #   rsl_alpha_chain   8,276    rsl_alpha_pack  11,118    rsl_alpha_code  15,947
@@ -23,7 +23,7 @@ PNR_CORES ?= 3
 # sub-modules, because laid out whole its token logic crowded the input pins.
 PNR_BLOCKS ?= rsl_sbuf_bank rsl_code rsl_alpha_token rsl_tokenize rsl_pwr rsl_alpha_chain \
 	rsl_alpha_word rsl_sbuf_wr rsl_alpha_pack rsl_alpha_buf rsl_alpha_code rsl_ent_word \
-	rsl_sbuf_rd rsl_csr rsl_fetch rsl_ent_pack rsl_qsearch rsl_qmul rsl_dct_lane rsl_chain \
+	rsl_sbuf_rd rsl_csr rsl_ent_pack rsl_qsearch rsl_qmul rsl_fetch rsl_dct_lane rsl_chain \
 	rsl_qpre rsl_pack
 
 # Instance of each block in the top-level testbench whose activity it takes. The counter's

@@ -135,28 +135,24 @@ This is version 1.0. It has every feature listed above except the alpha
 plane and the interlaced frames, the first two later features, which are
 built but not yet signed off (see their sections). The known issues hold no
 missing feature of release 1.0, no data corruption and no hang. The
-sign-off of release 1.0 is not complete. On the alpha RTL, before the
-interlaced frames, `make synth` timed the whole design at 360 MHz with no
-negative setup slack at the slow corner, and `make netlist-test` passed
-with the units as netlists in groups and each counter bank represented by
-one counter. Neither was run on this tree. `make pnr` has signed off the
-blocks marked pass in the Layout section below, seventeen in all. rsl_chain,
-rsl_ent_word and the five rsl_alpha sub-modules marked pass passed in this
-tree's pass, on RTL that the interlaced frames left alone, and so did
-rsl_ent_pack, rsl_qmul and rsl_pwr on the alpha RTL and rsl_code and
-rsl_tokenize in earlier passes. The rows of rsl_qpre, rsl_sbuf_wr,
-rsl_sbuf_bank, rsl_sbuf_rd and rsl_csr come from RTL that the interlaced
-frames have changed since. The other blocks are listed there with their
-best figures and in the known issues. One clean `.ci/run` of this tree took
-24.6 minutes on 8 cores. Its 2-core time was last measured on the alpha
-RTL (72.0 minutes).
+sign-off of release 1.0 is not complete. On this tree `make synth` times
+the whole design at 360 MHz with no negative setup slack at the slow
+corner. `make netlist-test` passed on the alpha RTL, with the units as
+netlists in groups and each counter bank represented by one counter, and
+was not run on this tree. `make pnr` has signed off the blocks marked pass
+in the Layout section below, twenty in all. All of them but rsl_qpre passed
+on RTL that is unchanged in this tree, and every block that the interlaced
+frames left alone passes. The other blocks are listed there
+with their best figures and in the known issues. One clean `.ci/run` of
+this tree passed in 41.8 minutes on 6 cores, beside other runs. A run
+pinned to the other 2 cores had passed formal, the mutants, lint and
+elaboration and was still in its tests after 80 minutes, when this pass
+ended, so this tree's 2-core time is not known (known issues).
 
 These were not run on this tree:
 
-- `make synth`, `make netlist-test`, `make region-flops`,
-  `make test-duty-4k` and the 8K tests of `make test-top-long`.
-- `make pnr` to the end on the blocks not marked pass in the Layout
-  section, and on the blocks that the interlaced frames changed.
+- `make netlist-test`, which now includes an interlaced frame.
+- `make pnr` to the end on rsl_fetch, rsl_qpre and rsl_pack.
 - `make synth SYNTH_FLAT=1`, which times the whole netlist in one OpenSTA
   run. Its figure comes from the release 1.0 RTL before its last two
   changes (the reset of the slice buffer readers' pair selects and the keep
@@ -244,7 +240,8 @@ placement come from synthesis only.
 | Counter bank testbench with counter 0 as a netlist | pass | 4,264 checks, none failed | `make netlist-rcount` |
 | Every netlist target above, on the netlists of `make synth` of this RTL | pass | every target and group passes. The targets ran as separate invocations, up to three side by side under a load average of 10 to 23, from 2 h 38 min first start to last finish. Verilator builds took 11 to 122 minutes at up to 4.5 GB (the rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch group) | `make netlist-test` |
 | CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, pinned to cores 6 and 7 | under 100 minutes | not measured on this tree. 72.0 minutes (4,322 s) on the alpha RTL before the coder testbench gained its held-words phase (0.7 s more simulation), while the other six cores ran layouts, an 8K simulation and a traced testbench build at a load average of about 10, with up to 10 GB of swap in use. Formal took 4.6 minutes, the seven top-level testbenches were built by minute 47, the mutants took 31 minutes beside the builds, and coverage passed at minute 72. ccache hit 45% of 3,827 compilations | `.ci/run` |
-| CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | 24.6 minutes (1,476 s) on this tree, with the detailed route of rsl_alpha_code (16,000 cells, 2 threads) beside it. Formal took 3.0 minutes with 8 jobs, the 50 mutant rows and every unit and top-level test passed, and coverage passed at 100% of lines and branches with 117 of 117 cover points | `.ci/run` |
+| CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | 24.6 minutes (1,476 s) on the tree before the exact idle-window checks, with the detailed route of rsl_alpha_code beside it. Not measured again on 8 cores | `.ci/run` |
+| CI run on 6 of the 8 cores (`CI_NPROC=6`, pinned to cores 0 to 5), beside the 2-core run and the detailed route of rsl_csr, load average up to 23 | none | 41.8 minutes (2,508 s) on this tree. Formal passed, the 50 mutant rows ran as their table says, every unit and top-level test passed, and coverage passed at 100% of lines and branches with 117 of 117 cover points | `.ci/run` |
 
 The fill figure follows the definition in the bitstream format document: it
 leaves out slices coded at scale 1, which cannot spend more, and slices
@@ -292,19 +289,19 @@ that step.
 
 | Block | Laid out as | Cells after synthesis | Setup WNS at WC (ps) | Hold WNS at BC (ps) | Power at WC (mW) | Result | Run time and machine load |
 |---|---|---|---|---|---|---|---|
-| rsl_sbuf_bank | part of rsl_sbuf, whole | 1,510 | +1412 | +31 | 13.559 | pass | not recorded |
+| rsl_sbuf_bank | part of rsl_sbuf, whole | 1,510 | +1412 | +31 | 13.559 | pass on this RTL | 18 min with a peak of 3.4 GB on 2 threads, load average 8 to 10 on 8 cores |
 | rsl_code | part of rsl_ent and of every counter, whole | 2,898 | +1091 | +47 | 0.157 | pass | not recorded |
 | rsl_pwr | unit, whole | 6,235 | +710 | +31 | 0.844 | pass | 27 min with a peak of 2.5 GB, load average about 10 on 8 cores |
 | rsl_tokenize | part of rsl_ent and of every counter, whole | 6,058 | +1241 | +23 | 0.754 | pass | not recorded |
-| rsl_sbuf_wr | part of rsl_sbuf, whole | 10,561 | +629 | +28 | 1.117 | pass | 77 min with a peak of 3.7 GB, load average about 10 on 8 cores |
+| rsl_sbuf_wr | part of rsl_sbuf, whole | 11,646 (10,561 before the interlaced frames) | +666 | +30 | 1.175 | pass on this RTL | 46 min with a peak of 4.5 GB on 2 threads, load average 6 to 9 on 8 cores |
 | rsl_ent_word | part of rsl_ent, whole, at 30% utilization and 0.45 placement density | 17,628 | +354 | +30 | 1.057 | pass: its router violations fell from 8,250 after the first detailed-routing iteration through 1,889, 1,485, 74, 4 and 4 to none | 87 min with a peak of 7.2 GB, beside the rsl_chain route for its first hour, load average 7 to 18 on 8 cores |
-| rsl_sbuf_rd | part of rsl_sbuf, whole | 18,582 | +692 | +30 | 1.519 | pass, on the RTL before the alpha plane | not recorded |
-| rsl_csr | unit, whole | 22,037 (21,862 before the alpha plane) | +704 after global routing (+708 signed off before the alpha plane) | +20 after global routing (+30 before the alpha plane) | 3.564, before the alpha plane | pass on the RTL before the alpha plane. On this RTL detailed routing had 7,101 violations after its first iteration when it was stopped to free the cores for the 8-core CI run | 12 min to global routing on this RTL, then 40 min of detailed routing, load average about 10 on 8 cores |
-| rsl_fetch | unit, whole, with the ring macros placed by syn/pnr/fetch_macros.tcl | 23,303 | +387 after global routing | +22 after global routing | not measured | miss after two attempts, on the RTL before the alpha plane: passed clock-tree synthesis (4,936 hold buffers) and global routing, stopped before detailed routing for lack of time | 117 min to global routing, load average 13 to 22 on 8 cores |
+| rsl_sbuf_rd | part of rsl_sbuf, whole | 19,458 (18,582 before the alpha plane) | +697 | +28 | 1.541 | pass on this RTL | 47 min with a peak of 6.1 GB on 2 threads, its detailed route beside those of rsl_dct_lane and rsl_qsearch, load average about 8 on 8 cores |
+| rsl_csr | unit, whole | 24,082 (21,862 before the alpha plane) | +773 | +2 | 3.679 | pass on this RTL, with 2 ps of hold slack at BC: its router violations fell from 7,049 after the first detailed-routing iteration through 816, 555 and 8 to none | 35 min with a peak of 9.8 GB: 12 min to global routing on 2 threads, then 22 min of detailed routing on 6 threads beside the 2-core CI run. A first detailed route on 2 threads, beside both CI runs, was stopped after its first iteration (about 50 min) and started again on 6 threads |
+| rsl_fetch | unit, whole, with the ring macros placed by syn/pnr/fetch_macros.tcl | 36,828 (23,303 before the alpha plane) | +387 after global routing, RTL before the alpha plane | +22 after global routing, RTL before the alpha plane | not measured | miss after two attempts on the RTL before the alpha plane: passed clock-tree synthesis (4,936 hold buffers) and global routing, stopped before detailed routing for lack of time. On this RTL, where it has grown past 30,000 cells, a third run was stopped in clock-tree synthesis to free the machine for the CI runs | 117 min to global routing on the RTL before the alpha plane, load average 13 to 22 on 8 cores |
 | rsl_ent_pack | part of rsl_ent, whole | 28,588 | +893 | +22 | 1.441 | pass | 121 min with a peak of 7.5 GB, beside two other detailed routes at a load average of about 10 on 8 cores |
-| rsl_qsearch | unit, whole | 32,098 (29,059 before the alpha plane) | +604 after global routing, RTL before the alpha plane | +29.8 at WC after global routing, RTL before the alpha plane | not measured | on this RTL, taken to the clock tree only and not routed, because only one block of more than 30,000 cells is routed at a time. Earlier, two attempts on the RTL before the alpha plane: the first stopped at the hold-buffer limit of the clock tree, the second in detailed routing | 3 min to the clock tree on this RTL |
+| rsl_qsearch | unit, whole | 32,098 (29,059 before the alpha plane) | +574 | +27 | 3.406 | pass on this RTL: its router violations fell from 6,904 after the first detailed-routing iteration through 599, 290, 4, 2 and 2 to none | 36 min with a peak of 10.4 GB: 16 min to global routing on 2 threads beside the 8K simulations, then 19 min of detailed routing on 6 threads beside the rsl_sbuf_rd and rsl_csr routes, load average about 8 on 8 cores |
 | rsl_qmul | part of rsl_quant and of every counter, whole | 34,885 | +469 | +30 | 1.349 | pass | 87 min with a peak of 8.9 GB, beside two other detailed routes at a load average of about 10 on 8 cores |
-| rsl_dct_lane | part of rsl_dct, whole | 37,092 | +204 after global routing | +20 after global routing | not measured | not finished: a third run reached global routing and waits for its detailed route, which must run alone (the first attempt reached global routing, the second stopped in it for lack of time) | 26 min to global routing on 2 cores beside the rsl_chain route, load average about 10 on 8 cores |
+| rsl_dct_lane | part of rsl_dct, whole | 37,092 | +276 | +18 | 1.994 | pass on this RTL: its router violations fell from 7,836 after the first detailed-routing iteration through 736, 383 and 7 to none | 39 min with a peak of 12.2 GB: 16 min to global routing on 3 threads beside the 8K simulations, then 21 min of detailed routing on 6 threads beside the rsl_sbuf_rd route, load average about 8 on 8 cores |
 | rsl_chain | part of rsl_ent and of every counter, whole | 42,608 | +1147 | +28 | 3.020 | pass on the third attempt of this pass: its router violations fell from 12,737 after the first iteration through 1,805, 1,288, 28, 3 and 3 to none. The first two routes were ended by the out-of-memory killer at about 12.2 GB, while rsl_ent_word and later rsl_alpha_buf routed beside them and testbenches were compiled | 57 min of detailed routing on 3 threads with a peak of 12.2 GB, beside placement and global routing of smaller blocks and unit tests, load average 7 to 11 on 8 cores |
 | rsl_qpre | part of rsl_quant and rsl_rcount, whole | 46,983 | +718 | +31 | 1.382 | pass | 164 min with a peak of 11.5 GB, of which detailed routing was paused for 30 min while the 2-core CI run was measured, beside two other detailed routes at a load average of about 10 on 8 cores |
 | rsl_pack_wr | part of rsl_pack | 56,816 | | | | laid out only within rsl_pack | |
@@ -314,7 +311,7 @@ that step.
 | rsl_alpha_chain | part of rsl_alpha, whole | 8,276 | +1138 | +30 | 0.646 | pass | 26 min with a peak of 3.1 GB, load average about 10 on 8 cores |
 | rsl_alpha_word | part of rsl_alpha, whole | 8,924 | +1037 | +25 | 0.538 | pass | 29 min with a peak of 3.5 GB, load average about 10 on 8 cores |
 | rsl_alpha_pack | part of rsl_alpha, whole | 11,118 | +1017 | +30 | 0.536 | pass | 37 min with a peak of 4.1 GB, load average about 10 on 8 cores |
-| rsl_alpha_buf | part of rsl_alpha, whole (its four group RAMs are macros) | 14,496 | | | | not finished: the first route was stopped at 8.9 GB to keep the rsl_chain route from running out of memory, and the second was in its first detailed-routing iteration when this pass ended | |
+| rsl_alpha_buf | part of rsl_alpha, whole (its four group RAMs are macros) | 14,496 | +618 | +28 | 6.194 | pass on this RTL: its router violations fell from 4,093 after the first detailed-routing iteration through 797, 540, 30, 4, 1 and 1 to none | 70 min with a peak of 10.3 GB, of which 55 min of detailed routing on 2 threads beside smaller routes and synthesis, load average 4 to 10 on 8 cores |
 | rsl_alpha_code | part of rsl_alpha, whole | 15,947 | +1098 | +29 | 0.831 | pass | 43 min with a peak of 6.4 GB, its detailed route beside the 8-core CI run, load average about 10 on 8 cores |
 
 AXI_DATA_W = 128, the shipped parameter that might have shrunk rsl_pack,
@@ -330,15 +327,15 @@ figures below come from the `clock_tree` lines that `make pnr` and
 | rsl_alpha | behind u_coder_gate | 4,912 | 746 | 86 | 444 | 65 | the clock tree |
 | rsl_alpha | behind u_buffer_gate | 2,637 | 691 | 129 | 442 | 130 | the clock tree |
 | rsl_alpha | clk, to the two gates | 2 | 364 | 221 | 217 | 119 | the clock tree |
-| rsl_dct_lane | behind u_lane_gate | 3,614 | 344 | 35 | 195 | 25 | global routing |
-| rsl_dct_lane | behind u_row_gate | 1,075 | 327 | 25 | 182 | 19 | global routing |
-| rsl_dct_lane | clk, to the two gates | 2 | 114 | 32 | 69 | 17 | global routing |
+| rsl_dct_lane | behind u_lane_gate | 3,614 | 317 | 36 | 168 | 24 | routing |
+| rsl_dct_lane | behind u_row_gate | 1,075 | 298 | 18 | 155 | 12 | routing |
+| rsl_dct_lane | clk, to the two gates | 2 | 105 | 32 | 60 | 17 | routing |
 | rsl_fetch | behind u_gate | 1,956 | 548 | 68 | 323 | 46 | global routing, RTL before the alpha plane |
 | rsl_fetch | clk, to the gate and the ungated flops | 1,008 | 546 | 422 | 321 | 237 | global routing, RTL before the alpha plane |
 | rsl_pack | behind u_gate | 11,535 | 374 | 18 | 217 | 12 | global routing |
 | rsl_pack | clk, to the gate | 1 | 29 | 0 | 27 | 0 | global routing |
-| rsl_sbuf_rd | clk | 470 | 125 | 11 | 65 | 8 | routing, RTL before the alpha plane |
-| rsl_sbuf_rd | gclk | 1,638 | 183 | 21 | 97 | 11 | routing, RTL before the alpha plane |
+| rsl_sbuf_rd | clk | 480 | 136 | 16 | 71 | 11 | routing |
+| rsl_sbuf_rd | gclk | 1,638 | 182 | 18 | 97 | 13 | routing |
 | rsl_ent_word | clk | 1,105 | 158 | 20 | 87 | 16 | routing |
 | rsl_alpha_token | clk | 821 | 164 | 10 | 77 | 7 | routing |
 | rsl_alpha_chain | clk | 867 | 143 | 15 | 75 | 11 | routing |
@@ -349,18 +346,20 @@ figures below come from the `clock_tree` lines that `make pnr` and
 | rsl_qmul | clk | 994 | 191 | 16 | 109 | 11 | routing |
 | rsl_chain | clk | 3,798 | 252 | 30 | 142 | 17 | routing |
 | rsl_qpre | clk | 1,035 | 185 | 21 | 104 | 13 | routing |
-| rsl_sbuf_wr | gclk | 1,470 | 175 | 18 | 92 | 12 | routing |
-| rsl_sbuf_wr | clk | 19 | 63 | 3 | 35 | 2 | routing |
+| rsl_sbuf_wr | gclk | 1,505 | 172 | 16 | 92 | 11 | routing |
+| rsl_sbuf_wr | clk | 19 | 65 | 4 | 37 | 3 | routing |
+| rsl_sbuf_bank | gclk | 396 | 216 | 42 | 127 | 20 | routing |
+| rsl_qsearch | clk | 4,994 | 234 | 27 | 133 | 17 | routing |
+| rsl_csr | clk | 3,684 | 284 | 30 | 160 | 18 | routing |
+| rsl_alpha_buf | clk | 2,637 | 285 | 83 | 175 | 23 | routing |
 
-The rows of rsl_chain, rsl_ent_word, rsl_dct_lane, rsl_qsearch and the
-rsl_alpha sub-modules come from this tree's layout pass, on RTL that the interlaced
-frames did not change. rsl_ent_pack, rsl_code, rsl_tokenize, rsl_qmul and
-rsl_pwr are also unchanged by them. The rows of rsl_fetch,
-rsl_csr, rsl_sbuf_rd, rsl_sbuf_wr, rsl_sbuf_bank, rsl_qpre and rsl_pack
-come from the RTL before the interlaced frames (rsl_fetch, rsl_sbuf_rd and
-the signed-off figures of rsl_csr from the RTL before the alpha plane), and
-these blocks are to be laid out again on the interlaced RTL. Run time is
-the sum of the elapsed times that the flow's step logs give. The rsl_alpha
+The rows marked pass on this RTL were laid out from this tree's RTL. The
+RTL of rsl_chain, rsl_ent_word, the other rsl_alpha sub-modules,
+rsl_ent_pack, rsl_code, rsl_tokenize, rsl_qmul and rsl_pwr has not changed
+since their layouts passed. The rows of rsl_fetch, rsl_qpre and rsl_pack come
+from the RTL before the interlaced frames (rsl_fetch from the RTL before
+the alpha plane), and these blocks are to be laid out again on this RTL. Run time is the sum of
+the elapsed times that the flow's step logs give. The rsl_alpha
 sub-modules take their power from the same clip with its luma as the alpha
 plane (`PNR_ALPHA_CLIP`). The units are covered as follows.
 
@@ -402,13 +401,15 @@ endpoints, and repair at the clock tree closes it with 4,936 hold buffers
 global routing, so most of those buffers sit on the R data and
 configuration inputs.
 
-This pass routed one block of more than 30,000 cells at a time, with
-smaller blocks beside it, while the interlaced RTL was built and tested on
-the same 8 cores (load average 7 to 18). Detailed routing of rsl_chain
-peaks at about 12.7 GB, and of rsl_alpha_buf, whose four group RAMs are
-macros, at 8.9 GB or more. The first two rsl_chain routes of this pass
-were ended by the out-of-memory killer at about 12.2 GB while other routes
-ran beside them and testbenches were compiled. `syn/pnr/layout.sh build/pnr BLOCK`
+The last pass routed one block of more than 30,000 cells at a time
+(rsl_dct_lane, then rsl_qsearch, each on 6 threads) with smaller blocks on
+2 threads beside it. The 8K simulations ran only beside placement and the
+routes of smaller blocks. Detailed routing peaked at 12.2 GB for
+rsl_dct_lane (37,092 cells), 10.4 GB for rsl_qsearch (32,098) and 10.3 GB
+for rsl_alpha_buf (14,496), whose four group RAMs are macros. rsl_chain
+(42,608) peaked at about 12.7 GB in the pass before, where two of its
+routes were ended by the out-of-memory killer while other routes and
+testbench builds shared the machine. `syn/pnr/layout.sh build/pnr BLOCK`
 continues a stopped layout from its last finished step.
 
 ## Known issues
