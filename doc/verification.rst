@@ -160,17 +160,21 @@ enable outputs (``gate_en`` of rsl_pwr) through the one hierarchical path
 which the count of each ACTIVITY read stood. If the monitor is missing or
 holds another number of regions, every window check fails.
 
-``duty_4k`` simulates the idle end of each frame period only in part. The
-rest is counted at each region's rate over the idle window after the frame.
-The window check requires that rate to be zero, so the rest adds no enabled
-cycles to a run that passes.
+With ``+idle_sample`` the duty test simulates only part of the idle end of
+each frame period and counts the rest at each region's rate over the idle
+window after the frame. The window check requires that rate to be zero, so
+the rest adds no enabled cycles to a run that passes. ``duty_4k`` sets no
+sample and simulates every cycle of both periods.
 
 In one run of the default build, ``duty_short``, ``duty_alpha``,
 ``idle_counters``, ``il_queue_gated`` and ``alpha_regions`` passed. No region
 counted an enabled cycle in any window of the duty tests or of
 ``il_queue_gated``, and in both stalls of ``idle_counters`` every counter
-region's last enable came before the block's last activity. ``duty_4k`` has
-not been run with these rules.
+region's last enable came before the block's last activity.
+``make test-duty-4k`` passed with these rules. No ACTIVITY count moved over
+the idle rest of either frame period (cycles 1,088,112 to 6,000,362 and
+7,079,832 to 12,000,487, each starting about 1,000 cycles after the last
+port activity) or in the window after reset.
 
 Alpha plane tests
 -----------------
