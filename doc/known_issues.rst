@@ -44,14 +44,6 @@ here. A release has none of the feature or corruption entries.
        the duty counts every ungated flop as enabled in every cycle. Moving
        the walkers' field state behind the fetch clock gate would take the
        figure back.
-   * - CI time on 2 cores
-     - A ``.ci/run`` of this tree pinned to 2 cores (``CI_NPROC=2``), beside
-       a 6-core run and two routes on the other cores, had passed formal, the
-       50 mutant rows, lint and elaboration and was still running the unit
-       and top-level tests after 80 minutes, when the pass that started it
-       ended. Its time is not known. It was 72.0 minutes on the alpha RTL,
-       and this tree adds the 23 interlaced top-level tests (about 190
-       CPU-seconds), eight mutant rows and two formal tasks to it.
    * - Field quality under the frame's rate control
      - The rate rule of the bitstream format spreads the frame's bytes over
        the slices of both fields in coded order, and unspent bytes only

@@ -144,10 +144,8 @@ in the Layout section below, twenty in all. All of them but rsl_qpre passed
 on RTL that is unchanged in this tree, and every block that the interlaced
 frames left alone passes. The other blocks are listed there
 with their best figures and in the known issues. One clean `.ci/run` of
-this tree passed in 41.8 minutes on 6 cores, beside other runs. A run
-pinned to the other 2 cores had passed formal, the mutants, lint and
-elaboration and was still in its tests after 80 minutes, when this pass
-ended, so this tree's 2-core time is not known (known issues).
+this tree passed in 41.8 minutes on 6 cores, beside other runs, and one
+pinned to the other 2 cores passed in 83.3 minutes.
 
 These were not run on this tree:
 
@@ -239,7 +237,7 @@ placement come from synthesis only.
 | Units as netlists started from unknown state in Icarus, in three groups (rsl_alpha with the second) | every VALID, READY and interrupt output known after reset | known in every group | `make netlist-reset` |
 | Counter bank testbench with counter 0 as a netlist | pass | 4,264 checks, none failed | `make netlist-rcount` |
 | Every netlist target above, on the netlists of `make synth` of this RTL | pass | every target and group passes. The targets ran as separate invocations, up to three side by side under a load average of 10 to 23, from 2 h 38 min first start to last finish. Verilator builds took 11 to 122 minutes at up to 4.5 GB (the rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch group) | `make netlist-test` |
-| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, pinned to cores 6 and 7 | under 100 minutes | not measured on this tree. 72.0 minutes (4,322 s) on the alpha RTL before the coder testbench gained its held-words phase (0.7 s more simulation), while the other six cores ran layouts, an 8K simulation and a traced testbench build at a load average of about 10, with up to 10 GB of swap in use. Formal took 4.6 minutes, the seven top-level testbenches were built by minute 47, the mutants took 31 minutes beside the builds, and coverage passed at minute 72. ccache hit 45% of 3,827 compilations | `.ci/run` |
+| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, `CI_NPROC=2`, pinned to cores 6 and 7 | under 100 minutes | 83.3 minutes (4,999 s) on this tree, while the other six cores ran a 6-core CI run and the rsl_csr and rsl_fetch layouts at a load average of 7 to 23. Formal took about 4 minutes and the mutants 34 minutes beside the builds, and coverage passed at minute 83. It was 72.0 minutes on the alpha RTL | `.ci/run` |
 | CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | 24.6 minutes (1,476 s) on the tree before the exact idle-window checks, with the detailed route of rsl_alpha_code beside it. Not measured again on 8 cores | `.ci/run` |
 | CI run on 6 of the 8 cores (`CI_NPROC=6`, pinned to cores 0 to 5), beside the 2-core run and the detailed route of rsl_csr, load average up to 23 | none | 41.8 minutes (2,508 s) on this tree. Formal passed, the 50 mutant rows ran as their table says, every unit and top-level test passed, and coverage passed at 100% of lines and branches with 117 of 117 cover points | `.ci/run` |
 
