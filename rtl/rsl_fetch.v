@@ -238,7 +238,9 @@ module rsl_fetch #(
       .AXI_DATA_W(AXI_DATA_W)
   ) u_walk_y (
       .clk              (clk),
+      .gclk             (gclk),
       .rst              (rst),
+      .gate_en          (gate_en),
       .start            (start),
       .stop             (flush),
       .cfg_addr         (cfg_y_addr),
@@ -270,7 +272,9 @@ module rsl_fetch #(
       .AXI_DATA_W(AXI_DATA_W)
   ) u_walk_cb (
       .clk              (clk),
+      .gclk             (gclk),
       .rst              (rst),
+      .gate_en          (gate_en),
       .start            (start),
       .stop             (flush),
       .cfg_addr         (cfg_cb_addr),
@@ -302,7 +306,9 @@ module rsl_fetch #(
       .AXI_DATA_W(AXI_DATA_W)
   ) u_walk_cr (
       .clk              (clk),
+      .gclk             (gclk),
       .rst              (rst),
+      .gate_en          (gate_en),
       .start            (start),
       .stop             (flush),
       .cfg_addr         (cfg_cr_addr),
@@ -334,7 +340,9 @@ module rsl_fetch #(
       .AXI_DATA_W(AXI_DATA_W)
   ) u_walk_alpha (
       .clk              (clk),
+      .gclk             (gclk),
       .rst              (rst),
+      .gate_en          (gate_en),
       .start            (alpha_start),
       .stop             (flush),
       .cfg_addr         (cfg_alpha_addr),

@@ -1,10 +1,16 @@
 // Tile read walker of one plane
+//
+// Only the running, start and odd-start flags sit on the free-running clock. The addresses and
+// counters sit behind the fetch clock gate and move only in a cycle with the gate open: a start
+// that finds the gate closed waits in load_reg, and a burst is offered only with the gate open.
 
 module rsl_fetch_walk #(
     parameter AXI_DATA_W = 256
 ) (
     input  wire        clk,
+    input  wire        gclk,
     input  wire        rst,
+    input  wire        gate_en,
     input  wire        start,
     input  wire        stop,
     input  wire [39:0] cfg_addr,
@@ -45,6 +51,8 @@ module rsl_fetch_walk #(
 
   reg         running_reg;
   reg         running_next;
+  reg         load_reg;
+  reg         load_next;
   reg  [ 8:0] row_reg;
   reg  [ 8:0] row_next;
   reg  [ 9:0] tile_mb_reg;
@@ -91,6 +99,7 @@ module rsl_fetch_walk #(
   wire        odd_start;
   wire [39:0] second_addr;
   wire [39:0] next_row_addr;
+  wire        load;
 
   // Shape the lines of the current tile
   assign row_last_tile = (width_left_reg <= TILE_SAMPLES_W);
@@ -112,7 +121,7 @@ module rsl_fetch_walk #(
 
   // Present the next burst
   assign tile_first = (line_reg == 4'd0) && !split_reg;
-  assign m_req_valid = running_reg && (!tile_first || slot_free);
+  assign m_req_valid = running_reg && gate_en && (!tile_first || slot_free);
   assign m_req_addr = split_reg ? page_addr : line_addr_reg;
   assign m_req_len = split_reg ? tile_len - head_beats : (crosses ? head_beats - 4'd1 : tile_len);
   assign m_req_beat = split_reg ? head_beats : 4'd0;
@@ -135,9 +144,13 @@ module rsl_fetch_walk #(
   assign second_addr = cfg_bottom_first ? cfg_addr : odd_addr_reg;
   assign next_row_addr = field_last_row ? second_addr : row_addr_step;
 
+  // Load the frame's first line in the first cycle from start on with the gate open
+  assign load = (start || load_reg) && gate_en;
+
   // Step line, tile and row
   always @(*) begin
     running_next     = running_reg;
+    load_next        = load_reg;
     row_next         = row_reg;
     tile_mb_next     = tile_mb_reg;
     row_addr_next    = row_addr_reg;
@@ -151,8 +164,13 @@ module rsl_fetch_walk #(
     line_step_next   = line_step_reg;
     odd_start_next   = odd_start_reg;
 
-    if (start) begin
+    if (stop) begin
+      running_next   = 1'b0;
+      load_next      = 1'b0;
+      odd_start_next = 1'b0;
+    end else if (load) begin
       running_next     = !odd_start;
+      load_next        = 1'b0;
       row_next         = 9'd0;
       tile_mb_next     = 10'd0;
       row_addr_next    = cfg_addr;
@@ -165,10 +183,11 @@ module rsl_fetch_walk #(
       height_left_next = cfg_first_height;
       line_step_next   = cfg_interlaced ? {cfg_stride, 1'b0} : {1'b0, cfg_stride};
       odd_start_next   = odd_start;
-    end else if (stop) begin
+    end else if (start) begin
       running_next   = 1'b0;
+      load_next      = 1'b1;
       odd_start_next = 1'b0;
-    end else if (odd_start_reg) begin
+    end else if (odd_start_reg && gate_en) begin
       running_next   = 1'b1;
       row_addr_next  = odd_addr_reg;
       tile_addr_next = odd_addr_reg;
@@ -208,7 +227,18 @@ module rsl_fetch_walk #(
 
   always @(posedge clk) begin
     if (rst) begin
-      running_reg     <= 1'b0;
+      running_reg   <= 1'b0;
+      load_reg      <= 1'b0;
+      odd_start_reg <= 1'b0;
+    end else begin
+      running_reg   <= running_next;
+      load_reg      <= load_next;
+      odd_start_reg <= odd_start_next;
+    end
+  end
+
+  always @(posedge gclk) begin
+    if (rst) begin
       row_reg         <= 9'd0;
       tile_mb_reg     <= 10'd0;
       row_addr_reg    <= 40'd0;
@@ -220,10 +250,8 @@ module rsl_fetch_walk #(
       width_left_reg  <= 14'd0;
       height_left_reg <= 13'd0;
       line_step_reg   <= 25'd0;
-      odd_start_reg   <= 1'b0;
       odd_addr_reg    <= 40'd0;
     end else begin
-      running_reg     <= running_next;
       row_reg         <= row_next;
       tile_mb_reg     <= tile_mb_next;
       row_addr_reg    <= row_addr_next;
@@ -235,7 +263,6 @@ module rsl_fetch_walk #(
       width_left_reg  <= width_left_next;
       height_left_reg <= height_left_next;
       line_step_reg   <= line_step_next;
-      odd_start_reg   <= odd_start_next;
       odd_addr_reg    <= cfg_addr + {16'd0, cfg_stride};
     end
   end

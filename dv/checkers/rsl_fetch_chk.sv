@@ -314,6 +314,7 @@ endmodule
 module rsl_fetch_walk_chk (
     input logic        clk,
     input logic        rst,
+    input logic        gate_en,
     input logic        start,
     input logic        running_reg,
     input logic [39:0] cfg_addr,
@@ -329,6 +330,10 @@ module rsl_fetch_walk_chk (
     input logic [ 3:0] m_req_line,
     input logic [ 8:0] m_req_row
 );
+
+  // The addresses and counters sit behind the gate, so a burst is taken only with it open
+  a_walk_gate :
+  assert property (@(posedge clk) disable iff (rst) m_req_valid |-> gate_en);
 
   // Every burst lies on the frame line of its field line: 2y + parity in fields, y otherwise
   always @(posedge clk) begin
@@ -424,6 +429,7 @@ bind rsl_fetch_rd rsl_fetch_rd_chk #(
 bind rsl_fetch_walk rsl_fetch_walk_chk u_rsl_fetch_walk_chk (
     .clk              (clk),
     .rst              (rst),
+    .gate_en          (gate_en),
     .start            (start),
     .running_reg      (running_reg),
     .cfg_addr         (cfg_addr),
