@@ -129,19 +129,67 @@ if { [info exists ::env(PNR_VCD)] && $::env(PNR_VCD) != "" } {
     if { [string equal -length $length $prefix $line] } {
       lassign [split [string range $line $length end]] name activity duty
       set bits($name) [list $activity $duty]
+
+      # Note the word width of each array in the clip
+      if { [regexp {^(.*)\[(\d+)\]\[(\d+)\]$} $name -> memory word bit]
+        && (![info exists word_width($memory)] || $bit >= $word_width($memory)) } {
+        set word_width($memory) [expr { $bit + 1 }]
+      }
     }
   }
   close $table
-  set flops 0
-  set matched 0
+
+  # Name each flop output after its register bit
+  set outputs {}
   foreach pin [all_registers -output_pins] {
-    incr flops
     set path [string map {\\ "" . /} [get_full_name $pin]]
     if { ![regexp {^(.*)\$_[A-Z0-9_]+_/(QN?)$} $path -> name port] } {
       set name $path
       set port ""
     }
+    lappend outputs [list $pin $name $port]
+    if { [regexp {^(.*)\[(\d+)\]\[(\d+)\]$} $name -> memory word bit]
+      && [info exists word_width($memory)]
+      && (![info exists flop_width($memory)] || $bit >= $flop_width($memory)) } {
+      set flop_width($memory) [expr { $bit + 1 }]
+    }
+  }
+
+  # Yosys widens a memory whose ports all take a power-of-two group of adjacent words
+  # together, and names its flops after the wide word. Bit B of wide word W of a memory
+  # widened N times holds bit B mod WIDTH of word W * N + B / WIDTH.
+  foreach memory [array names flop_width] {
+    set width $word_width($memory)
+    if { $flop_width($memory) > $width } {
+      set factor 2
+      while { $factor * $width < $flop_width($memory) } {
+        set factor [expr { $factor * 2 }]
+      }
+      set widened($memory) $factor
+      puts "signoff: $memory widened $factor times by synthesis, $width-bit words"
+    }
+  }
+
+  # Match the flops to the clip, and list the registers left without activity
+  set flops 0
+  set matched 0
+  set renamed 0
+  foreach output $outputs {
+    lassign $output pin name port
+    incr flops
+    if { [regexp {^(.*)\[(\d+)\]\[(\d+)\]$} $name -> memory word bit]
+      && [info exists widened($memory)] } {
+      set width $word_width($memory)
+      set name [format {%s[%d][%d]} $memory [expr { $word * $widened($memory) + $bit / $width }] \
+        [expr { $bit % $width }]]
+    }
     if { ![info exists bits($name)] } {
+      if { [regexp {(^|/)_\d+_$} $name] } {
+        incr renamed
+      } else {
+        regsub {\[\d+\]$} $name "" register
+        incr unmatched($register)
+      }
       continue
     }
     lassign $bits($name) activity duty
@@ -150,6 +198,13 @@ if { [info exists ::env(PNR_VCD)] && $::env(PNR_VCD) != "" } {
     }
     set_power_activity -pins $pin -activity $activity -duty $duty
     incr matched
+  }
+  puts "signoff: $matched of $flops flops take their activity from the clip"
+  if { $renamed } {
+    puts "signoff: no clip activity for $renamed flops that synthesis renamed"
+  }
+  foreach register [lsort [array names unmatched]] {
+    puts "signoff: no clip activity for $unmatched($register) flops of $register"
   }
   puts $out "vcd_flops $matched $flops"
   foreach corner $::env(CORNERS) {
