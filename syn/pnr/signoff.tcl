@@ -184,7 +184,7 @@ if { [info exists ::env(PNR_VCD)] && $::env(PNR_VCD) != "" } {
         [expr { $bit % $width }]]
     }
     if { ![info exists bits($name)] } {
-      if { [regexp {(^|/)_\d+_$} $name] } {
+      if { [regexp {(^|/)_\d+_(/QN?)?$} $name] } {
         incr renamed
       } else {
         regsub {\[\d+\]$} $name "" register
