@@ -26,24 +26,12 @@ here. A release has none of the feature or corruption entries.
      - Interlaced frames code at the top level, and their tests run in
        ``make test`` on every build, bit-exact against the reference model.
        On this RTL the 8K interlaced frames meet the throughput target, the
-       progressive 8K figure is unchanged, ``make synth`` times the whole
-       design with positive slack and ``make region-flops`` has run again
-       (README, Measured results). Not run on this RTL yet:
-       ``make netlist-test``, which now includes an interlaced frame, and
-       ``make pnr`` of the changed blocks that the Layout section does not
-       mark as passed on this RTL.
-   * - 4K60 duty of the interlaced RTL
-     - duty_4k measured 26.33% and 26.24% over its two frame periods, against
-       26.24% and 26.15% on the alpha RTL, so this progressive figure rose by
-       0.09 points while it stays within 35%. The frames take the same cycles
-       per block (4.19 and 4.16). The rise matches the flop weights of the new
-       region table, which counts 211 more flops on the free-running clock,
-       239 of them in the fetch (1,490 against 1,251). Most of those are
-       the field state that the interlaced frames added to the four burst
-       walkers, whose odd-line address registers alone hold 160 flops, and
-       the duty counts every ungated flop as enabled in every cycle. Moving
-       the walkers' field state behind the fetch clock gate would take the
-       figure back.
+       progressive 8K figure and the 4K60 duty are no worse than on the alpha
+       RTL, ``make synth`` times the whole design with positive slack and
+       ``make netlist-test`` passes with an interlaced frame in every
+       netlist-top group (README, Measured results). Of the blocks that the
+       interlaced frames changed, rsl_fetch and rsl_pack have no passing
+       layout (entry Layout below).
    * - Field quality under the frame's rate control
      - The rate rule of the bitstream format spreads the frame's bytes over
        the slices of both fields in coded order, and unspent bytes only
@@ -55,7 +43,9 @@ here. A release has none of the feature or corruption entries.
      - A bottom-field-first frame starts one cycle later than a progressive
        or top-field-first frame, because the fetch takes the first line
        address of the bottom field (plane address plus one stride) from a
-       register to keep a 40-bit add off its input ports.
+       register to keep a 40-bit add off its input ports. A frame whose
+       start finds the fetch clock gate closed also waits one cycle, for
+       the first cycle with the gate open, before its walkers load.
    * - Alpha pairing of the group buffers
      - Both the slice buffers and the alpha group buffers number the groups
        of a frame from buffer 0, and the pairing proof (``sbuf_pair_mb1``)
@@ -98,22 +88,25 @@ here. A release has none of the feature or corruption entries.
    * - Layout (``make pnr``)
      - Not every block has been signed off. The README's Layout section
        lists every block with its result. Every block that the interlaced
-       frames left alone now passes, rsl_dct_lane, rsl_qsearch and
-       rsl_alpha_buf among them, and so do rsl_csr, rsl_sbuf_bank,
-       rsl_sbuf_rd and rsl_sbuf_wr on this RTL. Left for the closure of the
-       interlaced frames: rsl_fetch (36,828 cells on this RTL, up from 23,303
-       before the alpha plane, so its detailed route now needs the machine
-       with no other large route, and this pass stopped it in clock-tree
-       synthesis), rsl_qpre (passed on the RTL before the interlaced frames)
-       and rsl_pack (to global routing on the alpha RTL,
-       about 67,000 cells, whose detailed route needs about 18 GB and the
-       machine alone).
+       frames left alone passes, and so do rsl_csr, rsl_qpre, rsl_qsearch,
+       rsl_sbuf_bank, rsl_sbuf_rd and rsl_sbuf_wr on this RTL. Two blocks
+       are misses after two attempts each. rsl_fetch (37,571 cells) passed
+       clock-tree synthesis and global routing on the RTL before the alpha
+       plane (+387 ps setup at WC, +22 ps hold at BC). On this RTL its hold
+       repair after the clock tree stopped at the buffer limit with 8,983
+       hold buffers and -195 ps of hold slack left at WC (entry Clock
+       insertion delay against the minimum input delay). rsl_pack (about
+       67,000 cells) reached global routing on the alpha RTL (+263 / +32)
+       and was stopped before detailed routing, which needs about 18 GB and
+       the machine alone. It has not been routed on this RTL.
    * - Gated clock trees
      - The gates of rsl_dct_lane (3,614 and 1,075 sinks, 317 and 298 ps of
        insertion delay at WC) have been through routing. Those of rsl_pack
        (11,535 sinks, 374 ps and 18 ps of skew at WC) and rsl_fetch (1,956
        sinks, 548 ps, RTL before the alpha plane) have been only through
-       global routing. The two gates of rsl_alpha sit outside its laid-out
+       global routing. On this RTL the fetch gate drives 4,102 sinks with
+       636 to 837 ps of insertion delay at WC after the clock tree, and the
+       free-running tree spreads from 240 to 858 ps. The two gates of rsl_alpha sit outside its laid-out
        sub-modules, and were last through a clock tree when rsl_alpha was
        laid out whole (4,912 and 2,637 sinks, 746 and 691 ps at WC). A
        sub-module's gated clock input is timed as an ideal clock
@@ -123,9 +116,20 @@ here. A release has none of the feature or corruption entries.
      - The SDC's 10% minimum input delay assumes 150 to 300 ps of insertion
        delay in the neighbouring units. Behind the clock gates it reached
        746 ps at WC in rsl_alpha laid out whole after the clock tree, 317 ps
-       in rsl_dct_lane after routing, and 548 ps in rsl_fetch and 374 ps in
-       rsl_pack after global routing. rsl_fetch needs 4,936 hold buffers on the paths from its
-       inputs to close hold at the clock tree.
+       in rsl_dct_lane after routing and 374 ps in rsl_pack after global
+       routing. rsl_fetch needed 4,936 hold buffers on the paths from its
+       inputs to close hold at the clock tree on the RTL before the alpha
+       plane. On this RTL its registers sit at up to 858 ps, and 2,230
+       endpoints start with negative hold slack at WC after the clock tree
+       (wires estimated from placement). The worst are the 256 bits from
+       ``m_axi_rdata`` into the read path's beat register (-489 ps), then
+       the plane address, stride, width and height inputs into the four
+       walkers (-186 to -341 ps), which sit behind the fetch gate since the
+       walkers moved there, and single control inputs into flops on either
+       clock (for example ``frame_start`` into ``busy_reg``, -266 ps). The
+       fix is either a shallower tree at the ring macros or input delays
+       modelled against the insertion delay of the neighbouring units. No
+       third attempt was made.
    * - Hold uncertainty
      - The SDC gives hold 20 ps of clock uncertainty and setup 50 ps. With
        50 ps on hold, repair reached its buffer limit in rsl_qsearch and
@@ -139,11 +143,15 @@ here. A release has none of the feature or corruption entries.
    * - Power from VCD activity
      - Power is measured only on blocks that finished routing. Flops take
        their activity from the VCD by register name. The few that synthesis
-       renamed (4 of 3,778 in rsl_csr, 66 of 2,118 in rsl_sbuf_rd, 21 of 4,994
-       in rsl_qsearch) and every combinational net keep OpenSTA's propagated
-       activity. In rsl_dct_lane 2,016 of 4,689 flops found no VCD signal,
-       which was not looked into, so its power figure rests more on
-       propagated activity than the others do. rsl_code and
+       renamed (4 of 3,778 in rsl_csr, 6 of 2,118 in rsl_sbuf_rd, 69 of 1,524 in
+       rsl_sbuf_wr, 21 of 4,994 in rsl_qsearch) and every combinational net keep OpenSTA's propagated
+       activity. Synthesis widens a memory whose ports all take a
+       power-of-two group of adjacent words, and names its flops after the
+       wide word. The sign-off maps those flops back to the RTL word and
+       bit, so all 4,689 flops of rsl_dct_lane now take clip activity
+       (2,673 before, with 144 of them mapped to the wrong line). The power
+       of rsl_dct_lane, rsl_sbuf_rd and rsl_sbuf_wr was measured again with
+       the mapping, and that of the other blocks was not. rsl_code and
        rsl_tokenize take their activity from their instances in rsl_ent,
        because the counter banks are not traced.
    * - Whole-design timing before placement
@@ -162,9 +170,9 @@ here. A release has none of the feature or corruption entries.
        (1.11 million cells each) have run only one counter at a time, never
        whole, and no build has every unit as a netlist at once. A unit that
        runs as a netlist loses its own bound checkers in that build. The
-       top-level testbench now samples the power controller's ``gate_en``
-       port, which the netlist of rsl_pwr keeps, but no netlist build has run
-       with that monitor yet.
+       top-level testbench samples the power controller's ``gate_en`` port,
+       which the netlist of rsl_pwr keeps, and the netlist-top group with
+       rsl_pwr passes with that monitor.
    * - Cell models in Verilator
      - The netlist builds in Verilator take DFFHQx4 and ICGx1 from behavioural
        models in the testbench, because with the stock UDP models the fetch
@@ -179,7 +187,7 @@ here. A release has none of the feature or corruption entries.
    * - Ungated flops of the datapath
      - The counter banks' input stage and matrix weighting (about 2,800
        flops per bank), 2,548 flops of the slice buffers, 1,479 of the DCT
-       and 1,490 of the fetch run on the free-running clock. Their data are
+       and 567 of the fetch run on the free-running clock. Their data are
        held between beats, but their clock pins toggle every cycle. The duty
        figure counts them as always enabled.
    * - Region flop table of other builds

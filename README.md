@@ -123,11 +123,13 @@ register block cover the mode too.
 `make test-top-long TB_LONG_SET=perf_8k` times an 8192 x 4320 4:2:2 10-bit
 interlaced frame at 4.18 cycles per 8x8 block at slice width 8 and 4.29 at
 slice width 1, within the 4.4 of the main target, and the progressive 8K
-frame keeps its 4.29. The interlaced frames are built but not signed off.
-`make netlist-test` and the layouts listed in the known issues
-(interlaced field scans sign-off) were not run on this RTL yet, and the 4K60
-duty rose by 0.09 points because the field walk added flops on the
-free-running clock.
+frame keeps its 4.29. The fetch walkers keep their addresses and counters
+behind the fetch clock gate, so the 4K60 duty is 25.93% and 25.84%, below
+the 26.24% and 26.15% of the alpha RTL. `make synth` and `make netlist-test`
+pass on this RTL, the netlist tests with an interlaced frame in every group.
+Of the blocks that the interlaced frames changed, every one passes `make pnr`
+except rsl_fetch and rsl_pack, which are listed in the Layout section and the
+known issues with their best figures.
 
 ## Release 1.0
 
@@ -137,20 +139,16 @@ built but not yet signed off (see their sections). The known issues hold no
 missing feature of release 1.0, no data corruption and no hang. The
 sign-off of release 1.0 is not complete. On this tree `make synth` times
 the whole design at 360 MHz with no negative setup slack at the slow
-corner. `make netlist-test` passed on the alpha RTL, with the units as
-netlists in groups and each counter bank represented by one counter, and
-was not run on this tree. `make pnr` has signed off the blocks marked pass
-in the Layout section below, twenty in all. All of them but rsl_qpre passed
-on RTL that is unchanged in this tree, and every block that the interlaced
-frames left alone passes. The other blocks are listed there
-with their best figures and in the known issues. One clean `.ci/run` of
-this tree passed in 41.8 minutes on 6 cores, beside other runs, and one
-pinned to the other 2 cores passed in 83.3 minutes.
+corner, and `make netlist-test` passes with the units as netlists in groups
+and each counter bank represented by one counter. `make pnr` has signed off
+the blocks marked pass in the Layout section below, twenty in all, each on
+RTL that is unchanged in this tree. rsl_fetch and rsl_pack have no passing
+layout and are listed there with their best figures and in the known
+issues. The CI time of this tree is given under Measured results.
 
 These were not run on this tree:
 
-- `make netlist-test`, which now includes an interlaced frame.
-- `make pnr` to the end on rsl_fetch, rsl_qpre and rsl_pack.
+- `make pnr` to the end on rsl_fetch and rsl_pack.
 - `make synth SYNTH_FLAT=1`, which times the whole netlist in one OpenSTA
   run. Its figure comes from the release 1.0 RTL before its last two
   changes (the reset of the slice buffer readers' pair selects and the keep
@@ -218,7 +216,7 @@ placement come from synthesis only.
 | Mean slice fill at the middle rate, 33 clips at slice widths 8 and 1 | at least 93% | 95.8%, over the 64.3% of slices that the definition counts | `make fill` |
 | Mean slice fill over every slice with a positive budget (not the format's figure) | none | 81.6% | `make fill` |
 | Slices of the clip set where a scale below the chosen one also fits | none | 7 (0.008%) | `make fill` |
-| Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure | at most 35% | 26.33% and 26.24% over two frame periods, of 191,463 flops (alpha off, its two regions never enabled). 26.24% and 26.15% on the alpha RTL, see the known issues | `make test-duty-4k` (duty_4k), weights from `make region-flops` |
+| Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure | at most 35% | 25.93% and 25.84% over two frame periods, of 191,492 flops (alpha off, its two regions never enabled). 26.24% and 26.15% on the alpha RTL, and 26.33% and 26.24% on this RTL before the fetch walkers moved behind the fetch clock gate | `make test-duty-4k` (duty_4k), weights from `make region-flops` |
 | Region enables after the block goes idle | none after 64 cycles | no ACTIVITY count of the 25 regions moved over the idle rest of either frame period (about 4.9 million cycles each, starting about 1,000 cycles after the last port activity), nor after reset | `make test-duty-4k` (duty_4k) |
 | Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4), progressive and across the field boundary of an interlaced frame alike | `make test-front` |
 | Line coverage of rtl/, unit and top-level tests merged, the alpha coder's unit tests included | at least 90% | 100% (3,868 of 3,868; the scan tables are now generated as one case statement each) | `make coverage` after `make test` |
@@ -226,14 +224,14 @@ placement come from synthesis only.
 | Test-plan cover points hit | all | 117 of 117 (42 of the top level, 27 of the alpha coder, 24 `c_alpha_*`, 24 `c_il_*`) | `make coverage` after `make test` |
 | Mutants killed or proved equivalent | every row, at most two waived | 50 rows (30 of release 1.0, 6 on the alpha coder, 6 on the lines that alpha added to other units, 8 on the lines of the interlaced frames): 45 killed, 4 proved equivalent, 1 waived (m32, reason in the table). The interlaced rows m43 to m50 were run on their own | `make mutants` |
 | Formal proofs | every task decided | 30 of 30 tasks pass: 13 unbounded proofs, 3 bounded (depth 40, 12 and 12), 14 cover tasks | `make formal` |
-| Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models, rsl_alpha included | at least 0 | +1207 ps (the DCT's read bank select to the column pass of lane 0) | `make synth` |
+| Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models, rsl_alpha included | at least 0 | +1207 ps (the DCT's read bank select to the column pass of lane 0) on this RTL | `make synth` |
 | Worst setup slack, whole netlist in one OpenSTA run, counters included (release 1.0 RTL before its last two changes and before the alpha plane, not re-run) | at least 0 | +1206 ps (8.8 GB peak) | `make synth SYNTH_FLAT=1` |
 | Worst setup slack of one counter on its own, ports at the constraint budgets | at least 0 | +528 ps | `make synth` |
-| Cells, flops and RAM macros of the default build | none | 2,854,687 cells, 206,205 flops, 69 macros (rsl_alpha 69,093 cells, 7,545 flops, 4 macros) | `make synth` |
+| Cells, flops and RAM macros of the default build | none | 2,855,816 cells, 206,209 flops, 69 macros (rsl_alpha 69,093 cells, 7,545 flops, 4 macros; rsl_fetch 37,600 cells, 4,940 flops, 12 macros) | `make synth` |
 | Worst setup slack per unit at 360 MHz, ASAP7 slow corner, after synthesis (an earlier RTL, not re-run) | at least 0 | +427 ps (rsl_pack) to +1593 ps (rsl_csr) | `make synth-unit UNIT=...` |
 | rsl_code netlist in its own testbench | pass | 207,240 codes, none failed | `make netlist-code` |
 | Counter netlist from unknown state in Icarus | every output known after reset | known | `make netlist-reset-counter` |
-| Units as netlists in the RTL top level, three bit-exact 128 x 64 frames (4:2:2 10-bit at slice width 8, 4:4:4 12-bit at slice width 1, 4:2:2 10-bit with alpha at slice width 4, decoded alpha equal to the source), in groups: rsl_alpha; rsl_ent, rsl_csr and rsl_pwr; rsl_quant and rsl_dct; rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch; counter 0 of each bank | pass | every group passes | `make netlist-top` |
+| Units as netlists in the RTL top level, four bit-exact 128 x 64 frames (4:2:2 10-bit at slice width 8, 4:4:4 12-bit at slice width 1, 4:2:2 10-bit with alpha at slice width 4, decoded alpha equal to the source, and 4:2:2 10-bit interlaced, bottom field first, at slice width 2), in groups: rsl_alpha; rsl_ent, rsl_csr and rsl_pwr; rsl_quant and rsl_dct; rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch; counter 0 of each bank | pass | every group passes | `make netlist-top` |
 | Units as netlists started from unknown state in Icarus, in three groups (rsl_alpha with the second) | every VALID, READY and interrupt output known after reset | known in every group | `make netlist-reset` |
 | Counter bank testbench with counter 0 as a netlist | pass | 4,264 checks, none failed | `make netlist-rcount` |
 | Every netlist target above, on the netlists of `make synth` of this RTL | pass | every target and group passes. The targets ran as separate invocations, up to three side by side under a load average of 10 to 23, from 2 h 38 min first start to last finish. Verilator builds took 11 to 122 minutes at up to 4.5 GB (the rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch group) | `make netlist-test` |
@@ -272,7 +270,9 @@ was 40,000, and rsl_alpha (68,604), whose global routing overflowed at its
 input pins when it was laid out whole. No block is laid out at a reduced size. Power is OpenSTA's
 total at WC with the activity of a 128 x 32 4:2:2 testsrc2 clip at slice
 width 1 (16 slices, 2,821 cycles), taken from its VCD at every port and
-every flop output whose name matches the RTL register. Every row that
+every flop output whose name matches the RTL register. A memory that
+synthesis widened to fewer, wider words has its flops mapped back to the
+RTL word and bit. Every row that
 passes has no negative setup or hold slack at either corner, no router DRC
 violation and every net routed.
 
@@ -291,17 +291,17 @@ that step.
 | rsl_code | part of rsl_ent and of every counter, whole | 2,898 | +1091 | +47 | 0.157 | pass | not recorded |
 | rsl_pwr | unit, whole | 6,235 | +710 | +31 | 0.844 | pass | 27 min with a peak of 2.5 GB, load average about 10 on 8 cores |
 | rsl_tokenize | part of rsl_ent and of every counter, whole | 6,058 | +1241 | +23 | 0.754 | pass | not recorded |
-| rsl_sbuf_wr | part of rsl_sbuf, whole | 11,646 (10,561 before the interlaced frames) | +666 | +30 | 1.175 | pass on this RTL | 46 min with a peak of 4.5 GB on 2 threads, load average 6 to 9 on 8 cores |
+| rsl_sbuf_wr | part of rsl_sbuf, whole | 11,646 (10,561 before the interlaced frames) | +666 | +30 | 1.157 | pass on this RTL | 46 min with a peak of 4.5 GB on 2 threads, load average 6 to 9 on 8 cores |
 | rsl_ent_word | part of rsl_ent, whole, at 30% utilization and 0.45 placement density | 17,628 | +354 | +30 | 1.057 | pass: its router violations fell from 8,250 after the first detailed-routing iteration through 1,889, 1,485, 74, 4 and 4 to none | 87 min with a peak of 7.2 GB, beside the rsl_chain route for its first hour, load average 7 to 18 on 8 cores |
-| rsl_sbuf_rd | part of rsl_sbuf, whole | 19,458 (18,582 before the alpha plane) | +697 | +28 | 1.541 | pass on this RTL | 47 min with a peak of 6.1 GB on 2 threads, its detailed route beside those of rsl_dct_lane and rsl_qsearch, load average about 8 on 8 cores |
+| rsl_sbuf_rd | part of rsl_sbuf, whole | 19,458 (18,582 before the alpha plane) | +697 | +28 | 1.557 | pass on this RTL | 47 min with a peak of 6.1 GB on 2 threads, its detailed route beside those of rsl_dct_lane and rsl_qsearch, load average about 8 on 8 cores |
 | rsl_csr | unit, whole | 24,082 (21,862 before the alpha plane) | +773 | +2 | 3.679 | pass on this RTL, with 2 ps of hold slack at BC: its router violations fell from 7,049 after the first detailed-routing iteration through 816, 555 and 8 to none | 35 min with a peak of 9.8 GB: 12 min to global routing on 2 threads, then 22 min of detailed routing on 6 threads beside the 2-core CI run. A first detailed route on 2 threads, beside both CI runs, was stopped after its first iteration (about 50 min) and started again on 6 threads |
-| rsl_fetch | unit, whole, with the ring macros placed by syn/pnr/fetch_macros.tcl | 36,828 (23,303 before the alpha plane) | +387 after global routing, RTL before the alpha plane | +22 after global routing, RTL before the alpha plane | not measured | miss after two attempts on the RTL before the alpha plane: passed clock-tree synthesis (4,936 hold buffers) and global routing, stopped before detailed routing for lack of time. On this RTL, where it has grown past 30,000 cells, a third run was stopped in clock-tree synthesis to free the machine for the CI runs | 117 min to global routing on the RTL before the alpha plane, load average 13 to 22 on 8 cores |
 | rsl_ent_pack | part of rsl_ent, whole | 28,588 | +893 | +22 | 1.441 | pass | 121 min with a peak of 7.5 GB, beside two other detailed routes at a load average of about 10 on 8 cores |
 | rsl_qsearch | unit, whole | 32,098 (29,059 before the alpha plane) | +574 | +27 | 3.406 | pass on this RTL: its router violations fell from 6,904 after the first detailed-routing iteration through 599, 290, 4, 2 and 2 to none | 36 min with a peak of 10.4 GB: 16 min to global routing on 2 threads beside the 8K simulations, then 19 min of detailed routing on 6 threads beside the rsl_sbuf_rd and rsl_csr routes, load average about 8 on 8 cores |
 | rsl_qmul | part of rsl_quant and of every counter, whole | 34,885 | +469 | +30 | 1.349 | pass | 87 min with a peak of 8.9 GB, beside two other detailed routes at a load average of about 10 on 8 cores |
-| rsl_dct_lane | part of rsl_dct, whole | 37,092 | +276 | +18 | 1.994 | pass on this RTL: its router violations fell from 7,836 after the first detailed-routing iteration through 736, 383 and 7 to none | 39 min with a peak of 12.2 GB: 16 min to global routing on 3 threads beside the 8K simulations, then 21 min of detailed routing on 6 threads beside the rsl_sbuf_rd route, load average about 8 on 8 cores |
+| rsl_dct_lane | part of rsl_dct, whole | 37,092 | +276 | +18 | 1.900 | pass on this RTL: its router violations fell from 7,836 after the first detailed-routing iteration through 736, 383 and 7 to none | 39 min with a peak of 12.2 GB: 16 min to global routing on 3 threads beside the 8K simulations, then 21 min of detailed routing on 6 threads beside the rsl_sbuf_rd route, load average about 8 on 8 cores |
+| rsl_fetch | unit, whole, with the ring macros placed by syn/pnr/fetch_macros.tcl | 37,571 (23,303 before the alpha plane) | +387 after global routing, RTL before the alpha plane | +22 after global routing, RTL before the alpha plane | not measured | miss after two attempts on the RTL before the alpha plane, which passed clock-tree synthesis (4,936 hold buffers) and global routing and was stopped before detailed routing for lack of time. On this RTL hold repair after the clock tree stopped at its buffer limit (8,983 hold buffers, worst hold slack from -485 to -195 ps at WC), see the known issues | 16 min to the failed clock-tree step on 2 threads, load average about 6 on 8 cores |
 | rsl_chain | part of rsl_ent and of every counter, whole | 42,608 | +1147 | +28 | 3.020 | pass on the third attempt of this pass: its router violations fell from 12,737 after the first iteration through 1,805, 1,288, 28, 3 and 3 to none. The first two routes were ended by the out-of-memory killer at about 12.2 GB, while rsl_ent_word and later rsl_alpha_buf routed beside them and testbenches were compiled | 57 min of detailed routing on 3 threads with a peak of 12.2 GB, beside placement and global routing of smaller blocks and unit tests, load average 7 to 11 on 8 cores |
-| rsl_qpre | part of rsl_quant and rsl_rcount, whole | 46,983 | +718 | +31 | 1.382 | pass | 164 min with a peak of 11.5 GB, of which detailed routing was paused for 30 min while the 2-core CI run was measured, beside two other detailed routes at a load average of about 10 on 8 cores |
+| rsl_qpre | part of rsl_quant and rsl_rcount, whole | 44,776 (46,983 before the interlaced frames) | +1030 | +30 | 1.254 | pass on this RTL | 33 min with a peak of 13.0 GB on 6 threads, its detailed route beside unit tests, a testbench build and `make synth`, load average about 7 on 8 cores |
 | rsl_pack_wr | part of rsl_pack | 56,816 | | | | laid out only within rsl_pack | |
 | rsl_pack | unit, whole (holds rsl_pack_wr) | 66,846 | +263 after global routing | +32 after global routing | not measured | miss after two attempts: the second, on the alpha RTL, was stopped at the start of detailed routing, because a route of this size needs about 18 GB and other routes held the memory | not recorded |
 | rsl_alpha | unit, whole, before it was taken by its sub-modules | 68,604 | +24 after the clock tree | +20 after the clock tree | not measured | miss after two attempts: the first was ended by a machine restart, and global routing of the second ended with overflow on 30 gcell edges (19 horizontal, 11 vertical, 16% of the routing resources in use), where the token logic crowds the input pins at the left die edge | 45 min to the clock tree and 29 min of global routing, peak 1.7 GB, load average about 10 on 8 cores |
@@ -328,8 +328,8 @@ figures below come from the `clock_tree` lines that `make pnr` and
 | rsl_dct_lane | behind u_lane_gate | 3,614 | 317 | 36 | 168 | 24 | routing |
 | rsl_dct_lane | behind u_row_gate | 1,075 | 298 | 18 | 155 | 12 | routing |
 | rsl_dct_lane | clk, to the two gates | 2 | 105 | 32 | 60 | 17 | routing |
-| rsl_fetch | behind u_gate | 1,956 | 548 | 68 | 323 | 46 | global routing, RTL before the alpha plane |
-| rsl_fetch | clk, to the gate and the ungated flops | 1,008 | 546 | 422 | 321 | 237 | global routing, RTL before the alpha plane |
+| rsl_fetch | behind u_gate | 4,102 | 837 | 202 | 525 | 135 | the clock tree, wires estimated from placement, this RTL (1,956 sinks, 548 ps at WC after global routing on the RTL before the alpha plane) |
+| rsl_fetch | clk, to the gate and the ungated flops | 595 | 858 | 617 | 529 | 365 | the clock tree, wires estimated from placement, this RTL (1,008 sinks, 546 ps at WC after global routing on the RTL before the alpha plane) |
 | rsl_pack | behind u_gate | 11,535 | 374 | 18 | 217 | 12 | global routing |
 | rsl_pack | clk, to the gate | 1 | 29 | 0 | 27 | 0 | global routing |
 | rsl_sbuf_rd | clk | 480 | 136 | 16 | 71 | 11 | routing |
@@ -343,7 +343,7 @@ figures below come from the `clock_tree` lines that `make pnr` and
 | rsl_ent_pack | clk | 1,694 | 198 | 29 | 109 | 16 | routing |
 | rsl_qmul | clk | 994 | 191 | 16 | 109 | 11 | routing |
 | rsl_chain | clk | 3,798 | 252 | 30 | 142 | 17 | routing |
-| rsl_qpre | clk | 1,035 | 185 | 21 | 104 | 13 | routing |
+| rsl_qpre | clk | 1,035 | 200 | 28 | 116 | 19 | routing, this RTL |
 | rsl_sbuf_wr | gclk | 1,505 | 172 | 16 | 92 | 11 | routing |
 | rsl_sbuf_wr | clk | 19 | 65 | 4 | 37 | 3 | routing |
 | rsl_sbuf_bank | gclk | 396 | 216 | 42 | 127 | 20 | routing |
@@ -354,9 +354,11 @@ figures below come from the `clock_tree` lines that `make pnr` and
 The rows marked pass on this RTL were laid out from this tree's RTL. The
 RTL of rsl_chain, rsl_ent_word, the other rsl_alpha sub-modules,
 rsl_ent_pack, rsl_code, rsl_tokenize, rsl_qmul and rsl_pwr has not changed
-since their layouts passed. The rows of rsl_fetch, rsl_qpre and rsl_pack come
-from the RTL before the interlaced frames (rsl_fetch from the RTL before
-the alpha plane), and these blocks are to be laid out again on this RTL. Run time is the sum of
+since their layouts passed. The figures of rsl_pack after global routing come
+from the alpha RTL, and those of rsl_fetch after global routing from the
+RTL before the alpha plane. rsl_fetch on this RTL stopped in clock-tree
+synthesis, and its clock trees above were measured on that placement with
+the flow's clock-tree command run again. Run time is the sum of
 the elapsed times that the flow's step logs give. The rsl_alpha
 sub-modules take their power from the same clip with its luma as the alpha
 plane (`PNR_ALPHA_CLIP`). The units are covered as follows.
