@@ -193,7 +193,7 @@ Targets outside CI:
 | `make fill` | the reference model's mean slice fill over the clip set |
 | `make synth` | ASAP7 synthesis of the default build and its slow-corner timing, 11 minutes at three parts at a time under a load average of about 7 on 8 cores, at most 2.5 GB (`SYNTH_FLAT=1` also times the whole netlist in one OpenSTA run, which needs about 9 GB) |
 | `make synth-unit UNIT=name` | synthesis and timing of one unit |
-| `make netlist-test` | reset and functional tests of the synthesized netlist, about 2.5 hours while layouts ran and at most 4.6 GB |
+| `make netlist-test` | reset and functional tests of the synthesized netlist, about 90 minutes with its targets run side by side and at most 4.9 GB per build |
 | `make pnr` | the OpenROAD flow on ASAP7, unit by unit, with power from a traced simulation |
 
 ## Measured results
@@ -219,8 +219,8 @@ placement come from synthesis only.
 | Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure | at most 35% | 25.93% and 25.84% over two frame periods, of 191,492 flops (alpha off, its two regions never enabled). 26.24% and 26.15% on the alpha RTL, and 26.33% and 26.24% on this RTL before the fetch walkers moved behind the fetch clock gate | `make test-duty-4k` (duty_4k), weights from `make region-flops` |
 | Region enables after the block goes idle | none after 64 cycles | no ACTIVITY count of the 25 regions moved over the idle rest of either frame period (about 4.9 million cycles each, starting about 1,000 cycles after the last port activity), nor after reset | `make test-duty-4k` (duty_4k) |
 | Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4), progressive and across the field boundary of an interlaced frame alike | `make test-front` |
-| Line coverage of rtl/, unit and top-level tests merged, the alpha coder's unit tests included | at least 90% | 100% (3,868 of 3,868; the scan tables are now generated as one case statement each) | `make coverage` after `make test` |
-| Branch coverage of rtl/, same tests | at least 90% | 100% (1,530 of 1,530) | `make coverage` after `make test` |
+| Line coverage of rtl/, unit and top-level tests merged, the alpha coder's unit tests included | at least 90% | 100% (3,880 of 3,880; the scan tables are now generated as one case statement each) | `make coverage` after `make test` |
+| Branch coverage of rtl/, same tests | at least 90% | 100% (1,532 of 1,532) | `make coverage` after `make test` |
 | Test-plan cover points hit | all | 117 of 117 (42 of the top level, 27 of the alpha coder, 24 `c_alpha_*`, 24 `c_il_*`) | `make coverage` after `make test` |
 | Mutants killed or proved equivalent | every row, at most two waived | 50 rows (30 of release 1.0, 6 on the alpha coder, 6 on the lines that alpha added to other units, 8 on the lines of the interlaced frames): 45 killed, 4 proved equivalent, 1 waived (m32, reason in the table). The interlaced rows m43 to m50 were run on their own | `make mutants` |
 | Formal proofs | every task decided | 30 of 30 tasks pass: 13 unbounded proofs, 3 bounded (depth 40, 12 and 12), 14 cover tasks | `make formal` |
@@ -234,10 +234,10 @@ placement come from synthesis only.
 | Units as netlists in the RTL top level, four bit-exact 128 x 64 frames (4:2:2 10-bit at slice width 8, 4:4:4 12-bit at slice width 1, 4:2:2 10-bit with alpha at slice width 4, decoded alpha equal to the source, and 4:2:2 10-bit interlaced, bottom field first, at slice width 2), in groups: rsl_alpha; rsl_ent, rsl_csr and rsl_pwr; rsl_quant and rsl_dct; rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch; counter 0 of each bank | pass | every group passes | `make netlist-top` |
 | Units as netlists started from unknown state in Icarus, in three groups (rsl_alpha with the second) | every VALID, READY and interrupt output known after reset | known in every group | `make netlist-reset` |
 | Counter bank testbench with counter 0 as a netlist | pass | 4,264 checks, none failed | `make netlist-rcount` |
-| Every netlist target above, on the netlists of `make synth` of this RTL | pass | every target and group passes. The targets ran as separate invocations, up to three side by side under a load average of 10 to 23, from 2 h 38 min first start to last finish. Verilator builds took 11 to 122 minutes at up to 4.5 GB (the rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch group) | `make netlist-test` |
-| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, `CI_NPROC=2`, pinned to cores 6 and 7 | under 100 minutes | 83.3 minutes (4,999 s) on this tree, while the other six cores ran a 6-core CI run and the rsl_csr and rsl_fetch layouts at a load average of 7 to 23. Formal took about 4 minutes and the mutants 34 minutes beside the builds, and coverage passed at minute 83. It was 72.0 minutes on the alpha RTL | `.ci/run` |
-| CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | 24.6 minutes (1,476 s) on the tree before the exact idle-window checks, with the detailed route of rsl_alpha_code beside it. Not measured again on 8 cores | `.ci/run` |
-| CI run on 6 of the 8 cores (`CI_NPROC=6`, pinned to cores 0 to 5), beside the 2-core run and the detailed route of rsl_csr, load average up to 23 | none | 41.8 minutes (2,508 s) on this tree. Formal passed, the 50 mutant rows ran as their table says, every unit and top-level test passed, and coverage passed at 100% of lines and branches with 117 of 117 cover points | `.ci/run` |
+| Every netlist target above, on the netlists of `make synth` of this RTL | pass | every target and group passes. The targets ran as separate invocations, up to three side by side beside a layout's placement and the 8K simulations, 86 minutes from first start to last finish. Verilator builds took 3 to 15 minutes at up to 4.9 GB (the rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch group) | `make netlist-test` |
+| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, `CI_NPROC=2`, pinned to cores 6 and 7 | under 100 minutes | 83.3 minutes (4,999 s) on the tree before the fetch walkers moved behind the fetch clock gate (not measured again), while the other six cores ran a 6-core CI run and the rsl_csr and rsl_fetch layouts at a load average of 7 to 23. Formal took about 4 minutes and the mutants 34 minutes beside the builds, and coverage passed at minute 83. It was 72.0 minutes on the alpha RTL | `.ci/run` |
+| CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | 22.2 minutes (1,330 s) on this tree's RTL, with nothing else running. Formal passed, the 50 mutant rows ran as their table says, every unit and top-level test passed, and coverage passed at 100% of lines (3,880) and branches (1,532) with 117 of 117 cover points | `.ci/run` |
+| CI run on 6 of the 8 cores (`CI_NPROC=6`, pinned to cores 0 to 5), beside the 2-core run and the detailed route of rsl_csr, load average up to 23 | none | 41.8 minutes (2,508 s) on the tree before the fetch walkers moved behind the fetch clock gate. Formal passed, the 50 mutant rows ran as their table says, every unit and top-level test passed, and coverage passed at 100% of lines and branches with 117 of 117 cover points | `.ci/run` |
 
 The fill figure follows the definition in the bitstream format document: it
 leaves out slices coded at scale 1, which cannot spend more, and slices
