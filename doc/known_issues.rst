@@ -143,7 +143,7 @@ here. A release has none of the feature or corruption entries.
    * - Power from VCD activity
      - Power is measured only on blocks that finished routing. Flops take
        their activity from the VCD by register name. The few that synthesis
-       renamed (4 of 3,778 in rsl_csr, 6 of 2,118 in rsl_sbuf_rd, 69 of 1,524 in
+       renamed (4 of 3,778 in an earlier rsl_csr layout, not counted again on this RTL, 6 of 2,118 in rsl_sbuf_rd, 69 of 1,524 in
        rsl_sbuf_wr, 21 of 4,994 in rsl_qsearch) and every combinational net keep OpenSTA's propagated
        activity. Synthesis widens a memory whose ports all take a
        power-of-two group of adjacent words, and names its flops after the
@@ -164,7 +164,7 @@ here. A release has none of the feature or corruption entries.
        enable copies and the reset of the slice buffer readers' pair selects)
        the counter banks' worst path has +1275 ps.
    * - Netlist tests
-     - The whole netlist (2.77 million cells) fits in neither simulator here.
+     - The whole netlist (2.86 million cells) fits in neither simulator here.
        ``make netlist-top`` and ``make netlist-reset`` replace groups of units
        of the RTL top level by their netlists. The two counter banks
        (1.11 million cells each) have run only one counter at a time, never
@@ -204,7 +204,7 @@ here. A release has none of the feature or corruption entries.
    * - Mean slice fill
      - The 93% target is met over the slices that the format's definition
        counts, which on the 33-clip set is 64.3% of all slices. Over every
-       slice with a positive budget the mean fill is 81.6% (see the README).
+       slice with a positive budget the mean fill is 81.6% (README, Measured results).
    * - Cycles per block of the smaller builds
      - Measured on one 512 x 128 frame, start-up included, so they read
        higher than a full frame would.

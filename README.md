@@ -42,11 +42,12 @@ ASAP7.
 - Interlaced frames (FORMAT bits 25 and 26), coded as two fields in one
   bitstream frame with a field scan, top or bottom field first.
 
-The bitstream is specified in [doc/format.rst](doc/format.rst), the ports,
-registers and power control in [doc/interface.rst](doc/interface.rst), and
+The bitstream is specified in the
+[Rossland-VENC bitstream format](doc/format.rst), the ports, registers and
+power control in the [Rossland-VENC interface](doc/interface.rst), and
 the C register header is [sw/rsl_venc_regs.h](sw/rsl_venc_regs.h). The
 testbench's C side checks its register constants against that header.
-[doc/verification.rst](doc/verification.rst) lists the top-level builds
+[Verification runs](doc/verification.rst) lists the top-level builds
 that `make test` runs, the formal proofs and the mutant run.
 
 ## Alpha plane
@@ -59,14 +60,14 @@ buffers. The scale search counts each slice's alpha bytes and 6-byte header
 in both decisions and in the budget sums, and the pack copies the alpha
 words after each slice's chroma. The bitstream format document and the
 interface document specify the plane (sections Alpha plane), and
-[doc/alpha.rst](doc/alpha.rst) describes the coder. A descriptor without the
+[Alpha coder](doc/alpha.rst) describes the coder. A descriptor without the
 bit is coded exactly as in release 1.0, whatever the alpha registers hold.
 
 `make test` runs the alpha tests of the top level on every shipped build:
 the default build runs the 24 alpha tests of the short set (clips from
 testsrc2, mandelbrot and noise in 4:2:2 10-bit and 4:4:4 12-bit at slice
 widths 1, 2, 4 and 8, and the directed cases of the test plan in
-[doc/verification.rst](doc/verification.rst)), and every other build runs
+[Verification runs](doc/verification.rst), section Top-level builds), and every other build runs
 `build_alpha`. Each checks the bitstream bit-exact against the reference
 model and the decoded alpha equal to the source.
 
@@ -114,7 +115,7 @@ exactly as before, whatever bit 26 holds.
 from two frames of testsrc2, mandelbrot and noise in 4:2:2 10-bit and
 4:4:4 12-bit at every slice width and in both field orders, and the
 directed cases of the test plan in
-[doc/verification.rst](doc/verification.rst)), and `build_interlaced` on
+[Verification runs](doc/verification.rst), section Top-level builds), and `build_interlaced` on
 every other build. Each checks the bitstream bit-exact against the
 reference model and reports the PSNR of each field. The unit testbenches
 of the fetch, front end, slice buffers, counters, quantizer, pack and
@@ -198,7 +199,7 @@ Targets outside CI:
 
 ## Measured results
 
-Every figure below was measured by the make target named beside it.
+Every figure below was measured by the make target or script named beside it.
 Simulation figures come from Verilator at the RTL. Timing figures before
 placement come from synthesis only.
 
@@ -235,7 +236,7 @@ placement come from synthesis only.
 | Units as netlists started from unknown state in Icarus, in three groups (rsl_alpha with the second) | every VALID, READY and interrupt output known after reset | known in every group | `make netlist-reset` |
 | Counter bank testbench with counter 0 as a netlist | pass | 4,264 checks, none failed | `make netlist-rcount` |
 | Every netlist target above, on the netlists of `make synth` of this RTL | pass | every target and group passes. The targets ran as separate invocations, up to three side by side beside a layout's placement and the 8K simulations, 86 minutes from first start to last finish. Verilator builds took 3 to 15 minutes at up to 4.9 GB (the rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch group) | `make netlist-test` |
-| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, `CI_NPROC=2`, pinned to cores 6 and 7 | under 100 minutes | 83.3 minutes (4,999 s) on the tree before the fetch walkers moved behind the fetch clock gate (not measured again), while the other six cores ran a 6-core CI run and the rsl_csr and rsl_fetch layouts at a load average of 7 to 23. Formal took about 4 minutes and the mutants 34 minutes beside the builds, and coverage passed at minute 83. It was 72.0 minutes on the alpha RTL | `.ci/run` |
+| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, `CI_NPROC=2`, pinned to cores 6 and 7 | within the 120-minute CI limit | 83.3 minutes (4,999 s) on the tree before the fetch walkers moved behind the fetch clock gate (not measured again), while the other six cores ran a 6-core CI run and the rsl_csr and rsl_fetch layouts at a load average of 7 to 23. Formal took about 4 minutes and the mutants 34 minutes beside the builds, and coverage passed at minute 83. It was 72.0 minutes on the alpha RTL | `.ci/run` |
 | CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | 22.2 minutes (1,330 s) on this tree's RTL, with nothing else running. Formal passed, the 50 mutant rows ran as their table says, every unit and top-level test passed, and coverage passed at 100% of lines (3,880) and branches (1,532) with 117 of 117 cover points | `.ci/run` |
 | CI run on 6 of the 8 cores (`CI_NPROC=6`, pinned to cores 0 to 5), beside the 2-core run and the detailed route of rsl_csr, load average up to 23 | none | 41.8 minutes (2,508 s) on the tree before the fetch walkers moved behind the fetch clock gate. Formal passed, the 50 mutant rows ran as their table says, every unit and top-level test passed, and coverage passed at 100% of lines and branches with 117 of 117 cover points | `.ci/run` |
 
@@ -251,7 +252,7 @@ ACTIVITY registers, by the region's flops from dv/tb/region_flops.txt, and
 counts every flop outside the gated regions as enabled in every cycle. The
 whole frame period is simulated, so nothing is extrapolated.
 
-The whole netlist (2.77 million cells) fits in neither Verilator nor Icarus
+The whole netlist (2.86 million cells) fits in neither Verilator nor Icarus
 here, so the netlist tests replace groups of units of the RTL top level by
 their netlists, and take the counter banks one counter at a time. The
 Verilator runs model the two sequential cells of the netlist (DFFHQx4 and
@@ -285,7 +286,7 @@ a layout that stopped before routing ended at the last step it finished
 (placement, clock tree or global routing), with the wires estimated from
 that step.
 
-| Block | Laid out as | Cells after synthesis | Setup WNS at WC (ps) | Hold WNS at BC (ps) | Power at WC (mW) | Result | Run time and machine load |
+| Block | Laid out as | Cells after the flow's synthesis | Setup WNS at WC (ps) | Hold WNS at BC (ps) | Power at WC (mW) | Result | Run time and machine load |
 |---|---|---|---|---|---|---|---|
 | rsl_sbuf_bank | part of rsl_sbuf, whole | 1,510 | +1412 | +31 | 13.559 | pass on this RTL | 18 min with a peak of 3.4 GB on 2 threads, load average 8 to 10 on 8 cores |
 | rsl_code | part of rsl_ent and of every counter, whole | 2,898 | +1091 | +47 | 0.157 | pass | not recorded |
@@ -353,12 +354,12 @@ figures below come from the `clock_tree` lines that `make pnr` and
 
 The rows marked pass on this RTL were laid out from this tree's RTL. The
 RTL of rsl_chain, rsl_ent_word, the other rsl_alpha sub-modules,
-rsl_ent_pack, rsl_code, rsl_tokenize, rsl_qmul and rsl_pwr has not changed
-since their layouts passed. The figures of rsl_pack after global routing come
+rsl_ent_pack, rsl_code, rsl_qmul and rsl_pwr has not changed since their
+layouts passed, and that of rsl_tokenize has changed only in a comment. The figures of rsl_pack after global routing come
 from the alpha RTL, and those of rsl_fetch after global routing from the
 RTL before the alpha plane. rsl_fetch on this RTL stopped in clock-tree
-synthesis, and its clock trees above were measured on that placement with
-the flow's clock-tree command run again. Run time is the sum of
+synthesis, and its clock trees above were measured on that placement by
+running the flow's clock-tree command again by hand, outside any make target. Run time is the sum of
 the elapsed times that the flow's step logs give. The rsl_alpha
 sub-modules take their power from the same clip with its luma as the alpha
 plane (`PNR_ALPHA_CLIP`). The units are covered as follows.
@@ -414,4 +415,4 @@ continues a stopped layout from its last finished step.
 
 ## Known issues
 
-See [doc/known_issues.rst](doc/known_issues.rst).
+See [Known issues](doc/known_issues.rst).
