@@ -20,7 +20,7 @@ here. A release has none of the feature or corruption entries.
        routing where its token logic crowds the input pins, so it is taken
        by its sub-modules, and all six of them pass. Of the other units that
        alpha changed, rsl_csr, rsl_pwr, rsl_qsearch, rsl_sbuf_rd and
-       rsl_sbuf_wr pass on this RTL, and rsl_fetch and rsl_pack have no
+       rsl_sbuf_wr pass on this RTL, and so does rsl_pack. rsl_fetch has no
        passing layout of it yet (README, Layout).
    * - Interlaced field scans sign-off
      - Interlaced frames code at the top level, and their tests run in
@@ -30,8 +30,8 @@ here. A release has none of the feature or corruption entries.
        RTL, ``make synth`` times the whole design with positive slack and
        ``make netlist-test`` passes with an interlaced frame in every
        netlist-top group (README, Measured results). Of the blocks that the
-       interlaced frames changed, rsl_fetch and rsl_pack have no passing
-       layout (entry Layout below).
+       interlaced frames changed, rsl_fetch has no passing layout (entry
+       Layout below).
    * - Field quality under the frame's rate control
      - The rate rule of the bitstream format spreads the frame's bytes over
        the slices of both fields in coded order, and unspent bytes only
@@ -88,24 +88,30 @@ here. A release has none of the feature or corruption entries.
    * - Layout (``make pnr``)
      - Not every block has been signed off. The README's Layout section
        lists every block with its result. Every block that the interlaced
-       frames left alone passes, and so do rsl_csr, rsl_qpre, rsl_qsearch,
-       rsl_sbuf_bank, rsl_sbuf_rd and rsl_sbuf_wr on this RTL. Two blocks
-       are misses after two attempts each. rsl_fetch (37,571 cells) passed
+       frames left alone passes, and so do rsl_csr, rsl_pack, rsl_qpre,
+       rsl_qsearch, rsl_sbuf_bank, rsl_sbuf_rd and rsl_sbuf_wr on this RTL.
+       rsl_pack (66,988 cells) passed on its third attempt, with the machine
+       alone for its detailed route (20.2 GB peak). rsl_fetch is a miss
+       after two attempts. It (37,571 cells) passed
        clock-tree synthesis and global routing on the RTL before the alpha
        plane (+387 ps setup at WC, +22 ps hold at BC). On this RTL its hold
        repair after the clock tree stopped at the buffer limit with 8,983
        hold buffers and -195 ps of hold slack left at WC (entry Clock
-       insertion delay against the minimum input delay). rsl_pack (about
-       67,000 cells) reached global routing on the alpha RTL (+263 / +32)
-       and was stopped before detailed routing, which needs about 18 GB and
-       the machine alone. It has not been routed on this RTL.
+       insertion delay against the minimum input delay). The macro
+       placement file of rsl_fetch places the nine luma and chroma ring
+       macros at coordinates chosen for the smaller die of the RTL before
+       the alpha plane, and leaves the three alpha ring macros to the macro
+       placer. That placer put the ring macros' clock pins at the die edge
+       before the file existed, which then cost about 800 ps of insertion
+       delay, so the file is the likely cause of the 858 ps on this RTL. This
+       has not been tried. No third attempt was made.
    * - Gated clock trees
      - The gates of rsl_dct_lane (3,614 and 1,075 sinks, 317 and 298 ps of
-       insertion delay at WC) have been through routing. Those of rsl_pack
-       (11,535 sinks, 374 ps and 18 ps of skew at WC) and rsl_fetch (1,956
-       sinks, 548 ps, RTL before the alpha plane) have been only through
+       insertion delay at WC) and rsl_pack (11,535 sinks, 330 ps and 24 ps of
+       skew at WC) have been through routing. That of rsl_fetch (1,956
+       sinks, 548 ps, RTL before the alpha plane) has been only through
        global routing. On this RTL the fetch gate drives 4,102 sinks with
-       636 to 837 ps of insertion delay at WC after the clock tree, and the
+       635 to 837 ps of insertion delay at WC after the clock tree, and the
        free-running tree spreads from 240 to 858 ps. The two gates of rsl_alpha sit outside its laid-out
        sub-modules, and were last through a clock tree when rsl_alpha was
        laid out whole (4,912 and 2,637 sinks, 746 and 691 ps at WC). A
@@ -116,8 +122,7 @@ here. A release has none of the feature or corruption entries.
      - The SDC's 10% minimum input delay assumes 150 to 300 ps of insertion
        delay in the neighbouring units. Behind the clock gates it reached
        746 ps at WC in rsl_alpha laid out whole after the clock tree, 317 ps
-       in rsl_dct_lane after routing and 374 ps in rsl_pack after global
-       routing. rsl_fetch needed 4,936 hold buffers on the paths from its
+       in rsl_dct_lane and 330 ps in rsl_pack after routing. rsl_fetch needed 4,936 hold buffers on the paths from its
        inputs to close hold at the clock tree on the RTL before the alpha
        plane. On this RTL its registers sit at up to 858 ps, and 2,230
        endpoints start with negative hold slack at WC after the clock tree

@@ -129,8 +129,8 @@ behind the fetch clock gate, so the 4K60 duty is 25.93% and 25.84%, below
 the 26.24% and 26.15% of the alpha RTL. `make synth` and `make netlist-test`
 pass on this RTL, the netlist tests with an interlaced frame in every group.
 Of the blocks that the interlaced frames changed, every one passes `make pnr`
-except rsl_fetch and rsl_pack, which are listed in the Layout section and the
-known issues with their best figures.
+except rsl_fetch, which is listed in the Layout section and the known issues
+with its best figures.
 
 ## Release 1.0
 
@@ -142,14 +142,13 @@ sign-off of release 1.0 is not complete. On this tree `make synth` times
 the whole design at 360 MHz with no negative setup slack at the slow
 corner, and `make netlist-test` passes with the units as netlists in groups
 and each counter bank represented by one counter. `make pnr` has signed off
-the blocks marked pass in the Layout section below, twenty in all, each on
-RTL that is unchanged in this tree. rsl_fetch and rsl_pack have no passing
-layout and are listed there with their best figures and in the known
-issues. The CI time of this tree is given under Measured results.
+the blocks marked pass in the Layout section below, twenty-one in all, each
+on RTL that is unchanged in this tree. rsl_fetch has no passing layout and
+is listed there with its best figures and in the known issues. The CI time of this tree is given under Measured results.
 
 These were not run on this tree:
 
-- `make pnr` to the end on rsl_fetch and rsl_pack.
+- `make pnr` to the end on rsl_fetch.
 - `make synth SYNTH_FLAT=1`, which times the whole netlist in one OpenSTA
   run. Its figure comes from the release 1.0 RTL before its last two
   changes (the reset of the slice buffer readers' pair selects and the keep
@@ -300,11 +299,11 @@ that step.
 | rsl_qsearch | unit, whole | 32,098 (29,059 before the alpha plane) | +574 | +27 | 3.406 | pass on this RTL: its router violations fell from 6,904 after the first detailed-routing iteration through 599, 290, 4, 2 and 2 to none | 36 min with a peak of 10.4 GB: 16 min to global routing on 2 threads beside the 8K simulations, then 19 min of detailed routing on 6 threads beside the rsl_sbuf_rd and rsl_csr routes, load average about 8 on 8 cores |
 | rsl_qmul | part of rsl_quant and of every counter, whole | 34,885 | +469 | +30 | 1.349 | pass | 87 min with a peak of 8.9 GB, beside two other detailed routes at a load average of about 10 on 8 cores |
 | rsl_dct_lane | part of rsl_dct, whole | 37,092 | +276 | +18 | 1.900 | pass on this RTL: its router violations fell from 7,836 after the first detailed-routing iteration through 736, 383 and 7 to none | 39 min with a peak of 12.2 GB: 16 min to global routing on 3 threads beside the 8K simulations, then 21 min of detailed routing on 6 threads beside the rsl_sbuf_rd route, load average about 8 on 8 cores |
-| rsl_fetch | unit, whole, with the ring macros placed by syn/pnr/fetch_macros.tcl | 37,571 (23,303 before the alpha plane) | +387 after global routing, RTL before the alpha plane | +22 after global routing, RTL before the alpha plane | not measured | miss after two attempts on the RTL before the alpha plane, which passed clock-tree synthesis (4,936 hold buffers) and global routing and was stopped before detailed routing for lack of time. On this RTL hold repair after the clock tree stopped at its buffer limit (8,983 hold buffers, worst hold slack from -485 to -195 ps at WC), see the known issues | 16 min to the failed clock-tree step on 2 threads, load average about 6 on 8 cores |
+| rsl_fetch | unit, whole, with nine of its twelve ring macros placed by syn/pnr/fetch_macros.tcl | 37,571 (23,303 before the alpha plane) | +387 after global routing, RTL before the alpha plane | +22 after global routing, RTL before the alpha plane | not measured | miss after two attempts on the RTL before the alpha plane, which passed clock-tree synthesis (4,936 hold buffers) and global routing and was stopped before detailed routing for lack of time. On this RTL hold repair after the clock tree stopped at its buffer limit (8,983 hold buffers, worst hold slack from -485 to -195 ps at WC), see the known issues | 16 min to the failed clock-tree step on 2 threads, load average about 6 on 8 cores |
 | rsl_chain | part of rsl_ent and of every counter, whole | 42,608 | +1147 | +28 | 3.020 | pass on the third attempt of this pass: its router violations fell from 12,737 after the first iteration through 1,805, 1,288, 28, 3 and 3 to none. The first two routes were ended by the out-of-memory killer at about 12.2 GB, while rsl_ent_word and later rsl_alpha_buf routed beside them and testbenches were compiled | 57 min of detailed routing on 3 threads with a peak of 12.2 GB, beside placement and global routing of smaller blocks and unit tests, load average 7 to 11 on 8 cores |
 | rsl_qpre | part of rsl_quant and rsl_rcount, whole | 44,776 (46,983 before the interlaced frames) | +1030 | +30 | 1.254 | pass on this RTL | 33 min with a peak of 13.0 GB on 6 threads, its detailed route beside unit tests, a testbench build and `make synth`, load average about 7 on 8 cores |
 | rsl_pack_wr | part of rsl_pack | 56,816 | | | | laid out only within rsl_pack | |
-| rsl_pack | unit, whole (holds rsl_pack_wr) | 66,846 | +263 after global routing | +32 after global routing | not measured | miss after two attempts: the second, on the alpha RTL, was stopped at the start of detailed routing, because a route of this size needs about 18 GB and other routes held the memory | not recorded |
+| rsl_pack | unit, whole (holds rsl_pack_wr) | 66,988 (66,846 on the alpha RTL) | +321 | +31 | 7.047 | pass on this RTL, on the third attempt: its router violations fell from 17,926 after the first detailed-routing iteration through 2,216, 1,423, 35, 4 and 4 to none. The first two, on the alpha RTL and on this RTL, were stopped in or before detailed routing, once for memory and once by a machine restart | 55 min with a peak of 20.2 GB on 6 threads, the machine alone but for a traced simulation during placement: 40 min of detailed routing |
 | rsl_alpha | unit, whole, before it was taken by its sub-modules | 68,604 | +24 after the clock tree | +20 after the clock tree | not measured | miss after two attempts: the first was ended by a machine restart, and global routing of the second ended with overflow on 30 gcell edges (19 horizontal, 11 vertical, 16% of the routing resources in use), where the token logic crowds the input pins at the left die edge | 45 min to the clock tree and 29 min of global routing, peak 1.7 GB, load average about 10 on 8 cores |
 | rsl_alpha_token | part of rsl_alpha, whole | 5,070 | +1341 | +28 | 0.594 | pass | 18 min with a peak of 3.3 GB, load average 10 to 17 on 8 cores |
 | rsl_alpha_chain | part of rsl_alpha, whole | 8,276 | +1138 | +30 | 0.646 | pass | 26 min with a peak of 3.1 GB, load average about 10 on 8 cores |
@@ -331,8 +330,8 @@ figures below come from the `clock_tree` lines that `make pnr` and
 | rsl_dct_lane | clk, to the two gates | 2 | 105 | 32 | 60 | 17 | routing |
 | rsl_fetch | behind u_gate | 4,102 | 837 | 202 | 525 | 135 | the clock tree, wires estimated from placement, this RTL (1,956 sinks, 548 ps at WC after global routing on the RTL before the alpha plane) |
 | rsl_fetch | clk, to the gate and the ungated flops | 595 | 858 | 617 | 529 | 365 | the clock tree, wires estimated from placement, this RTL (1,008 sinks, 546 ps at WC after global routing on the RTL before the alpha plane) |
-| rsl_pack | behind u_gate | 11,535 | 374 | 18 | 217 | 12 | global routing |
-| rsl_pack | clk, to the gate | 1 | 29 | 0 | 27 | 0 | global routing |
+| rsl_pack | behind u_gate | 11,535 | 330 | 24 | 178 | 15 | routing, this RTL |
+| rsl_pack | clk, to the gate | 1 | 14 | 0 | 13 | 0 | routing, this RTL |
 | rsl_sbuf_rd | clk | 480 | 136 | 16 | 71 | 11 | routing |
 | rsl_sbuf_rd | gclk | 1,638 | 182 | 18 | 97 | 13 | routing |
 | rsl_ent_word | clk | 1,105 | 158 | 20 | 87 | 16 | routing |
@@ -355,9 +354,8 @@ figures below come from the `clock_tree` lines that `make pnr` and
 The rows marked pass on this RTL were laid out from this tree's RTL. The
 RTL of rsl_chain, rsl_ent_word, the other rsl_alpha sub-modules,
 rsl_ent_pack, rsl_code, rsl_qmul and rsl_pwr has not changed since their
-layouts passed, and that of rsl_tokenize has changed only in a comment. The figures of rsl_pack after global routing come
-from the alpha RTL, and those of rsl_fetch after global routing from the
-RTL before the alpha plane. rsl_fetch on this RTL stopped in clock-tree
+layouts passed, and that of rsl_tokenize has changed only in a comment. The figures of rsl_fetch after global routing
+come from the RTL before the alpha plane. rsl_fetch on this RTL stopped in clock-tree
 synthesis, and its clock trees above were measured on that placement by
 running the flow's clock-tree command again by hand, outside any make target. Run time is the sum of
 the elapsed times that the flow's step logs give. The rsl_alpha
