@@ -41,6 +41,10 @@ localparam FIELD_MODE_PROGRESSIVE = 8'd0;
 localparam FIELD_MODE_TOP_FIRST = 8'd1;
 localparam FIELD_MODE_BOTTOM_FIRST = 8'd2;
 
+// Quarter-resolution proxy: frame header flag and smallest source size
+localparam PROXY_FLAG_OFFSET = 26;
+localparam PROXY_MIN_SIZE = 32;
+
 // Code families
 localparam DC_RICE_LIMIT = 3;
 localparam DC_ESC_ONES = 16;
@@ -138,6 +142,7 @@ localparam REG_SUBMIT = 12'h018;
 localparam REG_RESULT = 12'h020;
 localparam REG_RESULT_BYTES = 12'h024;
 localparam REG_RESULT_POP = 12'h028;
+localparam REG_RESULT_PROXY_BYTES = 12'h02C;
 localparam REG_Y_ADDR_LO = 12'h100;
 localparam REG_Y_ADDR_HI = 12'h104;
 localparam REG_CB_ADDR_LO = 12'h108;
@@ -158,6 +163,22 @@ localparam REG_TAG = 12'h140;
 localparam REG_ALPHA_ADDR_LO = 12'h144;
 localparam REG_ALPHA_ADDR_HI = 12'h148;
 localparam REG_ALPHA_STRIDE = 12'h14C;
+localparam REG_PROXY_Y_ADDR_LO = 12'h150;
+localparam REG_PROXY_Y_ADDR_HI = 12'h154;
+localparam REG_PROXY_CB_ADDR_LO = 12'h158;
+localparam REG_PROXY_CB_ADDR_HI = 12'h15C;
+localparam REG_PROXY_CR_ADDR_LO = 12'h160;
+localparam REG_PROXY_CR_ADDR_HI = 12'h164;
+localparam REG_PROXY_ALPHA_ADDR_LO = 12'h168;
+localparam REG_PROXY_ALPHA_ADDR_HI = 12'h16C;
+localparam REG_PROXY_Y_STRIDE = 12'h170;
+localparam REG_PROXY_C_STRIDE = 12'h174;
+localparam REG_PROXY_OUT_ADDR_LO = 12'h178;
+localparam REG_PROXY_OUT_ADDR_HI = 12'h17C;
+localparam REG_PROXY_OUT_SIZE = 12'h180;
+localparam REG_PROXY_INDEX_ADDR_LO = 12'h184;
+localparam REG_PROXY_INDEX_ADDR_HI = 12'h188;
+localparam REG_PROXY_TARGET = 12'h18C;
 localparam REG_MATRIX_Y = 12'h200;
 localparam REG_MATRIX_C = 12'h240;
 localparam REG_ACTIVITY = 12'h400;
@@ -194,6 +215,7 @@ localparam FORMAT_SLICE_MBS_W = 4;
 localparam FORMAT_ALPHA = 24;
 localparam FORMAT_INTERLACED = 25;
 localparam FORMAT_BOTTOM_FIRST = 26;
+localparam FORMAT_PROXY = 27;
 localparam CHROMA_422 = 2'd0;
 localparam CHROMA_444 = 2'd1;
 
@@ -205,6 +227,8 @@ localparam RESULT_OVERFLOW = 4'd3;
 localparam RESULT_ABORTED = 4'd4;
 localparam RESULT_INVALID = 4'd5;
 localparam RESULT_INDEX_VALID = 4;
+localparam RESULT_PROXY_INDEX_VALID = 5;
+localparam RESULT_PROXY_PASS = 6;
 localparam RESULT_TAG_LSB = 16;
 
 // Queue depths
