@@ -66,7 +66,8 @@ LIB_LINT_CASES := \
 	rsl_skid:WIDTH=1 rsl_skid:WIDTH=256 \
 	rsl_spram:WIDTH=16,DEPTH=64 rsl_spram:WIDTH=256,DEPTH=256 rsl_spram:WIDTH=32,DEPTH=256 \
 	rsl_spram:WIDTH=128,DEPTH=256 rsl_spram:WIDTH=64,DEPTH=256 rsl_spram:WIDTH=32,DEPTH=3072 \
-	rsl_spram:WIDTH=40,DEPTH=600 rsl_clkgate:
+	rsl_spram:WIDTH=40,DEPTH=600 rsl_spram:WIDTH=256,DEPTH=64 rsl_spram:WIDTH=256,DEPTH=32 \
+	rsl_clkgate:
 LIB_FILES := rtl/rsl_fifo.v rtl/rsl_skid.v rtl/rsl_spram_tile.v rtl/rsl_spram.v rtl/rsl_clkgate.v
 
 # The alpha coder is not instantiated in rsl_venc yet, so it is linted and elaborated on its

@@ -85,6 +85,24 @@ localparam ALPHA_TAG_GROUP_LAST = 6;
 localparam ALPHA_TAG_FRAME_LAST = 7;
 localparam ALPHA_TAG_SLICE_LSB = 8;
 
+// Row and alpha line placing, fetch to rsl_proxy
+localparam PLACE_W = 40;
+localparam PLACE_CHROMA = 0;
+localparam PLACE_HALF = 1;
+localparam PLACE_LINE_LSB = 2;
+localparam PLACE_LINE_W = 4;
+localparam PLACE_COL_LSB = 6;
+localparam PLACE_COL_W = 10;
+localparam PLACE_COL_LAST = 16;
+localparam PLACE_TILE_END = 17;
+localparam PLACE_ROW_LSB = 18;
+localparam PLACE_ROW_W = 9;
+localparam PLACE_FIELD = 27;
+localparam PLACE_LAST_LINE_LSB = 28;
+localparam PLACE_LAST_LINE_W = 4;
+localparam PLACE_LAST_X_LSB = 32;
+localparam PLACE_LAST_X_W = 8;
+
 // Block-pair tag, fetch to sbuf through the DCT
 localparam TAG_W = 32;
 localparam TAG_COMP = 0;

@@ -58,12 +58,14 @@ module rsl_fetch #(
     input  wire             m_row_ready,
     output wire [16*12-1:0] m_row_data,
     output wire [     31:0] m_row_tag,
+    output wire [     39:0] m_row_place,
 
     // Alpha lines to the alpha coder
     output wire             m_alpha_valid,
     input  wire             m_alpha_ready,
     output wire [16*12-1:0] m_alpha_data,
-    output wire [     31:0] m_alpha_tag
+    output wire [     31:0] m_alpha_tag,
+    output wire [     39:0] m_alpha_place
 );
 
   localparam SAMPLE_SHIFT = (AXI_DATA_W == 256) ? 4 : 3;
@@ -73,7 +75,7 @@ module rsl_fetch #(
   localparam OUT_DEPTH = 4;
   localparam OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
   localparam [OUT_LEVEL_W-1:0] OUT_ROOM = OUT_DEPTH;
-  localparam OUT_W = 16 * 12 + 32;
+  localparam OUT_W = 16 * 12 + 32 + 40;
 
   localparam [2:0] ARSIZE_BEAT = SAMPLE_SHIFT + 1;
   localparam [1:0] ARBURST_INCR = 2'b01;
@@ -162,11 +164,13 @@ module rsl_fetch #(
   wire                    op_left;
   wire                    op_push;
   wire [            31:0] op_tag;
+  wire [            39:0] op_place;
   wire [             1:0] fmt_pending;
   wire                    fmt_busy;
   wire                    fmt_push;
   wire [           191:0] fmt_data;
   wire [            31:0] fmt_tag;
+  wire [            39:0] fmt_place;
 
   wire                    out_valid;
   wire [       OUT_W-1:0] out_data;
@@ -518,6 +522,7 @@ module rsl_fetch #(
       .cfg_mb_cols      (cfg_mb_cols),
       .cfg_mb_rows      (cfg_mb_rows),
       .cfg_interlaced   (cfg_interlaced),
+      .cfg_bottom_first (cfg_bottom_first),
       .cfg_field_rows   (cfg_field_rows),
       .cfg_first_height (first_height),
       .cfg_second_height(second_height),
@@ -541,7 +546,8 @@ module rsl_fetch #(
       .m_op_rep         (op_rep),
       .m_op_left        (op_left),
       .m_op_push        (op_push),
-      .m_op_tag         (op_tag)
+      .m_op_tag         (op_tag),
+      .m_op_place       (op_place)
   );
 
   rsl_fetch_fmt #(
@@ -560,6 +566,7 @@ module rsl_fetch #(
       .s_op_left  (op_left),
       .s_op_push  (op_push),
       .s_op_tag   (op_tag),
+      .s_op_place (op_place),
       .y_data     (y_data),
       .cb_data    (cb_data),
       .cr_data    (cr_data),
@@ -567,7 +574,8 @@ module rsl_fetch #(
       .busy       (fmt_busy),
       .m_push     (fmt_push),
       .m_data     (fmt_data),
-      .m_tag      (fmt_tag)
+      .m_tag      (fmt_tag),
+      .m_place    (fmt_place)
   );
 
   // Queue beats for the DCT
@@ -579,7 +587,7 @@ module rsl_fetch #(
       .rst    (rst || clear),
       .s_valid(fmt_push),
       .s_ready(out_ready),
-      .s_data ({fmt_tag, fmt_data}),
+      .s_data ({fmt_place, fmt_tag, fmt_data}),
       .m_valid(out_valid),
       .m_ready(m_row_ready),
       .m_data (out_data),
@@ -589,6 +597,7 @@ module rsl_fetch #(
   assign m_row_valid = out_valid && !clear && !rst;
   assign m_row_data  = out_data[0+:16*12];
   assign m_row_tag   = out_data[16*12+:32];
+  assign m_row_place = out_data[16*12+32+:40];
 
   // Read the alpha ring in macroblock order, on its own stream
   rsl_fetch_alpha #(
@@ -607,6 +616,7 @@ module rsl_fetch #(
       .cfg_mb_cols      (cfg_mb_cols),
       .cfg_mb_rows      (cfg_mb_rows),
       .cfg_interlaced   (cfg_interlaced),
+      .cfg_bottom_first (cfg_bottom_first),
       .cfg_field_rows   (cfg_field_rows),
       .cfg_first_height (first_height),
       .cfg_second_height(second_height),
@@ -622,7 +632,8 @@ module rsl_fetch #(
       .m_valid          (m_alpha_valid),
       .m_ready          (m_alpha_ready),
       .m_data           (m_alpha_data),
-      .m_tag            (m_alpha_tag)
+      .m_tag            (m_alpha_tag),
+      .m_place          (m_alpha_place)
   );
 
 endmodule

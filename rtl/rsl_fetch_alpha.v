@@ -16,6 +16,7 @@ module rsl_fetch_alpha #(
     input  wire [ 9:0] cfg_mb_cols,
     input  wire [ 8:0] cfg_mb_rows,
     input  wire        cfg_interlaced,
+    input  wire        cfg_bottom_first,
     input  wire [ 8:0] cfg_field_rows,
     input  wire [12:0] cfg_first_height,
     input  wire [12:0] cfg_second_height,
@@ -35,7 +36,8 @@ module rsl_fetch_alpha #(
     output wire             m_valid,
     input  wire             m_ready,
     output wire [16*12-1:0] m_data,
-    output wire [     31:0] m_tag
+    output wire [     31:0] m_tag,
+    output wire [     39:0] m_place
 );
 
   `include "rsl_defs.vh"
@@ -49,11 +51,11 @@ module rsl_fetch_alpha #(
   localparam [3:0] MB_LAST = (AXI_DATA_W == 256) ? 4'd15 : 4'd7;
   localparam [9:0] GROUP_MBS_MAX = MAX_SLICE_MB[9:0];
   localparam SAMPLE_OUT_W = BEAT_SAMPLES * 12;
-  localparam OP_W = BEAT_SAMPLES + SAMPLE_SHIFT + ALPHA_TAG_W;
+  localparam OP_W = BEAT_SAMPLES + SAMPLE_SHIFT + ALPHA_TAG_W + PLACE_W;
   localparam OUT_DEPTH = 4;
   localparam OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
   localparam [OUT_LEVEL_W-1:0] OUT_ROOM = OUT_DEPTH;
-  localparam OUT_W = 16 * 12 + ALPHA_TAG_W;
+  localparam OUT_W = 16 * 12 + ALPHA_TAG_W + PLACE_W;
 
   reg                     running_reg;
   reg                     running_next;
@@ -77,6 +79,10 @@ module rsl_fetch_alpha #(
   reg  [             9:0] group_left_next;
   reg  [            17:0] first_slice_reg;
   reg  [            17:0] first_slice_next;
+  reg  [             8:0] field_row_reg;
+  reg  [             8:0] field_row_next;
+  reg                     second_reg;
+  reg                     second_next;
 
   reg  [             1:0] valid_reg;
   reg  [             1:0] push_reg;
@@ -106,11 +112,14 @@ module rsl_fetch_alpha #(
   wire                    frame_last_group;
   wire [             2:0] slice_mb;
   wire [            31:0] tag;
+  wire [     PLACE_W-1:0] place;
+  wire                    parity;
 
   wire [        OP_W-1:0] op_in;
   wire [BEAT_SAMPLES-1:0] op_mask;
   wire [SAMPLE_SHIFT-1:0] op_rep;
   wire [            31:0] op_tag;
+  wire [     PLACE_W-1:0] op_place;
   wire [            11:0] edge_sample;
   wire [SAMPLE_OUT_W-1:0] beat_out;
   wire [       16*12-1:0] line_out;
@@ -187,6 +196,27 @@ module rsl_fetch_alpha #(
   assign tag[ALPHA_TAG_W-1:ALPHA_TAG_SLICE_LSB+SLICE_W] = {(ALPHA_TAG_W - ALPHA_TAG_SLICE_LSB -
       SLICE_W) {1'b0}};
 
+  // Place the line for the proxy
+  assign parity = cfg_interlaced && (cfg_bottom_first ^ second_reg);
+
+  assign place[PLACE_CHROMA] = 1'b0;
+  assign place[PLACE_HALF] = 1'b0;
+  assign place[PLACE_LINE_LSB+:PLACE_LINE_W] = line_reg;
+  assign place[PLACE_COL_LSB+:PLACE_COL_W] = col_reg;
+  assign place[PLACE_COL_LAST] = col_last;
+  assign place[PLACE_TILE_END] = (line_reg == 4'd15) && (mb_last || col_last);
+  assign place[PLACE_ROW_LSB+:PLACE_ROW_W] = field_row_reg;
+  assign place[PLACE_FIELD] = parity;
+  assign place[PLACE_LAST_LINE_LSB+:PLACE_LAST_LINE_W] = last_line;
+
+  generate
+    if (LX_W < PLACE_LAST_X_W) begin : g_last_x_narrow
+      assign place[PLACE_LAST_X_LSB+:PLACE_LAST_X_W] = {{(PLACE_LAST_X_W - LX_W) {1'b0}}, lx};
+    end else begin : g_last_x_wide
+      assign place[PLACE_LAST_X_LSB+:PLACE_LAST_X_W] = lx;
+    end
+  endgenerate
+
   assign running = running_reg;
   assign frame_done = mb_end && col_last && row_last;
 
@@ -203,6 +233,8 @@ module rsl_fetch_alpha #(
     group_mb_next    = group_mb_reg;
     group_left_next  = group_left_reg;
     first_slice_next = first_slice_reg;
+    field_row_next   = field_row_reg;
+    second_next      = second_reg;
 
     if (start) begin
       running_next     = 1'b1;
@@ -216,6 +248,8 @@ module rsl_fetch_alpha #(
       group_mb_next    = 3'd0;
       group_left_next  = cfg_mb_cols;
       first_slice_next = 18'd0;
+      field_row_next   = 9'd0;
+      second_next      = 1'b0;
     end else if (stop) begin
       running_next = 1'b0;
     end else if (issue) begin
@@ -241,6 +275,8 @@ module rsl_fetch_alpha #(
           left_next       = cfg_width;
           h_left_next     = field_last ? cfg_second_height : h_left_reg - 13'd16;
           group_left_next = cfg_mb_cols;
+          field_row_next  = field_last ? 9'd0 : field_row_reg + 9'd1;
+          second_next     = second_reg || field_last;
         end else begin
           col_next = col_reg + 10'd1;
           if (mb_last) begin
@@ -267,6 +303,8 @@ module rsl_fetch_alpha #(
       group_mb_reg    <= 3'd0;
       group_left_reg  <= 10'd0;
       first_slice_reg <= 18'd0;
+      field_row_reg   <= 9'd0;
+      second_reg      <= 1'b0;
     end else begin
       running_reg     <= running_next;
       lane_reg        <= lane_next;
@@ -279,12 +317,14 @@ module rsl_fetch_alpha #(
       group_mb_reg    <= group_mb_next;
       group_left_reg  <= group_left_next;
       first_slice_reg <= first_slice_next;
+      field_row_reg   <= field_row_next;
+      second_reg      <= second_next;
     end
   end
 
   // Follow each read across the ring latency
-  assign op_in = {mask, lx[SAMPLE_SHIFT-1:0], tag};
-  assign {op_mask, op_rep, op_tag} = op_late_reg;
+  assign op_in = {mask, lx[SAMPLE_SHIFT-1:0], tag, place};
+  assign {op_mask, op_rep, op_tag, op_place} = op_late_reg;
 
   always @(posedge clk) begin
     if (rst || clear) begin
@@ -343,7 +383,7 @@ module rsl_fetch_alpha #(
       .rst    (rst || clear),
       .s_valid(push_reg[1]),
       .s_ready(out_ready),
-      .s_data ({op_tag, line_out}),
+      .s_data ({op_place, op_tag, line_out}),
       .m_valid(out_valid),
       .m_ready(m_ready),
       .m_data (out_data),
@@ -354,5 +394,6 @@ module rsl_fetch_alpha #(
   assign m_valid = out_valid && !clear && !rst;
   assign m_data = out_data[0+:16*12];
   assign m_tag = out_data[16*12+:ALPHA_TAG_W];
+  assign m_place = out_data[16*12+ALPHA_TAG_W+:PLACE_W];
 
 endmodule

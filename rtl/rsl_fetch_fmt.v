@@ -17,6 +17,7 @@ module rsl_fetch_fmt #(
     input wire                                     s_op_left,
     input wire                                     s_op_push,
     input wire [                             31:0] s_op_tag,
+    input wire [                             39:0] s_op_place,
 
     input wire [AXI_DATA_W-1:0] y_data,
     input wire [AXI_DATA_W-1:0] cb_data,
@@ -26,11 +27,12 @@ module rsl_fetch_fmt #(
     output wire         busy,
     output wire         m_push,
     output wire [191:0] m_data,
-    output wire [ 31:0] m_tag
+    output wire [ 31:0] m_tag,
+    output wire [ 39:0] m_place
 );
 
   localparam SAMPLE_SHIFT = (AXI_DATA_W == 256) ? 4 : 3;
-  localparam OP_W = 1 + 2 + 16 + SAMPLE_SHIFT + 1 + 32;
+  localparam OP_W = 1 + 2 + 16 + SAMPLE_SHIFT + 1 + 32 + 40;
   localparam LANE_W = 8 * 12;
 
   reg  [             1:0] valid_reg;
@@ -49,11 +51,12 @@ module rsl_fetch_fmt #(
   wire [SAMPLE_SHIFT-1:0] op_rep;
   wire                    op_left;
   wire [            31:0] op_tag;
+  wire [            39:0] op_place;
   wire [  AXI_DATA_W-1:0] lane_word      [0:1];
   wire [      LANE_W-1:0] lane_out       [0:1];
 
-  assign op_in = {s_op_luma, s_op_half, s_op_mask, s_op_rep, s_op_left, s_op_tag};
-  assign {op_luma, op_half, op_mask, op_rep, op_left, op_tag} = op_late_reg;
+  assign op_in = {s_op_luma, s_op_half, s_op_mask, s_op_rep, s_op_left, s_op_tag, s_op_place};
+  assign {op_luma, op_half, op_mask, op_rep, op_left, op_tag, op_place} = op_late_reg;
 
   assign pending = {1'b0, push_reg[0]} + {1'b0, push_reg[1]};
   assign busy = |valid_reg;
@@ -115,8 +118,9 @@ module rsl_fetch_fmt #(
     end
   end
 
-  assign m_push = push_reg[1];
-  assign m_data = {lane_out[1], op_left ? lane_out[0] : lane0_hold_reg};
-  assign m_tag  = op_tag;
+  assign m_push  = push_reg[1];
+  assign m_data  = {lane_out[1], op_left ? lane_out[0] : lane0_hold_reg};
+  assign m_tag   = op_tag;
+  assign m_place = op_place;
 
 endmodule

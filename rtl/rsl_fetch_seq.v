@@ -13,6 +13,7 @@ module rsl_fetch_seq #(
     input  wire [ 9:0] cfg_mb_cols,
     input  wire [ 8:0] cfg_mb_rows,
     input  wire        cfg_interlaced,
+    input  wire        cfg_bottom_first,
     input  wire [ 8:0] cfg_field_rows,
     input  wire [12:0] cfg_first_height,
     input  wire [12:0] cfg_second_height,
@@ -40,7 +41,8 @@ module rsl_fetch_seq #(
     output wire [((AXI_DATA_W == 256) ? 4 : 3)-1:0] m_op_rep,
     output wire                                     m_op_left,
     output wire                                     m_op_push,
-    output wire [                             31:0] m_op_tag
+    output wire [                             31:0] m_op_tag,
+    output wire [                             39:0] m_op_place
 );
 
   `include "rsl_defs.vh"
@@ -85,6 +87,10 @@ module rsl_fetch_seq #(
   reg  [        9:0] group_left_next;
   reg  [       17:0] first_slice_reg;
   reg  [       17:0] first_slice_next;
+  reg  [        8:0] field_row_reg;
+  reg  [        8:0] field_row_next;
+  reg                second_reg;
+  reg                second_next;
 
   wire               issue;
   wire               step_last;
@@ -121,6 +127,8 @@ module rsl_fetch_seq #(
   wire               group_end;
   wire               frame_last_group;
   wire [        9:0] group_left_rest;
+  wire               tile_end;
+  wire               parity;
 
   // Mark lane samples beyond the plane's last column
   function [7:0] tail_mask;
@@ -229,6 +237,28 @@ module rsl_fetch_seq #(
   assign m_op_tag[TAG_FIRST_SLICE_LSB+:SLICE_W] = first_slice_reg;
   assign m_op_tag[TAG_W-1] = 1'b0;
 
+  // Place the beat for the proxy
+  assign tile_end = step_last && (chroma_reg ? (c_mb_last || col_last) : (y_mb_last || col_last));
+  assign parity = cfg_interlaced && (cfg_bottom_first ^ second_reg);
+
+  assign m_op_place[PLACE_CHROMA] = chroma_reg;
+  assign m_op_place[PLACE_HALF] = chroma_reg && cfg_chroma444 && half;
+  assign m_op_place[PLACE_LINE_LSB+:PLACE_LINE_W] = line;
+  assign m_op_place[PLACE_COL_LSB+:PLACE_COL_W] = col_reg;
+  assign m_op_place[PLACE_COL_LAST] = col_last;
+  assign m_op_place[PLACE_TILE_END] = tile_end;
+  assign m_op_place[PLACE_ROW_LSB+:PLACE_ROW_W] = field_row_reg;
+  assign m_op_place[PLACE_FIELD] = parity;
+  assign m_op_place[PLACE_LAST_LINE_LSB+:PLACE_LAST_LINE_W] = last_line;
+
+  generate
+    if (LX_W < PLACE_LAST_X_W) begin : g_last_x_narrow
+      assign m_op_place[PLACE_LAST_X_LSB+:PLACE_LAST_X_W] = {{(PLACE_LAST_X_W - LX_W) {1'b0}}, lx};
+    end else begin : g_last_x_wide
+      assign m_op_place[PLACE_LAST_X_LSB+:PLACE_LAST_X_W] = lx;
+    end
+  endgenerate
+
   assign running = running_reg;
   assign frame_done = mb_end && col_last && row_last;
 
@@ -247,6 +277,8 @@ module rsl_fetch_seq #(
     group_mb_next    = group_mb_reg;
     group_left_next  = group_left_reg;
     first_slice_next = first_slice_reg;
+    field_row_next   = field_row_reg;
+    second_next      = second_reg;
 
     if (start) begin
       running_next     = 1'b1;
@@ -262,6 +294,8 @@ module rsl_fetch_seq #(
       group_mb_next    = 3'd0;
       group_left_next  = cfg_mb_cols;
       first_slice_next = 18'd0;
+      field_row_next   = 9'd0;
+      second_next      = 1'b0;
     end else if (stop) begin
       running_next = 1'b0;
     end else if (issue) begin
@@ -290,6 +324,8 @@ module rsl_fetch_seq #(
           c_left_next     = cfg_c_width;
           h_left_next     = field_last ? cfg_second_height : h_left_reg - 13'd16;
           group_left_next = cfg_mb_cols;
+          field_row_next  = field_last ? 9'd0 : field_row_reg + 9'd1;
+          second_next     = second_reg || field_last;
         end else begin
           col_next = col_reg + 10'd1;
           if (y_mb_last) begin
@@ -324,6 +360,8 @@ module rsl_fetch_seq #(
       group_mb_reg    <= 3'd0;
       group_left_reg  <= 10'd0;
       first_slice_reg <= 18'd0;
+      field_row_reg   <= 9'd0;
+      second_reg      <= 1'b0;
     end else begin
       running_reg     <= running_next;
       chroma_reg      <= chroma_next;
@@ -338,6 +376,8 @@ module rsl_fetch_seq #(
       group_mb_reg    <= group_mb_next;
       group_left_reg  <= group_left_next;
       first_slice_reg <= first_slice_next;
+      field_row_reg   <= field_row_next;
+      second_reg      <= second_next;
     end
   end
 

@@ -23,6 +23,10 @@ rtl/rsl_fetch_ring.v
 rtl/rsl_fetch_fmt.v
 rtl/rsl_fetch_alpha.v
 rtl/rsl_fetch.v
+rtl/rsl_proxy_mean.v
+rtl/rsl_proxy_plane.v
+rtl/rsl_proxy_drain.v
+rtl/rsl_proxy.v
 rtl/rsl_dct_row.v
 rtl/rsl_dct_col.v
 rtl/rsl_dct_lane.v

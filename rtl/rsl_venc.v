@@ -69,7 +69,7 @@ module rsl_venc #(
     output wire irq
 );
 
-  localparam NUM_REGIONS = 9 + 2 * NUM_COUNTERS;
+  localparam NUM_REGIONS = 10 + 2 * NUM_COUNTERS;
   localparam REGION_FETCH = 0;
   localparam REGION_DCT = 1;
   localparam REGION_SBUF = 3;
@@ -80,6 +80,7 @@ module rsl_venc #(
   localparam REGION_PACK = 6 + 2 * NUM_COUNTERS;
   localparam REGION_ALPHA = 7 + 2 * NUM_COUNTERS;
   localparam REGION_ALPHA_BUF = 8 + 2 * NUM_COUNTERS;
+  localparam REGION_PROXY = 9 + 2 * NUM_COUNTERS;
 
   // Active descriptor
   wire                       frame_start;
@@ -110,6 +111,13 @@ module rsl_venc #(
   wire                       cfg_bottom_first;
   wire [                8:0] cfg_field_rows;
   wire [               17:0] cfg_first_slices;
+  wire                       cfg_proxy;
+  wire [               39:0] cfg_proxy_y_addr;
+  wire [               39:0] cfg_proxy_cb_addr;
+  wire [               39:0] cfg_proxy_cr_addr;
+  wire [               39:0] cfg_proxy_alpha_addr;
+  wire [               23:0] cfg_proxy_y_stride;
+  wire [               23:0] cfg_proxy_c_stride;
 
   // Frame control
   wire                       flush;
@@ -128,6 +136,7 @@ module rsl_venc #(
   wire                       ent_idle;
   wire                       pack_idle;
   wire                       alpha_idle;
+  wire                       proxy_idle;
 
   // Power control
   wire [    NUM_REGIONS-1:0] region_active;
@@ -135,13 +144,37 @@ module rsl_venc #(
   wire [                4:0] count_sel;
   wire [               31:0] count_value;
 
-  // Fetch to DCT
+  // Fetch to proxy
+  wire                       fetch_row_valid;
+  wire                       fetch_row_ready;
+  wire [          16*12-1:0] fetch_row_data;
+  wire [               31:0] fetch_row_tag;
+  wire [               39:0] fetch_row_place;
+  wire                       fetch_alpha_valid;
+  wire                       fetch_alpha_ready;
+  wire [          16*12-1:0] fetch_alpha_data;
+  wire [               31:0] fetch_alpha_tag;
+  wire [               39:0] fetch_alpha_place;
+
+  // Proxy picture bursts to the write master
+  wire                       proxy_wr_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Taken by the write master once it has its proxy port
+  wire                       proxy_wr_valid;
+  wire [               39:0] proxy_wr_addr;
+  wire [                4:0] proxy_wr_beats;
+  wire [              255:0] proxy_wr_data;
+  wire [               31:0] proxy_wr_strb;
+  wire                       proxy_wr_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Proxy to DCT
   wire                       row_valid;
   wire                       row_ready;
   wire [          16*12-1:0] row_data;
   wire [               31:0] row_tag;
 
-  // Fetch to alpha coder
+  // Proxy to alpha coder
   wire                       alpha_valid;
   wire                       alpha_ready;
   wire [          16*12-1:0] alpha_data;
@@ -221,7 +254,18 @@ module rsl_venc #(
 
   // Every unit idle
   assign units_idle = fetch_idle & ~|region_active[REGION_DCT+:2] & sbuf_idle & coarse_idle &
-      fine_idle & qsearch_idle & quant_idle & ent_idle & pack_idle & alpha_idle;
+      fine_idle & qsearch_idle & quant_idle & ent_idle & pack_idle & alpha_idle & proxy_idle;
+
+  // Proxy descriptor fields and the write master's proxy port. The register block and the
+  // write master do not have them yet, so the proxy stays off and its bursts go nowhere.
+  assign cfg_proxy = 1'b0;
+  assign cfg_proxy_y_addr = 40'd0;
+  assign cfg_proxy_cb_addr = 40'd0;
+  assign cfg_proxy_cr_addr = 40'd0;
+  assign cfg_proxy_alpha_addr = 40'd0;
+  assign cfg_proxy_y_stride = 24'd0;
+  assign cfg_proxy_c_stride = 24'd0;
+  assign proxy_wr_ready = 1'b0;
 
   rsl_csr #(
       .MAX_WIDTH(MAX_WIDTH),
@@ -334,14 +378,65 @@ module rsl_venc #(
       .m_axi_rresp     (m_axi_rresp),
       .m_axi_rlast     (m_axi_rlast),
       .m_axi_rid       (m_axi_rid),
-      .m_row_valid     (row_valid),
-      .m_row_ready     (row_ready),
-      .m_row_data      (row_data),
-      .m_row_tag       (row_tag),
-      .m_alpha_valid   (alpha_valid),
-      .m_alpha_ready   (alpha_ready),
-      .m_alpha_data    (alpha_data),
-      .m_alpha_tag     (alpha_tag)
+      .m_row_valid     (fetch_row_valid),
+      .m_row_ready     (fetch_row_ready),
+      .m_row_data      (fetch_row_data),
+      .m_row_tag       (fetch_row_tag),
+      .m_row_place     (fetch_row_place),
+      .m_alpha_valid   (fetch_alpha_valid),
+      .m_alpha_ready   (fetch_alpha_ready),
+      .m_alpha_data    (fetch_alpha_data),
+      .m_alpha_tag     (fetch_alpha_tag),
+      .m_alpha_place   (fetch_alpha_place)
+  );
+
+  rsl_proxy #(
+      .AXI_DATA_W(AXI_DATA_W)
+  ) u_proxy (
+      .clk                 (clk),
+      .rst                 (rst),
+      .flush               (flush),
+      .gate_en             (gate_en[REGION_PROXY]),
+      .active              (region_active[REGION_PROXY]),
+      .idle                (proxy_idle),
+      .frame_start         (frame_start),
+      .cfg_proxy           (cfg_proxy),
+      .cfg_width           (cfg_width),
+      .cfg_height          (cfg_height),
+      .cfg_chroma444       (cfg_chroma444),
+      .cfg_depth12         (cfg_depth12),
+      .cfg_interlaced      (cfg_interlaced),
+      .cfg_proxy_y_addr    (cfg_proxy_y_addr),
+      .cfg_proxy_cb_addr   (cfg_proxy_cb_addr),
+      .cfg_proxy_cr_addr   (cfg_proxy_cr_addr),
+      .cfg_proxy_alpha_addr(cfg_proxy_alpha_addr),
+      .cfg_proxy_y_stride  (cfg_proxy_y_stride),
+      .cfg_proxy_c_stride  (cfg_proxy_c_stride),
+      .s_row_valid         (fetch_row_valid),
+      .s_row_ready         (fetch_row_ready),
+      .s_row_data          (fetch_row_data),
+      .s_row_tag           (fetch_row_tag),
+      .s_row_place         (fetch_row_place),
+      .m_row_valid         (row_valid),
+      .m_row_ready         (row_ready),
+      .m_row_data          (row_data),
+      .m_row_tag           (row_tag),
+      .s_alpha_valid       (fetch_alpha_valid),
+      .s_alpha_ready       (fetch_alpha_ready),
+      .s_alpha_data        (fetch_alpha_data),
+      .s_alpha_tag         (fetch_alpha_tag),
+      .s_alpha_place       (fetch_alpha_place),
+      .m_alpha_valid       (alpha_valid),
+      .m_alpha_ready       (alpha_ready),
+      .m_alpha_data        (alpha_data),
+      .m_alpha_tag         (alpha_tag),
+      .m_wr_valid          (proxy_wr_valid),
+      .m_wr_ready          (proxy_wr_ready),
+      .m_wr_addr           (proxy_wr_addr),
+      .m_wr_beats          (proxy_wr_beats),
+      .m_wr_data           (proxy_wr_data),
+      .m_wr_strb           (proxy_wr_strb),
+      .m_wr_last           (proxy_wr_last)
   );
 
   rsl_alpha #(

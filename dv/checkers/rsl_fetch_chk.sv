@@ -24,10 +24,12 @@ module rsl_fetch_chk #(
     input logic             m_row_ready,
     input logic [16*12-1:0] m_row_data,
     input logic [     31:0] m_row_tag,
+    input logic [     39:0] m_row_place,
     input logic             m_alpha_valid,
     input logic             m_alpha_ready,
     input logic [16*12-1:0] m_alpha_data,
     input logic [     31:0] m_alpha_tag,
+    input logic [     39:0] m_alpha_place,
     input logic [      3:0] wr_en,
     input logic             fmt_push,
     input logic             y_rd_en,
@@ -122,6 +124,8 @@ module rsl_fetch_chk #(
       m_row_data
   ) && $stable(
       m_row_tag
+  ) && $stable(
+      m_row_place
   )));
 
   // Gated flops move only with the gate open
@@ -142,6 +146,8 @@ module rsl_fetch_chk #(
       m_alpha_data
   ) && $stable(
       m_alpha_tag
+  ) && $stable(
+      m_alpha_place
   )));
 
   // Nothing of the alpha plane moves in a frame without alpha
@@ -379,10 +385,12 @@ bind rsl_fetch rsl_fetch_chk #(
     .m_row_ready  (m_row_ready),
     .m_row_data   (m_row_data),
     .m_row_tag    (m_row_tag),
+    .m_row_place  (m_row_place),
     .m_alpha_valid(m_alpha_valid),
     .m_alpha_ready(m_alpha_ready),
     .m_alpha_data (m_alpha_data),
     .m_alpha_tag  (m_alpha_tag),
+    .m_alpha_place(m_alpha_place),
     .wr_en        (wr_en),
     .fmt_push     (fmt_push),
     .y_rd_en      (y_rd_en),
