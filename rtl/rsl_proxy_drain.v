@@ -249,7 +249,7 @@ module rsl_proxy_drain #(
       .level  (out_level)
   );
 
-  assign m_wr_valid = out_valid;
+  assign m_wr_valid = out_valid && !rst;
   assign {m_wr_addr, m_wr_beats, m_wr_last, m_wr_strb, m_wr_data} = out_data;
 
   assign busy = busy_reg || op_valid_reg || out_valid;

@@ -12,7 +12,13 @@ FETCH_PARAMS_default := AXI_DATA_W=256 MAX_SLICE_MB=8
 FETCH_PARAMS_slice1 := AXI_DATA_W=256 MAX_SLICE_MB=1
 FETCH_PARAMS_axi128 := AXI_DATA_W=128 MAX_SLICE_MB=8
 
-.PHONY: test-fetch
+# The proxy picture writer behind the fetch
+PROXY_RTL := rtl/rsl_proxy_mean.v rtl/rsl_proxy_plane.v rtl/rsl_proxy_drain.v rtl/rsl_proxy.v
+PROXY_CHECKERS := $(FETCH_CHECKERS) dv/checkers/rsl_proxy_chk.sv
+PROXY_TB := dv/fetch/tb_fetch_pkg.sv dv/fetch/tb_fetch_mem.sv dv/fetch/tb_proxy.sv
+PROXY_BUILDS := default axi128
+
+.PHONY: test-fetch test-proxy
 
 $(FETCH_DIR)/%/Vtb_fetch: $(LIB_FILES) $(MACRO_FILES) $(FETCH_RTL) $(FETCH_CHECKERS) $(FETCH_TB)
 	@echo "build tb_fetch $* ($(FETCH_PARAMS_$*))"
@@ -22,11 +28,31 @@ $(FETCH_DIR)/%/Vtb_fetch: $(LIB_FILES) $(MACRO_FILES) $(FETCH_RTL) $(FETCH_CHECK
 		$(FETCH_CHECKERS) $(FETCH_TB) > $(FETCH_DIR)/$*/build.log 2>&1 || \
 		{ tail -40 $(FETCH_DIR)/$*/build.log; exit 1; }
 
-test-fetch: $(foreach build,$(FETCH_BUILDS),$(FETCH_DIR)/$(build)/Vtb_fetch)
+$(FETCH_DIR)/proxy-%/Vtb_proxy: $(LIB_FILES) $(MACRO_FILES) $(FETCH_RTL) $(PROXY_RTL) \
+		$(PROXY_CHECKERS) $(PROXY_TB)
+	@echo "build tb_proxy $* ($(FETCH_PARAMS_$*))"
+	@mkdir -p $(FETCH_DIR)/proxy-$*
+	$(VERILATOR) $(SIM_FLAGS) -Mdir $(FETCH_DIR)/proxy-$* --top-module tb_proxy \
+		-GAXI_DATA_W=$(if $(filter axi128,$*),128,256) $(LIB_FILES) $(MACRO_FILES) $(FETCH_RTL) \
+		$(PROXY_RTL) $(PROXY_CHECKERS) $(PROXY_TB) > $(FETCH_DIR)/proxy-$*/build.log 2>&1 || \
+		{ tail -40 $(FETCH_DIR)/proxy-$*/build.log; exit 1; }
+
+test-fetch: $(foreach build,$(FETCH_BUILDS),$(FETCH_DIR)/$(build)/Vtb_fetch) test-proxy
 	@status=0; \
 	for build in $(FETCH_BUILDS); do \
 	  echo "run tb_fetch $$build"; \
 	  $(FETCH_DIR)/$$build/Vtb_fetch $(SIM_RUN_FLAGS) \
 	    $(call coverage_file,$(FETCH_DIR)/$$build/coverage.dat) || status=1; \
+	done; \
+	exit $$status
+
+test-proxy: $(foreach build,$(PROXY_BUILDS),$(FETCH_DIR)/proxy-$(build)/Vtb_proxy)
+	@status=0; \
+	for build in $(PROXY_BUILDS); do \
+	  echo "run tb_proxy $$build"; \
+	  $(FETCH_DIR)/proxy-$$build/Vtb_proxy $(SIM_RUN_FLAGS) \
+	    $(call coverage_file,$(FETCH_DIR)/proxy-$$build/coverage.dat) | \
+	    tee $(FETCH_DIR)/proxy-$$build/run.log || status=1; \
+	  grep -q "^PASS tb_proxy" $(FETCH_DIR)/proxy-$$build/run.log || status=1; \
 	done; \
 	exit $$status

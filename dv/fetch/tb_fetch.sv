@@ -61,11 +61,13 @@ module tb_fetch
   logic                  row_ready;
   logic [     16*12-1:0] row_data;
   logic [          31:0] row_tag;
+  logic [          39:0] row_place;
 
   logic                  alpha_valid;
   logic                  alpha_ready;
   logic [     16*12-1:0] alpha_data;
   logic [          31:0] alpha_tag;
+  logic [          39:0] alpha_place;
 
   rsl_fetch #(
       .MAX_WIDTH   (8192),
@@ -117,10 +119,12 @@ module tb_fetch
       .m_row_ready     (row_ready),
       .m_row_data      (row_data),
       .m_row_tag       (row_tag),
+      .m_row_place     (row_place),
       .m_alpha_valid   (alpha_valid),
       .m_alpha_ready   (alpha_ready),
       .m_alpha_data    (alpha_data),
-      .m_alpha_tag     (alpha_tag)
+      .m_alpha_tag     (alpha_tag),
+      .m_alpha_place   (alpha_place)
   );
 
   initial begin
@@ -223,6 +227,7 @@ module tb_fetch
   typedef struct {
     logic [16*12-1:0] data;
     logic [31:0]      tag;
+    logic [39:0]      place;
   } row_beat_t;
 
   row_beat_t expected[$];
@@ -256,6 +261,33 @@ module tb_fetch
     tag[12:9] = 4'(group_mbs);
     tag[30:13] = 18'(first_slice);
     return tag;
+  endfunction
+
+  // Place of a beat for the proxy: plane, line, macroblock, tile end, field and the picture's
+  // last line and column inside the macroblock row and tile
+  localparam int TILE_SAMPLES = 16 * BEAT_SAMPLES;
+
+  function automatic logic [39:0] place_of(int plane, bit chroma444, bit half, int line, int col,
+                                           int field, int field_row);
+    int mb_cols = (pic_width + 15) / 16;
+    int tile_mbs = (plane == 1 && !chroma444) ? 2 * BEAT_SAMPLES : BEAT_SAMPLES;
+    int tile_start = (col / tile_mbs) * TILE_SAMPLES;
+    int lines_left = field_height[field] - 16 * field_row;
+    int columns_left = plane_width[plane] - tile_start;
+    bit tile_end = (line == 15) && (plane != 1 || !chroma444 || half) &&
+        ((col % tile_mbs == tile_mbs - 1) || (col == mb_cols - 1));
+    logic [39:0] place = 40'd0;
+    place[0] = (plane == 1);
+    place[1] = half;
+    place[5:2] = 4'(line);
+    place[15:6] = 10'(col);
+    place[16] = (col == mb_cols - 1);
+    place[17] = tile_end;
+    place[26:18] = 9'(field_row);
+    place[27] = 1'(field_parity[field]);
+    place[31:28] = 4'(lines_left > 16 ? 15 : lines_left - 1);
+    place[39:32] = 8'(columns_left > TILE_SAMPLES ? TILE_SAMPLES - 1 : columns_left - 1);
+    return place;
   endfunction
 
   // Expected alpha lines, in the alpha scan of the bitstream format
@@ -297,6 +329,7 @@ module tb_fetch
               line.data[i*12+:12] = alpha_at(field, 16 * col + i, 16 * field_row + y, depth12);
             end
             line.tag = alpha_tag_of(y, col, row, mb_cols, mb_rows, slice_mbs);
+            line.place = place_of(3, 1'b0, 1'b0, y, col, field, field_row);
             alpha_expected.push_back(line);
           end
         end
@@ -320,6 +353,7 @@ module tb_fetch
               beat.data[i*12+:12] = sample_at(0, field, 16 * col + i, top + y, depth12);
             end
             beat.tag = tag_of(0, y / 8, 0, col, row, mb_cols, mb_rows, slice_mbs);
+            beat.place = place_of(0, chroma444, 1'b0, y, col, field, field_row);
             expected.push_back(beat);
           end
           if (!chroma444) begin
@@ -329,6 +363,7 @@ module tb_fetch
                 beat.data[(8+i)*12+:12] = sample_at(2, field, 8 * col + i, top + y, depth12);
               end
               beat.tag = tag_of(1, y / 8, y / 8 == 1, col, row, mb_cols, mb_rows, slice_mbs);
+              beat.place = place_of(1, chroma444, 1'b0, y, col, field, field_row);
               expected.push_back(beat);
             end
           end else begin
@@ -341,6 +376,7 @@ module tb_fetch
                   beat.data[(8+i)*12+:12] = sample_at(2, field, x + i, top + y, depth12);
                 end
                 beat.tag = tag_of(1, pair, pair == 3, col, row, mb_cols, mb_rows, slice_mbs);
+                beat.place = place_of(1, chroma444, 1'(pair % 2), y, col, field, field_row);
                 expected.push_back(beat);
               end
             end
@@ -487,11 +523,11 @@ module tb_fetch
         end else begin
           row_beat_t want;
           want = expected.pop_front();
-          if (want.data !== row_data || want.tag !== row_tag) begin
+          if (want.data !== row_data || want.tag !== row_tag || want.place !== row_place) begin
             beat_errors++;
             if (beat_errors <= 3) begin
-              $display("  beat %0d at cycle %0d: tag %h want %h", beats_checked, cycle, row_tag,
-                       want.tag);
+              $display("  beat %0d at cycle %0d: tag %h want %h, place %h want %h", beats_checked,
+                       cycle, row_tag, want.tag, row_place, want.place);
               $display("    got  %h", row_data);
               $display("    want %h", want.data);
             end
@@ -530,11 +566,11 @@ module tb_fetch
         end else begin
           row_beat_t want;
           want = alpha_expected.pop_front();
-          if (want.data !== alpha_data || want.tag !== alpha_tag) begin
+          if (want.data !== alpha_data || want.tag !== alpha_tag || want.place !== alpha_place) begin
             alpha_errors++;
             if (alpha_errors <= 3) begin
-              $display("  alpha line %0d at cycle %0d: tag %h want %h", alpha_checked, cycle,
-                       alpha_tag, want.tag);
+              $display("  alpha line %0d at cycle %0d: tag %h want %h, place %h want %h",
+                       alpha_checked, cycle, alpha_tag, want.tag, alpha_place, want.place);
               $display("    got  %h", alpha_data);
               $display("    want %h", want.data);
             end
