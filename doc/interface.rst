@@ -348,12 +348,16 @@ writes. Every register resets to zero, except ID and the idle bit of STATUS.
    * - 0x024
      - RESULT_BYTES
      - RO
-     - Frame bytes of the head result (zero when empty)
+     - Frame bytes of the head result, see Result word
    * - 0x028
      - RESULT_POP
      - WO
      - Writing any value removes the head result
-   * - 0x100 to 0x14C
+   * - 0x02C
+     - RESULT_PROXY_BYTES
+     - RO
+     - Proxy frame bytes of the head result, see Result word
+   * - 0x100 to 0x18C
      - Descriptor
      - RW
      - Staging registers, see below
@@ -379,11 +383,13 @@ writes. Every register resets to zero, except ID and the idle bit of STATUS.
      - Meaning
    * - 0
      - idle
-     - No frame is active and no descriptor is being started, so the block
+     - No descriptor is active and none is being started, so the block
        issues no AXI traffic
    * - 1
      - busy
-     - A frame is active, from its start until its result is pushed
+     - A descriptor is active, from the start of its frame until its result
+       is pushed. With the proxy bit this spans both passes and the time
+       between them
    * - 2
      - queue full
      - Eight descriptors are queued
@@ -444,7 +450,7 @@ descriptor you need to write only the fields that change.
      - Chroma format in bits 1:0 (0 for 4:2:2, 1 for 4:4:4), bit depth in bits
        11:8 (10 or 12), slice width in macroblocks in bits 19:16 (1, 2, 4 or
        8), alpha enable in bit 24, interlaced in bit 25, bottom field first
-       in bit 26
+       in bit 26, proxy in bit 27
    * - 0x13C
      - TARGET
      - Frame byte target
@@ -457,6 +463,36 @@ descriptor you need to write only the fields that change.
    * - 0x14C
      - ALPHA_STRIDE
      - Alpha line pitch in bytes, bits 23:0
+   * - 0x150, 0x154
+     - PROXY_Y_ADDR
+     - Proxy luma plane address, same layout as Y_ADDR
+   * - 0x158, 0x15C
+     - PROXY_CB_ADDR
+     - Proxy Cb plane address, same layout
+   * - 0x160, 0x164
+     - PROXY_CR_ADDR
+     - Proxy Cr plane address, same layout
+   * - 0x168, 0x16C
+     - PROXY_ALPHA_ADDR
+     - Proxy alpha plane address, same layout
+   * - 0x170
+     - PROXY_Y_STRIDE
+     - Proxy luma and alpha line pitch in bytes, bits 23:0
+   * - 0x174
+     - PROXY_C_STRIDE
+     - Proxy chroma line pitch in bytes, bits 23:0
+   * - 0x178, 0x17C
+     - PROXY_OUT_ADDR
+     - Proxy output buffer address, same layout as Y_ADDR
+   * - 0x180
+     - PROXY_OUT_SIZE
+     - Proxy output buffer size in bytes
+   * - 0x184, 0x188
+     - PROXY_INDEX_ADDR
+     - Proxy slice index table address, same layout as Y_ADDR
+   * - 0x18C
+     - PROXY_TARGET
+     - Proxy frame byte target
 
 Samples are 16-bit little-endian containers with the value in the low bits,
 as in the yuv422p10le, yuv444p12le and similar layouts. The slice index
@@ -477,6 +513,20 @@ traffic, when any of these holds:
   format, the size of the header and slice table.
 - The alpha enable bit is set, and ALPHA_ADDR or ALPHA_STRIDE is not a
   multiple of 32, or ALPHA_STRIDE is smaller than 2W.
+- The proxy bit is set, and any of these holds (``W_p``, ``C_p`` and
+  ``data_offset_p`` are given in section Quarter-resolution proxy):
+
+  - W or H is below 32. A build with MAX_WIDTH below 32 therefore accepts
+    no descriptor with the proxy bit.
+  - PROXY_Y_ADDR, PROXY_CB_ADDR, PROXY_CR_ADDR, PROXY_Y_STRIDE,
+    PROXY_C_STRIDE, PROXY_OUT_ADDR or PROXY_INDEX_ADDR is not a multiple
+    of 32, or the alpha enable bit is set and PROXY_ALPHA_ADDR is not.
+  - PROXY_Y_STRIDE is smaller than ``2 * W_p``, or PROXY_C_STRIDE is
+    smaller than ``2 * C_p``.
+  - PROXY_TARGET or PROXY_OUT_SIZE is smaller than ``data_offset_p``.
+
+The proxy fields are checked only with the proxy bit set. With it clear
+they are ignored whatever they hold.
 
 Alpha plane
 ~~~~~~~~~~~
@@ -573,16 +623,26 @@ Result word
      - Code: 0 done, 1 read error, 2 write error, 3 output buffer overflow,
        4 aborted, 5 invalid descriptor
    * - 4
-     - Index valid: the frame completed and its slice index table is valid
-   * - 15:5
+     - Index valid: the frame (the main frame with the proxy bit) completed
+       and its slice index table is valid
+   * - 5
+     - Proxy index valid: the proxy frame completed and its slice index
+       table is valid
+   * - 6
+     - Proxy pass: the code belongs to the proxy pass
+   * - 15:7
      - Zero
    * - 31:16
      - Tag of the descriptor
 
-Only a frame with code 0 has the index-valid bit set. RESULT_BYTES is the
-frame size for code 0 and zero otherwise. After any other code the contents
-of the output buffer and of the index table are undefined, but nothing has
-been written outside them.
+RESULT_BYTES is the frame size (the main frame's with the proxy bit)
+whenever bit 4 is set, and zero otherwise. RESULT_PROXY_BYTES is the proxy
+frame's size whenever bit 5 is set, and zero otherwise. Both read zero
+while the result FIFO is empty. A descriptor without the proxy bit has bit 4
+set only with code 0, and bits 5 and 6 clear. The results of a descriptor
+with the proxy bit are given in section Quarter-resolution proxy. A frame
+whose index-valid bit is clear leaves its output buffer and index table
+undefined, but nothing has been written outside them.
 
 Errors and abort
 ----------------
@@ -607,6 +667,230 @@ when the queue goes from full to not full. ``irq`` is high exactly while
 ``IRQ_STATUS & IRQ_ENABLE`` is nonzero. Writing 1 to an IRQ_STATUS or ERROR
 bit clears it, and an event that sets the bit in the same cycle wins over
 the clear.
+
+Quarter-resolution proxy
+------------------------
+
+With the proxy bit of FORMAT set, the block also codes a proxy of the
+picture, the picture at half its width and half its height, as a second
+complete frame of the bitstream format with its own output buffer, index
+table and byte target. Both frames come from one read of the picture, and
+the descriptor still ends in one result word and one interrupt.
+
+With the proxy bit clear the proxy fields are ignored whatever they hold,
+and the block writes the same frame with the same AXI traffic, cycle for
+cycle, as without proxy support. A driver that never writes the proxy
+registers therefore keeps its behaviour. The proxy fields are queued and
+shadowed like every other descriptor field, so each descriptor has a proxy
+or not as it says, whatever the descriptors before and after it do.
+
+Proxy geometry
+~~~~~~~~~~~~~~
+
+The proxy picture is W_p x H_p samples. Each sample is the rounded mean of
+a 2 x 2 square of the picture, as the bitstream format defines in section
+Proxy frames. The proxy keeps the picture's chroma format, bit depth, slice
+width, matrices, alpha enable, interlaced and bottom-field-first bits, and
+tag. Because W and H are at least 32, the proxy is at least 16 x 16 and each
+of its fields has at least 8 lines.
+
+.. list-table:: Proxy geometry
+   :header-rows: 1
+
+   * - Quantity
+     - Formula
+   * - Proxy width
+     - ``W_p = ceil(W / 2)``
+   * - Proxy chroma width
+     - ``C_p = ceil(W_p / 2)`` in 4:2:2, ``C_p = W_p`` in 4:4:4
+   * - Proxy height, progressive
+     - ``H_p = ceil(H / 2)``
+   * - Proxy height, interlaced
+     - ``H_p = ceil(H_top / 2) + ceil(H_bot / 2)``, with ``H_top`` and
+       ``H_bot`` of the picture as in section Interlaced frames
+   * - Proxy slices per row
+     - ``slices_per_row_p = ceil(ceil(W_p / 16) / slice_mbs)``
+   * - Proxy slices, progressive
+     - ``num_slices_p = slices_per_row_p * ceil(H_p / 16)``
+   * - Proxy slices, interlaced
+     - ``num_slices_p = slices_per_row_p * (ceil(ceil(H_p / 2) / 16) +
+       ceil(floor(H_p / 2) / 16))``
+   * - Proxy data offset
+     - ``data_offset_p = 160 + 32 * ceil(2 * num_slices_p / 32)``
+
+An interlaced proxy is halved field by field, so its height can be one line
+more than ``ceil(H / 2)``. Its fields are ``ceil(H_p / 2)`` and
+``floor(H_p / 2)`` lines, which are exactly the halves of the picture's
+fields, and its slice count follows the interlaced rule of section
+Interlaced frames on W_p x H_p.
+
+Memory for the proxy
+~~~~~~~~~~~~~~~~~~~~
+
+You provide the areas below. Every address and stride is a multiple of 32.
+
+.. list-table:: Memory of a proxy descriptor
+   :header-rows: 1
+
+   * - Area
+     - Address
+     - Bytes
+   * - Proxy luma plane
+     - PROXY_Y_ADDR
+     - ``H_p * PROXY_Y_STRIDE``, with ``PROXY_Y_STRIDE >= 2 * W_p``
+   * - Proxy Cb plane, proxy Cr plane
+     - PROXY_CB_ADDR, PROXY_CR_ADDR
+     - ``H_p * PROXY_C_STRIDE`` each, with ``PROXY_C_STRIDE >= 2 * C_p``
+   * - Proxy alpha plane, with alpha only
+     - PROXY_ALPHA_ADDR
+     - ``H_p * PROXY_Y_STRIDE``
+   * - Proxy index table
+     - PROXY_INDEX_ADDR
+     - ``4 * num_slices_p``
+   * - Proxy output buffer
+     - PROXY_OUT_ADDR
+     - PROXY_OUT_SIZE, at least ``data_offset_p``
+
+Line y of a proxy plane starts at the plane's address plus y times its
+stride and holds the plane's width (W_p for luma and alpha, C_p for
+chroma) of samples, in 16-bit little-endian containers with the value in
+the low bits and zero above. The block writes exactly these ``2 * W_p`` or
+``2 * C_p`` bytes of each line 0 to ``H_p - 1`` of each plane. It never
+writes the padding between the end of a line and the next stride, nor
+anything after line ``H_p - 1``, so you can keep other data there. In an
+interlaced proxy, proxy field line y of parity f (0 for the top field, 1
+for the bottom field) is proxy line ``2y + f``. The proxy frame never
+exceeds PROXY_OUT_SIZE, and the block writes nothing outside the proxy
+output buffer and the proxy index table.
+
+.. list-table:: Worked examples (4:2:2, smallest strides)
+   :header-rows: 1
+
+   * - Quantity
+     - 8192 x 4320 progressive
+     - 1920 x 1082 interlaced
+   * - ``W_p``, ``C_p``
+     - 4,096, 2,048
+     - 960, 480
+   * - Picture fields, proxy fields
+     - none
+     - 541 and 541, 271 and 271
+   * - ``H_p``
+     - 2,160
+     - 542
+   * - PROXY_Y_STRIDE, PROXY_C_STRIDE
+     - 8,192, 4,096
+     - 1,920, 960
+   * - Proxy luma plane, each chroma plane
+     - 17,694,720, 8,847,360
+     - 1,040,640, 520,320
+   * - ``num_slices_p`` at slice width 1
+     - 34,560
+     - 2,040
+   * - Proxy index table at slice width 1
+     - 138,240
+     - 8,160
+   * - ``data_offset_p`` at slice width 1
+     - 69,280
+     - 4,256
+   * - ``num_slices_p``, ``data_offset_p`` at slice width 8
+     - 4,320, 8,800
+     - 272, 704
+
+Two passes
+~~~~~~~~~~
+
+A descriptor with the proxy bit runs as two passes through the pipeline,
+one after the other:
+
+1. Main pass. The picture is coded into the main frame at OUT_ADDR, with
+   its index table at INDEX_ADDR and TARGET as its byte target. The main
+   frame and its index table are exactly those of the same descriptor
+   without the proxy bit, and its header's proxy flag is 0. During this pass
+   the block also writes the proxy picture to the proxy planes. The main
+   pass completes when the main frame's header and every write response of
+   the pass, those of the proxy picture included, have arrived.
+2. Proxy pass. Once the main pass has completed and every unit is idle, the
+   block loads the proxy frame into the shadow registers: W_p x H_p, the
+   proxy planes and strides as its source, PROXY_OUT_ADDR, PROXY_OUT_SIZE,
+   PROXY_INDEX_ADDR and PROXY_TARGET. It then codes the proxy picture, read
+   back from the proxy planes, as a frame whose header has the proxy flag
+   set. Every write of the proxy picture has been answered before the first
+   read of this pass.
+
+In the proxy pass the read master follows section AXI behaviour with W_p x
+H_p and the proxy strides. The last beat of a proxy line can hold bytes
+after the line, which the block never wrote, and the block ignores them. In
+the main pass the bursts of the proxy picture and those of the main frame
+are interleaved in an order that is not specified.
+
+The descriptor completes when every write of both passes has been answered,
+and its result is pushed once every unit is idle after that. The main
+pass's completion pushes no result and sets no IRQ_STATUS bit. STATUS busy
+stays set from the start of the main pass to the result, and the idle bit
+stays clear between the passes, although the block then issues no AXI
+traffic. No queued descriptor starts in this time. The result FIFO had room
+for the result when the descriptor started, and no other result can be
+pushed before it, so the proxy pass never waits for room.
+
+Proxy results
+~~~~~~~~~~~~~
+
+The events of section Errors and abort end a pass in the same way in either
+pass, and the first event of a pass decides its code. No AXI transaction is
+outstanding between the passes, so no read or write error can arrive
+there.
+
+.. list-table:: Result of a descriptor with the proxy bit
+   :header-rows: 1
+
+   * - Event
+     - Code
+     - Bit 4
+     - Bit 5
+     - Bit 6
+   * - Both passes complete
+     - 0
+     - 1
+     - 1
+     - 0
+   * - The main pass ends in a read error, write error, overflow, abort or
+       stop, and no proxy pass runs
+     - 1 to 4
+     - 0
+     - 0
+     - 0
+   * - The main pass completes, and an abort or stop arrives in the cycle
+       it completes, between the passes or while the proxy frame is loaded
+       into the shadow registers. The proxy pass then issues no AXI
+       traffic
+     - 4
+     - 1
+     - 0
+     - 1
+   * - The main pass completes, and the proxy pass ends in a read error,
+       write error, overflow, abort or stop
+     - 1 to 4
+     - 1
+     - 0
+     - 1
+   * - A proxy register breaks a rule of section Descriptor, and neither
+       pass runs
+     - 5
+     - 0
+     - 0
+     - 0
+
+A write error on a write of the proxy picture is a write error of the main
+pass. RESULT_BYTES is the main frame's size and RESULT_PROXY_BYTES the
+proxy frame's size whenever the bit of that frame is set, as section Result
+word gives. After a proxy pass that did not complete, the main frame, its
+index table and the proxy picture are complete, and the proxy output buffer
+and proxy index table are undefined. After a main pass that did not
+complete, the proxy planes are undefined too. A stop that ends either pass
+keeps further descriptors from starting, as for any frame, and the idle
+bit rises once the result is pushed and every unit is idle. A reset in
+either pass or between them ends the descriptor without a result word.
 
 Requests that meet
 ------------------

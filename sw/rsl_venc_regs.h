@@ -14,6 +14,7 @@
 #define RSL_RESULT           0x020u
 #define RSL_RESULT_BYTES     0x024u
 #define RSL_RESULT_POP       0x028u
+#define RSL_RESULT_PROXY_BYTES 0x02Cu
 #define RSL_Y_ADDR_LO        0x100u
 #define RSL_Y_ADDR_HI        0x104u
 #define RSL_CB_ADDR_LO       0x108u
@@ -34,6 +35,22 @@
 #define RSL_ALPHA_ADDR_LO    0x144u
 #define RSL_ALPHA_ADDR_HI    0x148u
 #define RSL_ALPHA_STRIDE     0x14Cu
+#define RSL_PROXY_Y_ADDR_LO      0x150u
+#define RSL_PROXY_Y_ADDR_HI      0x154u
+#define RSL_PROXY_CB_ADDR_LO     0x158u
+#define RSL_PROXY_CB_ADDR_HI     0x15Cu
+#define RSL_PROXY_CR_ADDR_LO     0x160u
+#define RSL_PROXY_CR_ADDR_HI     0x164u
+#define RSL_PROXY_ALPHA_ADDR_LO  0x168u
+#define RSL_PROXY_ALPHA_ADDR_HI  0x16Cu
+#define RSL_PROXY_Y_STRIDE       0x170u
+#define RSL_PROXY_C_STRIDE       0x174u
+#define RSL_PROXY_OUT_ADDR_LO    0x178u
+#define RSL_PROXY_OUT_ADDR_HI    0x17Cu
+#define RSL_PROXY_OUT_SIZE       0x180u
+#define RSL_PROXY_INDEX_ADDR_LO  0x184u
+#define RSL_PROXY_INDEX_ADDR_HI  0x188u
+#define RSL_PROXY_TARGET         0x18Cu
 #define RSL_MATRIX_Y(n)      (0x200u + 4u * (n))
 #define RSL_MATRIX_C(n)      (0x240u + 4u * (n))
 #define RSL_ACTIVITY(r)      (0x400u + 4u * (r))
@@ -71,6 +88,7 @@
 #define RSL_FORMAT_ALPHA         (1u << 24)
 #define RSL_FORMAT_INTERLACED    (1u << 25)
 #define RSL_FORMAT_BOTTOM_FIRST  (1u << 26)
+#define RSL_FORMAT_PROXY         (1u << 27)
 
 /* Slice count and data offset of a frame, interlaced or not */
 static inline unsigned rsl_ceil_div(unsigned a, unsigned b) { return (a + b - 1u) / b; }
@@ -85,9 +103,30 @@ static inline unsigned rsl_data_offset(unsigned num_slices) {
   return 160u + 32u * rsl_ceil_div(2u * num_slices, 32u);
 }
 
+/* Proxy geometry, slice count and data offset */
+static inline unsigned rsl_proxy_width(unsigned w) { return rsl_ceil_div(w, 2u); }
+static inline unsigned rsl_proxy_height(unsigned h, int interlaced) {
+  return interlaced ? rsl_ceil_div((h + 1u) / 2u, 2u) + rsl_ceil_div(h / 2u, 2u)
+                    : rsl_ceil_div(h, 2u);
+}
+static inline unsigned rsl_proxy_chroma_width(unsigned w, int chroma444) {
+  return chroma444 ? rsl_proxy_width(w) : rsl_ceil_div(rsl_proxy_width(w), 2u);
+}
+static inline unsigned rsl_proxy_num_slices(unsigned w, unsigned h, unsigned slice_mbs,
+                                            int interlaced) {
+  return rsl_num_slices(rsl_proxy_width(w), rsl_proxy_height(h, interlaced), slice_mbs,
+                        interlaced);
+}
+static inline unsigned rsl_proxy_data_offset(unsigned w, unsigned h, unsigned slice_mbs,
+                                             int interlaced) {
+  return rsl_data_offset(rsl_proxy_num_slices(w, h, slice_mbs, interlaced));
+}
+
 /* RESULT fields */
 #define RSL_RESULT_CODE(r)         ((r) & 0xFu)
 #define RSL_RESULT_INDEX_VALID     (1u << 4)
+#define RSL_RESULT_PROXY_INDEX_VALID (1u << 5)
+#define RSL_RESULT_PROXY_PASS      (1u << 6)
 #define RSL_RESULT_TAG(r)          (((r) >> 16) & 0xFFFFu)
 #define RSL_RESULT_OK              0u
 #define RSL_RESULT_READ_ERROR      1u
@@ -100,5 +139,18 @@ static inline unsigned rsl_data_offset(unsigned num_slices) {
 #define RSL_QUEUE_DEPTH      8u
 #define RSL_RESULT_DEPTH     8u
 #define RSL_ALIGN            32u
+#define RSL_PROXY_MIN_SIZE   32u
+
+/* Smallest valid proxy strides and proxy plane sizes in bytes */
+static inline unsigned rsl_proxy_y_stride_min(unsigned w) {
+  return RSL_ALIGN * rsl_ceil_div(2u * rsl_proxy_width(w), RSL_ALIGN);
+}
+static inline unsigned rsl_proxy_c_stride_min(unsigned w, int chroma444) {
+  return RSL_ALIGN * rsl_ceil_div(2u * rsl_proxy_chroma_width(w, chroma444), RSL_ALIGN);
+}
+static inline unsigned long long rsl_proxy_plane_bytes(unsigned h, int interlaced,
+                                                       unsigned stride) {
+  return (unsigned long long)rsl_proxy_height(h, interlaced) * stride;
+}
 
 #endif
