@@ -48,7 +48,8 @@ with single-macroblock slices this is 138,240 slices, the largest count.
 
 An interlaced frame is coded as its two fields, each divided in this way as
 a picture of its own (section Interlaced frames). Its slice count can exceed
-the count above by one row of slices.
+the count above by one row of slices. A proxy frame is a frame of the
+source picture halved in both directions (section Proxy frames).
 
 Frame layout
 ------------
@@ -117,7 +118,10 @@ slice j starts at ``data_offset`` plus the sizes of slices 0 to j-1.
      - Field mode: 0 progressive, 1 interlaced with the top field first, 2
        interlaced with the bottom field first
    * - 26
-     - 2
+     - 1
+     - Proxy flag: 1 in a proxy frame, otherwise 0
+   * - 27
+     - 1
      - Zero
    * - 28
      - 4
@@ -818,9 +822,10 @@ Decoding an interlaced frame
 A decoder takes n0 and the field mode from the frame header, decodes slices
 0 to ``n0 - 1`` as the first coded field and the rest as the second, each
 as a W x H_f picture with the field scan, and writes field line y to frame
-line ``2y + parity``. Bytes 25 to 31 of a progressive frame are zero, which
-is how every frame of format version 1 was written, so a frame of version 1
-is progressive. A decoder that knows only version 1 must reject a frame of
+line ``2y + parity``. Byte 25 and bytes 27 to 31 of a progressive frame
+are zero, which is how every frame of format version 1 was written, so a
+frame of version 1 is progressive. Byte 26 is the proxy flag of section
+Proxy frames, which does not depend on the field mode. A decoder that knows only version 1 must reject a frame of
 version 2, because it would otherwise decode each field's slices as rows of
 one picture, in the wrong scan.
 
@@ -828,6 +833,71 @@ Rate control of an interlaced frame is the rule of the Rate control section
 over all ``n0 + n1`` slices in coded order, with the ``num_slices`` and
 ``data_offset`` above. Unspent bytes and overruns of the first field
 therefore carry into the second.
+
+Proxy frames
+------------
+
+A proxy frame holds a copy of a picture, the source, at half its width and
+half its height. It is a complete frame of this format: its header, slice
+table, slices and rate control are those of any frame of the proxy
+picture's size and field mode, and the frame header's proxy flag is 1. A
+proxy frame is made from the proxy picture below exactly as any frame is
+made from its picture.
+
+Proxy picture
+~~~~~~~~~~~~~
+
+The proxy of a W x H source is ``W_p = ceil(W / 2)`` samples wide. Every
+plane is halved on its own grid. A source plane of w columns gives a proxy
+plane of ``ceil(w / 2)`` columns, so 4:2:2 chroma of ``ceil(W / 2)``
+columns gives ``ceil(W_p / 2)`` proxy chroma columns, the chroma width of a
+4:2:2 picture of width W_p. 4:4:4 chroma and alpha are halved like luma.
+
+Sample x of line y of a proxy plane is the rounded mean of a 2 x 2 square of
+the source plane S:
+
+``P(x, y) = (S(2x, 2y) + S(2x + 1, 2y) + S(2x, 2y + 1) + S(2x + 1, 2y + 1) + 2) >> 2``
+
+A column past the last column of S takes the last column, and a line past
+the last line of S takes the last line. The samples are the values in the
+low ``bit_depth`` bits of their containers, and P has the same bit depth.
+
+A progressive source gives ``H_p = ceil(H / 2)`` lines, and S is the source
+plane itself.
+
+An interlaced source is halved field by field, and S is one field of the
+plane, so no square mixes lines of two fields. A field of ``H_f`` lines
+gives a proxy field of ``ceil(H_f / 2)`` lines, and proxy field line y of
+parity f (0 for the top field, 1 for the bottom field) is the mean of frame
+lines ``4y + f`` and ``4y + 2 + f``, with the field's last line replicated
+below it. The proxy has ``H_p = ceil(H_top / 2) + ceil(H_bot / 2)`` lines,
+and proxy field line y of parity f is line ``2y + f`` of the proxy. Its
+fields then have ``ceil(H_p / 2)`` and ``floor(H_p / 2)`` lines, which is
+how section Interlaced frames splits a picture of H_p lines, so the proxy is
+an interlaced picture of W_p x H_p with the source's field order. A source
+of 1082 lines, for example, has fields of 541 and 541 lines, which give
+proxy fields of 271 and 271 lines, so ``H_p`` is 542, one line more than
+``ceil(1082 / 2)``.
+
+The proxy has the source's chroma format, bit depth, slice width,
+quantization matrices, alpha plane and field mode. The interface document
+gives the source sizes for which the encoder makes a proxy.
+
+Proxy frame header
+~~~~~~~~~~~~~~~~~~
+
+The header of a proxy frame gives W_p and H_p as its width and height, and
+the format version, ``num_slices``, ``data_offset``, field mode and ``n0``
+of a frame of that size and field mode. Byte 26 is 1, and byte 27 stays
+zero. The frame of the source itself, coded from the same descriptor, has
+byte 26 at zero.
+
+The flag changes nothing in how a frame is decoded. Byte 26 was zero in
+every frame written before the flag, and a decoder from that time that
+ignores the byte decodes a proxy frame as an ordinary W_p x H_p frame of its
+version, and gets the proxy picture. A decoder that rejects a frame whose
+byte 26 is not zero must accept the values 0 and 1 there to read proxy
+frames.
 
 Rate control
 ------------

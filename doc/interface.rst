@@ -255,7 +255,8 @@ Each master uses one ID (0), so responses return in order. Bursts are INCR
 with full-width beats (ARSIZE and AWSIZE equal to log2(AXI_DATA_W/8)), at
 most 16 beats long, and never cross a 4 KB boundary. The read master has up
 to 16 bursts outstanding. The write master writes partial beats with WSTRB
-and never writes a byte outside the output buffer or the index table. ARCACHE
+and never writes a byte outside the output buffers, the index tables and the
+lines of the proxy picture (section Quarter-resolution proxy). ARCACHE
 and AWCACHE are 0011 and ARPROT and AWPROT are 000. A raised VALID stays high
 until it is accepted, also during an abort.
 
@@ -285,7 +286,7 @@ AXI4-Lite slave
 The slave holds one write address and one write data beat. It takes AW and W
 in the same cycle or in either order, and the write takes effect once both
 are held and the previous write response has been accepted. BVALID rises in
-the next cycle. A submit copies the staging registers into the queue over six
+the next cycle. A submit copies the staging registers into the queue over eight
 cycles, and the next write waits until the copy is done, so you can rewrite
 the staging registers as soon as the submit's response arrives.
 
@@ -598,7 +599,7 @@ Queue and result FIFO
 ---------------------
 
 A submitted descriptor waits in the queue. The head descriptor starts when no
-frame is active, stop is clear and the result FIFO has room for a result.
+descriptor is active, stop is clear and the result FIFO has room for a result.
 The block then loads the head into the shadow registers and checks it, which
 takes about 15 cycles. A valid descriptor then leaves the queue and its frame
 starts. An invalid one leaves the queue and its result (code 5) is pushed at
@@ -607,9 +608,11 @@ queue and does not start.
 
 A frame completes when the frame header, which is written last, has been
 written and its write response received. Its result is pushed when every
-unit is idle after that. The result FIFO holds eight results. A head
-descriptor never starts while the FIFO is full, so no result is lost. Read
-RESULT and RESULT_BYTES, then write RESULT_POP to remove the result.
+unit is idle after that. A descriptor with the proxy bit completes after
+both of its frames, as section Quarter-resolution proxy describes. The
+result FIFO holds eight results. A head descriptor never starts while the
+FIFO is full, so no result is lost. Read RESULT, RESULT_BYTES and
+RESULT_PROXY_BYTES, then write RESULT_POP to remove the result.
 
 Result word
 -----------
@@ -656,13 +659,17 @@ drain their AXI transactions as described above, and the result is pushed
 once every unit is idle, at the earliest two cycles after the flush starts.
 
 An abort or stop has effect only on an active frame (STATUS busy). Once the
-frame has completed, an abort or error no longer changes its result.
+frame has completed, an abort or error no longer changes its result. With
+the proxy bit this holds for the proxy frame. An abort or stop from the
+cycle in which the main frame completes until the proxy frame completes
+ends the proxy pass (section Quarter-resolution proxy).
 
 Interrupts
 ----------
 
-IRQ_STATUS bit 0 is set when a result is pushed. Bit 1 is set when a result
-with a nonzero code is pushed, and when an ERROR bit is set. Bit 2 is set
+IRQ_STATUS bit 0 is set when a result is pushed, which happens once per
+descriptor, also for a descriptor with the proxy bit. Bit 1 is set when a
+result with a nonzero code is pushed, and when an ERROR bit is set. Bit 2 is set
 when the queue goes from full to not full. ``irq`` is high exactly while
 ``IRQ_STATUS & IRQ_ENABLE`` is nonzero. Writing 1 to an IRQ_STATUS or ERROR
 bit clears it, and an event that sets the bit in the same cycle wins over
@@ -913,11 +920,13 @@ Requests that meet
    * - Result pop while the FIFO is empty
      - Nothing is removed, ERROR bit 1 and IRQ_STATUS bit 1 are set
    * - Abort in the cycle a frame completes, or later
-     - The frame completes with code 0 and the abort has no effect
+     - The frame completes with code 0 and the abort has no effect. With
+       the proxy bit this is the proxy frame, and the main frame's
+       completion is covered by the proxy rows below
    * - Abort with no frame active, also while the head is being loaded
      - No effect, and queued descriptors are not touched
    * - Abort or stop together with a read error, write error or overflow
-     - The error decides the code
+     - The error decides the code, in either pass of a proxy descriptor
    * - Error during a flush
      - Ignored, the code of the first event stays
    * - Stop set while a frame is active
@@ -935,6 +944,50 @@ Requests that meet
    * - Alpha enable set in one queued descriptor and clear in the next
      - Each frame follows its own descriptor. No alpha state passes from
        one frame to the next
+   * - Abort or stop in the cycle the main pass of a proxy descriptor
+       completes
+     - The main frame completes (bit 4 set, RESULT_BYTES its size). The
+       proxy pass issues no AXI traffic, and the result has code 4, bit 6
+       set and bit 5 clear. After a stop no further descriptor starts until
+       stop is cleared, and the idle bit rises once the result is pushed
+   * - Abort or stop between the passes, while the units go idle after the
+       main pass
+     - As in the cycle the main pass completes
+   * - Abort or stop while the proxy frame is loaded into the shadow
+       registers
+     - As in the cycle the main pass completes. The load is not left
+       waiting for stop to clear
+   * - Abort or stop during the proxy pass, from its first cycle
+     - The proxy pass is flushed. Code 4, bits 4 and 6 set, bit 5 clear,
+       RESULT_PROXY_BYTES zero. After a stop no further descriptor starts
+       until stop is cleared
+   * - Read error, write error or overflow in the proxy pass
+     - Its code, bits 4 and 6 set, bit 5 clear
+   * - Write error on a write of the proxy picture
+     - A write error of the main pass. Code 2, bits 4 to 6 clear, and no
+       proxy pass runs
+   * - Reset in the main pass, between the passes or in the proxy pass
+     - Everything is dropped and no result word is pushed for the
+       descriptor
+   * - Submit during either pass or between them
+     - Taken into the queue as during any frame, with the same rule for a
+       full queue. The new descriptor starts after the proxy descriptor's
+       result is pushed
+   * - Result FIFO full with a proxy descriptor at the head of the queue
+     - The descriptor does not start until a result is popped. Once it has
+       started, its one result always has room, so neither pass waits for
+       the FIFO
+   * - Proxy bit set with a proxy register that breaks a rule of section
+       Descriptor
+     - Code 5 at the head's check, before any memory traffic. Bits 4 to 6
+       clear, RESULT_BYTES and RESULT_PROXY_BYTES zero, and neither pass
+       runs
+   * - Proxy bit clear, with any value in the proxy registers
+     - The proxy registers are ignored, and the frame, its AXI traffic and
+       its result are those of a block without proxy support
+   * - Proxy bit set in one queued descriptor and clear in the next
+     - Each descriptor follows its own FORMAT. No proxy state passes from
+       one descriptor to the next
 
 Power
 -----
@@ -969,6 +1022,8 @@ power controller itself run on the ungated clock.
      - Alpha coder
    * - 8 + 2N
      - Alpha group buffers
+   * - 9 + 2N
+     - Quarter-resolution proxy
 
 Clock enables
 ~~~~~~~~~~~~~
@@ -981,6 +1036,10 @@ cycles, and the power controller's checker asserts that limit for every
 region. Every enable is also high while ``rst`` or a frame flush is
 asserted, because a synchronous reset and a flush need clock edges. A region
 reports itself flushed only after a clocked cycle with the flush asserted.
+
+The proxy region is active only while it forms or writes proxy picture
+data, so it stays gated while descriptors without the proxy bit run, apart
+from flush cycles.
 
 The bitstream, the index table and the result word do not depend on which
 regions were gated.
