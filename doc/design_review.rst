@@ -266,3 +266,76 @@ boundary, and found them right. The three faults below were reported.
        bound, and clips are woven with the filter's low-pass off.
      - Top-level tests il_checker_s1 and il_stripes_s1, bit-exact at the
        top level
+
+Quarter-resolution proxy stream
+-------------------------------
+
+The proxy stream changes the architecture, so its plan was reviewed in the
+same way by a reviewer who had no part in it and who read the requirements,
+the whole plan and the interface and format documents as built. The
+reviewer checked the proxy geometry for odd widths and for every height mod
+4 in both field modes, that every 2 x 2 square lies in one macroblock, the
+8K60 budget (5.5 against 5.79 cycles per source block), the share of the
+write bus (23%), the size and drain time of the proxy buffers, the register
+space, and that every proxy write is answered before the first proxy read,
+and found them right. The three faults below were reported.
+
+.. list-table:: Quarter-resolution proxy findings
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 22
+     - The main pass completes, and software sets stop while the proxy
+       shadow loads, following the documented stop, wait for idle and reset
+       sequence. The rule that the head stays in the queue has no queue
+       entry to apply to, so either the idle bit never rises or the
+       descriptor gets no result word.
+     - Moderate
+     - From the cycle in which the main pass completes to the start of the
+       proxy pass, a stop acts as an abort. The result has code 4 with the
+       proxy-pass bit and the main index-valid bit, the proxy pass issues
+       no traffic, and no further descriptor starts (interface document,
+       sections Quarter-resolution proxy and Requests that meet).
+     - Top-level tests proxy_abort_between and proxy_stop_between
+   * - 23
+     - The main frame completes and the proxy pass overflows. The result
+       has code 3 and the main index-valid bit, but the rule that
+       RESULT_BYTES is the frame size for code 0 and zero otherwise gives
+       zero, and a driver that advances its recording ring by it loses the
+       main frame.
+     - Moderate
+     - RESULT_BYTES holds the main frame's size whenever the main
+       index-valid bit is set, and RESULT_PROXY_BYTES the proxy frame's
+       size whenever the proxy index-valid bit is set. Each is zero
+       otherwise.
+     - Top-level tests proxy_overflow, proxy_read_error and
+       proxy_abort_between, each checking both byte registers
+   * - 24
+     - The fetch now waits on the write channel through rsl_proxy. If the
+       write master issues a bitstream burst's address before its beats are
+       held and a proxy burst is queued behind it, the W channel waits for
+       bitstream data, which waits on the coder, which waits on the fetch,
+       which waits on rsl_proxy, which waits on the W channel. The block
+       deadlocks.
+     - Serious
+     - The write address of a burst, from either source, is issued only
+       when all its W beats are held in the write master, and the write
+       master's checker asserts it.
+     - Top-level test proxy_checker_bp (full-range 12-bit checkerboard at
+       scale 1 with the proxy, under 50% random AWREADY and WREADY
+       backpressure and the cycle watchdog); 8K proxy runs
+       perf_8k_proxy_sw8 and perf_8k_proxy_sw1 with 10% write
+       backpressure; formal proof pack_wr_order of the write master and
+       its bound checker
+
+Lesser points taken into the design: the proxy region's clock enable
+follows its activity, not the proxy bit; a descriptor completes when every
+write of both passes has been answered; the ratings with a proxy count the
+proxy's blocks too (4:4:4 12-bit, and 4:2:2 with alpha, each about 39 frames
+per second at 8192 x 4320 and 42 at 7680 wide); and a build with MAX_WIDTH below 32
+accepts no proxy descriptor.
