@@ -660,17 +660,17 @@ once every unit is idle, at the earliest two cycles after the flush starts.
 
 An abort or stop has effect only on an active frame (STATUS busy). Once the
 frame has completed, an abort or error no longer changes its result. With
-the proxy bit this holds for the proxy frame. An abort or stop from the
-cycle in which the main frame completes until the proxy frame completes
-ends the proxy pass (section Quarter-resolution proxy).
+the proxy bit this holds for the proxy frame, and an abort or stop from the
+cycle in which the main frame completes to the cycle before the proxy frame
+completes ends the proxy pass (section Quarter-resolution proxy).
 
 Interrupts
 ----------
 
 IRQ_STATUS bit 0 is set when a result is pushed, which happens once per
 descriptor, also for a descriptor with the proxy bit. Bit 1 is set when a
-result with a nonzero code is pushed, and when an ERROR bit is set. Bit 2 is set
-when the queue goes from full to not full. ``irq`` is high exactly while
+result with a nonzero code is pushed, and when an ERROR bit is set. Bit 2
+is set when the queue goes from full to not full. ``irq`` is high exactly while
 ``IRQ_STATUS & IRQ_ENABLE`` is nonzero. Writing 1 to an IRQ_STATUS or ERROR
 bit clears it, and an event that sets the bit in the same cycle wins over
 the clear.
@@ -889,15 +889,11 @@ there.
      - 0
 
 A write error on a write of the proxy picture is a write error of the main
-pass. RESULT_BYTES is the main frame's size and RESULT_PROXY_BYTES the
-proxy frame's size whenever the bit of that frame is set, as section Result
-word gives. After a proxy pass that did not complete, the main frame, its
-index table and the proxy picture are complete, and the proxy output buffer
-and proxy index table are undefined. After a main pass that did not
-complete, the proxy planes are undefined too. A stop that ends either pass
-keeps further descriptors from starting, as for any frame, and the idle
-bit rises once the result is pushed and every unit is idle. A reset in
-either pass or between them ends the descriptor without a result word.
+pass. After a proxy pass that did not complete, the main frame, its index
+table and the proxy picture are complete, and the proxy output buffer and
+proxy index table are undefined. After a main pass that did not complete,
+the proxy planes are undefined too. The cases in which an abort, stop,
+reset or submit meets a pass are listed in section Requests that meet.
 
 Requests that meet
 ------------------
@@ -961,11 +957,6 @@ Requests that meet
      - The proxy pass is flushed. Code 4, bits 4 and 6 set, bit 5 clear,
        RESULT_PROXY_BYTES zero. After a stop no further descriptor starts
        until stop is cleared
-   * - Read error, write error or overflow in the proxy pass
-     - Its code, bits 4 and 6 set, bit 5 clear
-   * - Write error on a write of the proxy picture
-     - A write error of the main pass. Code 2, bits 4 to 6 clear, and no
-       proxy pass runs
    * - Reset in the main pass, between the passes or in the proxy pass
      - Everything is dropped and no result word is pushed for the
        descriptor
