@@ -42,8 +42,6 @@ module rsl_proxy_drain #(
   localparam [7:0] PAGE_BEATS = 8'd128;
 
   reg                    busy_reg;
-  reg                    stop_reg;
-  reg                    open_reg;
   reg  [            1:0] plane_reg;
   reg  [            1:0] next_plane_reg;
   reg  [            2:0] line_reg;
@@ -61,10 +59,9 @@ module rsl_proxy_drain #(
   reg  [     STRB_W-1:0] op_strb_reg;
   reg                    op_last_reg;
 
-  wire                   stopping;
   wire                   credit;
   wire                   issue;
-  wire                   abandon;
+  wire                   tile_last;
   wire                   pick;
   wire [            1:0] pick_plane;
   wire [            3:0] rotated;
@@ -111,8 +108,7 @@ module rsl_proxy_drain #(
   assign rotated_first = rotated[0] ? 2'd0 : (rotated[1] ? 2'd1 : (rotated[2] ? 2'd2 : 2'd3));
   assign pick_plane = next_plane_reg + rotated_first;
 
-  assign stopping = flush || stop_reg;
-  assign pick = !busy_reg && !stopping && (|rotated);
+  assign pick = !busy_reg && !flush && (|rotated);
   assign pick_addr = rec_addr[pick_plane*40+:40];
   assign pick_x_last = rec_x_last[pick_plane*7+:7];
   assign pick_stride = (pick_plane == 2'd0 || pick_plane == 2'd3) ? cfg_y_stride : cfg_c_stride;
@@ -120,10 +116,9 @@ module rsl_proxy_drain #(
   // Issue one beat a cycle while the output queue has room
   assign credit = ({1'b0, out_level} + {{OUT_LEVEL_W{1'b0}}, op_valid_reg}) < OUT_ROOM;
 
-  // In a flush, finish the burst already begun, because the write master takes whole bursts
-  assign issue = busy_reg && credit && (!stopping || open_reg);
-  assign abandon = busy_reg && stopping && !open_reg;
+  assign issue = busy_reg && credit && !flush;
   assign line_end = (beat_reg == beats_last_reg);
+  assign tile_last = line_end && (line_reg == lines_last_reg);
 
   // Split a line where it crosses 4 KB
   assign page_left = PAGE_BEATS - {1'b0, line_addr_reg[11:5]};
@@ -154,8 +149,6 @@ module rsl_proxy_drain #(
   always @(posedge clk) begin
     if (rst) begin
       busy_reg       <= 1'b0;
-      stop_reg       <= 1'b0;
-      open_reg       <= 1'b0;
       plane_reg      <= 2'd0;
       next_plane_reg <= 2'd0;
       line_reg       <= 3'd0;
@@ -165,13 +158,10 @@ module rsl_proxy_drain #(
       tail_reg       <= 4'd0;
       line_addr_reg  <= 40'd0;
       pitch_reg      <= {PITCH_W{1'b0}};
+    end else if (flush) begin
+      busy_reg <= 1'b0;
     end else begin
-      stop_reg <= busy_reg && !abandon && !(issue && line_end && line_reg == lines_last_reg) &&
-          stopping;
-      if (abandon) begin
-        busy_reg <= 1'b0;
-        open_reg <= 1'b0;
-      end else if (pick) begin
+      if (pick) begin
         busy_reg       <= 1'b1;
         plane_reg      <= pick_plane;
         next_plane_reg <= pick_plane + 2'd1;
@@ -183,12 +173,11 @@ module rsl_proxy_drain #(
         line_addr_reg  <= pick_addr;
         pitch_reg      <= cfg_interlaced ? {pick_stride, 1'b0} : {1'b0, pick_stride};
       end else if (issue) begin
-        open_reg <= !burst_last;
         if (line_end) begin
           beat_reg      <= 3'd0;
           line_reg      <= line_reg + 3'd1;
           line_addr_reg <= line_addr_reg + {{(40 - PITCH_W) {1'b0}}, pitch_reg};
-          if (line_reg == lines_last_reg) begin
+          if (tile_last) begin
             busy_reg <= 1'b0;
           end
         end else begin
@@ -198,16 +187,15 @@ module rsl_proxy_drain #(
     end
   end
 
-  // Free the tile after its last read, unless a flush dropped it
-  assign drain_done = (issue && line_end && line_reg == lines_last_reg && !stopping) ?
-      (4'b0001 << plane_reg) : 4'b0000;
+  // Free the tile after its last read
+  assign drain_done = (issue && tile_last) ? (4'b0001 << plane_reg) : 4'b0000;
 
   assign rd_en = issue ? (4'b0001 << plane_reg) : 4'b0000;
   assign rd_addr = {line_reg, beat_reg[WORD_BITS-1:0]};
 
   // Follow each read across the RAM latency
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || flush) begin
       op_valid_reg <= 1'b0;
     end else begin
       op_valid_reg <= issue;
@@ -233,13 +221,14 @@ module rsl_proxy_drain #(
 
   assign beat_data = rd_data[op_plane_reg*BEAT_W+:BEAT_W] & byte_mask;
 
-  // Queue beats for the write master
+  // Queue beats for the write master. A flush drops them with the bursts they belong to,
+  // because the write master drops its partly held bursts in the same cycle.
   rsl_fifo #(
       .WIDTH(OUT_W),
       .DEPTH(OUT_DEPTH)
   ) u_out (
       .clk    (clk),
-      .rst    (rst),
+      .rst    (rst || flush),
       .s_valid(op_valid_reg),
       .s_ready(out_ready),
       .s_data ({op_addr_reg, op_beats_reg, op_last_reg, op_strb_reg, beat_data}),
@@ -249,7 +238,7 @@ module rsl_proxy_drain #(
       .level  (out_level)
   );
 
-  assign m_wr_valid = out_valid && !rst;
+  assign m_wr_valid = out_valid && !rst && !flush;
   assign {m_wr_addr, m_wr_beats, m_wr_last, m_wr_strb, m_wr_data} = out_data;
 
   assign busy = busy_reg || op_valid_reg || out_valid;

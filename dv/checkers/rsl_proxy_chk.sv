@@ -64,9 +64,9 @@ module rsl_proxy_chk (
   assert property (@(posedge clk) disable iff (rst || flush) m_alpha_valid && !m_alpha_ready |=>
       flush || !s_alpha_valid || m_alpha_valid);
 
-  // Burst beats hold until taken, flush included
+  // Burst beats hold until taken or flushed
   a_wr_hold :
-  assert property (@(posedge clk) disable iff (rst) m_wr_valid && !m_wr_ready |=>
+  assert property (@(posedge clk) disable iff (rst || flush) m_wr_valid && !m_wr_ready |=>
       m_wr_valid && $stable(
       m_wr_addr
   ) && $stable(
@@ -80,7 +80,7 @@ module rsl_proxy_chk (
   ));
 
   a_wr_reset_quiet :
-  assert property (@(posedge clk) rst |-> !m_wr_valid);
+  assert property (@(posedge clk) rst || flush |-> !m_wr_valid);
 
   // Gated flops move only with the gate open
   a_gate_take :
@@ -137,13 +137,14 @@ module rsl_proxy_chk (
     return 1'b0;
   endfunction
 
-  // Bursts: whole beats inside one 4 KB page, last on the final beat, strobe only on the last
+  // Bursts: whole beats inside one 4 KB page, last on the final beat, strobe only on the last.
+  // A flush drops the rest of a burst, and the write master drops the beats it holds.
   int          beat_index;
   logic [39:0] burst_addr;
   int          burst_beats;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || flush) begin
       beat_index = 0;
     end else if (wr_take) begin
       if (beat_index == 0) begin

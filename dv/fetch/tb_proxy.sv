@@ -316,7 +316,7 @@ module tb_proxy
   int         bursts_written;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || flush) begin
       wr_beat = 0;
     end else if (wr_valid && wr_ready) begin
       for (int b = 0; b < 32; b++) begin
