@@ -26,6 +26,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_pack_wr.v" -match "*'bank_level'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_pack_wr.v" -match "*'single_level'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_pack_wr.v" -match "*'wsingle_s_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_pack_wr.v" -match "*'order_s_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_pack_wr.v" -match "*'proxy_bank_level'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_pack_wr.v" -match "*'proxy_burst_level'*"
 
 // The activity counter select is checked against the region count before the upper bits are dropped.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_pwr.v" -match "*'count_sel'*"

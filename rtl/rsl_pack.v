@@ -27,6 +27,7 @@ module rsl_pack #(
     input  wire         cfg_interlaced,
     input  wire         cfg_bottom_first,
     input  wire [ 17:0] cfg_first_slices,
+    input  wire         cfg_proxy_frame,
     output wire         frame_done,
     output wire [ 31:0] frame_bytes,
     output wire         write_error,
@@ -52,6 +53,15 @@ module rsl_pack #(
     input  wire [  5:0] s_alpha_bytes,
     input  wire         s_alpha_last,
     input  wire [ 17:0] s_alpha_slice,
+
+    // Proxy picture bursts from rsl_proxy
+    input  wire         s_proxy_valid,
+    output wire         s_proxy_ready,
+    input  wire [ 39:0] s_proxy_addr,
+    input  wire [  4:0] s_proxy_beats,
+    input  wire [255:0] s_proxy_data,
+    input  wire [ 31:0] s_proxy_strb,
+    input  wire         s_proxy_last,
 
     // AXI4 write master
     output wire                    m_axi_awvalid,
@@ -211,7 +221,9 @@ module rsl_pack #(
     6'd0,
     cfg_first_slices[17:16],
     8'd0,
-    16'd0,
+    8'd0,
+    7'd0,
+    cfg_proxy_frame,
     field_mode,
     7'd0,
     alpha_reg,
@@ -513,6 +525,13 @@ module rsl_pack #(
       .s_single_addr (single_addr),
       .s_single_data (single_data),
       .s_single_strb (single_strb),
+      .s_proxy_valid (s_proxy_valid),
+      .s_proxy_ready (s_proxy_ready),
+      .s_proxy_addr  (s_proxy_addr),
+      .s_proxy_beats (s_proxy_beats),
+      .s_proxy_data  (s_proxy_data),
+      .s_proxy_strb  (s_proxy_strb),
+      .s_proxy_last  (s_proxy_last),
       .quiet         (writer_quiet),
       .write_error   (write_error),
       .m_axi_awvalid (m_axi_awvalid),
@@ -541,6 +560,6 @@ module rsl_pack #(
   assign idle = (state_reg == ST_IDLE) && writer_quiet && !frame_start;
   // Keep the clock for one more edge so the end pulses clear
   assign active      = (state_reg != ST_IDLE) || !writer_quiet || frame_start || s_info_valid ||
-      s_word_valid || s_alpha_valid || done_reg || overflow_reg || write_error;
+      s_word_valid || s_alpha_valid || s_proxy_valid || done_reg || overflow_reg || write_error;
 
 endmodule

@@ -25,6 +25,15 @@ module rsl_pack_wr #(
     input  wire [255:0] s_single_data,
     input  wire [ 31:0] s_single_strb,
 
+    // Proxy picture bursts
+    input  wire         s_proxy_valid,
+    output wire         s_proxy_ready,
+    input  wire [ 39:0] s_proxy_addr,
+    input  wire [  4:0] s_proxy_beats,
+    input  wire [255:0] s_proxy_data,
+    input  wire [ 31:0] s_proxy_strb,
+    input  wire         s_proxy_last,
+
     output wire quiet,
     output wire write_error,
 
@@ -57,8 +66,12 @@ module rsl_pack_wr #(
   localparam HALF_DEPTH = 16;
   localparam COUNT_W = 6;
   localparam LEN_W = 5;
-  localparam ORDER_W = 1 + LEN_W;
+  localparam ORDER_W = 2 + STRB_W + LEN_W;
   localparam SINGLE_W = 40 + BEAT_W + STRB_W;
+  localparam PROXY_BURSTS = 4;
+  localparam PROXY_BURST_W = 40 + LEN_W + STRB_W;
+  localparam integer SPLIT_OFFSET = MAX_BEATS * 32;
+  localparam [11:0] SPLIT_BYTES = SPLIT_OFFSET[11:0];
   localparam WSINGLE_W = BEAT_W + STRB_W;
   localparam OUTSTANDING_W = 10;
   localparam [2:0] AXI_SIZE = (AXI_DATA_W == 256) ? 3'd5 : 3'd4;
@@ -74,8 +87,8 @@ module rsl_pack_wr #(
   reg                      pop_bank_reg;
   wire [              1:0] bank_s_ready;
   wire [              1:0] bank_m_valid;
-  wire [       BEAT_W-1:0] bank_m_data       [0:1];
-  wire [              4:0] bank_level        [0:1];
+  wire [       BEAT_W-1:0] bank_m_data         [0:1];
+  wire [              4:0] bank_level          [0:1];
   wire                     beat_push;
   wire                     beat_pop;
   reg  [      COUNT_W-1:0] push_count_reg;
@@ -99,11 +112,44 @@ module rsl_pack_wr #(
   wire [              2:0] wsingle_level;
   wire                     wsingle_pop;
 
+  // Proxy beat store, two banks of sixteen, and the bursts whose last beat is held
+  reg                      proxy_push_bank_reg;
+  reg                      proxy_pop_bank_reg;
+  wire [              1:0] proxy_bank_s_ready;
+  wire [              1:0] proxy_bank_m_valid;
+  wire [       BEAT_W-1:0] proxy_bank_m_data   [0:1];
+  wire [              4:0] proxy_bank_level    [0:1];
+  wire                     proxy_push;
+  wire                     proxy_pop;
+  wire                     proxy_burst_s_ready;
+  wire                     proxy_burst_valid;
+  wire [PROXY_BURST_W-1:0] proxy_burst_data;
+  wire [              2:0] proxy_burst_level;
+  wire                     proxy_burst_pop;
+  wire [             39:0] proxy_burst_addr;
+  wire [        LEN_W-1:0] proxy_burst_beats;
+  wire [       STRB_W-1:0] proxy_burst_strb;
+  reg                      proxy_second_reg;
+  wire                     proxy_split;
+  wire                     proxy_final_part;
+  wire [             39:0] proxy_aw_addr;
+  wire [        LEN_W-1:0] proxy_aw_beats;
+  wire [       STRB_W-1:0] proxy_aw_strb;
+
+  // Arbitration between the bitstream and the proxy
+  reg                      proxy_turn_reg;
+  wire                     single_eligible;
+  wire                     burst_eligible;
+  wire                     stream_eligible;
+  wire                     proxy_pick;
+  wire                     load_proxy;
+
   // AW stage
   reg                      aw_valid_reg;
   reg  [             39:0] aw_addr_reg;
   reg  [        LEN_W-1:0] aw_beats_reg;
   reg                      aw_single_reg;
+  reg                      aw_proxy_reg;
   reg  [    WSINGLE_W-1:0] aw_payload_reg;
   wire                     aw_accept;
   wire                     aw_free;
@@ -124,6 +170,8 @@ module rsl_pack_wr #(
   wire [              3:0] order_level;
   wire                     order_pop;
   wire                     order_single;
+  wire                     order_proxy;
+  wire [       STRB_W-1:0] order_strb;
   wire [        LEN_W-1:0] order_beats;
 
   // W stage
@@ -135,6 +183,7 @@ module rsl_pack_wr #(
   reg                      w_half_reg;
   wire                     w_load;
   wire                     w_beat_end;
+  wire                     w_final_beat;
   wire                     w_burst_end;
   wire [       BEAT_W-1:0] w_beat_data;
   wire [       STRB_W-1:0] w_beat_strb;
@@ -179,6 +228,80 @@ module rsl_pack_wr #(
     end
   endgenerate
 
+  // Take proxy beats into the two banks alternately, and each burst once its last beat is in
+  assign s_proxy_ready = proxy_bank_s_ready[proxy_push_bank_reg] && proxy_burst_s_ready && !flush;
+  assign proxy_push = s_proxy_valid && s_proxy_ready;
+
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_proxy_bank
+      rsl_fifo #(
+          .WIDTH(BEAT_W),
+          .DEPTH(HALF_DEPTH)
+      ) u_proxy_beats (
+          .clk    (clk),
+          .rst    (store_rst),
+          .s_valid(proxy_push && (proxy_push_bank_reg == bank)),
+          .s_ready(proxy_bank_s_ready[bank]),
+          .s_data (s_proxy_data),
+          .m_valid(proxy_bank_m_valid[bank]),
+          .m_ready(proxy_pop && (proxy_pop_bank_reg == bank)),
+          .m_data (proxy_bank_m_data[bank]),
+          .level  (proxy_bank_level[bank])
+      );
+    end
+  endgenerate
+
+  rsl_fifo #(
+      .WIDTH(PROXY_BURST_W),
+      .DEPTH(PROXY_BURSTS)
+  ) u_proxy_burst (
+      .clk    (clk),
+      .rst    (store_rst),
+      .s_valid(proxy_push && s_proxy_last),
+      .s_ready(proxy_burst_s_ready),
+      .s_data ({s_proxy_addr, s_proxy_beats, s_proxy_strb}),
+      .m_valid(proxy_burst_valid),
+      .m_ready(proxy_burst_pop),
+      .m_data (proxy_burst_data),
+      .level  (proxy_burst_level)
+  );
+
+  always @(posedge clk) begin
+    if (store_rst) begin
+      proxy_push_bank_reg <= 1'b0;
+      proxy_pop_bank_reg  <= 1'b0;
+    end else begin
+      if (proxy_push) begin
+        proxy_push_bank_reg <= ~proxy_push_bank_reg;
+      end
+      if (proxy_pop) begin
+        proxy_pop_bank_reg <= ~proxy_pop_bank_reg;
+      end
+    end
+  end
+
+  // Cut a proxy burst longer than an AXI burst in two
+  // The second part starts inside the burst's own 4 KB page, so only the page offset is added.
+  assign proxy_burst_addr = proxy_burst_data[PROXY_BURST_W-1-:40];
+  assign proxy_burst_beats = proxy_burst_data[STRB_W+:LEN_W];
+  assign proxy_burst_strb = proxy_burst_data[STRB_W-1:0];
+  assign proxy_split = proxy_burst_beats > MAX_BEATS[LEN_W-1:0];
+  assign proxy_final_part = !proxy_split || proxy_second_reg;
+  assign proxy_aw_addr = proxy_second_reg ?
+      {proxy_burst_addr[39:12], proxy_burst_addr[11:0] + SPLIT_BYTES} : proxy_burst_addr;
+  assign proxy_aw_beats = proxy_second_reg ? proxy_burst_beats - MAX_BEATS[LEN_W-1:0] :
+      proxy_split ? MAX_BEATS[LEN_W-1:0] : proxy_burst_beats;
+  assign proxy_aw_strb = proxy_final_part ? proxy_burst_strb : {STRB_W{1'b1}};
+  assign proxy_burst_pop = load_proxy && proxy_final_part;
+
+  always @(posedge clk) begin
+    if (store_rst) begin
+      proxy_second_reg <= 1'b0;
+    end else if (load_proxy) begin
+      proxy_second_reg <= !proxy_final_part;
+    end
+  end
+
   // Remember the partial last beat by its position in the stream
   always @(posedge clk) begin
     if (store_rst || frame_start) begin
@@ -222,12 +345,28 @@ module rsl_pack_wr #(
   assign order_room = (order_level + {3'd0, aw_valid_reg}) < 4'd8;
   assign aw_accept = aw_valid_reg && m_axi_awready;
   assign aw_free = !aw_valid_reg || aw_accept;
-  assign load_single = aw_free && !flush && single_m_valid &&
-      (wsingle_level + (aw_valid_reg && aw_single_reg && !aw_accept ? 3'd1 : 3'd0) < 3'd3) &&
-      order_room;
-  assign load_burst  = aw_free && !flush && !load_single && order_room &&
-      (burst_full_ready || burst_tail_ready);
+  assign single_eligible = single_m_valid &&
+      (wsingle_level + (aw_valid_reg && aw_single_reg && !aw_accept ? 3'd1 : 3'd0) < 3'd3);
+  assign burst_eligible = burst_full_ready || burst_tail_ready;
+  assign stream_eligible = single_eligible || burst_eligible;
+
+  // Alternate with the proxy when both wait, so no bitstream burst waits behind two proxy bursts
+  assign proxy_pick = proxy_burst_valid && (proxy_turn_reg || !stream_eligible);
+  assign load_proxy = aw_free && !flush && order_room && proxy_pick;
+  assign load_single = aw_free && !flush && single_eligible && order_room && !proxy_pick;
+  assign load_burst  = aw_free && !flush && !load_single && order_room && burst_eligible &&
+      !proxy_pick;
   assign single_pop = load_single;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      proxy_turn_reg <= 1'b0;
+    end else if (load_proxy) begin
+      proxy_turn_reg <= 1'b0;
+    end else if (load_single || load_burst) begin
+      proxy_turn_reg <= 1'b1;
+    end
+  end
 
   always @(*) begin
     avail_next = avail_reg;
@@ -264,18 +403,27 @@ module rsl_pack_wr #(
       aw_addr_reg    <= 40'd0;
       aw_beats_reg   <= {LEN_W{1'b0}};
       aw_single_reg  <= 1'b0;
+      aw_proxy_reg   <= 1'b0;
       aw_payload_reg <= {WSINGLE_W{1'b0}};
     end else if (aw_free) begin
-      aw_valid_reg <= load_single || load_burst;
+      aw_valid_reg <= load_single || load_burst || load_proxy;
       if (load_single) begin
         aw_addr_reg    <= single_m_data[SINGLE_W-1-:40];
         aw_beats_reg   <= 5'd1;
         aw_single_reg  <= 1'b1;
+        aw_proxy_reg   <= 1'b0;
         aw_payload_reg <= single_m_data[WSINGLE_W-1:0];
       end else if (load_burst) begin
         aw_addr_reg   <= data_addr_reg;
         aw_beats_reg  <= burst_beats;
         aw_single_reg <= 1'b0;
+        aw_proxy_reg  <= 1'b0;
+      end else if (load_proxy) begin
+        aw_addr_reg                <= proxy_aw_addr;
+        aw_beats_reg               <= proxy_aw_beats;
+        aw_single_reg              <= 1'b0;
+        aw_proxy_reg               <= 1'b1;
+        aw_payload_reg[STRB_W-1:0] <= proxy_aw_strb;
       end
     end
   end
@@ -318,29 +466,35 @@ module rsl_pack_wr #(
       .rst    (rst),
       .s_valid(aw_accept),
       .s_ready(order_s_ready),
-      .s_data ({aw_single_reg, aw_beats_reg}),
+      .s_data ({aw_proxy_reg, aw_single_reg, aw_payload_reg[STRB_W-1:0], aw_beats_reg}),
       .m_valid(order_m_valid),
       .m_ready(order_pop),
       .m_data (order_m_data),
       .level  (order_level)
   );
 
-  assign order_single = order_m_data[ORDER_W-1];
+  assign order_proxy = order_m_data[ORDER_W-1];
+  assign order_single = order_m_data[ORDER_W-2];
+  assign order_strb = order_m_data[LEN_W+:STRB_W];
   assign order_beats = order_m_data[LEN_W-1:0];
 
   // Build W beats in AW order; beats of a flushed frame carry no strobes
   assign w_load = order_m_valid && (!w_valid_reg || m_axi_wready);
   assign w_beat_end = (RATIO == 1) || w_half_reg;
-  assign w_burst_end = w_beat_end && (w_beat_reg + 1'b1 == order_beats);
+  assign w_final_beat = (w_beat_reg + 1'b1 == order_beats);
+  assign w_burst_end = w_beat_end && w_final_beat;
   assign order_pop = w_load && w_burst_end;
   assign wsingle_pop = w_load && w_beat_end && order_single && !flush_reg && wsingle_m_valid;
-  assign beat_pop     = w_load && w_beat_end && !order_single && !flush_reg &&
+  assign beat_pop     = w_load && w_beat_end && !order_single && !order_proxy && !flush_reg &&
       bank_m_valid[pop_bank_reg];
+  assign proxy_pop = w_load && w_beat_end && order_proxy && !flush_reg &&
+      proxy_bank_m_valid[proxy_pop_bank_reg];
   assign w_is_partial = partial_valid_reg && (pop_count_reg == partial_index_reg);
-  assign w_beat_data  = order_single ? wsingle_m_data[WSINGLE_W-1-:BEAT_W] :
-      bank_m_data[pop_bank_reg];
+  assign w_beat_data  = order_proxy ? proxy_bank_m_data[proxy_pop_bank_reg] :
+      order_single ? wsingle_m_data[WSINGLE_W-1-:BEAT_W] : bank_m_data[pop_bank_reg];
   assign w_beat_strb  = flush_reg ? {STRB_W{1'b0}} :
       order_single ? wsingle_m_data[STRB_W-1:0] :
+      order_proxy ? (w_final_beat ? order_strb : {STRB_W{1'b1}}) :
       w_is_partial ? partial_strb_reg : {STRB_W{1'b1}};
 
   always @(posedge clk) begin
@@ -384,6 +538,7 @@ module rsl_pack_wr #(
 
   assign quiet = !aw_valid_reg && !order_m_valid && !w_valid_reg && !single_m_valid &&
       !bank_m_valid[0] && !bank_m_valid[1] && (avail_reg == {COUNT_W{1'b0}}) &&
+      !proxy_bank_m_valid[0] && !proxy_bank_m_valid[1] && !proxy_burst_valid &&
       (outstanding_reg == {OUTSTANDING_W{1'b0}});
   assign write_error = write_error_reg;
 

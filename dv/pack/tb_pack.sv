@@ -48,6 +48,14 @@ module tb_pack;
   logic [5:0] alpha_bytes;
   logic alpha_last;
   logic [17:0] alpha_slice;
+  logic cfg_proxy_frame = 1'b0;
+  logic proxy_valid = 1'b0;
+  wire proxy_ready;
+  logic [39:0] proxy_addr = '0;
+  logic [4:0] proxy_beats = '0;
+  logic [255:0] proxy_data = '0;
+  logic [31:0] proxy_strb = '0;
+  logic proxy_last = 1'b0;
 
   wire awvalid;
   logic awready;
@@ -95,6 +103,7 @@ module tb_pack;
       .cfg_interlaced  (cfg_interlaced),
       .cfg_bottom_first(cfg_bottom_first),
       .cfg_first_slices(cfg_first_slices),
+      .cfg_proxy_frame (cfg_proxy_frame),
       .frame_done      (frame_done),
       .frame_bytes     (frame_bytes),
       .write_error     (write_error),
@@ -114,6 +123,13 @@ module tb_pack;
       .s_alpha_bytes   (alpha_bytes),
       .s_alpha_last    (alpha_last),
       .s_alpha_slice   (alpha_slice),
+      .s_proxy_valid   (proxy_valid),
+      .s_proxy_ready   (proxy_ready),
+      .s_proxy_addr    (proxy_addr),
+      .s_proxy_beats   (proxy_beats),
+      .s_proxy_data    (proxy_data),
+      .s_proxy_strb    (proxy_strb),
+      .s_proxy_last    (proxy_last),
       .m_axi_awvalid   (awvalid),
       .m_axi_awready   (awready),
       .m_axi_awaddr    (awaddr),
