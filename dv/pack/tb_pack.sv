@@ -161,6 +161,15 @@ module tb_pack;
   bit w_active = 0;
   int errors = 0;
   int stall_pct = 10;
+  logic [1:0] b_resp_q[$];
+  int proxy_err_pct = 0;
+  int error_responses = 0;
+  int error_pulses = 0;
+
+  // Proxy picture writes go to their own region
+  function automatic bit in_proxy(longint addr);
+    return addr >= 40'h30_0000_0000 && addr < 40'h40_0000_0000;
+  endfunction
 
   always @(posedge clk) begin
     awready <= ($urandom_range(99) >= stall_pct);
@@ -174,7 +183,9 @@ module tb_pack;
       aw_q_len.delete();
       b_pending = 0;
       w_active  = 0;
+      b_resp_q.delete();
       bvalid <= 1'b0;
+      bresp  <= 2'b00;
     end else begin
       if (awvalid && awready) begin
         if (awlen > 15) begin
@@ -215,11 +226,23 @@ module tb_pack;
         if (wlast) begin
           w_active = 0;
           b_pending++;
+          // Answer some proxy bursts with SLVERR
+          if (in_proxy(w_addr) && $urandom_range(99) < proxy_err_pct) begin
+            b_resp_q.push_back(2'b10);
+            error_responses++;
+          end else begin
+            b_resp_q.push_back(2'b00);
+          end
         end
       end
-      if (bvalid && bready) b_pending--;
+      if (bvalid && bready) begin
+        b_pending--;
+        void'(b_resp_q.pop_front());
+      end
 
       bvalid <= (b_pending > 0);
+      bresp  <= (b_resp_q.size() != 0) ? b_resp_q[0] : 2'b00;
+      if (write_error) error_pulses++;
     end
   end
 
@@ -337,6 +360,71 @@ module tb_pack;
     alpha_valid = 1'b0;
   endtask
 
+  // Proxy picture lines as rsl_proxy writes them: bursts cut at 4 KB and at max_beats,
+  // only the last beat of a line partial
+  byte unsigned proxy_exp[longint];
+  int proxy_gap_pct = 30;
+  int proxy_max_beats = 8;
+  int proxy_lines = 0;
+  int proxy_bursts;
+  bit proxy_running = 0;
+  longint proxy_base = 40'h30_0000_0000;
+
+  task automatic drive_proxy(int lines, longint base, int stride);
+    proxy_running = 1;
+    for (int y = 0; y < lines; y++) begin
+      longint line_addr = base + longint'(y) * stride;
+      int bytes = 2 * $urandom_range(stride / 2, 1);
+      int pos = 0;
+      while (pos < bytes) begin
+        longint addr = line_addr + pos;
+        int to_page = int'((4096 - (addr & 4095)) / 32);
+        int left = (bytes - pos + 31) / 32;
+        int beats = (left < proxy_max_beats) ? left : proxy_max_beats;
+        if (to_page < beats) beats = to_page;
+        for (int b = 0; b < beats; b++) begin
+          int valid_bytes = bytes - pos - 32 * b;
+          if ($urandom_range(99) < proxy_gap_pct) begin
+            proxy_valid = 1'b0;
+            repeat ($urandom_range(4, 1)) @(negedge clk);
+          end
+          proxy_addr  = 40'(addr);
+          proxy_beats = 5'(beats);
+          proxy_last  = (b == beats - 1);
+          proxy_data  = {8{$urandom()}};
+          proxy_strb  = (valid_bytes >= 32) ? '1 : (32'd1 << valid_bytes) - 32'd1;
+          for (int i = 0; i < 32; i++) begin
+            if (proxy_strb[i]) proxy_exp[addr+32*b+i] = proxy_data[8*i+:8];
+          end
+          proxy_valid = 1'b1;
+          do @(posedge clk); while (!proxy_ready);
+          @(negedge clk);
+        end
+        proxy_bursts++;
+        pos += 32 * beats;
+      end
+    end
+    proxy_valid   = 1'b0;
+    proxy_running = 0;
+  endtask
+
+  // Every proxy byte written with its value, or with only_written, no byte wrong
+  function automatic int check_proxy(bit only_written);
+    int bad = 0;
+    foreach (proxy_exp[a]) begin
+      if (!mem.exists(a)) begin
+        if (!only_written) begin
+          if (bad < 10) $display("ERROR: proxy byte at %h not written", a);
+          bad++;
+        end
+      end else if (mem[a] != proxy_exp[a]) begin
+        if (bad < 10) $display("ERROR: proxy byte at %h is %02x, expected %02x", a, mem[a], proxy_exp[a]);
+        bad++;
+      end
+    end
+    return bad;
+  endfunction
+
   // Alpha copy rate: clocks from the first to the last alpha word of every slice
   int alpha_words_taken;
   int alpha_copy_cycles;
@@ -398,6 +486,7 @@ module tb_pack;
     image[23] = data_offset;
     image[24] = (header_bytes == 6);
     image[25] = !frame_interlaced ? 0 : (frame_bottom_first ? 2 : 1);
+    image[26] = cfg_proxy_frame;
     image[28] = frame_first_slices >> 24;
     image[29] = frame_first_slices >> 16;
     image[30] = frame_first_slices >> 8;
@@ -446,7 +535,8 @@ module tb_pack;
       end
     end
     foreach (mem[a]) begin
-      if (!((a >= out && a < out + total) || (a >= index && a < index + 4 * n_slices))) begin
+      if (!((a >= out && a < out + total) || (a >= index && a < index + 4 * n_slices) ||
+            proxy_exp.exists(a))) begin
         if (bad < 10) $display("ERROR: write outside the buffers at %h", a);
         bad++;
       end
@@ -469,6 +559,10 @@ module tb_pack;
       cfg_matrix_c[32*i+:32] = $urandom();
     end
     mem.delete();
+    proxy_exp.delete();
+    proxy_bursts = 0;
+    error_responses = 0;
+    error_pulses = 0;
     payload.delete();
     alpha_payload.delete();
     alpha_words_taken = 0;
@@ -487,6 +581,7 @@ module tb_pack;
                            int max_alpha = 0);
     int bad;
     int cycles = 0;
+    bit done_seen = 0;
     make_frame(n, max_bytes, max_alpha);
     start_frame(n, out, index, 32'hFFFF_FFFF);
     // Stop the drivers on the watchdog too, because a driver that waits for a ready
@@ -495,8 +590,15 @@ module tb_pack;
       drive_info();
       drive_words();
       drive_alpha();
+      if (proxy_lines != 0) drive_proxy(proxy_lines, proxy_base, 1024);
     join_none
     while (!frame_done && cycles < 200000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    done_seen = frame_done;
+    // Let the proxy writes finish after the frame
+    while (done_seen && (proxy_running || !idle) && cycles < 200000) begin
       @(posedge clk);
       cycles++;
     end
@@ -504,17 +606,27 @@ module tb_pack;
     info_valid  = 1'b0;
     word_valid  = 1'b0;
     alpha_valid = 1'b0;
-    if (!frame_done) begin
+    proxy_valid = 1'b0;
+    if (!done_seen || proxy_running) begin
       foreach (aw_q_addr[i]) $display("  pending AW %h len %0d", aw_q_addr[i], aw_q_len[i]);
       $display("FAIL %s: watchdog, frame_done never came", name);
       failed++;
       return;
     end
     repeat (2) @(posedge clk);
-    bad = check_frame(out, index, frame_bytes) + errors;
+    bad = check_frame(out, index, frame_bytes) + check_proxy(0) + errors;
     errors = 0;
+    if (error_pulses != error_responses) begin
+      $display("ERROR: %0d write error pulses for %0d error responses", error_pulses,
+               error_responses);
+      bad++;
+    end
     if (bad == 0 && idle) begin
       $display("PASS %s: %0d slices, %0d bytes, %0d cycles", name, n, frame_bytes, cycles);
+      if (proxy_lines != 0) begin
+        $display("  proxy: %0d lines in %0d bursts, %0d error responses", proxy_lines,
+                 proxy_bursts, error_responses);
+      end
       if (max_alpha != 0) begin
         $display("  alpha: %0d words in %0d clocks of copy", alpha_words_taken, alpha_copy_cycles);
       end
@@ -653,6 +765,49 @@ module tb_pack;
     errors = 0;
   endtask
 
+  // Flush with proxy bursts held and on the bus, then check every byte that was written
+  task automatic run_proxy_flush(string name, longint out, longint index);
+    int limit;
+    int wait_cycles = $urandom_range(3000, 300);
+    make_frame(60, 300);
+    start_frame(60, out, index, 32'hFFFF_FFFF);
+    limit = cfg_data_offset;
+    for (int j = 0; j < 60; j++) limit += slice_bytes[j];
+    fork
+      drive_info();
+      drive_words();
+      drive_proxy(64, proxy_base, 1024);
+    join_none
+    repeat (wait_cycles) @(posedge clk);
+    @(negedge clk);
+    flush = 1'b1;
+    repeat (5) @(posedge clk);
+    while (!idle) @(posedge clk);
+    @(negedge clk);
+    flush = 1'b0;
+    disable fork;
+    info_valid    = 1'b0;
+    word_valid    = 1'b0;
+    proxy_valid   = 1'b0;
+    proxy_running = 0;
+    errors += check_proxy(1);
+    foreach (mem[a]) begin
+      if (!((a >= out && a < out + limit) || (a >= index && a < index + 4 * 60) ||
+            proxy_exp.exists(a))) begin
+        errors++;
+      end
+    end
+    if (idle && errors == 0) begin
+      $display("PASS %s: flushed after %0d cycles with %0d proxy bursts sent", name,
+               wait_cycles, proxy_bursts);
+      passed++;
+    end else begin
+      $display("FAIL %s: idle %0d, errors %0d", name, idle, errors);
+      failed++;
+    end
+    errors = 0;
+  endtask
+
   // A frame of the given picture, progressive or interlaced, with the slice counts of the
   // interface document. A nonzero want_slices is checked against the count and data offset.
   task automatic run_geometry(string name, int width, int height, int slice_log2, bit interlaced,
@@ -730,6 +885,38 @@ module tb_pack;
                  0, 512, 1184);
     run_geometry("interlaced_alpha", 640, 48, 1, 1, 1, 200, 40'h10_0013_0FE0, 40'h20_0011_0000,
                  300);
+    // Proxy picture bursts beside the bitstream
+    proxy_lines = 24;
+    proxy_base  = 40'h30_0000_0F00;
+    run_frame("proxy_small_slices", 37, 20, 40'h10_0014_0000, 40'h20_0012_0000);
+    proxy_base = 40'h30_0001_0A00;
+    run_frame("proxy_large_slices", 24, 2000, 40'h10_0015_0FA0, 40'h20_0013_0000);
+    proxy_max_beats = 16;
+    proxy_base = 40'h30_0002_0E00;
+    run_frame("proxy_16_beats", 30, 300, 40'h10_0016_0000, 40'h20_0014_0000);
+    proxy_max_beats = 8;
+    stall_pct = 50;
+    proxy_base = 40'h30_0003_0C20;
+    run_frame("proxy_backpressure", 40, 300, 40'h10_0017_0FE0, 40'h20_0015_0000, 700);
+    stall_pct = 10;
+    proxy_gap_pct = 0;
+    proxy_lines = 64;
+    proxy_base = 40'h30_0004_0000;
+    run_frame("proxy_streaming", 20, 100, 40'h10_0018_0000, 40'h20_0016_0000);
+    proxy_gap_pct = 30;
+    proxy_lines = 24;
+    proxy_err_pct = 20;
+    proxy_base = 40'h30_0005_0F80;
+    run_frame("proxy_write_errors", 30, 200, 40'h10_0019_0000, 40'h20_0017_0000);
+    proxy_err_pct = 0;
+    proxy_base = 40'h30_0006_0000;
+    run_proxy_flush("proxy_flush", 40'h10_001A_0000, 40'h20_0018_0000);
+    proxy_base = 40'h30_0007_0FE0;
+    run_frame("proxy_after_flush", 16, 100, 40'h10_001B_0020, 40'h20_0019_0000);
+    proxy_lines = 0;
+    cfg_proxy_frame = 1'b1;
+    run_frame("proxy_frame_flag", 12, 100, 40'h10_001C_0000, 40'h20_001A_0000);
+    cfg_proxy_frame = 1'b0;
     $display("tb_pack: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_pack failed");
     $finish;
