@@ -33,6 +33,7 @@ module rsl_pack_wr_formal #(
 
   logic                        s_beat_ready;
   logic                        s_single_ready;
+  logic                        s_proxy_ready;
   logic                        quiet;
   logic                        write_error;
   logic                        m_axi_awvalid;
@@ -93,6 +94,13 @@ module rsl_pack_wr_formal #(
       .s_single_addr (s_single_addr),
       .s_single_data (s_single_data),
       .s_single_strb (s_single_strb),
+      .s_proxy_valid (1'b0),
+      .s_proxy_ready (s_proxy_ready),
+      .s_proxy_addr  (40'd0),
+      .s_proxy_beats (5'd0),
+      .s_proxy_data  (256'd0),
+      .s_proxy_strb  (32'd0),
+      .s_proxy_last  (1'b0),
       .quiet         (quiet),
       .write_error   (write_error),
       .m_axi_awvalid (m_axi_awvalid),
@@ -275,6 +283,12 @@ module rsl_pack_wr_formal #(
   l_flush :
   assert property (@(posedge clk) !started_reg || flush_d1_reg == u_dut.flush_reg);
 
+  // The proxy source is idle in this proof, so its store stays empty
+  l_proxy_idle :
+  assert property (@(posedge clk) rst || !started_reg ||
+      (!u_dut.proxy_burst_valid && u_dut.proxy_bank_m_valid == 2'b00 && !u_dut.aw_proxy_reg &&
+       !u_dut.proxy_second_reg));
+
   l_data_align :
   assert property (@(posedge clk) rst || !started_reg || u_dut.data_addr_reg[4:0] == 5'd0);
 
@@ -287,6 +301,13 @@ module rsl_pack_wr_formal #(
       l_order_entry :
       assert property (@(posedge clk) rst || !started_reg || COUNT_W'(position) >= order_level ||
           order_len[position] == burst_len_reg[position+(last_held?1:0)]);
+      logic order_proxy;
+
+      assign order_proxy = u_dut.u_order.mem[3'(u_dut.u_order.rd_ptr_reg + position)][38];
+
+      l_order_stream :
+      assert property (@(posedge clk) rst || !started_reg || COUNT_W'(position) >= order_level ||
+          !order_proxy);
     end
 
     for (position = 0; position < QUEUE_DEPTH; position = position + 1) begin : g_queue
