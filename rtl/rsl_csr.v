@@ -58,6 +58,14 @@ module rsl_csr #(
     output wire         cfg_bottom_first,
     output wire [  8:0] cfg_field_rows,
     output wire [ 17:0] cfg_first_slices,
+    output wire         cfg_proxy,
+    output wire         cfg_proxy_frame,
+    output wire [ 39:0] cfg_proxy_y_addr,
+    output wire [ 39:0] cfg_proxy_cb_addr,
+    output wire [ 39:0] cfg_proxy_cr_addr,
+    output wire [ 39:0] cfg_proxy_alpha_addr,
+    output wire [ 23:0] cfg_proxy_y_stride,
+    output wire [ 23:0] cfg_proxy_c_stride,
 
     // Frame end and errors
     input  wire        units_idle,
@@ -82,19 +90,27 @@ module rsl_csr #(
   localparam QUEUE_RAM_DEPTH = QUEUE_DEPTH * 8;
   localparam QUEUE_ADDR_W = ENTRY_W + WORD_INDEX_W;
   localparam COUNT_W = 4;
-  localparam RESULT_W = 64;
+  localparam RESULT_W = 96;
   localparam RESULT_LEVEL_W = 4;
   localparam CHECK_LATENCY = 6;
   localparam CHECK_COUNT_W = 3;
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [COUNT_W-1:0] QUEUE_FULL_COUNT = QUEUE_DEPTH;
   localparam [WORD_INDEX_W-1:0] LAST_WORD = WORDS - 1;
+  localparam [WORD_INDEX_W-1:0] PROXY_LAST_WORD = 3'd7;
   localparam [CHECK_COUNT_W-1:0] CHECK_LAST = CHECK_LATENCY - 1;
+  localparam [CHECK_COUNT_W-1:0] SETTLE_LAST = CHECK_LATENCY;
 
   // Start sequencer states
-  localparam [1:0] START_IDLE = 2'd0;
-  localparam [1:0] START_LOAD = 2'd1;
-  localparam [1:0] START_CHECK = 2'd2;
+  localparam START_STATE_W = 3;
+  localparam [START_STATE_W-1:0] START_IDLE = 3'd0;
+  localparam [START_STATE_W-1:0] START_LOAD = 3'd1;
+  localparam [START_STATE_W-1:0] START_CHECK = 3'd2;
+  localparam [START_STATE_W-1:0] START_PROXY_CHECK = 3'd3;
+  localparam [START_STATE_W-1:0] START_PROXY_LOAD = 3'd4;
+
+  // Queue word 1 bit of the proxy request
+  localparam SHADOW_PROXY_BIT = 189;
 
   // Register word addresses
   localparam [9:0] WORD_ID = REG_ID[11:2];
@@ -107,6 +123,7 @@ module rsl_csr #(
   localparam [9:0] WORD_RESULT = REG_RESULT[11:2];
   localparam [9:0] WORD_RESULT_BYTES = REG_RESULT_BYTES[11:2];
   localparam [9:0] WORD_RESULT_POP = REG_RESULT_POP[11:2];
+  localparam [9:0] WORD_RESULT_PROXY_BYTES = REG_RESULT_PROXY_BYTES[11:2];
   localparam [9:0] WORD_Y_ADDR_LO = REG_Y_ADDR_LO[11:2];
   localparam [9:0] WORD_Y_ADDR_HI = REG_Y_ADDR_HI[11:2];
   localparam [9:0] WORD_CB_ADDR_LO = REG_CB_ADDR_LO[11:2];
@@ -176,6 +193,7 @@ module rsl_csr #(
   reg  [              23:0] stage_alpha_stride_reg;
   reg                       stage_interlaced_reg;
   reg                       stage_bottom_first_reg;
+  reg                       stage_proxy_reg;
   reg  [      MATRIX_W-1:0] stage_matrix_y_reg;
   reg  [      MATRIX_W-1:0] stage_matrix_c_reg;
 
@@ -197,6 +215,8 @@ module rsl_csr #(
   reg                       copy_active_reg;
   reg  [  WORD_INDEX_W-1:0] copy_word_reg;
   reg  [        WORD_W-1:0] copy_data;
+  wire [  WORD_INDEX_W-1:0] copy_last;
+  wire [        WORD_W-1:0] proxy_copy_data;
   wire                      submit_write;
   wire                      queue_full;
   wire                      submit_reject;
@@ -210,8 +230,8 @@ module rsl_csr #(
   wire [        WORD_W-1:0] ram_rdata;
 
   // Start sequencer and shadow
-  reg  [               1:0] start_state_reg;
-  reg  [               1:0] start_state_next;
+  reg  [ START_STATE_W-1:0] start_state_reg;
+  reg  [ START_STATE_W-1:0] start_state_next;
   reg  [  WORD_INDEX_W-1:0] load_word_reg;
   reg                       load_issue_reg;
   reg                       capture_valid_reg;
@@ -219,6 +239,8 @@ module rsl_csr #(
   reg  [ CHECK_COUNT_W-1:0] check_count_reg;
   reg                       frame_start_reg;
   wire                      load_begin;
+  wire [  WORD_INDEX_W-1:0] load_last;
+  wire                      check_counting;
   wire                      check_end;
   wire                      descriptor_start;
   wire                      descriptor_reject;
@@ -244,7 +266,41 @@ module rsl_csr #(
   reg                       shadow_bottom_first_reg;
   reg  [      MATRIX_W-1:0] shadow_matrix_y_reg;
   reg  [      MATRIX_W-1:0] shadow_matrix_c_reg;
+  reg                       shadow_proxy_reg;
+  reg                       shadow_proxy_frame_reg;
   wire                      descriptor_ok;
+
+  // Proxy fields, proxy check and the load of the proxy pass
+  reg                       proxy_ok_reg;
+  wire                      proxy_verdict;
+  wire                      check_proxy;
+  wire [              15:0] check_width;
+  wire [              15:0] check_height;
+  wire [              34:0] check_low_bits;
+  wire [              23:0] check_y_stride;
+  wire [              23:0] check_c_stride;
+  wire [               9:0] check_alpha_low_bits;
+  wire [              23:0] check_alpha_stride;
+  wire [              31:0] check_out_size;
+  wire [              31:0] check_target;
+  wire                      proxy_read_hit;
+  wire [              31:0] proxy_read_value;
+  wire [              15:0] proxy_width;
+  wire [              15:0] proxy_height;
+  wire                      proxy_size_ok;
+  wire [              39:0] proxy_y_addr;
+  wire [              39:0] proxy_cb_addr;
+  wire [              39:0] proxy_cr_addr;
+  wire [              39:0] proxy_alpha_addr;
+  wire [              23:0] proxy_y_stride;
+  wire [              23:0] proxy_c_stride;
+  wire [              39:0] proxy_out_addr;
+  wire [              31:0] proxy_out_size;
+  wire [              39:0] proxy_index_addr;
+  wire [              31:0] proxy_target;
+  wire                      proxy_load_begin;
+  wire                      proxy_start;
+  wire                      proxy_cancel_load;
 
   // Frame tracking
   reg                       active_reg;
@@ -254,6 +310,11 @@ module rsl_csr #(
   reg  [               3:0] flush_code_reg;
   reg  [               1:0] flush_age_reg;
   reg                       units_idle_reg;
+  reg  [              31:0] main_bytes_reg;
+  reg                       proxy_cancel_reg;
+  wire                      proxy_cancel_event;
+  wire                      proxy_cancel_now;
+  wire                      main_end_cancel;
   wire                      abort_write;
   wire                      flush_begin;
   wire [               3:0] flush_cause;
@@ -263,6 +324,10 @@ module rsl_csr #(
   wire                      result_push;
   wire [      RESULT_W-1:0] result_push_data;
   wire [               3:0] result_code;
+  wire                      result_proxy;
+  wire                      result_index_valid;
+  wire                      result_proxy_valid;
+  wire                      result_proxy_pass;
   wire                      result_valid;
   wire                      result_pop;
   wire [      RESULT_W-1:0] result_head;
@@ -354,6 +419,7 @@ module rsl_csr #(
       stage_alpha_stride_reg <= 24'd0;
       stage_interlaced_reg   <= 1'b0;
       stage_bottom_first_reg <= 1'b0;
+      stage_proxy_reg        <= 1'b0;
     end else if (write_go) begin
       case (aw_word_reg)
         WORD_Y_ADDR_LO: stage_y_addr_reg[31:0] <= (stage_y_addr_reg[31:0] & keep_mask) | write_bits;
@@ -388,6 +454,7 @@ module rsl_csr #(
             stage_alpha_reg        <= w_data_reg[FORMAT_ALPHA];
             stage_interlaced_reg   <= w_data_reg[FORMAT_INTERLACED];
             stage_bottom_first_reg <= w_data_reg[FORMAT_BOTTOM_FIRST];
+            stage_proxy_reg        <= w_data_reg[FORMAT_PROXY];
           end
         end
         WORD_TARGET: stage_target_reg <= (stage_target_reg & keep_mask) | write_bits;
@@ -433,7 +500,8 @@ module rsl_csr #(
   assign queue_full = (count_reg == QUEUE_FULL_COUNT) && !queue_pop;
   assign submit_reject = queue_full;
   assign copy_begin = submit_write && !submit_reject;
-  assign copy_end = copy_active_reg && (copy_word_reg == LAST_WORD);
+  assign copy_last = stage_proxy_reg ? PROXY_LAST_WORD : LAST_WORD;
+  assign copy_end = copy_active_reg && (copy_word_reg == copy_last);
   assign queue_push = copy_begin;
   assign queue_pop = descriptor_start || descriptor_reject;
 
@@ -488,7 +556,8 @@ module rsl_csr #(
       };
       3'd1:
       copy_data = {
-        67'd0,
+        66'd0,
+        stage_proxy_reg,
         stage_bottom_first_reg,
         stage_interlaced_reg,
         stage_alpha_stride_reg,
@@ -506,11 +575,12 @@ module rsl_csr #(
       3'd2: copy_data = stage_matrix_y_reg[255:0];
       3'd3: copy_data = stage_matrix_y_reg[511:256];
       3'd4: copy_data = stage_matrix_c_reg[255:0];
-      default: copy_data = stage_matrix_c_reg[511:256];
+      3'd5: copy_data = stage_matrix_c_reg[511:256];
+      default: copy_data = proxy_copy_data;
     endcase
   end
 
-  // Queue storage, eight words an entry
+  // Queue storage, eight words an entry, the last two for proxy descriptors only
   assign ram_ce   = copy_active_reg || load_issue_reg;
   assign ram_we   = copy_active_reg;
   assign ram_addr = copy_active_reg ? {tail_reg, copy_word_reg} : {head_reg, load_word_reg};
@@ -531,8 +601,20 @@ module rsl_csr #(
   assign load_begin = (start_state_reg == START_IDLE) && (count_reg != 4'd0) && !active_reg &&
       !stop_reg && result_room && !copy_active_reg && !copy_begin;
   assign check_end = (start_state_reg == START_CHECK) && (check_count_reg == CHECK_LAST);
-  assign descriptor_start = check_end && !stop_reg && descriptor_ok;
-  assign descriptor_reject = check_end && !stop_reg && !descriptor_ok;
+  assign proxy_verdict = !shadow_proxy_reg || proxy_ok_reg;
+  assign descriptor_start = check_end && !stop_reg && descriptor_ok && proxy_verdict;
+  assign descriptor_reject = check_end && !stop_reg && !(descriptor_ok && proxy_verdict);
+
+  // Read two more words for a proxy descriptor, once word 1 has told which it is
+  assign load_last = shadow_proxy_reg ? PROXY_LAST_WORD : LAST_WORD;
+
+  // Start the proxy pass after the settle time of the check, unless abort or stop ends it
+  assign proxy_cancel_load = (start_state_reg == START_PROXY_LOAD) && (abort_write || stop_reg);
+  assign proxy_start = (start_state_reg == START_PROXY_LOAD) && (check_count_reg == SETTLE_LAST) &&
+      !abort_write && !stop_reg;
+
+  assign check_counting = (start_state_reg == START_CHECK) ||
+      (start_state_reg == START_PROXY_CHECK) || (start_state_reg == START_PROXY_LOAD);
 
   always @(*) begin
     start_state_next = start_state_reg;
@@ -540,11 +622,23 @@ module rsl_csr #(
       START_IDLE: begin
         if (load_begin) begin
           start_state_next = START_LOAD;
+        end else if (proxy_load_begin) begin
+          start_state_next = START_PROXY_LOAD;
         end
       end
       START_LOAD: begin
-        if (capture_valid_reg && (capture_word_reg == LAST_WORD)) begin
+        if (capture_valid_reg && (capture_word_reg == load_last)) begin
+          start_state_next = shadow_proxy_reg ? START_PROXY_CHECK : START_CHECK;
+        end
+      end
+      START_PROXY_CHECK: begin
+        if (check_count_reg == SETTLE_LAST) begin
           start_state_next = START_CHECK;
+        end
+      end
+      START_PROXY_LOAD: begin
+        if (proxy_start || proxy_cancel_load) begin
+          start_state_next = START_IDLE;
         end
       end
       default: begin
@@ -564,25 +658,32 @@ module rsl_csr #(
       capture_word_reg  <= {WORD_INDEX_W{1'b0}};
       check_count_reg   <= {CHECK_COUNT_W{1'b0}};
       frame_start_reg   <= 1'b0;
+      proxy_ok_reg      <= 1'b0;
     end else begin
       start_state_reg   <= start_state_next;
       capture_valid_reg <= load_issue_reg;
       capture_word_reg  <= load_word_reg;
-      frame_start_reg   <= descriptor_start;
+      frame_start_reg   <= descriptor_start || proxy_start;
 
-      // Read the six words of the head entry
+      // Read the head entry, six words or eight with the proxy
       if (load_begin) begin
         load_issue_reg <= 1'b1;
         load_word_reg  <= {WORD_INDEX_W{1'b0}};
       end else if (load_issue_reg) begin
-        load_issue_reg <= (load_word_reg != LAST_WORD);
+        load_issue_reg <= (load_word_reg != load_last);
         load_word_reg  <= load_word_reg + 3'd1;
       end
 
-      if (start_state_reg != START_CHECK) begin
+      // Count each checking state from zero
+      if (!check_counting || (start_state_next != start_state_reg)) begin
         check_count_reg <= {CHECK_COUNT_W{1'b0}};
       end else begin
         check_count_reg <= check_count_reg + 3'd1;
+      end
+
+      // Keep the verdict of the proxy frame for the end of the main check
+      if ((start_state_reg == START_PROXY_CHECK) && (check_count_reg == SETTLE_LAST)) begin
+        proxy_ok_reg <= descriptor_ok && proxy_size_ok;
       end
     end
   end
@@ -612,6 +713,24 @@ module rsl_csr #(
       shadow_bottom_first_reg <= 1'b0;
       shadow_matrix_y_reg     <= {MATRIX_W{1'b0}};
       shadow_matrix_c_reg     <= {MATRIX_W{1'b0}};
+      shadow_proxy_reg        <= 1'b0;
+      shadow_proxy_frame_reg  <= 1'b0;
+    end else if (proxy_load_begin) begin
+      shadow_y_addr_reg       <= proxy_y_addr;
+      shadow_cb_addr_reg      <= proxy_cb_addr;
+      shadow_cr_addr_reg      <= proxy_cr_addr;
+      shadow_y_stride_reg     <= proxy_y_stride;
+      shadow_c_stride_reg     <= proxy_c_stride;
+      shadow_out_addr_reg     <= proxy_out_addr;
+      shadow_index_addr_reg   <= proxy_index_addr;
+      shadow_out_size_reg     <= proxy_out_size;
+      shadow_target_reg       <= proxy_target;
+      shadow_width_reg        <= proxy_width;
+      shadow_height_reg       <= proxy_height;
+      shadow_alpha_addr_reg   <= proxy_alpha_addr;
+      shadow_alpha_stride_reg <= proxy_y_stride;
+      shadow_proxy_reg        <= 1'b0;
+      shadow_proxy_frame_reg  <= 1'b1;
     end else if (capture_valid_reg) begin
       case (capture_word_reg)
         3'd0: begin
@@ -637,14 +756,83 @@ module rsl_csr #(
           shadow_alpha_stride_reg <= ram_rdata[186:163];
           shadow_interlaced_reg   <= ram_rdata[187];
           shadow_bottom_first_reg <= ram_rdata[188];
+          shadow_proxy_reg        <= ram_rdata[SHADOW_PROXY_BIT];
+          shadow_proxy_frame_reg  <= 1'b0;
         end
         3'd2: shadow_matrix_y_reg[255:0] <= ram_rdata;
         3'd3: shadow_matrix_y_reg[511:256] <= ram_rdata;
         3'd4: shadow_matrix_c_reg[255:0] <= ram_rdata;
-        default: shadow_matrix_c_reg[511:256] <= ram_rdata;
+        3'd5: shadow_matrix_c_reg[511:256] <= ram_rdata;
+        default: begin
+        end
       endcase
     end
   end
+
+  // Stage, queue and shadow the proxy fields
+  rsl_csr_proxy u_proxy (
+      .clk          (clk),
+      .rst          (rst),
+      .write_go     (write_go),
+      .write_word   (aw_word_reg),
+      .write_data   (w_data_reg),
+      .write_strb   (w_strb_reg),
+      .read_word    (read_word_reg),
+      .read_hit     (proxy_read_hit),
+      .read_value   (proxy_read_value),
+      .copy_word    (copy_word_reg),
+      .copy_data    (proxy_copy_data),
+      .capture_valid(capture_valid_reg),
+      .capture_word (capture_word_reg),
+      .capture_data (ram_rdata[247:0]),
+      .width        (shadow_width_reg),
+      .height       (shadow_height_reg),
+      .interlaced   (shadow_interlaced_reg),
+      .proxy_width  (proxy_width),
+      .proxy_height (proxy_height),
+      .size_ok      (proxy_size_ok),
+      .y_addr       (proxy_y_addr),
+      .cb_addr      (proxy_cb_addr),
+      .cr_addr      (proxy_cr_addr),
+      .alpha_addr   (proxy_alpha_addr),
+      .y_stride     (proxy_y_stride),
+      .c_stride     (proxy_c_stride),
+      .out_addr     (proxy_out_addr),
+      .out_size     (proxy_out_size),
+      .index_addr   (proxy_index_addr),
+      .target       (proxy_target)
+  );
+
+  // Check the proxy frame with the same logic, before the main check. The inputs go back
+  // to the main fields one cycle before the proxy verdict is taken, because the verdict of
+  // the main check that follows depends on inputs up to six cycles old.
+  assign check_proxy = (start_state_reg == START_PROXY_CHECK) && (check_count_reg != SETTLE_LAST);
+  assign check_width = check_proxy ? proxy_width : shadow_width_reg;
+  assign check_height = check_proxy ? proxy_height : shadow_height_reg;
+  assign check_low_bits = check_proxy ? {
+    proxy_y_addr[4:0],
+    proxy_cb_addr[4:0],
+    proxy_cr_addr[4:0],
+    proxy_out_addr[4:0],
+    proxy_index_addr[4:0],
+    proxy_y_stride[4:0],
+    proxy_c_stride[4:0]
+  } : {
+    shadow_y_addr_reg[4:0],
+    shadow_cb_addr_reg[4:0],
+    shadow_cr_addr_reg[4:0],
+    shadow_out_addr_reg[4:0],
+    shadow_index_addr_reg[4:0],
+    shadow_y_stride_reg[4:0],
+    shadow_c_stride_reg[4:0]
+  };
+  assign check_y_stride = check_proxy ? proxy_y_stride : shadow_y_stride_reg;
+  assign check_c_stride = check_proxy ? proxy_c_stride : shadow_c_stride_reg;
+  assign check_alpha_low_bits = check_proxy ? {proxy_alpha_addr[4:0], proxy_y_stride[4:0]} :
+      {shadow_alpha_addr_reg[4:0], shadow_alpha_stride_reg[4:0]};
+  assign check_alpha_stride = check_proxy ? proxy_y_stride : shadow_alpha_stride_reg;
+  assign check_out_size = check_proxy ? proxy_out_size : shadow_out_size_reg;
+  assign check_target = check_proxy ? proxy_target : shadow_target_reg;
 
   // Derive geometry and check the shadow
   rsl_csr_check #(
@@ -653,29 +841,21 @@ module rsl_csr #(
   ) u_check (
       .clk(clk),
       .rst(rst),
-      .width(shadow_width_reg),
-      .height(shadow_height_reg),
+      .width(check_width),
+      .height(check_height),
       .chroma(shadow_chroma_reg),
       .depth(shadow_depth_reg),
       .slice_mbs(shadow_slice_mbs_reg),
       .interlaced(shadow_interlaced_reg),
       .bottom_first(shadow_bottom_first_reg),
-      .low_bits({
-        shadow_y_addr_reg[4:0],
-        shadow_cb_addr_reg[4:0],
-        shadow_cr_addr_reg[4:0],
-        shadow_out_addr_reg[4:0],
-        shadow_index_addr_reg[4:0],
-        shadow_y_stride_reg[4:0],
-        shadow_c_stride_reg[4:0]
-      }),
-      .y_stride(shadow_y_stride_reg),
-      .c_stride(shadow_c_stride_reg),
+      .low_bits(check_low_bits),
+      .y_stride(check_y_stride),
+      .c_stride(check_c_stride),
       .alpha(shadow_alpha_reg),
-      .alpha_low_bits({shadow_alpha_addr_reg[4:0], shadow_alpha_stride_reg[4:0]}),
-      .alpha_stride(shadow_alpha_stride_reg),
-      .out_size(shadow_out_size_reg),
-      .target(shadow_target_reg),
+      .alpha_low_bits(check_alpha_low_bits),
+      .alpha_stride(check_alpha_stride),
+      .out_size(check_out_size),
+      .target(check_target),
       .matrix_y(shadow_matrix_y_reg),
       .matrix_c(shadow_matrix_c_reg),
       .mb_cols(cfg_mb_cols),
@@ -709,6 +889,14 @@ module rsl_csr #(
   assign cfg_alpha_stride = shadow_alpha_stride_reg;
   assign cfg_interlaced = shadow_interlaced_reg;
   assign cfg_bottom_first = shadow_interlaced_reg && shadow_bottom_first_reg;
+  assign cfg_proxy = shadow_proxy_reg;
+  assign cfg_proxy_frame = shadow_proxy_frame_reg;
+  assign cfg_proxy_y_addr = proxy_y_addr;
+  assign cfg_proxy_cb_addr = proxy_cb_addr;
+  assign cfg_proxy_cr_addr = proxy_cr_addr;
+  assign cfg_proxy_alpha_addr = proxy_alpha_addr;
+  assign cfg_proxy_y_stride = proxy_y_stride;
+  assign cfg_proxy_c_stride = proxy_c_stride;
 
   // Pick the first flush cause, hardware errors ahead of an abort
   assign abort_write = write_go && (aw_word_reg == WORD_CONTROL) && w_strb_reg[0] &&
@@ -723,19 +911,29 @@ module rsl_csr #(
   assign frame_end = active_reg && units_idle_reg &&
       (done_seen_reg || (flush_reg && (flush_age_reg == 2'd3)));
 
+  // From the main pass's done to the proxy pass's start, abort and stop end the proxy pass
+  // without a flush, because the main frame has completed and no proxy traffic has begun
+  assign proxy_cancel_event = active_reg && shadow_proxy_reg && !flush_reg &&
+      (done_seen_reg || frame_done) && (abort_write || stop_reg);
+  assign proxy_cancel_now = proxy_cancel_reg || proxy_cancel_event;
+  assign main_end_cancel = frame_end && done_seen_reg && shadow_proxy_reg && proxy_cancel_now;
+  assign proxy_load_begin = frame_end && done_seen_reg && shadow_proxy_reg && !proxy_cancel_now;
+
   always @(posedge clk) begin
     if (rst) begin
-      active_reg      <= 1'b0;
-      done_seen_reg   <= 1'b0;
-      frame_bytes_reg <= 32'd0;
-      flush_reg       <= 1'b0;
-      flush_code_reg  <= RESULT_OK;
-      flush_age_reg   <= 2'd0;
-      units_idle_reg  <= 1'b0;
+      active_reg       <= 1'b0;
+      done_seen_reg    <= 1'b0;
+      frame_bytes_reg  <= 32'd0;
+      flush_reg        <= 1'b0;
+      flush_code_reg   <= RESULT_OK;
+      flush_age_reg    <= 2'd0;
+      units_idle_reg   <= 1'b0;
+      main_bytes_reg   <= 32'd0;
+      proxy_cancel_reg <= 1'b0;
     end else begin
       units_idle_reg <= units_idle;
 
-      if (descriptor_start) begin
+      if (descriptor_start || proxy_start) begin
         active_reg <= 1'b1;
       end else if (frame_end) begin
         active_reg <= 1'b0;
@@ -746,6 +944,17 @@ module rsl_csr #(
       end else if (active_reg && !flush_reg && frame_done) begin
         done_seen_reg   <= 1'b1;
         frame_bytes_reg <= frame_bytes;
+      end
+
+      // Keep the main frame's size through the proxy pass
+      if (active_reg && !flush_reg && frame_done && shadow_proxy_reg) begin
+        main_bytes_reg <= frame_bytes;
+      end
+
+      if (frame_end) begin
+        proxy_cancel_reg <= 1'b0;
+      end else if (proxy_cancel_event) begin
+        proxy_cancel_reg <= 1'b1;
       end
 
       if (frame_end) begin
@@ -763,14 +972,24 @@ module rsl_csr #(
 
   assign flush = flush_reg;
 
-  // Post one result per frame or rejected descriptor
-  assign result_code = descriptor_reject ? RESULT_INVALID : flush_reg ? flush_code_reg : RESULT_OK;
-  assign result_push = frame_end || descriptor_reject;
+  // Post one result per descriptor, after its last pass. A proxy result always has a
+  // completed main frame.
+  assign result_proxy = shadow_proxy_frame_reg || main_end_cancel;
+  assign result_code = descriptor_reject ? RESULT_INVALID :
+      flush_reg ? flush_code_reg :
+      (main_end_cancel || proxy_cancel_load) ? RESULT_ABORTED : RESULT_OK;
+  assign result_push = (frame_end && !proxy_load_begin) || descriptor_reject || proxy_cancel_load;
+  assign result_index_valid = result_proxy || (result_code == RESULT_OK);
+  assign result_proxy_valid = shadow_proxy_frame_reg && frame_end && done_seen_reg;
+  assign result_proxy_pass = result_proxy && !result_proxy_valid;
   assign result_push_data = {
-    (frame_end && !flush_reg) ? frame_bytes_reg : 32'd0,
+    result_proxy_valid ? frame_bytes_reg : 32'd0,
+    !result_index_valid ? 32'd0 : result_proxy ? main_bytes_reg : frame_bytes_reg,
     shadow_tag_reg,
-    11'd0,
-    (result_code == RESULT_OK),
+    9'd0,
+    result_proxy_pass,
+    result_proxy_valid,
+    result_index_valid,
     result_code
   };
   assign pop_write = write_go && (aw_word_reg == WORD_RESULT_POP) && write_any;
@@ -857,7 +1076,7 @@ module rsl_csr #(
       WORD_ID: read_value = REG_ID_VALUE;
       WORD_STATUS: begin
         read_value[STATUS_IDLE] = !active_reg && (start_state_reg == START_IDLE);
-        read_value[STATUS_BUSY] = active_reg;
+        read_value[STATUS_BUSY] = active_reg || (start_state_reg == START_PROXY_LOAD);
         read_value[STATUS_QUEUE_FULL] = (count_reg == QUEUE_FULL_COUNT);
         read_value[STATUS_RESULT_VALID] = result_valid;
         read_value[STATUS_QUEUE_LSB+:4] = count_reg;
@@ -869,6 +1088,7 @@ module rsl_csr #(
       WORD_ERROR: read_value[1:0] = error_reg;
       WORD_RESULT: read_value = result_valid ? result_head[31:0] : 32'd0;
       WORD_RESULT_BYTES: read_value = result_valid ? result_head[63:32] : 32'd0;
+      WORD_RESULT_PROXY_BYTES: read_value = result_valid ? result_head[95:64] : 32'd0;
       WORD_Y_ADDR_LO: read_value = stage_y_addr_reg[31:0];
       WORD_Y_ADDR_HI: read_value[7:0] = stage_y_addr_reg[39:32];
       WORD_CB_ADDR_LO: read_value = stage_cb_addr_reg[31:0];
@@ -890,6 +1110,7 @@ module rsl_csr #(
         read_value[FORMAT_ALPHA] = stage_alpha_reg;
         read_value[FORMAT_INTERLACED] = stage_interlaced_reg;
         read_value[FORMAT_BOTTOM_FIRST] = stage_bottom_first_reg;
+        read_value[FORMAT_PROXY] = stage_proxy_reg;
       end
       WORD_TARGET: read_value = stage_target_reg;
       WORD_TAG: read_value[15:0] = stage_tag_reg;
@@ -897,7 +1118,9 @@ module rsl_csr #(
       WORD_ALPHA_ADDR_HI: read_value[7:0] = stage_alpha_addr_reg[39:32];
       WORD_ALPHA_STRIDE: read_value[23:0] = stage_alpha_stride_reg;
       default: begin
-        if (read_word_reg[9:4] == PAGE_MATRIX_Y) begin
+        if (proxy_read_hit) begin
+          read_value = proxy_read_value;
+        end else if (read_word_reg[9:4] == PAGE_MATRIX_Y) begin
           read_value = stage_matrix_y_reg[read_word_reg[3:0]*32+:32];
         end else if (read_word_reg[9:4] == PAGE_MATRIX_C) begin
           read_value = stage_matrix_c_reg[read_word_reg[3:0]*32+:32];
