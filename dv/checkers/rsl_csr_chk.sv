@@ -56,7 +56,26 @@ module rsl_csr_chk (
     input logic          cfg_bottom_first,
     input logic [   8:0] cfg_field_rows,
     input logic [  17:0] cfg_first_slices,
-    input logic [1529:0] cfg_bits
+    input logic          stop,
+    input logic          done_seen,
+    input logic          descriptor_ok,
+    input logic          proxy_load,
+    input logic          proxy_load_begin,
+    input logic          proxy_start,
+    input logic [  95:0] result_data,
+    input logic          cfg_proxy,
+    input logic          cfg_proxy_frame,
+    input logic [  39:0] cfg_proxy_y_addr,
+    input logic [  39:0] cfg_proxy_cb_addr,
+    input logic [  39:0] cfg_proxy_cr_addr,
+    input logic [  39:0] cfg_proxy_alpha_addr,
+    input logic [  23:0] cfg_proxy_y_stride,
+    input logic [  23:0] cfg_proxy_c_stride,
+    input logic          cfg_chroma444,
+    input logic [  39:0] cfg_out_addr,
+    input logic [  39:0] cfg_index_addr,
+    input logic [1529:0] cfg_bits,
+    input logic [ 209:0] cfg_proxy_bits
 );
 
   localparam int QUEUE_DEPTH = 8;
@@ -71,6 +90,15 @@ module rsl_csr_chk (
   int                 mb_rows;
   int                 slices_per_row;
   int                 data_offset;
+  int                 proxy_width;
+  int                 proxy_chroma_width;
+  logic               main_completed;
+  logic        [ 3:0] result_code;
+  logic               result_index_valid;
+  logic               result_proxy_valid;
+  logic               result_proxy_pass;
+  logic        [31:0] result_bytes;
+  logic        [31:0] result_proxy_bytes;
 
   function automatic int ceil_div(input int value, input int divisor);
     return (value + divisor - 1) / divisor;
@@ -83,6 +111,18 @@ module rsl_csr_chk (
   assign mb_rows = cfg_interlaced ? top_rows + bottom_rows : ceil_div(int'(cfg_height), 16);
   assign slices_per_row = ceil_div(mb_cols, 1 << cfg_slice_log2);
   assign data_offset = 160 + 32 * ceil_div(2 * slices_per_row * mb_rows, 32);
+
+  // Proxy line widths of the main frame
+  assign proxy_width = ceil_div(int'(cfg_width), 2);
+  assign proxy_chroma_width = cfg_chroma444 ? proxy_width : ceil_div(proxy_width, 2);
+
+  // Result word fields
+  assign result_code = result_data[3:0];
+  assign result_index_valid = result_data[4];
+  assign result_proxy_valid = result_data[5];
+  assign result_proxy_pass = result_data[6];
+  assign result_bytes = result_data[63:32];
+  assign result_proxy_bytes = result_data[95:64];
 
   // Nothing is accepted or offered during reset
   a_reset_quiet :
@@ -150,6 +190,63 @@ module rsl_csr_chk (
   // Shadow holds while a frame runs
   a_shadow_stable :
   assert property (@(posedge clk) disable iff (rst) active && $past(active) |-> $stable(cfg_bits));
+  a_proxy_shadow_stable :
+  assert property (@(posedge clk) disable iff (rst) active && $past(active) |->
+      $stable(cfg_proxy_bits));
+
+  // No frame starts while stop is set
+  a_start_not_stopped :
+  assert property (@(posedge clk) disable iff (rst) (descriptor_start || proxy_start) |-> !stop);
+
+  // A proxy main pass starts only with the proxy rules met
+  a_proxy_rules :
+  assert property (@(posedge clk) disable iff (rst) frame_start && cfg_proxy |->
+      !cfg_proxy_frame && cfg_width >= 14'd32 && cfg_height >= 13'd32 &&
+      cfg_proxy_y_addr[4:0] == 5'd0 && cfg_proxy_cb_addr[4:0] == 5'd0 &&
+      cfg_proxy_cr_addr[4:0] == 5'd0 && cfg_proxy_y_stride[4:0] == 5'd0 &&
+      cfg_proxy_c_stride[4:0] == 5'd0 && (!cfg_alpha || cfg_proxy_alpha_addr[4:0] == 5'd0) &&
+      int'(cfg_proxy_y_stride) >= 2 * proxy_width &&
+      int'(cfg_proxy_c_stride) >= 2 * proxy_chroma_width);
+
+  // The proxy pass starts only after a completed main pass, and describes the proxy planes
+  always @(posedge clk) begin
+    if (rst) begin
+      main_completed <= 1'b0;
+    end else if (frame_start) begin
+      main_completed <= 1'b0;
+    end else if (frame_end && done_seen && cfg_proxy && !flush) begin
+      main_completed <= 1'b1;
+    end
+  end
+
+  a_proxy_after_main :
+  assert property (@(posedge clk) disable iff (rst) frame_start && cfg_proxy_frame |->
+      main_completed && !cfg_proxy);
+  a_proxy_load_after_done :
+  assert property (@(posedge clk) disable iff (rst) proxy_load_begin |->
+      frame_end && done_seen && !flush && cfg_proxy);
+  a_proxy_start_valid :
+  assert property (@(posedge clk) disable iff (rst) proxy_start |-> proxy_load && descriptor_ok);
+  a_proxy_planes :
+  assert property (@(posedge clk) disable iff (rst) frame_start && cfg_proxy_frame |->
+      cfg_out_addr[4:0] == 5'd0 && cfg_index_addr[4:0] == 5'd0 &&
+      (!cfg_alpha || cfg_alpha_stride == cfg_proxy_y_stride));
+
+  // Result bits agree: the proxy index only with both frames complete, the proxy-pass
+  // bit only with the main frame complete, and each size only with its index
+  a_result_proxy_valid :
+  assert property (@(posedge clk) disable iff (rst) result_push && result_proxy_valid |->
+      result_index_valid && result_code == 4'd0 && !result_proxy_pass);
+  a_result_proxy_pass :
+  assert property (@(posedge clk) disable iff (rst) result_push && result_proxy_pass |->
+      result_index_valid && result_code != 4'd0 && result_code != 4'd5);
+  a_result_bytes :
+  assert property (@(posedge clk) disable iff (rst) result_push |->
+      (result_index_valid || result_bytes == 32'd0) &&
+      (result_proxy_valid || result_proxy_bytes == 32'd0) && result_data[15:7] == 9'd0);
+  a_result_plain :
+  assert property (@(posedge clk) disable iff (rst) result_push && !result_proxy_valid &&
+      !result_proxy_pass |-> result_index_valid == (result_code == 4'd0));
 
   // An alpha frame starts only with an aligned alpha plane whose stride covers the line
   a_alpha_rules :
@@ -196,7 +293,7 @@ module rsl_csr_chk (
     end else begin
       started <= started + int'(descriptor_start) + int'(descriptor_reject);
       ended   <= ended + int'(result_push);
-      a_result_count : assert (started == ended + int'(active));
+      a_result_count : assert (started == ended + int'(active) + int'(proxy_load));
     end
   end
 
@@ -206,7 +303,7 @@ module rsl_csr_chk (
       queued_tags.delete();
       posted_tags.delete();
     end else begin
-      a_in_flight : assert (queued_tags.size() == int'(count) + int'(active));
+      a_in_flight : assert (queued_tags.size() == int'(count) + int'(active) + int'(proxy_load));
       if (result_pop) begin
         a_pop_known : assert (posted_tags.size() != 0);
         if (posted_tags.size() != 0) begin
@@ -293,6 +390,34 @@ bind rsl_csr rsl_csr_chk u_rsl_csr_chk (
     .cfg_bottom_first(cfg_bottom_first),
     .cfg_field_rows(cfg_field_rows),
     .cfg_first_slices(cfg_first_slices),
+    .stop(stop_reg),
+    .done_seen(done_seen_reg),
+    .descriptor_ok(descriptor_ok),
+    .proxy_load(start_state_reg == START_PROXY_LOAD),
+    .proxy_load_begin(proxy_load_begin),
+    .proxy_start(proxy_start),
+    .result_data(result_push_data),
+    .cfg_proxy(cfg_proxy),
+    .cfg_proxy_frame(cfg_proxy_frame),
+    .cfg_proxy_y_addr(cfg_proxy_y_addr),
+    .cfg_proxy_cb_addr(cfg_proxy_cb_addr),
+    .cfg_proxy_cr_addr(cfg_proxy_cr_addr),
+    .cfg_proxy_alpha_addr(cfg_proxy_alpha_addr),
+    .cfg_proxy_y_stride(cfg_proxy_y_stride),
+    .cfg_proxy_c_stride(cfg_proxy_c_stride),
+    .cfg_chroma444(cfg_chroma444),
+    .cfg_out_addr(cfg_out_addr),
+    .cfg_index_addr(cfg_index_addr),
+    .cfg_proxy_bits({
+      cfg_proxy,
+      cfg_proxy_frame,
+      cfg_proxy_y_addr,
+      cfg_proxy_cb_addr,
+      cfg_proxy_cr_addr,
+      cfg_proxy_alpha_addr,
+      cfg_proxy_y_stride,
+      cfg_proxy_c_stride
+    }),
     .cfg_bits({
       cfg_width,
       cfg_height,

@@ -35,6 +35,16 @@ module tb_rsl_csr;
   localparam logic [11:0] TAG = 12'h140;
   localparam logic [11:0] ALPHA_ADDR = 12'h144;
   localparam logic [11:0] ALPHA_STRIDE = 12'h14C;
+  localparam logic [11:0] PROXY_Y_ADDR = 12'h150;
+  localparam logic [11:0] PROXY_CB_ADDR = 12'h158;
+  localparam logic [11:0] PROXY_CR_ADDR = 12'h160;
+  localparam logic [11:0] PROXY_ALPHA_ADDR = 12'h168;
+  localparam logic [11:0] PROXY_Y_STRIDE = 12'h170;
+  localparam logic [11:0] PROXY_C_STRIDE = 12'h174;
+  localparam logic [11:0] PROXY_OUT_ADDR = 12'h178;
+  localparam logic [11:0] PROXY_OUT_SIZE = 12'h180;
+  localparam logic [11:0] PROXY_INDEX_ADDR = 12'h184;
+  localparam logic [11:0] PROXY_TARGET = 12'h18C;
   localparam logic [11:0] MATRIX_Y = 12'h200;
   localparam logic [11:0] MATRIX_C = 12'h240;
   localparam logic [11:0] ACTIVITY = 12'h400;
@@ -70,6 +80,19 @@ module tb_rsl_csr;
     int unsigned alpha_stride;
     bit interlaced;
     bit bottom_first;
+    bit proxy;
+    bit proxy_frame;
+    bit write_proxy;
+    longint unsigned proxy_y_addr;
+    longint unsigned proxy_cb_addr;
+    longint unsigned proxy_cr_addr;
+    longint unsigned proxy_alpha_addr;
+    int unsigned proxy_y_stride;
+    int unsigned proxy_c_stride;
+    longint unsigned proxy_out_addr;
+    int unsigned proxy_out_size;
+    longint unsigned proxy_index_addr;
+    int unsigned proxy_target;
   } descriptor_t;
 
   // DUT ports
@@ -121,6 +144,14 @@ module tb_rsl_csr;
   logic cfg_bottom_first;
   logic [8:0] cfg_field_rows;
   logic [17:0] cfg_first_slices;
+  logic cfg_proxy;
+  logic cfg_proxy_frame;
+  logic [39:0] cfg_proxy_y_addr;
+  logic [39:0] cfg_proxy_cb_addr;
+  logic [39:0] cfg_proxy_cr_addr;
+  logic [39:0] cfg_proxy_alpha_addr;
+  logic [23:0] cfg_proxy_y_stride;
+  logic [23:0] cfg_proxy_c_stride;
   logic units_idle;
   logic frame_done;
   logic [31:0] frame_bytes;
@@ -149,6 +180,7 @@ module tb_rsl_csr;
   int inject_code;
   int inject_at;
   logic done_on_control;
+  logic inject_proxy_only;
   logic idle_in_frame;
   logic finish_now;
   logic busy;
@@ -219,6 +251,14 @@ module tb_rsl_csr;
       .cfg_bottom_first(cfg_bottom_first),
       .cfg_field_rows  (cfg_field_rows),
       .cfg_first_slices(cfg_first_slices),
+      .cfg_proxy       (cfg_proxy),
+      .cfg_proxy_frame (cfg_proxy_frame),
+      .cfg_proxy_y_addr(cfg_proxy_y_addr),
+      .cfg_proxy_cb_addr(cfg_proxy_cb_addr),
+      .cfg_proxy_cr_addr(cfg_proxy_cr_addr),
+      .cfg_proxy_alpha_addr(cfg_proxy_alpha_addr),
+      .cfg_proxy_y_stride(cfg_proxy_y_stride),
+      .cfg_proxy_c_stride(cfg_proxy_c_stride),
       .units_idle      (units_idle),
       .frame_done      (frame_done),
       .frame_bytes     (frame_bytes),
@@ -350,7 +390,8 @@ module tb_rsl_csr;
         end
       end else if (busy) begin
         countdown <= countdown - 1;
-        if (inject_code != CODE_OK && (frame_cycles - countdown) == inject_at) begin
+        if (inject_code != CODE_OK && (frame_cycles - countdown) == inject_at &&
+            (!inject_proxy_only || cfg_proxy_frame)) begin
           read_error  <= (inject_code == CODE_READ_ERROR);
           write_error <= (inject_code == CODE_WRITE_ERROR);
           overflow    <= (inject_code == CODE_OVERFLOW);
@@ -505,6 +546,19 @@ module tb_rsl_csr;
     d.alpha_stride = 0;
     d.interlaced = 0;
     d.bottom_first = 0;
+    d.proxy = 0;
+    d.proxy_frame = 0;
+    d.write_proxy = 0;
+    d.proxy_y_addr = 0;
+    d.proxy_cb_addr = 0;
+    d.proxy_cr_addr = 0;
+    d.proxy_alpha_addr = 0;
+    d.proxy_y_stride = 0;
+    d.proxy_c_stride = 0;
+    d.proxy_out_addr = 0;
+    d.proxy_out_size = 0;
+    d.proxy_index_addr = 0;
+    d.proxy_target = 0;
     return d;
   endfunction
 
@@ -565,7 +619,33 @@ module tb_rsl_csr;
                     d.alpha_stride < 2 * d.width)) begin
       return 0;
     end
+    if (d.proxy && (d.width < 32 || d.height < 32 || !expected_valid(proxy_frame(d)))) return 0;
     return 1;
+  endfunction
+
+  // The proxy frame of a proxy descriptor, as the proxy pass must see it: half the width,
+  // half of each field's lines, the proxy planes as source and the proxy buffers
+  function automatic descriptor_t proxy_frame(input descriptor_t d);
+    descriptor_t p;
+    p = d;
+    p.width = ceil_div(d.width, 2);
+    p.height = d.interlaced ? ceil_div(ceil_div(d.height, 2), 2) + ceil_div(d.height / 2, 2) :
+        ceil_div(d.height, 2);
+    p.y_addr = d.proxy_y_addr;
+    p.cb_addr = d.proxy_cb_addr;
+    p.cr_addr = d.proxy_cr_addr;
+    p.y_stride = d.proxy_y_stride;
+    p.c_stride = d.proxy_c_stride;
+    p.out_addr = d.proxy_out_addr;
+    p.out_size = d.proxy_out_size;
+    p.index_addr = d.proxy_index_addr;
+    p.target = d.proxy_target;
+    p.write_alpha = 1;
+    p.alpha_addr = d.proxy_alpha_addr;
+    p.alpha_stride = d.proxy_y_stride;
+    p.proxy = 0;
+    p.proxy_frame = 1;
+    return p;
   endfunction
 
   task automatic write_alpha_fields(input longint unsigned address, input int unsigned stride);
@@ -574,6 +654,25 @@ module tb_rsl_csr;
     axil_write(ALPHA_STRIDE, stride);
     staged_alpha_addr   = address & 64'hFF_FFFF_FFFF;
     staged_alpha_stride = stride & 32'hFF_FFFF;
+  endtask
+
+  task automatic write_proxy_fields(input descriptor_t d);
+    axil_write(PROXY_Y_ADDR, d.proxy_y_addr[31:0]);
+    axil_write(PROXY_Y_ADDR + 4, {24'd0, d.proxy_y_addr[39:32]});
+    axil_write(PROXY_CB_ADDR, d.proxy_cb_addr[31:0]);
+    axil_write(PROXY_CB_ADDR + 4, {24'd0, d.proxy_cb_addr[39:32]});
+    axil_write(PROXY_CR_ADDR, d.proxy_cr_addr[31:0]);
+    axil_write(PROXY_CR_ADDR + 4, {24'd0, d.proxy_cr_addr[39:32]});
+    axil_write(PROXY_ALPHA_ADDR, d.proxy_alpha_addr[31:0]);
+    axil_write(PROXY_ALPHA_ADDR + 4, {24'd0, d.proxy_alpha_addr[39:32]});
+    axil_write(PROXY_Y_STRIDE, d.proxy_y_stride);
+    axil_write(PROXY_C_STRIDE, d.proxy_c_stride);
+    axil_write(PROXY_OUT_ADDR, d.proxy_out_addr[31:0]);
+    axil_write(PROXY_OUT_ADDR + 4, {24'd0, d.proxy_out_addr[39:32]});
+    axil_write(PROXY_OUT_SIZE, d.proxy_out_size);
+    axil_write(PROXY_INDEX_ADDR, d.proxy_index_addr[31:0]);
+    axil_write(PROXY_INDEX_ADDR + 4, {24'd0, d.proxy_index_addr[39:32]});
+    axil_write(PROXY_TARGET, d.proxy_target);
   endtask
 
   task automatic program_descriptor(input descriptor_t d);
@@ -592,7 +691,8 @@ module tb_rsl_csr;
     axil_write(INDEX_ADDR + 4, {24'd0, d.index_addr[39:32]});
     axil_write(SIZE, {d.height[15:0], d.width[15:0]});
     axil_write(FORMAT, {
-               5'd0,
+               4'd0,
+               d.proxy,
                d.bottom_first,
                d.interlaced,
                d.alpha,
@@ -607,6 +707,9 @@ module tb_rsl_csr;
     axil_write(TAG, d.tag);
     if (d.write_alpha) begin
       write_alpha_fields(d.alpha_addr, d.alpha_stride);
+    end
+    if (d.write_proxy) begin
+      write_proxy_fields(d);
     end
     for (int i = 0; i < 16; i++) begin
       axil_write(MATRIX_Y + 12'(4 * i), d.matrix_y[i*32+:32]);
@@ -662,6 +765,20 @@ module tb_rsl_csr;
         cfg_alpha_stride !== 24'(d.alpha_stride)) begin
       $display("FAIL: shadow alpha fields for tag %0d: enable %0d address %h stride %h", d.tag,
                cfg_alpha, cfg_alpha_addr, cfg_alpha_stride);
+      errors++;
+    end
+    if (cfg_proxy !== d.proxy || cfg_proxy_frame !== d.proxy_frame) begin
+      $display("FAIL: proxy bits for tag %0d: proxy %0d proxy frame %0d", d.tag, cfg_proxy,
+               cfg_proxy_frame);
+      errors++;
+    end
+    if (d.proxy && (cfg_proxy_y_addr !== d.proxy_y_addr[39:0] ||
+                    cfg_proxy_cb_addr !== d.proxy_cb_addr[39:0] ||
+                    cfg_proxy_cr_addr !== d.proxy_cr_addr[39:0] ||
+                    cfg_proxy_alpha_addr !== d.proxy_alpha_addr[39:0] ||
+                    cfg_proxy_y_stride !== 24'(d.proxy_y_stride) ||
+                    cfg_proxy_c_stride !== 24'(d.proxy_c_stride))) begin
+      $display("FAIL: shadow proxy plane fields for tag %0d", d.tag);
       errors++;
     end
   endtask
@@ -2030,6 +2147,788 @@ module tb_rsl_csr;
     finish_test("queued descriptors switching between progressive and interlaced");
   endtask
 
+  // Proxy descriptors
+
+  function automatic descriptor_t make_proxy_descriptor(
+      input int unsigned width, input int unsigned height, input int unsigned chroma,
+      input int unsigned slice_mbs, input int unsigned tag);
+    descriptor_t d;
+    int unsigned proxy_width;
+    int unsigned proxy_chroma;
+    d = make_descriptor(width, height, chroma, 10, slice_mbs, tag);
+    proxy_width = ceil_div(width, 2);
+    proxy_chroma = (chroma == 1) ? proxy_width : ceil_div(proxy_width, 2);
+    d.proxy = 1;
+    d.write_proxy = 1;
+    d.proxy_y_addr = 64'h31_0000_0000 + 64'(tag) * 64'h100_0000;
+    d.proxy_cb_addr = d.proxy_y_addr + 64'h20_0000;
+    d.proxy_cr_addr = d.proxy_y_addr + 64'h30_0000;
+    d.proxy_alpha_addr = d.proxy_y_addr + 64'h50_0000;
+    d.proxy_y_stride = ceil_div(2 * proxy_width, 32) * 32 + 32 * (tag % 2);
+    d.proxy_c_stride = ceil_div(2 * proxy_chroma, 32) * 32;
+    d.proxy_out_addr = 64'h44_0000_0060 + 64'(tag) * 64'h10_0000;
+    d.proxy_out_size = 32'h0040_0000 + tag;
+    d.proxy_index_addr = 64'h55_0000_0020 + 64'(tag) * 64'h1_0000;
+    d.proxy_target = 32'h0020_0000 + tag;
+    return d;
+  endfunction
+
+  // Read the head result whole, compare every field and pop it
+  task automatic expect_proxy_result(input int unsigned tag, input int code, input bit index_valid,
+                                     input bit proxy_valid, input bit proxy_pass,
+                                     input logic [31:0] bytes, input logic [31:0] proxy_bytes,
+                                     input string what);
+    logic [31:0] value;
+    logic [31:0] size;
+    logic [31:0] proxy_size;
+    axil_read(RESULT, value);
+    axil_read(RESULT_BYTES, size);
+    axil_read(RESULT_PROXY_BYTES, proxy_size);
+    if (value !== {16'(tag), 9'd0, proxy_pass, proxy_valid, index_valid, 4'(code)}) begin
+      $display("FAIL: %s: result %h, expected tag %0d code %0d bits %0d%0d%0d", what, value, tag,
+               code, proxy_pass, proxy_valid, index_valid);
+      errors++;
+    end
+    if (size !== bytes || proxy_size !== proxy_bytes) begin
+      $display("FAIL: %s: result bytes %h and %h, expected %h and %h", what, size, proxy_size,
+               bytes, proxy_bytes);
+      errors++;
+    end
+    axil_write(RESULT_POP, 32'd1);
+  endtask
+
+  task automatic wait_result(input int limit);
+    logic [31:0] status;
+    for (int i = 0; i < limit; i++) begin
+      axil_read(STATUS, status);
+      if (status[3]) break;
+    end
+  endtask
+
+  task automatic test_proxy_registers();
+    logic [11:0] words[16];
+    logic [31:0] masks[16];
+    $display("test proxy registers");
+    words = '{
+        PROXY_Y_ADDR,
+        PROXY_Y_ADDR + 4,
+        PROXY_CB_ADDR,
+        PROXY_CB_ADDR + 4,
+        PROXY_CR_ADDR,
+        PROXY_CR_ADDR + 4,
+        PROXY_ALPHA_ADDR,
+        PROXY_ALPHA_ADDR + 4,
+        PROXY_Y_STRIDE,
+        PROXY_C_STRIDE,
+        PROXY_OUT_ADDR,
+        PROXY_OUT_ADDR + 4,
+        PROXY_OUT_SIZE,
+        PROXY_INDEX_ADDR,
+        PROXY_INDEX_ADDR + 4,
+        PROXY_TARGET
+    };
+    masks = '{
+        32'hFFFF_FFFF,
+        32'hFF,
+        32'hFFFF_FFFF,
+        32'hFF,
+        32'hFFFF_FFFF,
+        32'hFF,
+        32'hFFFF_FFFF,
+        32'hFF,
+        32'hFF_FFFF,
+        32'hFF_FFFF,
+        32'hFFFF_FFFF,
+        32'hFF,
+        32'hFFFF_FFFF,
+        32'hFFFF_FFFF,
+        32'hFF,
+        32'hFFFF_FFFF
+    };
+
+    // Write every register, then read them all back, so that no two share a bit
+    foreach (words[i]) begin
+      axil_write(words[i], 32'hFFFF_FFFF);
+      expect_read(words[i], masks[i], $sformatf("proxy register %h width", words[i]));
+      axil_write(words[i], 32'h0);
+    end
+    foreach (words[i]) begin
+      axil_write(words[i], (32'h1111_1111 * (i + 1)) ^ 32'h0102_0304);
+    end
+    foreach (words[i]) begin
+      expect_read(words[i], ((32'h1111_1111 * (i + 1)) ^ 32'h0102_0304) & masks[i],
+                  $sformatf("proxy register %h pattern", words[i]));
+    end
+
+    // Byte strobes, and byte 0 alone for a high address word
+    axil_write(PROXY_TARGET, 32'hA5A5_A5A5, 4'b1010);
+    expect_read(PROXY_TARGET, (((32'h1111_1111 * 16) ^ 32'h0102_0304) & 32'h00FF_00FF) |
+                32'hA500_A500, "proxy target byte strobes");
+    axil_write(PROXY_OUT_ADDR + 4, 32'hFFFF_FF3C, 4'b1110);
+    expect_read(PROXY_OUT_ADDR + 4, ((32'h1111_1111 * 12) ^ 32'h0102_0304) & 32'hFF,
+                "proxy out address high ignores bytes 3:1");
+    foreach (words[i]) begin
+      axil_write(words[i], 32'h0);
+    end
+
+    // FORMAT bit 27 alone
+    axil_write(FORMAT, 32'h0800_0000);
+    expect_read(FORMAT, 32'h0800_0000, "proxy bit alone");
+    axil_write(FORMAT, 32'h0000_0000, 4'b0111);
+    expect_read(FORMAT, 32'h0800_0000, "proxy bit kept without byte 3");
+    axil_write(FORMAT, 32'h0);
+    expect_read(RESULT_PROXY_BYTES, 32'h0, "no result, no proxy bytes");
+    finish_test("proxy registers");
+  endtask
+
+  // Run both passes of one proxy descriptor and check each shadow and the result
+  task automatic test_proxy_frame(input descriptor_t d, input string name, input int rows = -1,
+                                  input int field_rows = -1, input int slices = -1,
+                                  input int first_slices = -1, input int offset = -1);
+    bit seen;
+    int starts;
+    int main_number;
+    logic [31:0] status;
+    $display("test %s", name);
+    frame_cycles = 40;
+    starts = frame_starts;
+    if (!expected_valid(d)) begin
+      $display("FAIL: %s is not a valid descriptor", name);
+      errors++;
+    end
+    submit(d);
+    wait_frame_start(200, seen);
+    if (!seen) begin
+      $display("FAIL: no main pass");
+      errors++;
+    end
+    main_number = frame_number;
+    wait_cycles(2);
+    check_shadow(d);
+    axil_read(STATUS, status);
+    if (status[1:0] != 2'b10) begin
+      $display("FAIL: status %h in the main pass", status);
+      errors++;
+    end
+    wait_frame_start(300, seen);
+    if (!seen) begin
+      $display("FAIL: no proxy pass");
+      errors++;
+    end
+    wait_cycles(2);
+    check_shadow(proxy_frame(d));
+    expect_geometry(rows, field_rows, slices, first_slices, offset, {name, ", proxy pass"});
+    axil_read(STATUS, status);
+    if (status[3:0] != 4'b0010) begin
+      $display("FAIL: status %h in the proxy pass", status);
+      errors++;
+    end
+    wait_result(100);
+    if (frame_starts != starts + 2) begin
+      $display("FAIL: %0d frame starts, expected two", frame_starts - starts);
+      errors++;
+    end
+    expect_proxy_result(d.tag, CODE_OK, 1, 1, 0, 32'h1000 + 32'(main_number),
+                        32'h1000 + 32'(main_number + 1), name);
+    expect_read(STATUS, 32'h1, "idle after the proxy result");
+    expect_read(IRQ_STATUS, 32'h1, "one done interrupt");
+    axil_write(IRQ_STATUS, 32'h7);
+    finish_test(name);
+  endtask
+
+  task automatic test_proxy_frames();
+    descriptor_t d;
+    $display("test proxy frames");
+    d = make_proxy_descriptor(1920, 1080, 0, 8, 2000);
+    test_proxy_frame(d, "proxy of 1080p, 960x540", 34, 34, 272, 0, 704);
+    d = make_proxy_descriptor(32, 32, 0, 1, 2001);
+    test_proxy_frame(d, "proxy of the smallest picture, 16x16", 1, 1, 1, 0, 192);
+    d = make_proxy_descriptor(33, 33, 0, 1, 2002);
+    test_proxy_frame(d, "proxy of 33x33, 17x17");
+    d = make_proxy_descriptor(35, 33, 1, 2, 2003);
+    test_proxy_frame(d, "proxy of 35x33 4:4:4, 18x17");
+    d = make_proxy_descriptor(8192, 4320, 0, 1, 2004);
+    test_proxy_frame(d, "proxy of 8192x4320, 4096x2160", 135, 135, 34560, 0, 69280);
+    d = make_proxy_descriptor(64, 34, 0, 1, 2005);
+    d.interlaced = 1;
+    test_proxy_frame(d, "interlaced H = 34, proxy fields of 9 and 9", 2, 1, 4, 2, 192);
+    d = make_proxy_descriptor(64, 34, 0, 1, 2006);
+    d.interlaced = 1;
+    d.bottom_first = 1;
+    test_proxy_frame(d, "interlaced H = 34, bottom field first", 2, 1, 4, 2, 192);
+    d = make_proxy_descriptor(1920, 1082, 0, 8, 2007);
+    d.interlaced = 1;
+    test_proxy_frame(d, "interlaced H = 1082, proxy of 542 lines");
+    for (int height = 64; height < 68; height++) begin
+      for (int field = 0; field < 2; field++) begin
+        d = make_proxy_descriptor(100, height, height % 2, 2, 2010 + 2 * height + field);
+        d.interlaced = field;
+        test_proxy_frame(d, $sformatf("proxy of 100x%0d, %s", height, field ? "interlaced" :
+                                      "progressive"));
+      end
+    end
+    d = make_proxy_descriptor(1917, 1079, 1, 4, 2008);
+    d.alpha = 1;
+    d.write_alpha = 1;
+    d.alpha_addr = 64'hE1_0000_0000;
+    d.alpha_stride = ceil_div(2 * 1917, 32) * 32;
+    d.proxy_alpha_addr = 64'hE2_0000_0040;
+    test_proxy_frame(d, "proxy with alpha, odd size 4:4:4");
+    d.proxy_target = expected_offset(proxy_frame(d));
+    d.proxy_out_size = expected_offset(proxy_frame(d));
+    d.tag = 2009;
+    test_proxy_frame(d, "proxy target and buffer at the proxy data offset");
+    write_alpha_fields(0, 0);
+  endtask
+
+  task automatic test_proxy_invalid();
+    descriptor_t d;
+    descriptor_t base;
+    int starts;
+    $display("test invalid proxy fields");
+    base = make_proxy_descriptor(1920, 1080, 0, 8, 2100);
+    base.alpha_addr = 64'hE1_0000_0000;
+    base.alpha_stride = 2 * 1920;
+    base.write_alpha = 1;
+    starts = frame_starts;
+    for (int rule = 0; rule < 22; rule++) begin
+      d = base;
+      d.tag = 2101 + rule;
+      case (rule)
+        0: d.width = 31;
+        1: d.height = 31;
+        2: begin
+          d.width = 31;
+          d.height = 31;
+        end
+        3: d.proxy_y_addr = d.proxy_y_addr + 16;
+        4: d.proxy_cb_addr = d.proxy_cb_addr + 1;
+        5: d.proxy_cr_addr = d.proxy_cr_addr + 8;
+        6: d.proxy_out_addr = d.proxy_out_addr + 4;
+        7: d.proxy_index_addr = d.proxy_index_addr + 2;
+        8: d.proxy_y_stride = d.proxy_y_stride + 16;
+        9: d.proxy_c_stride = d.proxy_c_stride + 1;
+        10: d.proxy_y_stride = 2 * 960 - 32;
+        11: d.proxy_c_stride = 960 - 32;
+        12: begin
+          d.chroma = 1;
+          d.c_stride = 2 * 1920;
+          d.proxy_c_stride = 2 * 960 - 32;
+        end
+        13: d.proxy_target = expected_offset(proxy_frame(d)) - 1;
+        14: d.proxy_out_size = expected_offset(proxy_frame(d)) - 1;
+        15: begin
+          d.alpha = 1;
+          d.proxy_alpha_addr = d.proxy_alpha_addr + 16;
+        end
+        16: d.proxy_target = 0;
+        17: d.proxy_out_size = 0;
+        18: d.proxy_y_stride = 0;
+        19: begin
+          d.interlaced = 1;
+          d.width = 8192;
+          d.y_stride = 2 * 8192;
+          d.c_stride = 8192;
+          d.proxy_y_stride = 2 * 4096;
+          d.proxy_c_stride = 4096;
+          d.height = 32;
+          d.slice_mbs = 1;
+          d.proxy_target = 1183;
+        end
+        20: begin
+          d.proxy_y_addr = 64'h1F;
+          d.proxy_target = 0;
+        end
+        default: begin
+          d.y_stride = 32;
+          d.proxy_y_stride = 32;
+        end
+      endcase
+      if (expected_valid(d)) begin
+        $display("FAIL: proxy rule %0d left the descriptor valid", rule);
+        errors++;
+      end
+      submit(d);
+      wait_cycles(40);
+      expect_proxy_result(d.tag, CODE_INVALID, 0, 0, 0, 0, 0, $sformatf("invalid proxy rule %0d",
+                                                                        rule));
+    end
+    if (frame_starts != starts) begin
+      $display("FAIL: an invalid proxy descriptor started a frame");
+      errors++;
+    end
+    expect_read(IRQ_STATUS, 32'h3, "invalid proxy sets done and error");
+    axil_write(IRQ_STATUS, 32'h7);
+
+    // The smallest valid cases of the same rules
+    d = base;
+    d.tag = 2130;
+    d.width = 32;
+    d.height = 32;
+    d.proxy_y_stride = 32;
+    d.proxy_c_stride = 32;
+    d.proxy_target = 192;
+    d.proxy_out_size = 192;
+    d.proxy_alpha_addr = d.proxy_alpha_addr + 4;
+    test_proxy_frame(d, "proxy at 32x32 with the smallest strides and sizes, alpha address ignored");
+    d = base;
+    d.tag = 2131;
+    d.interlaced = 1;
+    d.width = 8192;
+    d.y_stride = 2 * 8192;
+    d.c_stride = 8192;
+    d.proxy_y_stride = 2 * 4096;
+    d.proxy_c_stride = 4096;
+    d.height = 32;
+    d.slice_mbs = 1;
+    d.proxy_target = 1184;
+    d.proxy_out_size = 1184;
+    test_proxy_frame(d, "interlaced 8192x32, proxy target at 1184", 2, 1, 512, 256, 1184);
+    write_alpha_fields(0, 0);
+    finish_test("invalid proxy fields");
+  endtask
+
+  // With bit 27 clear every proxy field is ignored, and the descriptor runs one pass in the
+  // cycles of a descriptor written before the proxy existed
+  task automatic test_proxy_ignored();
+    descriptor_t d;
+    longint submit_cycle;
+    longint start_cycle;
+    longint end_cycle;
+    longint push_cycle;
+    longint copy_cycles;
+    int latency[3];
+    int result_lag[3];
+    int copy_length[3];
+    int starts;
+    $display("test proxy fields ignored with the proxy bit clear");
+    reset_block();
+    for (int pass = 0; pass < 3; pass++) begin
+      d = make_proxy_descriptor(1920, 1080, 0, 8, 2200 + pass);
+      d.proxy = (pass == 2);
+      d.write_proxy = (pass != 0);
+      if (pass == 1) begin
+        d.proxy_y_addr = 64'hFF_FFFF_FFFF;
+        d.proxy_y_stride = 24'hFF_FFFF;
+        d.proxy_c_stride = 1;
+        d.proxy_target = 0;
+        d.proxy_out_size = 0;
+        d.proxy_index_addr = 64'h3;
+      end
+      frame_cycles = 40;
+      starts = frame_starts;
+      program_descriptor(d);
+      submit_cycle = -1;
+      start_cycle = -1;
+      end_cycle = -1;
+      push_cycle = -1;
+      copy_cycles = 0;
+      fork
+        axil_write(SUBMIT, 32'd1);
+        for (int cycle = 0; cycle < 400 && push_cycle < 0; cycle++) begin
+          @(negedge clk);
+          if (u_dut.submit_write && submit_cycle < 0) submit_cycle = cycle;
+          if (u_dut.copy_active_reg) copy_cycles++;
+          if (frame_start && start_cycle < 0) start_cycle = cycle;
+          if (u_dut.frame_end) end_cycle = cycle;
+          if (u_dut.result_push) push_cycle = cycle;
+        end
+      join
+      latency[pass] = int'(start_cycle - submit_cycle);
+      result_lag[pass] = int'(push_cycle - end_cycle);
+      copy_length[pass] = int'(copy_cycles);
+      if (submit_cycle < 0 || start_cycle < 0 || push_cycle < 0) begin
+        $display("FAIL: pass %0d: submit at %0d, start at %0d, result at %0d", pass, submit_cycle,
+                 start_cycle, push_cycle);
+        errors++;
+      end
+      if (frame_starts != starts + (pass == 2 ? 2 : 1)) begin
+        $display("FAIL: pass %0d: %0d frame starts", pass, frame_starts - starts);
+        errors++;
+      end
+      if (pass < 2) begin
+        expect_result(d.tag, CODE_OK, 0, 0, "proxy fields ignored");
+      end else begin
+        expect_proxy_result(d.tag, CODE_OK, 1, 1, 0, 32'h1000 + 32'(frame_number - 1),
+                            32'h1000 + 32'(frame_number), "proxy descriptor");
+      end
+      axil_write(IRQ_STATUS, 32'h7);
+    end
+    $display("  submit to frame start: %0d, %0d and %0d cycles (proxy registers zero, set, proxy)",
+             latency[0], latency[1], latency[2]);
+    $display("  queue copy: %0d, %0d and %0d cycles", copy_length[0], copy_length[1],
+             copy_length[2]);
+    if (latency[1] != latency[0] || result_lag[1] != result_lag[0] ||
+        copy_length[1] != copy_length[0] || result_lag[0] != 0 || copy_length[0] != 6) begin
+      $display("FAIL: proxy fields change the cycles of a descriptor without the proxy bit");
+      errors++;
+    end
+    if (copy_length[2] != 8) begin
+      $display("FAIL: a proxy descriptor copies %0d words", copy_length[2]);
+      errors++;
+    end
+    finish_test("proxy fields ignored with the proxy bit clear");
+  endtask
+
+  // An error of the main pass ends the descriptor as before, without a proxy pass
+  task automatic test_proxy_main_error(input int code, input string name);
+    bit seen;
+    int starts;
+    $display("test %s", name);
+    frame_cycles = 400;
+    flush_cycles = 7;
+    inject_code = (code == CODE_ABORTED) ? CODE_OK : code;
+    inject_at = 50;
+    inject_proxy_only = 1'b0;
+    starts = frame_starts;
+    submit(make_proxy_descriptor(256, 128, 0, 4, 2300 + code));
+    wait_frame_start(200, seen);
+    if (code == CODE_ABORTED) begin
+      wait_cycles(30);
+      axil_write(CONTROL, 32'h1);
+    end
+    wait_cycles(150);
+    if (frame_starts != starts + 1) begin
+      $display("FAIL: %0d frame starts after an error in the main pass", frame_starts - starts);
+      errors++;
+    end
+    expect_proxy_result(2300 + code, code, 0, 0, 0, 0, 0, name);
+    expect_read(STATUS, 32'h1, "idle");
+    axil_write(IRQ_STATUS, 32'h7);
+    inject_code = CODE_OK;
+    finish_test(name);
+  endtask
+
+  // An error, abort or stop of the proxy pass keeps the main index valid
+  task automatic test_proxy_pass_error(input int code, input bit stop, input string name);
+    bit seen;
+    int starts;
+    int main_number;
+    $display("test %s", name);
+    frame_cycles = 300;
+    flush_cycles = 7;
+    inject_code = (code == CODE_ABORTED) ? CODE_OK : code;
+    inject_at = 40;
+    inject_proxy_only = 1'b1;
+    starts = frame_starts;
+    axil_write(CONTROL, 32'h2);
+    submit(make_proxy_descriptor(256, 128, 0, 4, 2310 + code + 10 * stop));
+    submit(make_descriptor(256, 128, 0, 10, 4, 2330 + code + 10 * stop));
+    axil_write(CONTROL, 32'h0);
+    wait_frame_start(200, seen);
+    main_number = frame_number;
+    wait_frame_start(400, seen);
+    if (!seen) begin
+      $display("FAIL: no proxy pass");
+      errors++;
+    end
+    if (code == CODE_ABORTED) begin
+      wait_cycles(30);
+      axil_write(CONTROL, stop ? 32'h2 : 32'h1);
+    end
+    wait_cycles(120);
+    expect_proxy_result(2310 + code + 10 * stop, code, 1, 0, 1, 32'h1000 + 32'(main_number), 0,
+                        name);
+    if (stop) begin
+      wait_cycles(50);
+      if (frame_starts != starts + 2) begin
+        $display("FAIL: a frame started while stopped");
+        errors++;
+      end
+      expect_read(STATUS, 32'h0000_0101, "stopped and idle with one queued");
+      axil_write(CONTROL, 32'h0);
+    end
+    inject_code = CODE_OK;
+    wait_frame_start(200, seen);
+    wait_result(200);
+    expect_result(2330 + code + 10 * stop, CODE_OK, 0, 0, "next descriptor");
+    axil_write(IRQ_STATUS, 32'h7);
+    inject_proxy_only = 1'b0;
+    finish_test(name);
+  endtask
+
+  // Sweep an abort or stop from the last cycles of the main pass to the first cycles of
+  // the proxy pass: the main frame completes unless the event came first, and the proxy
+  // pass ends with code 4 either way
+  task automatic test_proxy_cancel(input bit stop, input string name);
+    bit seen;
+    int starts;
+    int main_number;
+    longint done_cycle;
+    longint event_cycle;
+    longint proxy_start;
+    bit in_load;
+    longint load_cycles[$];
+    bit met[5];
+    logic [31:0] status;
+    $display("test %s", name);
+    met = '{default: 0};
+    for (int offset = 0; offset < 22; offset++) begin
+      reset_block();
+      frame_cycles = 30;
+      idle_lag = 3;
+      starts = frame_starts;
+      axil_write(CONTROL, 32'h2);
+      submit(make_proxy_descriptor(128, 64, 0, 2, 2400 + offset));
+      submit(make_descriptor(128, 64, 0, 10, 2, 2450 + offset));
+      axil_write(CONTROL, 32'h0);
+      wait_frame_start(200, seen);
+      main_number = frame_number;
+
+      // Park the control write behind an unanswered write
+      awaddr  = IRQ_ENABLE;
+      wdata   = 0;
+      wstrb   = 4'hF;
+      awvalid = 1'b1;
+      wvalid  = 1'b1;
+      bready  = 1'b0;
+      @(posedge clk);
+      while (!(awready && wready)) @(posedge clk);
+      #1;
+      awaddr = CONTROL;
+      wdata  = stop ? 32'h2 : 32'h1;
+      @(posedge clk);
+      while (!(awready && wready)) @(posedge clk);
+      #1;
+      awvalid = 1'b0;
+      wvalid = 1'b0;
+
+      // Release the response so that the control write takes effect around the main done
+      done_cycle = -1;
+      event_cycle = -1;
+      proxy_start = -1;
+      load_cycles.delete();
+      for (int cycle = 0; cycle < frame_cycles + 40; cycle++) begin
+        @(negedge clk);
+        if (frame_done && done_cycle < 0) done_cycle = cycle;
+        if (u_dut.write_go && u_dut.aw_word_reg == CONTROL[11:2]) begin
+          event_cycle = cycle;
+        end
+        if (u_dut.start_state_reg == 3'd4) load_cycles.push_back(cycle);
+        if (frame_start && cfg_proxy_frame && proxy_start < 0) proxy_start = cycle;
+        if (cycle == frame_cycles - 8 + offset) bready = 1'b1;
+      end
+      #1;
+      bready = 1'b0;
+      wait_cycles(80);
+      if (event_cycle < 0) begin
+        $display("FAIL: offset %0d: the control write never took effect", offset);
+        errors++;
+        continue;
+      end
+
+      // Classify the event against the main done and the proxy start. Stop acts from the
+      // cycle after its write, abort in the cycle of its write.
+      event_cycle += stop;
+      in_load = 0;
+      foreach (load_cycles[i]) begin
+        if (load_cycles[i] == event_cycle) in_load = 1;
+      end
+      if (done_cycle < 0 || event_cycle < done_cycle) begin
+        met[0] = 1;
+        expect_proxy_result(2400 + offset, CODE_ABORTED, 0, 0, 0, 0, 0, "event before done");
+      end else begin
+        if (in_load) met[3] = 1;
+        else if (event_cycle == done_cycle) met[1] = 1;
+        else if (proxy_start < 0) met[2] = 1;
+        else met[4] = 1;
+        if (proxy_start >= 0 && proxy_start > event_cycle) begin
+          $display("FAIL: offset %0d: proxy pass started after the event", offset);
+          errors++;
+        end
+        expect_proxy_result(2400 + offset, CODE_ABORTED, 1, 0, 1, 32'h1000 + 32'(main_number), 0,
+                            $sformatf("event %0d cycles after done", event_cycle - done_cycle));
+      end
+
+      // Stop holds the next descriptor with the idle bit up, abort lets it run
+      axil_read(STATUS, status);
+      if (stop) begin
+        if (status !== 32'h0000_0101) begin
+          $display("FAIL: offset %0d: status %h after stop", offset, status);
+          errors++;
+        end
+        if (frame_starts != starts + 1 + int'(proxy_start >= 0)) begin
+          $display("FAIL: offset %0d: a frame started while stopped", offset);
+          errors++;
+        end
+        axil_write(CONTROL, 32'h0);
+        wait_cycles(80);
+      end
+      expect_result(2450 + offset, CODE_OK, 0, 0, "descriptor after the event");
+      axil_write(IRQ_STATUS, 32'h7);
+    end
+    idle_lag = 0;
+    if (!met[0] || !met[1] || !met[2] || !met[3] || !met[4]) begin
+      $display("FAIL: cases met: before done %0d, at done %0d, between %0d, shadow load %0d, proxy pass %0d",
+               met[0], met[1], met[2], met[3], met[4]);
+      errors++;
+    end
+    reset_block();
+    finish_test(name);
+  endtask
+
+  // Busy holds from the main pass's start to the result, the load of the proxy shadow included
+  task automatic test_proxy_busy();
+    bit seen;
+    logic [31:0] status;
+    int samples;
+    $display("test busy across both passes");
+    frame_cycles = 30;
+    idle_lag = 2;
+    samples = 0;
+    submit(make_proxy_descriptor(128, 64, 0, 2, 2500));
+    wait_frame_start(200, seen);
+    for (int i = 0; i < 200; i++) begin
+      axil_read(STATUS, status);
+      if (status[3]) break;
+      samples++;
+      if (status[1:0] != 2'b10) begin
+        $display("FAIL: status %h before the result", status);
+        errors++;
+      end
+    end
+    $display("  %0d status reads before the result", samples);
+    idle_lag = 0;
+    expect_proxy_result(2500, CODE_OK, 1, 1, 0, 32'h1000 + 32'(frame_number - 1),
+                        32'h1000 + 32'(frame_number), "busy across both passes");
+    axil_write(IRQ_STATUS, 32'h7);
+    finish_test("busy across both passes");
+  endtask
+
+  task automatic test_proxy_reset();
+    bit seen;
+    int starts;
+    $display("test reset in the proxy pass");
+    frame_cycles = 30;
+    submit(make_proxy_descriptor(128, 64, 0, 2, 2600));
+    wait_frame_start(200, seen);
+    frame_cycles = 2000;
+    wait_frame_start(200, seen);
+    if (!seen || !cfg_proxy_frame) begin
+      $display("FAIL: no proxy pass");
+      errors++;
+    end
+    submit(make_proxy_descriptor(128, 64, 0, 2, 2601));
+    wait_cycles(10);
+    starts = frame_starts;
+    rst = 1'b1;
+    wait_cycles(3);
+
+    // Present a read in the last reset cycle, so the first cycle after reset takes it
+    araddr  = STATUS;
+    arvalid = 1'b1;
+    rst     = 1'b0;
+    @(posedge clk);
+    if (!arready) begin
+      $display("FAIL: read not accepted in the first cycle after reset");
+      errors++;
+    end
+    while (!arready) @(posedge clk);
+    #1;
+    arvalid = 1'b0;
+    rready  = 1'b1;
+    @(posedge clk);
+    while (!rvalid) @(posedge clk);
+    if (rdata != 32'h1) begin
+      $display("FAIL: status after reset %h", rdata);
+      errors++;
+    end
+    #1;
+    rready = 1'b0;
+    if (cfg_proxy !== 1'b0 || cfg_proxy_frame !== 1'b0 || cfg_proxy_y_addr !== 40'd0) begin
+      $display("FAIL: proxy outputs after reset");
+      errors++;
+    end
+    expect_read(RESULT, 0, "no result after reset");
+    expect_read(RESULT_PROXY_BYTES, 0, "no proxy bytes after reset");
+    expect_read(PROXY_Y_ADDR, 0, "proxy staging cleared");
+    expect_read(FORMAT, 0, "format cleared");
+    wait_cycles(100);
+    if (frame_starts != starts) begin
+      $display("FAIL: a frame started after reset");
+      errors++;
+    end
+    frame_cycles = 40;
+    finish_test("reset in the proxy pass");
+  endtask
+
+  // Queue descriptors that switch the proxy on, off and on, with interlace and alpha
+  task automatic test_proxy_queue();
+    descriptor_t queued[8];
+    descriptor_t d;
+    bit seen;
+    $display("test queued descriptors switching the proxy");
+    frame_cycles = 30;
+    axil_write(CONTROL, 32'h2);
+    for (int i = 0; i < 8; i++) begin
+      d = make_proxy_descriptor(64 + 32 * i, (i % 3 == 0) ? 33 : 48 + i, i % 2, 1 << (i % 4),
+                                2700 + i);
+      d.proxy = (i % 3) != 1;
+      d.interlaced = (i % 4) >= 2;
+      d.bottom_first = (i % 2);
+      d.alpha = (i == 2) || (i == 5);
+      d.write_alpha = 1;
+      d.alpha_addr = 64'h20_0000_0000 + 64'(i) * 64'h100;
+      d.alpha_stride = ceil_div(2 * d.width, 32) * 32;
+      if (i == 6) d.proxy_target = expected_offset(proxy_frame(d)) - 1;
+      if (i == 7) d.proxy_y_stride = 32;
+      queued[i] = d;
+      submit(d);
+    end
+    expect_read(STATUS, 32'h0000_0805, "eight queued");
+
+    // Overwrite the staging registers so only the queue holds the descriptors
+    write_proxy_fields(make_descriptor(16, 16, 0, 10, 1, 0));
+    axil_write(FORMAT, 32'h0E00_0000);
+    axil_write(CONTROL, 32'h0);
+    for (int i = 0; i < 8; i++) begin
+      if (!expected_valid(queued[i])) begin
+        continue;
+      end
+      wait_frame_start(300, seen);
+      if (!seen) begin
+        $display("FAIL: queued descriptor %0d did not start", i);
+        errors++;
+        break;
+      end
+      for (int cycle = 0; cycle < 20; cycle++) begin
+        wait_cycles(1);
+        check_shadow(queued[i]);
+      end
+      if (queued[i].proxy) begin
+        wait_frame_start(300, seen);
+        if (!seen) begin
+          $display("FAIL: queued descriptor %0d ran no proxy pass", i);
+          errors++;
+          break;
+        end
+        for (int cycle = 0; cycle < 20; cycle++) begin
+          wait_cycles(1);
+          check_shadow(proxy_frame(queued[i]));
+        end
+      end
+    end
+    wait_cycles(100);
+    for (int i = 0; i < 8; i++) begin
+      logic [31:0] value;
+      axil_read(RESULT, value);
+      if (!expected_valid(queued[i])) begin
+        if (value !== {16'(queued[i].tag), 12'd0, 4'(CODE_INVALID)}) begin
+          $display("FAIL: queued proxy descriptor %0d: result %h", i, value);
+          errors++;
+        end
+      end else if (value !== {16'(queued[i].tag), 9'd0, 1'b0, queued[i].proxy, 1'b1, 4'd0}) begin
+        $display("FAIL: queued proxy descriptor %0d: result %h", i, value);
+        errors++;
+      end
+      axil_write(RESULT_POP, 32'd1);
+    end
+    axil_write(IRQ_STATUS, 32'h7);
+    axil_write(FORMAT, 32'h0);
+    write_alpha_fields(0, 0);
+    finish_test("queued descriptors switching the proxy");
+  endtask
+
   initial begin
     rng = 32'h1234_5678;
     passed = 0;
@@ -2040,6 +2939,7 @@ module tb_rsl_csr;
     idle_lag = 0;
     inject_code = CODE_OK;
     inject_at = 0;
+    inject_proxy_only = 1'b0;
     done_on_control = 1'b0;
     idle_in_frame = 1'b0;
     finish_now = 1'b0;
@@ -2103,6 +3003,24 @@ module tb_rsl_csr;
     test_field_latency();
     test_field_queue();
     test_random(60, 1, 1);
+    test_proxy_registers();
+    test_proxy_frames();
+    test_proxy_invalid();
+    test_proxy_ignored();
+    test_proxy_main_error(CODE_READ_ERROR, "read error in the main pass of a proxy descriptor");
+    test_proxy_main_error(CODE_WRITE_ERROR, "write error in the main pass of a proxy descriptor");
+    test_proxy_main_error(CODE_OVERFLOW, "overflow in the main pass of a proxy descriptor");
+    test_proxy_main_error(CODE_ABORTED, "abort in the main pass of a proxy descriptor");
+    test_proxy_pass_error(CODE_READ_ERROR, 0, "read error in the proxy pass");
+    test_proxy_pass_error(CODE_WRITE_ERROR, 0, "write error in the proxy pass");
+    test_proxy_pass_error(CODE_OVERFLOW, 0, "overflow in the proxy pass");
+    test_proxy_pass_error(CODE_ABORTED, 0, "abort in the proxy pass");
+    test_proxy_pass_error(CODE_ABORTED, 1, "stop in the proxy pass");
+    test_proxy_cancel(0, "abort around the end of the main pass");
+    test_proxy_cancel(1, "stop around the end of the main pass");
+    test_proxy_busy();
+    test_proxy_queue();
+    test_proxy_reset();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
