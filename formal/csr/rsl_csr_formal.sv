@@ -30,9 +30,11 @@ module rsl_csr_formal #(
   localparam int QUEUE_DEPTH = 8;
   localparam int RESULT_DEPTH = 8;
   localparam int TAG_LSB = 16;
-  localparam logic [1:0] START_IDLE = 2'd0;
-  localparam logic [1:0] START_LOAD = 2'd1;
-  localparam logic [1:0] START_CHECK = 2'd2;
+  localparam logic [2:0] START_IDLE = 3'd0;
+  localparam logic [2:0] START_LOAD = 3'd1;
+  localparam logic [2:0] START_CHECK = 3'd2;
+  localparam logic [2:0] START_PROXY_CHECK = 3'd3;
+  localparam logic [2:0] START_PROXY_LOAD = 3'd4;
 
   logic        s_axil_awready;
   logic        s_axil_wready;
@@ -60,7 +62,9 @@ module rsl_csr_formal #(
   logic [15:0] accepted_reg;
   logic [15:0] posted_reg;
   logic [15:0] popped_reg;
-  logic [ 1:0] start_state;
+  logic [ 2:0] start_state;
+  logic        proxy_load;
+  logic [ 6:0] result_bits;
   logic [15:0] result_tag;
   logic [15:0] head_tag;
 
@@ -115,6 +119,14 @@ module rsl_csr_formal #(
       .cfg_bottom_first(),
       .cfg_field_rows  (),
       .cfg_first_slices(),
+      .cfg_proxy(),
+      .cfg_proxy_frame(),
+      .cfg_proxy_y_addr(),
+      .cfg_proxy_cb_addr(),
+      .cfg_proxy_cr_addr(),
+      .cfg_proxy_alpha_addr(),
+      .cfg_proxy_y_stride(),
+      .cfg_proxy_c_stride(),
       .units_idle      (units_idle),
       .frame_done      (frame_done),
       .frame_bytes     (frame_bytes),
@@ -129,6 +141,8 @@ module rsl_csr_formal #(
   assign start_state = u_dut.start_state_reg;
   assign result_tag  = u_dut.result_push_data[TAG_LSB+:16];
   assign head_tag    = u_dut.result_head[TAG_LSB+:16];
+  assign proxy_load  = (start_state == START_PROXY_LOAD);
+  assign result_bits = u_dut.result_push_data[6:0];
 
   // Start in reset
   always_ff @(posedge clk) begin
@@ -208,7 +222,28 @@ module rsl_csr_formal #(
   assert property (@(posedge clk) rst || !started_reg || !u_dut.result_pop || head_tag == popped_reg);
   a_in_flight :
   assert property (@(posedge clk) rst || !started_reg ||
-      accepted_reg - posted_reg == 16'(u_dut.count_reg) + 16'(u_dut.active_reg));
+      accepted_reg - posted_reg == 16'(u_dut.count_reg) + 16'(u_dut.active_reg) + 16'(proxy_load));
+
+  // Result bits agree: the proxy index only with both frames complete, the proxy-pass bit
+  // only with the main frame complete, and each size only with its index
+  a_result_proxy_valid :
+  assert property (@(posedge clk) rst || !started_reg || !u_dut.result_push || !result_bits[5] ||
+      (result_bits[4] && result_bits[3:0] == 4'd0 && !result_bits[6]));
+  a_result_proxy_pass :
+  assert property (@(posedge clk) rst || !started_reg || !u_dut.result_push || !result_bits[6] ||
+      (result_bits[4] && result_bits[3:0] != 4'd0));
+  a_result_bytes :
+  assert property (@(posedge clk) rst || !started_reg || !u_dut.result_push ||
+      ((result_bits[4] || u_dut.result_push_data[63:32] == '0) &&
+       (result_bits[5] || u_dut.result_push_data[95:64] == '0)));
+
+  // No frame starts while stop is set, and the proxy pass follows a completed main pass
+  a_start_not_stopped :
+  assert property (@(posedge clk) rst || !started_reg ||
+      !(u_dut.descriptor_start || u_dut.proxy_start) || !u_dut.stop_reg);
+  a_proxy_load_after_done :
+  assert property (@(posedge clk) rst || !started_reg || !u_dut.proxy_load_begin ||
+      (u_dut.frame_end && u_dut.done_seen_reg && !u_dut.flush_reg && u_dut.shadow_proxy_reg));
   a_results_held :
   assert property (@(posedge clk) rst || !started_reg ||
       posted_reg - popped_reg == 16'(u_dut.result_level));
@@ -228,32 +263,66 @@ module rsl_csr_formal #(
   c_pop :
   cover property (@(posedge clk) !rst && u_dut.result_pop && popped_reg == 16'd1);
 
+  // Reach the load of a proxy shadow, and an abort or stop that ends it
+  c_proxy_load :
+  cover property (@(posedge clk) !rst && u_dut.proxy_load_begin);
+  c_proxy_cancel :
+  cover property (@(posedge clk) !rst && u_dut.proxy_cancel_load);
+
   // Lemmas on the queue and the start sequencer so that induction closes
   logic [2:0] tail_expected;
+  logic [2:0] load_last;
+  logic [2:0] copy_last;
   logic       load_phase_ok;
   logic       shadow_due;
 
+  assign load_last = u_dut.shadow_proxy_reg ? 3'd7 : 3'd5;
+  assign copy_last = u_dut.stage_proxy_reg ? 3'd7 : 3'd5;
+
   assign tail_expected = 3'(u_dut.head_reg + 3'(u_dut.count_reg) - 3'(u_dut.copy_active_reg));
   assign load_phase_ok = u_dut.load_issue_reg ?
-      (u_dut.load_word_reg <= 3'd5 && u_dut.capture_valid_reg == (u_dut.load_word_reg != 3'd0) &&
+      (u_dut.load_word_reg <= load_last && u_dut.capture_valid_reg == (u_dut.load_word_reg != 3'd0) &&
        (u_dut.load_word_reg == 3'd0 || u_dut.capture_word_reg == u_dut.load_word_reg - 3'd1)) :
-      (u_dut.capture_valid_reg && u_dut.capture_word_reg == 3'd5);
+      (u_dut.capture_valid_reg && u_dut.capture_word_reg == load_last);
   assign shadow_due = (start_state == START_LOAD && (!u_dut.load_issue_reg || u_dut.load_word_reg >= 3'd3)) ||
-      start_state == START_CHECK || u_dut.active_reg;
+      start_state == START_CHECK || start_state == START_PROXY_CHECK || proxy_load ||
+      u_dut.active_reg;
 
   l_state :
-  assert property (@(posedge clk) rst || !started_reg || start_state != 2'd3);
+  assert property (@(posedge clk) rst || !started_reg || start_state <= START_PROXY_LOAD);
   l_count :
   assert property (@(posedge clk) rst || !started_reg || (u_dut.count_reg <= 4'(QUEUE_DEPTH) &&
-      u_dut.count_reg >= 4'(u_dut.copy_active_reg) + 4'(start_state != START_IDLE)));
+      u_dut.count_reg >= 4'(u_dut.copy_active_reg) +
+      4'(start_state != START_IDLE && start_state != START_PROXY_LOAD)));
   l_tail :
   assert property (@(posedge clk) rst || !started_reg || u_dut.tail_reg == tail_expected);
   l_copy :
   assert property (@(posedge clk) rst || !started_reg || !u_dut.copy_active_reg ||
-      (u_dut.copy_word_reg <= 3'd5 && u_dut.count_reg != '0 && u_dut.stage_tag_reg == accepted_reg - 16'd1));
+      (u_dut.copy_word_reg <= copy_last && u_dut.count_reg != '0 && u_dut.stage_tag_reg == accepted_reg - 16'd1));
   l_starting :
   assert property (@(posedge clk) rst || !started_reg || start_state == START_IDLE ||
-      (u_dut.count_reg != '0 && !u_dut.active_reg && u_dut.result_level < 4'(RESULT_DEPTH)));
+      ((u_dut.count_reg != '0 || proxy_load) && !u_dut.active_reg &&
+       u_dut.result_level < 4'(RESULT_DEPTH)));
+  l_proxy_load :
+  assert property (@(posedge clk) rst || !started_reg || !proxy_load ||
+      (!u_dut.flush_reg && !u_dut.done_seen_reg && !u_dut.proxy_cancel_reg &&
+       !u_dut.load_issue_reg && !u_dut.shadow_proxy_reg));
+  l_flush_done :
+  assert property (@(posedge clk) rst || !started_reg || !(u_dut.flush_reg && u_dut.done_seen_reg));
+  l_proxy_pass :
+  assert property (@(posedge clk) rst || !started_reg ||
+      !(u_dut.shadow_proxy_reg && u_dut.shadow_proxy_frame_reg));
+  l_flush_code :
+  assert property (@(posedge clk) rst || !started_reg || !u_dut.flush_reg ||
+      (u_dut.flush_code_reg != 4'd0 && u_dut.flush_code_reg <= 4'd4));
+  l_check_main :
+  assert property (@(posedge clk) rst || !started_reg ||
+      !((start_state == START_CHECK || start_state == START_PROXY_CHECK ||
+         (start_state == START_LOAD && (!u_dut.load_issue_reg || u_dut.load_word_reg >= 3'd3))) &&
+        u_dut.shadow_proxy_frame_reg));
+  l_proxy_active :
+  assert property (@(posedge clk) rst || !started_reg || u_dut.active_reg ||
+      (!u_dut.flush_reg && !u_dut.done_seen_reg && !u_dut.proxy_cancel_reg));
   l_active_room :
   assert property (@(posedge clk) rst || !started_reg || !u_dut.active_reg ||
       u_dut.result_level < 4'(RESULT_DEPTH));
@@ -266,8 +335,8 @@ module rsl_csr_formal #(
   l_check_count :
   assert property (@(posedge clk) rst || !started_reg ||
       (start_state == START_CHECK ? u_dut.check_count_reg <= 3'd5 :
-       start_state == START_LOAD ? u_dut.check_count_reg == '0 :
-       (u_dut.check_count_reg == '0 || u_dut.check_count_reg == 3'd6)));
+       (start_state == START_PROXY_CHECK || proxy_load) ? u_dut.check_count_reg <= 3'd6 :
+       u_dut.check_count_reg == '0));
   l_capture_tag :
   assert property (@(posedge clk) rst || !started_reg || start_state != START_LOAD ||
       !u_dut.capture_valid_reg || u_dut.capture_word_reg != 3'd1 ||
@@ -298,11 +367,11 @@ module rsl_csr_formal #(
       l_entry_tag :
       assert property (@(posedge clk) rst || !started_reg || !written ||
           stored_tag ==
-          posted_reg + 16'(u_dut.active_reg) + 16'(entry));
+          posted_reg + 16'(u_dut.active_reg) + 16'(proxy_load) + 16'(entry));
     end
 
     for (entry = 0; entry < RESULT_DEPTH; entry = entry + 1) begin : g_result
-      logic [63:0] stored_result;
+      logic [95:0] stored_result;
 
       assign stored_result = u_dut.u_results.mem[3'(u_dut.u_results.rd_ptr_reg+3'(entry))];
 
