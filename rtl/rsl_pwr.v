@@ -1,6 +1,6 @@
 // Rossland-VENC clock-enable control
 module rsl_pwr #(
-    parameter NUM_REGIONS = 25,
+    parameter NUM_REGIONS = 26,
     parameter HOLD_CYCLES = 16
 ) (
     input  wire                   clk,

@@ -1,7 +1,7 @@
 // rsl_pwr checker
 
 module rsl_pwr_chk #(
-    parameter int NUM_REGIONS = 25,
+    parameter int NUM_REGIONS = 26,
     parameter int HOLD_CYCLES = 16
 ) (
     input logic                   clk,

@@ -4,7 +4,7 @@ module tb_rsl_csr;
 
   localparam int MAX_WIDTH = 8192;
   localparam int MAX_SLICE_MB = 8;
-  localparam int NUM_REGIONS = 25;
+  localparam int NUM_REGIONS = 26;
   localparam int NUM_REGIONS_SMALL = 17;
   localparam int HOLD_CYCLES = 16;
   localparam int ACTIVITY_WORDS = 32;

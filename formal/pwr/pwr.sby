@@ -1,6 +1,8 @@
 [tasks]
-regions25 proof
-regions25_cover reach
+regions25 proof regions25_build
+regions25_cover reach regions25_build
+regions26 proof regions26_build
+regions26_cover reach regions26_build
 
 [options]
 proof: mode prove
@@ -12,7 +14,8 @@ proof: abc pdr
 reach: smtbmc boolector
 
 [script]
-read_slang rsl_pwr.v rsl_pwr_formal.sv --top rsl_pwr_formal
+regions25_build: read_slang rsl_pwr.v rsl_pwr_formal.sv --top rsl_pwr_formal -G NUM_REGIONS=25
+regions26_build: read_slang rsl_pwr.v rsl_pwr_formal.sv --top rsl_pwr_formal -G NUM_REGIONS=26
 prep -flatten -top rsl_pwr_formal
 memory_map
 opt_clean
