@@ -1799,17 +1799,23 @@ module tb_rsl_csr;
     finish_test("submit in the cycle a full queue starts its head");
   endtask
 
-  task automatic test_random(input int descriptors, input bit alpha, input bit fields = 0);
+  task automatic test_random(input int descriptors, input bit alpha, input bit fields = 0,
+                             input bit proxy = 0);
     descriptor_t d;
+    descriptor_t p;
     int unsigned expected_tags[$];
     int expected_codes[$];
+    bit expected_proxy[$];
+    int proxy_frames;
     logic [31:0] value;
     logic [31:0] status;
     int submitted;
     int checked;
     int interlaced_frames;
     int short_targets;
-    if (fields) begin
+    if (proxy) begin
+      $display("test random traffic with alpha, fields and the proxy, %0d descriptors", descriptors);
+    end else if (fields) begin
       $display("test random traffic with alpha and fields, %0d descriptors", descriptors);
     end else if (alpha) begin
       $display("test random traffic with alpha, %0d descriptors", descriptors);
@@ -1820,6 +1826,7 @@ module tb_rsl_csr;
     checked = 0;
     interlaced_frames = 0;
     short_targets = 0;
+    proxy_frames = 0;
     while (checked < descriptors) begin
       if (submitted < descriptors && next_random() % 3 != 0) begin
         d = make_descriptor(
@@ -1858,6 +1865,31 @@ module tb_rsl_csr;
             d.target = expected_offset(d) + next_random() % 3 - 1;
           end
         end
+
+        // Ask for a proxy on half of them, with a proxy field out of its rule on some
+        if (proxy && next_random() % 2 == 0) begin
+          p = make_proxy_descriptor(d.width, d.height, d.chroma, d.slice_mbs, d.tag);
+          d.proxy = 1;
+          d.write_proxy = 1;
+          d.proxy_y_addr = p.proxy_y_addr;
+          d.proxy_cb_addr = p.proxy_cb_addr;
+          d.proxy_cr_addr = p.proxy_cr_addr;
+          d.proxy_alpha_addr = p.proxy_alpha_addr;
+          d.proxy_y_stride = p.proxy_y_stride;
+          d.proxy_c_stride = p.proxy_c_stride;
+          d.proxy_out_addr = p.proxy_out_addr;
+          d.proxy_out_size = p.proxy_out_size;
+          d.proxy_index_addr = p.proxy_index_addr;
+          d.proxy_target = p.proxy_target;
+          case (next_random() % 8)
+            0: d.proxy_target = expected_offset(proxy_frame(d)) + next_random() % 3 - 1;
+            1: d.proxy_y_stride = d.proxy_y_stride | (1 << (next_random() % 5));
+            2: d.proxy_c_stride = 32 * (next_random() % 3);
+            3: d.proxy_alpha_addr = d.proxy_alpha_addr | 64'(1 << (next_random() % 5));
+            default: begin
+            end
+          endcase
+        end
         frame_cycles = 5 + next_random() % 60;
         idle_lag = next_random() % 4;
         axil_read(STATUS, status);
@@ -1867,6 +1899,8 @@ module tb_rsl_csr;
           axil_write(SUBMIT, 1);
           expected_tags.push_back(d.tag);
           expected_codes.push_back(expected_valid(d) ? CODE_OK : CODE_INVALID);
+          expected_proxy.push_back(expected_valid(d) && d.proxy);
+          proxy_frames += int'(expected_valid(d) && d.proxy);
           submitted++;
           interlaced_frames += int'(d.interlaced);
           short_targets += int'(d.target < expected_offset(d));
@@ -1875,13 +1909,15 @@ module tb_rsl_csr;
         axil_read(STATUS, status);
         if (status[3]) begin
           axil_read(RESULT, value);
-          if (value[31:16] != 16'(expected_tags[0]) || value[3:0] != 4'(expected_codes[0])) begin
-            $display("FAIL: random result %h, expected tag %0d code %0d", value, expected_tags[0],
-                     expected_codes[0]);
+          if (value[31:16] != 16'(expected_tags[0]) || value[3:0] != 4'(expected_codes[0]) ||
+              value[5] != expected_proxy[0]) begin
+            $display("FAIL: random result %h, expected tag %0d code %0d proxy %0d", value,
+                     expected_tags[0], expected_codes[0], expected_proxy[0]);
             errors++;
           end
           void'(expected_tags.pop_front());
           void'(expected_codes.pop_front());
+          void'(expected_proxy.pop_front());
           axil_write(RESULT_POP, 1);
           checked++;
         end else if (submitted == descriptors) begin
@@ -1894,9 +1930,13 @@ module tb_rsl_csr;
       $display("  %0d interlaced, %0d with a target below the data offset", interlaced_frames,
                short_targets);
     end
+    if (proxy) begin
+      $display("  %0d valid proxy descriptors", proxy_frames);
+    end
     expect_read(ERROR, 0, "no errors in random traffic");
     axil_write(IRQ_STATUS, 32'h7);
     finish_test(
+        proxy ? "random traffic with alpha, fields and the proxy" :
         fields ? "random traffic with alpha and fields" :
                 alpha ? "random traffic with alpha" : "random traffic");
   endtask
@@ -3021,6 +3061,7 @@ module tb_rsl_csr;
     test_proxy_busy();
     test_proxy_queue();
     test_proxy_reset();
+    test_random(80, 1, 1, 1);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
