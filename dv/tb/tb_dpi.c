@@ -111,6 +111,19 @@ static void region_remove_job(int job) {
 
 /* Frame jobs */
 
+/* Proxy picture and proxy frame of a job */
+typedef struct {
+  int enabled;
+  rsl_params params;
+  rsl_geometry geometry;
+  uint64_t plane_addr[4];
+  uint32_t stride[4]; /* bytes, alpha at the luma stride */
+  int plane_width[4];
+  uint16_t *plane[4]; /* expected proxy picture */
+  uint64_t out_addr;
+  uint64_t index_addr;
+} tb_proxy;
+
 /* Planes Y, Cb, Cr and alpha; the alpha plane exists only with params.alpha */
 typedef struct {
   int used;
@@ -125,6 +138,7 @@ typedef struct {
   int have_buffers;
   int submitted;
   int canary;
+  tb_proxy proxy;
 } tb_job;
 
 static tb_job jobs[MAX_JOBS];
@@ -462,9 +476,23 @@ int tb_job_matrix_word(int id, int chroma, int word) {
                (uint32_t)m[n + 3] << 24);
 }
 
+/*
+ * Addresses: 0 Y, 1 Cb, 2 Cr, 3 output, 4 index table, 5 alpha, and for a
+ * proxy job 6 PROXY_Y, 7 PROXY_CB, 8 PROXY_CR, 9 PROXY_ALPHA, 10 PROXY_OUT,
+ * 11 PROXY_INDEX
+ */
 long long tb_job_addr(int id, int which) {
   tb_job *job = job_get(id);
   switch (which) {
+    case 6:
+    case 7:
+    case 8:
+    case 9:
+      return (long long)job->proxy.plane_addr[which - 6];
+    case 10:
+      return (long long)job->proxy.out_addr;
+    case 11:
+      return (long long)job->proxy.index_addr;
     case 0:
     case 1:
     case 2:
@@ -478,9 +506,31 @@ long long tb_job_addr(int id, int which) {
   }
 }
 
+/*
+ * Descriptor fields: 0 W, 1 H, 2 chroma444, 3 bit depth, 4 slice_mbs, 5
+ * target, 6 output size, 7 alpha, 8 interlaced, 9 bottom first, 10 n0, and
+ * for the proxy 11 FORMAT bit 27, 12 PROXY_OUT_SIZE, 13 PROXY_TARGET, 14
+ * W_p, 15 H_p, 16 proxy num_slices, 17 proxy data_offset, 18 proxy n0
+ */
 int tb_job_param(int id, int which) {
   tb_job *job = job_get(id);
   switch (which) {
+    case 11:
+      return job->proxy.enabled;
+    case 12:
+      return (int)job->proxy.params.out_size;
+    case 13:
+      return (int)job->proxy.params.target;
+    case 14:
+      return job->proxy.params.width;
+    case 15:
+      return job->proxy.params.height;
+    case 16:
+      return (int)job->proxy.geometry.num_slices;
+    case 17:
+      return (int)job->proxy.geometry.data_offset;
+    case 18:
+      return (int)job->proxy.geometry.first_slices;
     case 0:
       return job->params.width;
     case 1:
@@ -506,9 +556,12 @@ int tb_job_param(int id, int which) {
   }
 }
 
-/* Line pitch of luma (0), chroma (1) or alpha (2) */
+/* Line pitch of luma (0), chroma (1), alpha (2), PROXY_Y_STRIDE (3) or PROXY_C_STRIDE (4) */
 int tb_job_stride(int id, int which) {
-  return (int)job_get(id)->stride[which >= 2 ? 3 : which ? 1 : 0];
+  tb_job *job = job_get(id);
+  if (which == 3) return (int)job->proxy.stride[0];
+  if (which == 4) return (int)job->proxy.stride[1];
+  return (int)job->stride[which >= 2 ? 3 : which ? 1 : 0];
 }
 
 int tb_data_offset(int width, int height, int slice_mbs) {
@@ -1178,5 +1231,120 @@ long long tb_reg_header(const char *name) {
   if (!strcmp(name, "SIZE_HEIGHT_LSB")) return bit_of(RSL_SIZE_VALUE(0u, 1u));
 
   printf("tb: the register header has no value for %s\n", name);
+  return -1;
+}
+
+/* Quarter-resolution proxy of a job */
+
+static void proxy_missing(const char *name) {
+  printf("  FAIL %s: the proxy side of the testbench glue is not built yet\n", name);
+  fflush(stdout);
+}
+
+/*
+ * Make a job a proxy job (enable 1) or a plain one (enable 0). The proxy
+ * planes get PROXY_Y_STRIDE and PROXY_C_STRIDE of the smallest whole 32-byte
+ * units plus pad_units more (a random 0 to 2 when negative), and every byte
+ * of them, padding included, holds a canary. The proxy output buffer and
+ * index table get default sizes (see tb_job_proxy_buffers) and a canary word
+ * after the table. Returns 0, or -1 when W or H is below 32.
+ */
+int tb_job_proxy(int id, int enable, int pad_units) {
+  (void)id;
+  (void)enable;
+  (void)pad_units;
+  proxy_missing("tb_job_proxy");
+  return -1;
+}
+
+/*
+ * Proxy byte target and output buffer size. A target of 0 scales the main
+ * target by the ratio of proxy to source pixels, and an out_size of 0 gives
+ * a buffer that cannot overflow.
+ */
+void tb_job_proxy_buffers(int id, int target, int out_size) {
+  (void)id;
+  (void)target;
+  (void)out_size;
+  proxy_missing("tb_job_proxy_buffers");
+}
+
+/*
+ * Check one proxy descriptor's outcome. expect_code < 0 takes the code and
+ * the pass from the model. Otherwise expect_pass says which pass the code
+ * belongs to: 0 the main pass, 1 the proxy pass, 2 either (an abort that
+ * races the end of the main pass). Writes the expected RESULT_BYTES and
+ * RESULT_PROXY_BYTES and returns the number of failed checks.
+ */
+int tb_job_proxy_check(int id, int tag, int result, int result_bytes, int result_proxy_bytes,
+                       int expect_code, int expect_pass, int middle_rate, int *expect_bytes,
+                       int *expect_proxy_bytes) {
+  (void)id;
+  (void)tag;
+  (void)result;
+  (void)result_bytes;
+  (void)result_proxy_bytes;
+  (void)expect_code;
+  (void)expect_pass;
+  (void)middle_rate;
+  *expect_bytes = -1;
+  *expect_proxy_bytes = -1;
+  proxy_missing("tb_job_proxy_check");
+  return 1;
+}
+
+/* PSNR of one plane (0 Y, 1 Cb, 2 Cr, 3 alpha) of the decoded proxy frame */
+double tb_job_proxy_psnr(int id, int plane) {
+  (void)id;
+  (void)plane;
+  proxy_missing("tb_job_proxy_psnr");
+  return -1.0;
+}
+
+/* Proxy frame size with an unbounded buffer, for sizing overflow tests */
+int tb_job_proxy_model_bytes(int id) {
+  (void)id;
+  proxy_missing("tb_job_proxy_model_bytes");
+  return -1;
+}
+
+/* 8x8 blocks of the proxy frame, for the speed figure over both frames */
+int tb_job_proxy_blocks(int id) {
+  (void)id;
+  proxy_missing("tb_job_proxy_blocks");
+  return -1;
+}
+
+/* 32-byte units of the proxy planes' samples, read again in the proxy pass */
+int tb_job_proxy_read_beats(int id) {
+  (void)id;
+  proxy_missing("tb_job_proxy_read_beats");
+  return -1;
+}
+
+/*
+ * Proxy plane (0 Y, 1 Cb, 2 Cr, 3 alpha) of any live proxy job whose sample
+ * bytes contain the address, or -1. It lets the memory models aim a read or
+ * write error at the proxy picture.
+ */
+int tb_proxy_plane_of(long long address) {
+  (void)address;
+  proxy_missing("tb_proxy_plane_of");
+  return -1;
+}
+
+/*
+ * Proxy geometry of a source (field_mode 0 progressive, 1 top first, 2
+ * bottom first): which 0 W_p, 1 H_p, 2 num_slices, 3 data_offset, 4 slices
+ * of the first coded field, 5 lines of the top proxy field, 6 lines of the
+ * bottom proxy field
+ */
+int tb_proxy_geometry(int width, int height, int slice_mbs, int field_mode, int which) {
+  (void)width;
+  (void)height;
+  (void)slice_mbs;
+  (void)field_mode;
+  (void)which;
+  proxy_missing("tb_proxy_geometry");
   return -1;
 }

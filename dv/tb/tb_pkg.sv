@@ -111,6 +111,44 @@ package tb_pkg;
   import "DPI-C" function int tb_last_scale64();
   import "DPI-C" function int tb_last_narrow_mbs();
   import "DPI-C" function void tb_fill_summary();
+  // Quarter-resolution proxy of a job
+  import "DPI-C" function int tb_job_proxy(
+    input int id,
+    input int enable,
+    input int pad_units
+  );
+  import "DPI-C" function void tb_job_proxy_buffers(
+    input int id,
+    input int target,
+    input int out_size
+  );
+  import "DPI-C" function int tb_job_proxy_check(
+    input int id,
+    input int tag,
+    input int result,
+    input int result_bytes,
+    input int result_proxy_bytes,
+    input int expect_code,
+    input int expect_pass,
+    input int middle_rate,
+    output int expect_bytes,
+    output int expect_proxy_bytes
+  );
+  import "DPI-C" function real tb_job_proxy_psnr(
+    input int id,
+    input int plane
+  );
+  import "DPI-C" function int tb_job_proxy_model_bytes(input int id);
+  import "DPI-C" function int tb_job_proxy_blocks(input int id);
+  import "DPI-C" function int tb_job_proxy_read_beats(input int id);
+  import "DPI-C" function int tb_proxy_plane_of(input longint addr);
+  import "DPI-C" function int tb_proxy_geometry(
+    input int width,
+    input int height,
+    input int slice_mbs,
+    input int field_mode,
+    input int which
+  );
   import "DPI-C" function void tb_mem_read(
     input longint addr,
     input int bytes,
