@@ -5,7 +5,7 @@ MODEL_ROOT := $(abspath $(MODEL_DIR)/../..)
 MODEL_BUILD := $(MODEL_ROOT)/build/model
 MODEL_CC ?= cc
 MODEL_CFLAGS ?= -std=c99 -O2 -g -Wall -Wextra -fPIC
-MODEL_SRCS := $(addprefix $(MODEL_DIR)/,rsl_code.c rsl_alpha.c rsl_dct.c rsl_rate.c rsl_encode.c rsl_decode.c)
+MODEL_SRCS := $(addprefix $(MODEL_DIR)/,rsl_code.c rsl_alpha.c rsl_dct.c rsl_rate.c rsl_encode.c rsl_decode.c rsl_proxy.c)
 MODEL_HDRS := $(addprefix $(MODEL_DIR)/,rsl_model.h rsl_internal.h)
 MODEL_OBJS := $(patsubst $(MODEL_DIR)/%.c,$(MODEL_BUILD)/%.o,$(MODEL_SRCS))
 MODEL_LIB := $(MODEL_BUILD)/librsl_model.a

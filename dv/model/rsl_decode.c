@@ -34,7 +34,8 @@ int rsl_parse_header(const uint8_t *frame, uint32_t bytes, rsl_header *h) {
   h->field_mode = frame[25];
   h->first_slices = get_be(frame + 28, 4);
   if (h->version == 1 ? h->field_mode != 0 : h->field_mode < 1 || h->field_mode > 2) return -7;
-  if (frame[26] != 0 || frame[27] != 0) return -7;
+  if (frame[RSL_PROXY_FLAG_OFFSET] > 1 || frame[27] != 0) return -7;
+  h->proxy = frame[RSL_PROXY_FLAG_OFFSET];
   rsl_frame_geometry_ex(h->width, h->height, h->slice_mbs, h->version == 2, h->field_mode == 2,
                         &g);
   if (h->first_slices != g.first_slices) return -7;

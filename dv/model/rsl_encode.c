@@ -238,8 +238,8 @@ int rsl_encode(const rsl_params *p, const rsl_picture *pic, rsl_result *r) {
   return rsl_encode_ex(p, pic, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS, 1, r);
 }
 
-int rsl_encode_ex(const rsl_params *p, const rsl_picture *pic, int max_width,
-                  int max_slice_mbs, int smaller_fit_stat, rsl_result *r) {
+static int encode_frame(const rsl_params *p, const rsl_picture *pic, int max_width,
+                        int max_slice_mbs, int smaller_fit_stat, int proxy, rsl_result *r) {
   rsl_geometry g;
   rsl_rate_state rate;
   slice_work *work;
@@ -386,6 +386,7 @@ int rsl_encode_ex(const rsl_params *p, const rsl_picture *pic, int max_width,
   memset(frame + 24, 0, 8);
   frame[24] = (uint8_t)p->alpha;
   frame[25] = (uint8_t)g.field_mode;
+  frame[RSL_PROXY_FLAG_OFFSET] = (uint8_t)proxy;
   put_be(frame + 28, g.first_slices, 4);
   memcpy(frame + 32, p->matrix_y, 64);
   memcpy(frame + 96, p->matrix_c, 64);
@@ -398,6 +399,16 @@ int rsl_encode_ex(const rsl_params *p, const rsl_picture *pic, int max_width,
   r->slices_fit = g.num_slices;
   r->code = RSL_OK;
   return r->code;
+}
+
+int rsl_encode_ex(const rsl_params *p, const rsl_picture *pic, int max_width,
+                  int max_slice_mbs, int smaller_fit_stat, rsl_result *r) {
+  return encode_frame(p, pic, max_width, max_slice_mbs, smaller_fit_stat, 0, r);
+}
+
+int rsl_encode_proxy(const rsl_params *proxy, const rsl_picture *pic, int max_width,
+                     int max_slice_mbs, int smaller_fit_stat, rsl_result *r) {
+  return encode_frame(proxy, pic, max_width, max_slice_mbs, smaller_fit_stat, 1, r);
 }
 
 void rsl_result_free(rsl_result *r) {

@@ -100,6 +100,7 @@ typedef struct {
   uint8_t matrix_y[64], matrix_c[64];
   int version, field_mode;   /* 1 and 0, or 2 and 1 (top first) or 2 (bottom first) */
   uint32_t first_slices;     /* n0, 0 in a progressive frame */
+  int proxy;                 /* byte 26: 1 in a proxy frame */
 } rsl_header;
 int rsl_parse_header(const uint8_t *frame, uint32_t bytes, rsl_header *h);
 
@@ -210,6 +211,38 @@ int64_t rsl_rate_budget(rsl_rate_state *st); /* B(j) of the next slice */
 void rsl_rate_commit(rsl_rate_state *st, uint32_t size); /* size of slice j */
 /* Two-pass choice from a size lookup at any scale */
 int rsl_choose_scale(const uint32_t size_at[65], int64_t budget);
+
+/* Quarter-resolution proxy */
+#define RSL_PROXY_MIN_SIZE 32
+#define RSL_PROXY_FLAG_OFFSET 26
+
+/* W_p and H_p of a source picture, an interlaced one halved field by field */
+void rsl_proxy_size(int width, int height, int interlaced, int *proxy_width, int *proxy_height);
+
+/* The proxy frame's descriptor: the source's with W_p x H_p, target and out_size */
+void rsl_proxy_params(const rsl_params *p, uint32_t target, uint32_t out_size, rsl_params *proxy);
+
+/* Proxy fields of a descriptor whose main fields are valid: 1 valid, 0 invalid */
+int rsl_proxy_valid(const rsl_params *p, uint32_t target, uint32_t out_size);
+
+/* Width of each plane (Y, Cb, Cr, alpha) of a picture */
+void rsl_plane_widths(const rsl_params *p, int widths[4]);
+
+/*
+ * Make the proxy picture of a source described by p into planes sized from
+ * rsl_proxy_params (alpha only with p->alpha). Samples are masked to
+ * bit_depth bits, so every proxy container has its upper bits clear.
+ */
+void rsl_proxy_picture(const rsl_params *p, const rsl_picture *source, uint16_t *const plane[4],
+                       const int stride[4]);
+
+/* As rsl_encode_ex, for a proxy frame: the header's proxy flag is set */
+int rsl_encode_proxy(const rsl_params *proxy, const rsl_picture *pic, int max_width,
+                     int max_slice_mbs, int smaller_fit_stat, rsl_result *r);
+
+/* PSNR of one plane, RSL_PSNR_CAP when identical */
+double rsl_plane_psnr(const uint16_t *source, int source_stride, const uint16_t *decoded,
+                      int decoded_stride, int width, int height, int bit_depth);
 
 #ifdef __cplusplus
 }

@@ -2223,7 +2223,8 @@ static void test_interlaced_header(void) {
     const char *name;
   } damage[] = {{4, 3, "version 3"},          {4, 1, "version 1 with a field mode"},
                 {25, 0, "version 2, field mode 0"}, {25, 3, "field mode 3"},
-                {25, 2, "field mode 2 with the top field's n0"}, {26, 1, "nonzero byte 26"},
+                {25, 2, "field mode 2 with the top field's n0"}, {26, 2, "proxy flag of 2"},
+                {27, 1, "nonzero byte 27"},
                 {31, 9, "n0 of 9"},             {28, 1, "n0 above 2^24"}};
   picture pic;
   rsl_params params, plain;

@@ -11,11 +11,14 @@ static void usage(void) {
           "usage: rslenc encode -i in.yuv -W width -H height -f 422|444 -d 10|12\n"
           "                     -s slice_mbs -r low|middle|high|<bpp> [-n frames]\n"
           "                     -o out.rsl [-a alpha.yuv | -l] [-I top|bottom] [-q] [-v]\n"
+          "                     [-p proxy.rsl [-P proxy.yuv]]\n"
           "       rslenc decode -i in.rsl -o out.yuv [-a alpha.yuv]\n"
           "  -a  encode: code an alpha plane read from this file, W x H samples a frame\n"
           "      decode: write the alpha plane of every frame with alpha to this file\n"
           "  -l  code the picture's own luma again as its alpha plane\n"
           "  -I  code every frame interlaced, as two fields, this field first in time\n"
+          "  -p  also code the quarter-resolution proxy of every frame, at the same rate\n"
+          "  -P  write the proxy pictures (Y, Cb, Cr) to this file\n"
           "  -q  skip the smaller-fit statistic (codes 15 scales a slice, not 64)\n"
           "  -v  print every slice: scale, budget, size, luma and alpha bytes\n");
 }
@@ -34,14 +37,55 @@ static int compare_int(const void *a, const void *b) {
   return *(const int *)a - *(const int *)b;
 }
 
+/* Make, code and write the proxy of one frame */
+static int encode_proxy(const rsl_params *params, const rsl_params *proxy,
+                        const rsl_picture *source, uint16_t *const plane[4], const int stride[4],
+                        int stat, int frame, FILE *out, FILE *picture_out) {
+  rsl_picture pic;
+  rsl_result result;
+  int c;
+
+  rsl_proxy_picture(params, source, plane, stride);
+  memset(&pic, 0, sizeof(pic));
+  for (c = 0; c < (proxy->alpha ? 4 : 3); c++) {
+    pic.plane[c] = plane[c];
+    pic.stride[c] = stride[c];
+  }
+  rsl_encode_proxy(proxy, &pic, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS, stat, &result);
+  if (result.code != RSL_OK) {
+    fprintf(stderr, "rslenc: proxy of frame %d result code %d\n", frame, result.code);
+    rsl_result_free(&result);
+    return 1;
+  }
+  fwrite(result.frame, 1, result.frame_bytes, out);
+
+  /* Proxy picture as little-endian containers */
+  if (picture_out) {
+    for (c = 0; c < 3; c++) {
+      size_t k, count = (size_t)stride[c] * (size_t)proxy->height;
+      for (k = 0; k < count; k++) {
+        uint8_t bytes[2] = {(uint8_t)plane[c][k], (uint8_t)(plane[c][k] >> 8)};
+        fwrite(bytes, 1, 2, picture_out);
+      }
+    }
+  }
+  printf("proxy %d: %dx%d, %u bytes, %.4f of target\n", frame, proxy->width, proxy->height,
+         result.frame_bytes, (double)result.frame_bytes / proxy->target);
+  rsl_result_free(&result);
+  return 0;
+}
+
 static int encode_clip(int argc, char **argv) {
   const char *in_name = NULL, *out_name = NULL, *rate_name = NULL, *alpha_name = NULL;
   const char *field_order = NULL;
+  const char *proxy_name = NULL, *proxy_picture_name = NULL;
   int alpha_luma = 0;
   int width = 0, height = 0, format = 422, depth = 10, slice_mbs = 8;
   int max_frames = -1, stat = 1, verbose = 0;
-  rsl_params params;
-  FILE *in, *out, *alpha_in = NULL;
+  rsl_params params, proxy;
+  FILE *in, *out, *alpha_in = NULL, *proxy_out = NULL, *proxy_picture_out = NULL;
+  uint16_t *proxy_plane[4] = {NULL, NULL, NULL, NULL};
+  int proxy_stride[4] = {0, 0, 0, 0};
   size_t chroma_w, plane_samples[3], frame_samples;
   uint16_t *alpha = NULL;
   uint16_t *samples;
@@ -99,6 +143,10 @@ static int encode_clip(int argc, char **argv) {
       alpha_name = value;
     else if (strcmp(arg, "-I") == 0)
       field_order = value;
+    else if (strcmp(arg, "-p") == 0)
+      proxy_name = value;
+    else if (strcmp(arg, "-P") == 0)
+      proxy_picture_name = value;
     else {
       usage();
       return 2;
@@ -106,6 +154,7 @@ static int encode_clip(int argc, char **argv) {
   }
   if (!in_name || !out_name || !rate_name || width <= 0 || height <= 0 ||
       (format != 422 && format != 444) || (alpha_name && alpha_luma) ||
+      (proxy_picture_name && !proxy_name) ||
       (field_order && strcmp(field_order, "top") != 0 && strcmp(field_order, "bottom") != 0)) {
     usage();
     return 2;
@@ -156,6 +205,40 @@ static int encode_clip(int argc, char **argv) {
       return 1;
     }
   }
+  /* Proxy descriptor at the same rate, with a buffer that cannot overflow */
+  if (proxy_name) {
+    rsl_geometry g;
+    int widths[4], c;
+    uint64_t worst;
+    rsl_proxy_params(&params, 0, 0, &proxy);
+    proxy.target = (uint32_t)floor((double)proxy.width * (double)proxy.height * rate / 8.0);
+    rsl_frame_geometry_ex(proxy.width, proxy.height, slice_mbs, proxy.interlaced,
+                          proxy.bottom_first, &g);
+    worst = g.data_offset + (uint64_t)g.num_slices * (proxy.chroma444 ? 24580u : 16388u);
+    if (proxy.alpha) worst += (uint64_t)g.num_slices * (RSL_ALPHA_HDR_BYTES + 8192u);
+    proxy.out_size = worst > 0xFFFFFFFFu ? 0xFFFFFFFFu : (uint32_t)worst;
+    if (!rsl_proxy_valid(&params, proxy.target, proxy.out_size)) {
+      fprintf(stderr, "rslenc: a proxy needs a picture of at least %d x %d\n", RSL_PROXY_MIN_SIZE,
+              RSL_PROXY_MIN_SIZE);
+      return 2;
+    }
+    rsl_plane_widths(&proxy, widths);
+    for (c = 0; c < 4; c++) {
+      proxy_stride[c] = widths[c];
+      proxy_plane[c] = calloc((size_t)widths[c] * (size_t)proxy.height, sizeof(uint16_t));
+      if (!proxy_plane[c]) {
+        fprintf(stderr, "rslenc: out of memory for the proxy picture\n");
+        return 1;
+      }
+    }
+    proxy_out = fopen(proxy_name, "wb");
+    if (proxy_picture_name) proxy_picture_out = fopen(proxy_picture_name, "wb");
+    if (!proxy_out || (proxy_picture_name && !proxy_picture_out)) {
+      fprintf(stderr, "rslenc: cannot open %s\n", proxy_out ? proxy_picture_name : proxy_name);
+      return 1;
+    }
+  }
+
   memset(histogram, 0, sizeof(histogram));
   printf("encode %s: %dx%d %d %d-bit, slices of %d, target %u bytes (%.3g bpp)%s%s%s\n",
          in_name, width, height, format, depth, slice_mbs, params.target, rate,
@@ -205,6 +288,12 @@ static int encode_clip(int argc, char **argv) {
       break;
     }
     fwrite(result.frame, 1, result.frame_bytes, out);
+    if (proxy_out && encode_proxy(&params, &proxy, &pic, proxy_plane, proxy_stride, stat, frames,
+                                  proxy_out, proxy_picture_out)) {
+      rsl_result_free(&result);
+      status = 1;
+      break;
+    }
 
     /* Statistics */
     for (j = 0; j < result.num_slices; j++) {
@@ -249,6 +338,9 @@ static int encode_clip(int argc, char **argv) {
   fclose(in);
   fclose(out);
   if (alpha_in) fclose(alpha_in);
+  if (proxy_out) fclose(proxy_out);
+  if (proxy_picture_out) fclose(proxy_picture_out);
+  for (i = 0; i < 4; i++) free(proxy_plane[i]);
 
   /* Clip summary */
   if (frames > 0) {
@@ -375,8 +467,9 @@ static int decode_clip(int argc, char **argv) {
       }
       free(planes[p]);
     }
-    printf("frame %d: %dx%d %s %d-bit%s%s, %u slices, %u bytes decoded\n", frames, h.width,
-           h.height, h.chroma444 ? "444" : "422", h.bit_depth, h.alpha ? " with alpha" : "",
+    printf("frame %d: %s%dx%d %s %d-bit%s%s, %u slices, %u bytes decoded\n", frames,
+           h.proxy ? "proxy " : "", h.width, h.height, h.chroma444 ? "444" : "422", h.bit_depth,
+           h.alpha ? " with alpha" : "",
            h.field_mode == 0   ? ""
            : h.field_mode == 1 ? " interlaced top field first"
                                : " interlaced bottom field first",
