@@ -213,7 +213,7 @@ void rsl_rate_commit(rsl_rate_state *st, uint32_t size); /* size of slice j */
 int rsl_choose_scale(const uint32_t size_at[65], int64_t budget);
 
 /* Quarter-resolution proxy */
-#define RSL_PROXY_MIN_SIZE 32
+#define RSL_PROXY_MIN_SOURCE 32
 #define RSL_PROXY_FLAG_OFFSET 26
 
 /* W_p and H_p of a source picture, an interlaced one halved field by field */

@@ -21,7 +21,7 @@ void rsl_proxy_params(const rsl_params *p, uint32_t target, uint32_t out_size, r
 int rsl_proxy_valid(const rsl_params *p, uint32_t target, uint32_t out_size) {
   rsl_params proxy;
   rsl_geometry g;
-  if (p->width < RSL_PROXY_MIN_SIZE || p->height < RSL_PROXY_MIN_SIZE) return 0;
+  if (p->width < RSL_PROXY_MIN_SOURCE || p->height < RSL_PROXY_MIN_SOURCE) return 0;
   rsl_proxy_params(p, target, out_size, &proxy);
   rsl_frame_geometry_ex(proxy.width, proxy.height, proxy.slice_mbs, proxy.interlaced,
                         proxy.bottom_first, &g);

@@ -218,8 +218,8 @@ static int encode_clip(int argc, char **argv) {
     if (proxy.alpha) worst += (uint64_t)g.num_slices * (RSL_ALPHA_HDR_BYTES + 8192u);
     proxy.out_size = worst > 0xFFFFFFFFu ? 0xFFFFFFFFu : (uint32_t)worst;
     if (!rsl_proxy_valid(&params, proxy.target, proxy.out_size)) {
-      fprintf(stderr, "rslenc: a proxy needs a picture of at least %d x %d\n", RSL_PROXY_MIN_SIZE,
-              RSL_PROXY_MIN_SIZE);
+      fprintf(stderr, "rslenc: a proxy needs a picture of at least %d x %d\n", RSL_PROXY_MIN_SOURCE,
+              RSL_PROXY_MIN_SOURCE);
       return 2;
     }
     rsl_plane_widths(&proxy, widths);

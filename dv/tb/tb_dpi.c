@@ -76,30 +76,38 @@ static void mem_set(uint64_t address, uint8_t value) {
 typedef struct {
   uint64_t low, high; /* [low, high) */
   int job;
+  uint32_t stride, line_bytes; /* with a stride, only the first line_bytes of each line */
 } region;
 
-static region regions[2 * MAX_JOBS];
+static region regions[8 * MAX_JOBS];
 static int region_count;
 static int outside_reports;
 
 static int address_writable(uint64_t address) {
   int i;
   for (i = 0; i < region_count; i++) {
-    if (address >= regions[i].low && address < regions[i].high) return 1;
+    if (address < regions[i].low || address >= regions[i].high) continue;
+    if (!regions[i].stride || (address - regions[i].low) % regions[i].stride < regions[i].line_bytes)
+      return 1;
   }
   return 0;
 }
 
-static void region_add(uint64_t low, uint64_t bytes, int job) {
-  if (region_count >= 2 * MAX_JOBS) {
+static void region_add_lines(uint64_t low, uint64_t bytes, int job, uint32_t stride,
+                             uint32_t line_bytes) {
+  if (region_count >= 8 * MAX_JOBS) {
     fprintf(stderr, "tb: too many writable regions\n");
     exit(2);
   }
   regions[region_count].low = low;
   regions[region_count].high = low + bytes;
   regions[region_count].job = job;
+  regions[region_count].stride = stride;
+  regions[region_count].line_bytes = line_bytes;
   region_count++;
 }
+
+static void region_add(uint64_t low, uint64_t bytes, int job) { region_add_lines(low, bytes, job, 0, 0); }
 
 static void region_remove_job(int job) {
   int i, j = 0;
@@ -446,16 +454,16 @@ void tb_job_canary(int id) {
   job->canary = 1;
 }
 
-static int check_canary(const tb_job *job) {
+static int check_canary(const tb_job *job, const char *label) {
   uint64_t a = canary_addr(job);
   uint32_t seen = (uint32_t)mem_get(a) | (uint32_t)mem_get(a + 1) << 8 |
                   (uint32_t)mem_get(a + 2) << 16 | (uint32_t)mem_get(a + 3) << 24;
   if (seen != CANARY_WORD) {
-    printf("  FAIL canary word after index entry %u: 0x%08x, expected 0x%08x\n",
+    printf("  FAIL %scanary word after index entry %u: 0x%08x, expected 0x%08x\n", label,
            job->geometry.num_slices - 1u, seen, CANARY_WORD);
     return 1;
   }
-  printf("  canary word after index entry %u untouched\n", job->geometry.num_slices - 1u);
+  printf("  %scanary word after index entry %u untouched\n", label, job->geometry.num_slices - 1u);
   return 0;
 }
 
@@ -639,9 +647,22 @@ int tb_job_alpha_beats(int id) {
 
 void tb_job_submitted(int id) {
   tb_job *job = job_get(id);
+  const tb_proxy *proxy = &job->proxy;
+  int c;
   if (job->have_buffers && !job->submitted) {
     region_add(job->out_addr, job->params.out_size, id);
     region_add(job->index_addr, 4ull * job->geometry.num_slices, id);
+  }
+
+  /* Proxy buffers, and the sample bytes of each proxy line */
+  if (proxy->enabled && !job->submitted) {
+    region_add(proxy->out_addr, proxy->params.out_size, id);
+    region_add(proxy->index_addr, 4ull * proxy->geometry.num_slices, id);
+    for (c = 0; c < (job->params.alpha ? 4 : 3); c++) {
+      region_add_lines(proxy->plane_addr[c],
+                       (uint64_t)proxy->stride[c] * (uint64_t)proxy->params.height, id,
+                       proxy->stride[c], 2u * (uint32_t)proxy->plane_width[c]);
+    }
   }
   job->submitted = 1;
 }
@@ -651,6 +672,7 @@ void tb_job_free(int id) {
   int c;
   region_remove_job(id);
   for (c = 0; c < 4; c++) free(job->plane[c]);
+  for (c = 0; c < 4; c++) free(job->proxy.plane[c]);
   memset(job, 0, sizeof(*job));
 }
 
@@ -892,7 +914,7 @@ static uint32_t read_be32(uint64_t address) {
  * Check the frame header fields that tell fields apart against the interface
  * document's formulas, worked out here without the model
  */
-static int check_field_header(const tb_job *job) {
+static int check_field_header(const tb_job *job, int proxy) {
   int width = job->params.width, height = job->params.height;
   int slice_mbs = job->params.slice_mbs;
   uint32_t per_row = (uint32_t)(((width + 15) / 16 + slice_mbs - 1) / slice_mbs);
@@ -907,16 +929,23 @@ static int check_field_header(const tb_job *job) {
   int mode = interlaced ? (job->params.bottom_first ? 2 : 1) : 0;
   uint64_t a = job->out_addr;
   int seen_version = mem_get(a + 4), seen_mode = mem_get(a + 25);
-  int seen_zero = mem_get(a + 26) | mem_get(a + 27);
+  int seen_flag = mem_get(a + 26), seen_zero = mem_get(a + 27);
   uint32_t seen_slices = read_be32(a + 12), seen_offset = read_be32(a + 20);
   uint32_t seen_n0 = read_be32(a + 28);
 
-  if (seen_version != version || seen_mode != mode || seen_zero || seen_slices != num_slices ||
-      seen_offset != data_offset || seen_n0 != n0) {
-    printf("  FAIL frame header: version %d, field mode %d, bytes 26-27 %s, num_slices %u, "
-           "data_offset %u, n0 %u; expected %d, %d, zero, %u, %u, %u\n",
-           seen_version, seen_mode, seen_zero ? "nonzero" : "zero", seen_slices, seen_offset,
-           seen_n0, version, mode, num_slices, data_offset, n0);
+  if (seen_version != version || seen_mode != mode || seen_flag != proxy || seen_zero ||
+      seen_slices != num_slices || seen_offset != data_offset || seen_n0 != n0) {
+    if (proxy) {
+      printf("  FAIL proxy frame header: version %d, field mode %d, proxy flag %d, byte 27 %d, "
+             "num_slices %u, data_offset %u, n0 %u; expected %d, %d, 1, 0, %u, %u, %u\n",
+             seen_version, seen_mode, seen_flag, seen_zero, seen_slices, seen_offset, seen_n0,
+             version, mode, num_slices, data_offset, n0);
+    } else {
+      printf("  FAIL frame header: version %d, field mode %d, bytes 26-27 %s, num_slices %u, "
+             "data_offset %u, n0 %u; expected %d, %d, zero, %u, %u, %u\n",
+             seen_version, seen_mode, seen_flag || seen_zero ? "nonzero" : "zero", seen_slices,
+             seen_offset, seen_n0, version, mode, num_slices, data_offset, n0);
+    }
     return 1;
   }
   if (interlaced) {
@@ -978,6 +1007,91 @@ static int report_field_psnr(const tb_job *job, uint32_t bytes) {
   return status != 0;
 }
 
+/* Run the model on a job's source picture and keep the figures of its run */
+static int model_main(const tb_job *job, int stat, rsl_result *r) {
+  rsl_picture pic;
+  int model_code;
+  uint32_t i;
+
+  picture_view(job, &pic);
+  memset(r, 0, sizeof(*r));
+  model_code = rsl_encode_ex(&job->params, &pic, build_max_width, build_max_slice_mbs, stat, r);
+  last_overruns = 0;
+  last_frame_bytes = r->frame_bytes;
+  last_smaller_fit = r->smaller_fit_valid ? (int)r->smaller_fit : -1;
+  if (model_code == RSL_OK || model_code == RSL_OVERFLOW) {
+    for (i = 0; i < r->num_slices; i++) {
+      if ((int64_t)r->size[i] > r->budget[i]) last_overruns++;
+    }
+    alpha_figures(job, r);
+  }
+  return model_code;
+}
+
+/*
+ * Compare a frame that the model coded without error with the one in memory:
+ * its bytes, its index table, RESULT_BYTES and its header. The label names
+ * the frame in every message ("" for the main frame).
+ */
+static int check_frame(const tb_job *job, const rsl_result *r, uint32_t result_bytes,
+                       int middle_rate, int proxy, const char *label) {
+  uint32_t mismatches = 0, first = 0, i;
+  int frame_differs;
+  int failures = 0;
+
+  if (result_bytes != r->frame_bytes) {
+    printf("  FAIL %s: expected %u, seen %u\n", proxy ? "RESULT_PROXY_BYTES" : "RESULT_BYTES",
+           r->frame_bytes, result_bytes);
+    failures++;
+  }
+  for (i = 0; i < r->frame_bytes; i++) {
+    if (mem_get(job->out_addr + i) != r->frame[i]) {
+      if (!mismatches) first = i;
+      mismatches++;
+    }
+  }
+  if (mismatches) {
+    char where[96];
+    describe_offset(r, job->params.alpha, first, where, sizeof(where));
+    printf("  FAIL %sframe: %u of %u bytes differ, first at 0x%x (%s): expected 0x%02x, seen 0x%02x\n",
+           label, mismatches, r->frame_bytes, first, where, r->frame[first],
+           mem_get(job->out_addr + first));
+    failures++;
+  }
+  frame_differs = mismatches != 0;
+  mismatches = 0;
+  for (i = 0; i < r->num_slices; i++) {
+    uint64_t a = job->index_addr + 4ull * i;
+    uint32_t seen = (uint32_t)mem_get(a) | (uint32_t)mem_get(a + 1) << 8 |
+                    (uint32_t)mem_get(a + 2) << 16 | (uint32_t)mem_get(a + 3) << 24;
+    if (seen != r->index[i]) {
+      if (!mismatches) {
+        printf("  FAIL %sindex table entry %u: expected 0x%08x, seen 0x%08x\n", label, i,
+               r->index[i], seen);
+      }
+      mismatches++;
+    }
+  }
+  if (mismatches) {
+    printf("  FAIL %sindex table: %u of %u entries differ\n", label, mismatches, r->num_slices);
+    failures++;
+  }
+  printf("  %sframe: %u bytes for a target of %u (%.1f%%), %u slices\n", label, r->frame_bytes,
+         job->params.target, 100.0 * r->frame_bytes / (job->params.target ? job->params.target : 1),
+         r->num_slices);
+  report_fill(r, middle_rate);
+  failures += check_field_header(job, proxy);
+  if (job->params.interlaced && !frame_differs) failures += report_field_psnr(job, r->frame_bytes);
+  if (job->params.alpha) {
+    printf("  model: alpha data up to %u bytes a slice, slices up to %u bytes, %u slices over "
+           "budget on header and alpha alone\n",
+           last_alpha_max, last_slice_max, last_alpha_over);
+    failures += check_alpha_decode(job, result_bytes <= job->params.out_size ? result_bytes
+                                                                             : r->frame_bytes);
+  }
+  return failures;
+}
+
 /*
  * Check one descriptor's outcome. expect_code < 0 takes the code from the
  * model and compares the frame and index table on code 0. Returns the
@@ -985,28 +1099,14 @@ static int report_field_psnr(const tb_job *job, uint32_t bytes) {
  */
 int tb_job_check(int id, int tag, int result, int result_bytes, int expect_code, int middle_rate) {
   tb_job *job = job_get(id);
-  rsl_picture pic;
   rsl_result r;
   int failures = 0;
   int code = (int)RSL_RESULT_CODE((uint32_t)result);
   int index_valid = ((uint32_t)result & RSL_RESULT_INDEX_VALID) != 0;
   int seen_tag = (int)RSL_RESULT_TAG((uint32_t)result);
   int model_code;
-  uint32_t i;
 
-  picture_view(job, &pic);
-  memset(&r, 0, sizeof(r));
-  model_code = rsl_encode_ex(&job->params, &pic, build_max_width, build_max_slice_mbs,
-                             smaller_fit_stat && expect_code < 0, &r);
-  last_overruns = 0;
-  last_frame_bytes = r.frame_bytes;
-  last_smaller_fit = r.smaller_fit_valid ? (int)r.smaller_fit : -1;
-  if (model_code == RSL_OK || model_code == RSL_OVERFLOW) {
-    for (i = 0; i < r.num_slices; i++) {
-      if ((int64_t)r.size[i] > r.budget[i]) last_overruns++;
-    }
-    alpha_figures(job, &r);
-  }
+  model_code = model_main(job, smaller_fit_stat && expect_code < 0, &r);
   if (expect_code < 0) expect_code = model_code;
 
   if (seen_tag != (tag & 0xFFFF)) {
@@ -1029,62 +1129,12 @@ int tb_job_check(int id, int tag, int result, int result_bytes, int expect_code,
   }
 
   if (expect_code == 0 && model_code == RSL_OK && code == 0) {
-    uint32_t mismatches = 0, first = 0;
-    int frame_differs;
-    if ((uint32_t)result_bytes != r.frame_bytes) {
-      printf("  FAIL RESULT_BYTES: expected %u, seen %u\n", r.frame_bytes, (uint32_t)result_bytes);
-      failures++;
-    }
-    for (i = 0; i < r.frame_bytes; i++) {
-      if (mem_get(job->out_addr + i) != r.frame[i]) {
-        if (!mismatches) first = i;
-        mismatches++;
-      }
-    }
-    if (mismatches) {
-      char where[96];
-      describe_offset(&r, job->params.alpha, first, where, sizeof(where));
-      printf("  FAIL frame: %u of %u bytes differ, first at 0x%x (%s): expected 0x%02x, seen 0x%02x\n",
-             mismatches, r.frame_bytes, first, where, r.frame[first],
-             mem_get(job->out_addr + first));
-      failures++;
-    }
-    frame_differs = mismatches != 0;
-    mismatches = 0;
-    for (i = 0; i < r.num_slices; i++) {
-      uint64_t a = job->index_addr + 4ull * i;
-      uint32_t seen = (uint32_t)mem_get(a) | (uint32_t)mem_get(a + 1) << 8 |
-                      (uint32_t)mem_get(a + 2) << 16 | (uint32_t)mem_get(a + 3) << 24;
-      if (seen != r.index[i]) {
-        if (!mismatches) {
-          printf("  FAIL index table entry %u: expected 0x%08x, seen 0x%08x\n", i, r.index[i], seen);
-        }
-        mismatches++;
-      }
-    }
-    if (mismatches) {
-      printf("  FAIL index table: %u of %u entries differ\n", mismatches, r.num_slices);
-      failures++;
-    }
-    printf("  frame: %u bytes for a target of %u (%.1f%%), %u slices\n", r.frame_bytes,
-           job->params.target, 100.0 * r.frame_bytes / (job->params.target ? job->params.target : 1),
-           r.num_slices);
-    report_fill(&r, middle_rate);
-    failures += check_field_header(job);
-    if (job->params.interlaced && !frame_differs) failures += report_field_psnr(job, r.frame_bytes);
-    if (job->params.alpha) {
-      printf("  model: alpha data up to %u bytes a slice, slices up to %u bytes, %u slices over "
-             "budget on header and alpha alone\n",
-             last_alpha_max, last_slice_max, last_alpha_over);
-      failures += check_alpha_decode(job, (uint32_t)result_bytes <= job->params.out_size
-                                              ? (uint32_t)result_bytes
-                                              : r.frame_bytes);
-    }
+    failures += check_frame(job, &r, (uint32_t)result_bytes, middle_rate, 0, "");
   } else if (expect_code == 0 && model_code == RSL_OVERFLOW) {
     printf("  model: overflow after %u of %u slices\n", r.slices_fit, r.num_slices);
   }
 
-  if (job->canary) failures += check_canary(job);
+  if (job->canary) failures += check_canary(job, "");
   rsl_result_free(&r);
   return failures;
 }
@@ -1236,100 +1286,531 @@ long long tb_reg_header(const char *name) {
 
 /* Quarter-resolution proxy of a job */
 
-static void proxy_missing(const char *name) {
-  printf("  FAIL %s: the proxy side of the testbench glue is not built yet\n", name);
-  fflush(stdout);
+#ifndef RSL_RESULT_PROXY_INDEX_VALID
+#define RSL_RESULT_PROXY_INDEX_VALID (1u << 5)
+#endif
+#ifndef RSL_RESULT_PROXY_PASS
+#define RSL_RESULT_PROXY_PASS (1u << 6)
+#endif
+
+/* Canary bytes have their top two bits set, so a sample container left
+   unwritten never matches an expected one, whose upper bits are zero. */
+static uint8_t canary_byte(uint64_t address) {
+  uint64_t h = (address + 0x5bd1e995u) * 0xC2B2AE3D27D4EB4Full;
+  return (uint8_t)(0xC0u | (h >> 58));
+}
+
+static int proxy_planes(const tb_job *job) { return job->params.alpha ? 4 : 3; }
+
+static uint32_t align_up(uint32_t bytes) { return (bytes + RSL_ALIGN - 1u) & ~(RSL_ALIGN - 1u); }
+
+/* Geometry of the proxy frame, with the fields of an interlaced one */
+static void proxy_geometry(int width, int height, int slice_mbs, int interlaced, int bottom_first,
+                           rsl_geometry *g) {
+  int proxy_width, proxy_height;
+  rsl_proxy_size(width, height, interlaced, &proxy_width, &proxy_height);
+  rsl_frame_geometry_ex(proxy_width, proxy_height, slice_mbs, interlaced, bottom_first, g);
+}
+
+/* Output buffer and index table of the proxy frame, with the canary word */
+static void proxy_buffers(tb_job *job, uint32_t target, uint32_t out_size) {
+  tb_proxy *proxy = &job->proxy;
+  const rsl_geometry *g = &proxy->geometry;
+  uint64_t index_bytes = 4ull * g->num_slices;
+  uint64_t pixels = (uint64_t)proxy->params.width * (uint64_t)proxy->params.height;
+  uint64_t a, i;
+  int c;
+
+  /* Default target from the main target, or the middle rate */
+  if (target == 0) {
+    uint64_t source = (uint64_t)job->params.width * (uint64_t)job->params.height;
+    if (job->params.target) {
+      target = (uint32_t)((uint64_t)job->params.target * pixels / source);
+    } else {
+      target = (uint32_t)(job->params.chroma444 ? pixels * 9u / 16u : pixels * 3u / 8u);
+    }
+    if (target < g->data_offset) target = g->data_offset;
+  }
+
+  /* Default size that no frame can overflow */
+  if (out_size == 0) {
+    uint64_t mbs = (uint64_t)g->mb_cols * (uint64_t)g->mb_rows;
+    uint64_t bytes = g->data_offset + 4ull * g->num_slices +
+                     mbs * (job->params.chroma444 ? 3072u : 2048u);
+    if (job->params.alpha) bytes += 2ull * g->num_slices + mbs * 1024u;
+    out_size = (uint32_t)bytes;
+  }
+  proxy->params.target = target;
+  proxy->params.out_size = out_size;
+
+  proxy->out_addr = allocate(out_size);
+  proxy->index_addr = allocate(index_bytes);
+  for (i = 0; i < out_size; i++) mem_set(proxy->out_addr + i, 0xA5);
+  for (i = 0; i < index_bytes; i++) mem_set(proxy->index_addr + i, 0x5A);
+  a = proxy->index_addr + index_bytes;
+  if (next_address < a + 4u) next_address = (a + 4u + RSL_ALIGN - 1u) & ~(uint64_t)(RSL_ALIGN - 1u);
+  for (c = 0; c < 4; c++) mem_set(a + (uint64_t)c, (uint8_t)(CANARY_WORD >> (8 * c)));
+}
+
+static void proxy_release(tb_job *job) {
+  int c;
+  for (c = 0; c < 4; c++) free(job->proxy.plane[c]);
+  memset(&job->proxy, 0, sizeof(job->proxy));
 }
 
 /*
- * Make a job a proxy job (enable 1) or a plain one (enable 0). The proxy
- * planes get PROXY_Y_STRIDE and PROXY_C_STRIDE of the smallest whole 32-byte
- * units plus pad_units more (a random 0 to 2 when negative), and every byte
- * of them, padding included, holds a canary. The proxy output buffer and
- * index table get default sizes (see tb_job_proxy_buffers) and a canary word
- * after the table. Returns 0, or -1 when W or H is below 32.
+ * Make a job a proxy job (enable 1) or a plain one (enable 0), after its
+ * picture, alpha, fields and buffers. The proxy planes get PROXY_Y_STRIDE
+ * and PROXY_C_STRIDE of whole 32-byte units plus pad_units more (a random 0
+ * to 2 when negative), and every byte of them, padding included, holds a
+ * canary. The proxy output buffer and index table get the defaults of
+ * tb_job_proxy_buffers and a canary word after the table. Returns -1 when W
+ * or H is below the proxy's smallest source, whose descriptor is invalid.
  */
 int tb_job_proxy(int id, int enable, int pad_units) {
-  (void)id;
-  (void)enable;
-  (void)pad_units;
-  proxy_missing("tb_job_proxy");
-  return -1;
+  tb_job *job = job_get(id);
+  tb_proxy *proxy = &job->proxy;
+  int c;
+
+  proxy_release(job);
+  if (!enable) return 0;
+  proxy->enabled = 1;
+  rsl_proxy_params(&job->params, 0, 0, &proxy->params);
+  proxy_geometry(job->params.width, job->params.height, job->params.slice_mbs,
+                 job->params.interlaced, job->params.bottom_first, &proxy->geometry);
+  rsl_plane_widths(&proxy->params, proxy->plane_width);
+
+  /* Strides of whole 32-byte units plus padding, alpha at the luma stride */
+  for (c = 0; c < 2; c++) {
+    uint32_t pad = RSL_ALIGN * (pad_units < 0 ? rng_next() % 3u : (uint32_t)pad_units);
+    proxy->stride[c] = align_up(2u * (uint32_t)proxy->plane_width[c]) + pad;
+  }
+  proxy->stride[2] = proxy->stride[1];
+  proxy->stride[3] = proxy->stride[0];
+
+  /* Planes full of canaries, padding included */
+  for (c = 0; c < proxy_planes(job); c++) {
+    uint64_t bytes = (uint64_t)proxy->stride[c] * (uint64_t)proxy->params.height;
+    uint64_t i;
+    proxy->plane_addr[c] = allocate(bytes);
+    for (i = 0; i < bytes; i++) mem_set(proxy->plane_addr[c] + i, canary_byte(proxy->plane_addr[c] + i));
+    proxy->plane[c] =
+        (uint16_t *)calloc((size_t)proxy->plane_width[c] * (size_t)proxy->params.height, 2);
+    if (!proxy->plane[c]) {
+      fprintf(stderr, "tb: out of memory for a proxy plane\n");
+      exit(2);
+    }
+  }
+  proxy_buffers(job, 0, 0);
+  printf("tb: job %d proxy %dx%d, %u slices, strides %u and %u, target %u, buffer %u\n", id,
+         proxy->params.width, proxy->params.height, proxy->geometry.num_slices, proxy->stride[0],
+         proxy->stride[1], proxy->params.target, proxy->params.out_size);
+  if (job->params.width < RSL_PROXY_MIN_SOURCE || job->params.height < RSL_PROXY_MIN_SOURCE)
+    return -1;
+  return 0;
+}
+
+static tb_job *proxy_job(int id, const char *caller) {
+  tb_job *job = job_get(id);
+  if (!job->proxy.enabled) {
+    fprintf(stderr, "tb: %s on job %d, which has no proxy\n", caller, id);
+    exit(2);
+  }
+  return job;
 }
 
 /*
- * Proxy byte target and output buffer size. A target of 0 scales the main
- * target by the ratio of proxy to source pixels, and an out_size of 0 gives
- * a buffer that cannot overflow.
+ * New proxy output buffer and index table. A target of 0 scales the main
+ * target by the ratio of proxy to source pixels (the middle rate before
+ * tb_job_buffers), and an out_size of 0 gives a buffer that no proxy frame
+ * can overflow.
  */
 void tb_job_proxy_buffers(int id, int target, int out_size) {
-  (void)id;
-  (void)target;
-  (void)out_size;
-  proxy_missing("tb_job_proxy_buffers");
+  tb_job *job = proxy_job(id, "tb_job_proxy_buffers");
+  proxy_buffers(job, (uint32_t)target, (uint32_t)out_size);
+}
+
+/* Expected proxy picture, made again from the source as it stands now */
+static void proxy_make_picture(tb_job *job) {
+  rsl_picture source;
+  picture_view(job, &source);
+  rsl_proxy_picture(&job->params, &source, job->proxy.plane, job->proxy.plane_width);
+}
+
+/* The proxy frame seen as a job of its own, for the frame checks */
+static void proxy_view(const tb_job *job, tb_job *view) {
+  const tb_proxy *proxy = &job->proxy;
+  int c;
+  memset(view, 0, sizeof(*view));
+  view->used = 1;
+  view->params = proxy->params;
+  view->geometry = proxy->geometry;
+  for (c = 0; c < 4; c++) {
+    view->plane_addr[c] = proxy->plane_addr[c];
+    view->stride[c] = proxy->stride[c];
+    view->plane_width[c] = proxy->plane_width[c];
+    view->plane[c] = proxy->plane[c];
+  }
+  view->out_addr = proxy->out_addr;
+  view->index_addr = proxy->index_addr;
+  view->have_buffers = 1;
+  view->canary = 1;
+}
+
+/* Proxy fields as the interface document checks them */
+static int proxy_fields_valid(const tb_job *job) {
+  const tb_proxy *proxy = &job->proxy;
+  int c;
+  if (build_max_width < RSL_PROXY_MIN_SOURCE) return 0;
+  if (!rsl_proxy_valid(&job->params, proxy->params.target, proxy->params.out_size)) return 0;
+  for (c = 0; c < proxy_planes(job); c++) {
+    if (proxy->plane_addr[c] % RSL_ALIGN) return 0;
+  }
+  if (proxy->stride[0] % RSL_ALIGN || proxy->stride[1] % RSL_ALIGN) return 0;
+  if (proxy->out_addr % RSL_ALIGN || proxy->index_addr % RSL_ALIGN) return 0;
+  if (proxy->stride[0] < 2u * (uint32_t)proxy->plane_width[0]) return 0;
+  if (proxy->stride[1] < 2u * (uint32_t)proxy->plane_width[1]) return 0;
+  return 1;
 }
 
 /*
- * Check one proxy descriptor's outcome. expect_code < 0 takes the code and
- * the pass from the model. Otherwise expect_pass says which pass the code
- * belongs to: 0 the main pass, 1 the proxy pass, 2 either (an abort that
- * races the end of the main pass). Writes the expected RESULT_BYTES and
- * RESULT_PROXY_BYTES and returns the number of failed checks.
+ * Compare the proxy planes in memory. With samples set, every sample must
+ * equal the expected proxy picture; with untouched set, every byte must
+ * still be its canary. Padding canaries are checked always.
+ */
+static int check_proxy_picture(const tb_job *job, int samples, int untouched) {
+  static const char *names[4] = {"Y", "Cb", "Cr", "alpha"};
+  const tb_proxy *proxy = &job->proxy;
+  int failures = 0, c, x, y;
+
+  for (c = 0; c < proxy_planes(job); c++) {
+    uint32_t line_bytes = 2u * (uint32_t)proxy->plane_width[c];
+    uint32_t wrong = 0, padding = 0, written = 0;
+    int first_x = -1, first_y = -1;
+    uint64_t first_padding = 0;
+    for (y = 0; y < proxy->params.height; y++) {
+      uint64_t line = proxy->plane_addr[c] + (uint64_t)y * proxy->stride[c];
+      uint32_t b;
+      for (x = 0; x < proxy->plane_width[c]; x++) {
+        uint64_t a = line + 2u * (uint32_t)x;
+        uint16_t seen = (uint16_t)(mem_get(a) | mem_get(a + 1) << 8);
+        uint16_t expected = proxy->plane[c][(size_t)y * proxy->plane_width[c] + x];
+        if (samples && seen != expected) {
+          if (!wrong) first_x = x, first_y = y;
+          wrong++;
+        }
+        if (untouched && (mem_get(a) != canary_byte(a) || mem_get(a + 1) != canary_byte(a + 1)))
+          written++;
+      }
+      for (b = line_bytes; b < proxy->stride[c]; b++) {
+        if (mem_get(line + b) != canary_byte(line + b)) {
+          if (!padding) first_padding = line + b;
+          padding++;
+        }
+      }
+    }
+    if (wrong) {
+      uint64_t a = proxy->plane_addr[c] + (uint64_t)first_y * proxy->stride[c] + 2u * first_x;
+      printf("  FAIL proxy %s plane: %u of %d samples differ, first at (%d, %d): expected %u, "
+             "seen 0x%04x\n",
+             names[c], wrong, proxy->plane_width[c] * proxy->params.height, first_x, first_y,
+             proxy->plane[c][(size_t)first_y * proxy->plane_width[c] + first_x],
+             (unsigned)(mem_get(a) | mem_get(a + 1) << 8));
+      failures++;
+    }
+    if (written) {
+      printf("  FAIL proxy %s plane: %u samples written by a descriptor that wrote no proxy\n",
+             names[c], written);
+      failures++;
+    }
+    if (padding) {
+      printf("  FAIL proxy %s plane: %u stride padding bytes overwritten, first at 0x%010llx\n",
+             names[c], padding, (unsigned long long)first_padding);
+      failures++;
+    }
+    if (!wrong && !written && !padding) {
+      printf("  proxy %s plane: %dx%d%s, stride %u, padding canaries intact\n", names[c],
+             proxy->plane_width[c], proxy->params.height,
+             samples ? " exact" : untouched ? " untouched" : "", proxy->stride[c]);
+    }
+  }
+  return failures;
+}
+
+/* The proxy output buffer and index table hold their poison still */
+static int check_proxy_untouched(const tb_job *job) {
+  const tb_proxy *proxy = &job->proxy;
+  uint64_t i, index_bytes = 4ull * proxy->geometry.num_slices;
+  uint64_t out_written = 0, index_written = 0;
+  for (i = 0; i < proxy->params.out_size; i++) out_written += mem_get(proxy->out_addr + i) != 0xA5;
+  for (i = 0; i < index_bytes; i++) index_written += mem_get(proxy->index_addr + i) != 0x5A;
+  if (out_written || index_written) {
+    printf("  FAIL proxy pass did not run, yet %llu output and %llu index table bytes changed\n",
+           (unsigned long long)out_written, (unsigned long long)index_written);
+    return 1;
+  }
+  printf("  proxy output buffer and index table untouched\n");
+  return 0;
+}
+
+/* Decode the proxy frame in memory, planes sized for the proxy */
+static int proxy_decode(const tb_job *job, uint16_t *plane[4], int stride[4]) {
+  const tb_proxy *proxy = &job->proxy;
+  uint32_t bytes = (uint32_t)mem_get(proxy->out_addr + 16) << 24 |
+                   (uint32_t)mem_get(proxy->out_addr + 17) << 16 |
+                   (uint32_t)mem_get(proxy->out_addr + 18) << 8 | mem_get(proxy->out_addr + 19);
+  uint8_t *frame;
+  rsl_header h;
+  uint32_t i;
+  int c, status;
+
+  if (bytes > proxy->params.out_size) bytes = proxy->params.out_size;
+  frame = (uint8_t *)malloc(bytes ? bytes : 1u);
+  if (!frame) {
+    fprintf(stderr, "tb: out of memory for a decode\n");
+    exit(2);
+  }
+  for (i = 0; i < bytes; i++) frame[i] = mem_get(proxy->out_addr + i);
+  status = rsl_parse_header(frame, bytes, &h);
+  if (status == 0 && (h.width != proxy->params.width || h.height != proxy->params.height))
+    status = -100;
+  for (c = 0; c < 4; c++) {
+    stride[c] = proxy->plane_width[c];
+    plane[c] = (uint16_t *)calloc((size_t)stride[c] * (size_t)proxy->params.height, 2);
+    if (!plane[c]) {
+      fprintf(stderr, "tb: out of memory for a decode\n");
+      exit(2);
+    }
+  }
+  if (status == 0) status = rsl_decode_ex(frame, bytes, plane, stride);
+  free(frame);
+  return status;
+}
+
+/*
+ * PSNR of one plane (0 Y, 1 Cb, 2 Cr, 3 alpha) of the proxy frame in memory
+ * against the proxy picture, or -1 when the frame does not decode
+ */
+double tb_job_proxy_psnr(int id, int plane_number) {
+  tb_job *job = proxy_job(id, "tb_job_proxy_psnr");
+  tb_proxy *proxy = &job->proxy;
+  uint16_t *plane[4];
+  int stride[4], c;
+  double psnr = -1.0;
+
+  proxy_make_picture(job);
+  if (plane_number >= 0 && plane_number < proxy_planes(job) && proxy_decode(job, plane, stride) == 0) {
+    psnr = rsl_plane_psnr(proxy->plane[plane_number], proxy->plane_width[plane_number],
+                          plane[plane_number], stride[plane_number],
+                          proxy->plane_width[plane_number], proxy->params.height,
+                          proxy->params.bit_depth);
+  } else if (plane_number >= 0 && plane_number < proxy_planes(job)) {
+    printf("  proxy frame in memory does not decode\n");
+  }
+  if (plane_number >= 0 && plane_number < proxy_planes(job)) {
+    for (c = 0; c < 4; c++) free(plane[c]);
+  }
+  return psnr;
+}
+
+/* Print the PSNR of every plane of the decoded proxy frame */
+static int report_proxy_psnr(const tb_job *job) {
+  static const char *names[4] = {"Y", "Cb", "Cr", "alpha"};
+  const tb_proxy *proxy = &job->proxy;
+  uint16_t *plane[4];
+  int stride[4], c, status;
+  char text[160];
+  size_t used = 0;
+
+  status = proxy_decode(job, plane, stride);
+  if (status != 0) {
+    printf("  FAIL proxy frame does not decode (status %d)\n", status);
+  } else {
+    for (c = 0; c < proxy_planes(job); c++) {
+      double psnr = rsl_plane_psnr(proxy->plane[c], proxy->plane_width[c], plane[c], stride[c],
+                                   proxy->plane_width[c], proxy->params.height,
+                                   proxy->params.bit_depth);
+      used += (size_t)snprintf(text + used, sizeof(text) - used, "%s %s %.2f dB", c ? "," : "",
+                               names[c], psnr);
+    }
+    printf("  proxy PSNR against the proxy picture:%s\n", text);
+  }
+  for (c = 0; c < 4; c++) free(plane[c]);
+  return status != 0;
+}
+
+/*
+ * Check a proxy descriptor's outcome, main frame included. expect_code < 0
+ * takes the code and its pass from the model. Otherwise expect_pass says
+ * where the code belongs: 0 the main pass, 1 the proxy pass, 2 either pass
+ * as the result word says (an abort that races the end of the main pass),
+ * 3 between the passes (no proxy traffic). Writes the expected RESULT_BYTES
+ * and RESULT_PROXY_BYTES and returns the number of failed checks.
  */
 int tb_job_proxy_check(int id, int tag, int result, int result_bytes, int result_proxy_bytes,
                        int expect_code, int expect_pass, int middle_rate, int *expect_bytes,
                        int *expect_proxy_bytes) {
-  (void)id;
-  (void)tag;
-  (void)result;
-  (void)result_bytes;
-  (void)result_proxy_bytes;
-  (void)expect_code;
-  (void)expect_pass;
-  (void)middle_rate;
-  *expect_bytes = -1;
-  *expect_proxy_bytes = -1;
-  proxy_missing("tb_job_proxy_check");
-  return 1;
-}
+  tb_job *job = proxy_job(id, "tb_job_proxy_check");
+  tb_proxy *proxy = &job->proxy;
+  uint32_t word = (uint32_t)result;
+  int code = (int)RSL_RESULT_CODE(word);
+  int seen_index = (word & RSL_RESULT_INDEX_VALID) != 0;
+  int seen_proxy_index = (word & RSL_RESULT_PROXY_INDEX_VALID) != 0;
+  int seen_proxy_pass = (word & RSL_RESULT_PROXY_PASS) != 0;
+  int seen_tag = (int)RSL_RESULT_TAG(word);
+  int failures = 0;
+  int main_code, proxy_code = -1;
+  int main_done, proxy_done, proxy_pass, proxy_ran;
+  rsl_result main_result, proxy_result;
+  tb_job view;
 
-/* PSNR of one plane (0 Y, 1 Cb, 2 Cr, 3 alpha) of the decoded proxy frame */
-double tb_job_proxy_psnr(int id, int plane) {
-  (void)id;
-  (void)plane;
-  proxy_missing("tb_job_proxy_psnr");
-  return -1.0;
+  /* Model: main frame, then the proxy of a valid descriptor whose main frame fits */
+  memset(&proxy_result, 0, sizeof(proxy_result));
+  main_code = model_main(job, smaller_fit_stat && expect_code < 0, &main_result);
+  proxy_make_picture(job);
+  proxy_view(job, &view);
+  if (main_code == RSL_OK && !proxy_fields_valid(job)) main_code = RSL_INVALID;
+  if (main_code == RSL_OK) {
+    rsl_picture pic;
+    picture_view(&view, &pic);
+    proxy_code = rsl_encode_proxy(&proxy->params, &pic, build_max_width, build_max_slice_mbs,
+                                  smaller_fit_stat && expect_code < 0, &proxy_result);
+  }
+
+  /* Expected outcome */
+  if (expect_code < 0) {
+    expect_code = main_code != RSL_OK ? main_code : proxy_code;
+    expect_pass = main_code != RSL_OK ? 0 : 1;
+  } else if (expect_pass == 2) {
+    expect_pass = seen_proxy_pass ? 1 : 0;
+    printf("  the %s took the %s pass, as the result word says\n",
+           expect_code == 4 ? "abort" : "event", expect_pass ? "proxy" : "main");
+  }
+  main_done = expect_code == 0 || expect_pass != 0;
+  proxy_done = expect_code == 0;
+  proxy_pass = expect_code != 0 && expect_pass != 0;
+  proxy_ran = proxy_done || expect_pass == 1;
+  if (main_done && main_code != RSL_OK) {
+    printf("  FAIL model: the main frame ends in code %d, so it cannot be valid\n", main_code);
+    failures++;
+    main_done = 0;
+  }
+  if (proxy_done && proxy_code != RSL_OK) {
+    printf("  FAIL model: the proxy frame ends in code %d, so it cannot be valid\n", proxy_code);
+    failures++;
+    proxy_done = 0;
+  }
+  *expect_bytes = main_done ? (int)main_result.frame_bytes : 0;
+  *expect_proxy_bytes = proxy_done ? (int)proxy_result.frame_bytes : 0;
+
+  /* Result word and byte counts */
+  if (seen_tag != (tag & 0xFFFF)) {
+    printf("  FAIL result tag: expected 0x%04x, seen 0x%04x\n", tag & 0xFFFF, seen_tag);
+    failures++;
+  }
+  if (code != expect_code || seen_index != main_done || seen_proxy_index != proxy_done ||
+      seen_proxy_pass != proxy_pass) {
+    printf("  FAIL result word 0x%08x: code %d, index valid %d, proxy index valid %d, proxy pass "
+           "%d; expected %d, %d, %d, %d\n",
+           word, code, seen_index, seen_proxy_index, seen_proxy_pass, expect_code, main_done,
+           proxy_done, proxy_pass);
+    failures++;
+  }
+  if (!main_done && (uint32_t)result_bytes != 0) {
+    printf("  FAIL RESULT_BYTES: expected 0 without a valid main frame, seen %u\n",
+           (uint32_t)result_bytes);
+    failures++;
+  }
+  if (!proxy_done && (uint32_t)result_proxy_bytes != 0) {
+    printf("  FAIL RESULT_PROXY_BYTES: expected 0 without a valid proxy frame, seen %u\n",
+           (uint32_t)result_proxy_bytes);
+    failures++;
+  }
+
+  /* Main frame */
+  if (main_done && seen_index) {
+    failures += check_frame(job, &main_result, (uint32_t)result_bytes, middle_rate, 0, "");
+  } else if (main_code == RSL_OVERFLOW) {
+    printf("  model: main frame overflows after %u of %u slices\n", main_result.slices_fit,
+           main_result.num_slices);
+  }
+  if (job->canary) failures += check_canary(job, "");
+
+  /* Proxy picture: exact after a complete main pass, never written by an invalid descriptor */
+  failures += check_proxy_picture(job, main_done, expect_code == RSL_INVALID);
+
+  /* Proxy frame */
+  if (proxy_done && seen_proxy_index) {
+    failures += check_frame(&view, &proxy_result, (uint32_t)result_proxy_bytes, 0, 1, "proxy ");
+    failures += report_proxy_psnr(job);
+  } else if (proxy_code == RSL_OVERFLOW) {
+    printf("  model: proxy frame overflows after %u of %u slices\n", proxy_result.slices_fit,
+           proxy_result.num_slices);
+  }
+  if (!proxy_ran) failures += check_proxy_untouched(job);
+  failures += check_canary(&view, "proxy ");
+
+  rsl_result_free(&main_result);
+  rsl_result_free(&proxy_result);
+  return failures;
 }
 
 /* Proxy frame size with an unbounded buffer, for sizing overflow tests */
 int tb_job_proxy_model_bytes(int id) {
-  (void)id;
-  proxy_missing("tb_job_proxy_model_bytes");
-  return -1;
+  tb_job *job = proxy_job(id, "tb_job_proxy_model_bytes");
+  rsl_params params = job->proxy.params;
+  rsl_picture pic;
+  rsl_result r;
+  tb_job view;
+  uint32_t bytes = 0;
+
+  proxy_make_picture(job);
+  proxy_view(job, &view);
+  picture_view(&view, &pic);
+  params.out_size = 0xFFFFFFFFu;
+  if (rsl_encode_proxy(&params, &pic, build_max_width, build_max_slice_mbs, 0, &r) == RSL_OK)
+    bytes = r.frame_bytes;
+  rsl_result_free(&r);
+  return (int)bytes;
 }
 
-/* 8x8 blocks of the proxy frame, for the speed figure over both frames */
+/* 8x8 blocks of the proxy frame, for the speed over both frames */
 int tb_job_proxy_blocks(int id) {
-  (void)id;
-  proxy_missing("tb_job_proxy_blocks");
-  return -1;
+  tb_job *job = proxy_job(id, "tb_job_proxy_blocks");
+  const rsl_geometry *g = &job->proxy.geometry;
+  return g->mb_cols * g->mb_rows * (job->params.chroma444 ? 12 : 8);
 }
 
-/* 32-byte units of the proxy planes' samples, read again in the proxy pass */
+/* 32-byte units of the proxy planes' samples, which the proxy pass reads */
 int tb_job_proxy_read_beats(int id) {
-  (void)id;
-  proxy_missing("tb_job_proxy_read_beats");
-  return -1;
+  tb_job *job = proxy_job(id, "tb_job_proxy_read_beats");
+  uint64_t bytes = 0;
+  int c;
+  for (c = 0; c < proxy_planes(job); c++) {
+    bytes += (uint64_t)align_up(2u * (uint32_t)job->proxy.plane_width[c]) *
+             (uint64_t)job->proxy.params.height;
+  }
+  return (int)(bytes / 32u);
 }
 
 /*
- * Proxy plane (0 Y, 1 Cb, 2 Cr, 3 alpha) of any live proxy job whose sample
- * bytes contain the address, or -1. It lets the memory models aim a read or
- * write error at the proxy picture.
+ * Proxy plane (0 Y, 1 Cb, 2 Cr, 3 alpha) of any proxy job whose sample bytes
+ * hold the address, or -1, so a memory model can aim an error at the proxy
  */
 int tb_proxy_plane_of(long long address) {
-  (void)address;
-  proxy_missing("tb_proxy_plane_of");
+  uint64_t a = (uint64_t)address;
+  int id, c;
+  for (id = 0; id < MAX_JOBS; id++) {
+    const tb_job *job = &jobs[id];
+    if (!job->used || !job->proxy.enabled) continue;
+    for (c = 0; c < proxy_planes(job); c++) {
+      uint64_t low = job->proxy.plane_addr[c];
+      uint64_t high = low + (uint64_t)job->proxy.stride[c] * (uint64_t)job->proxy.params.height;
+      if (a >= low && a < high &&
+          (a - low) % job->proxy.stride[c] < 2u * (uint32_t)job->proxy.plane_width[c])
+        return c;
+    }
+  }
   return -1;
 }
 
@@ -1340,11 +1821,24 @@ int tb_proxy_plane_of(long long address) {
  * bottom proxy field
  */
 int tb_proxy_geometry(int width, int height, int slice_mbs, int field_mode, int which) {
-  (void)width;
-  (void)height;
-  (void)slice_mbs;
-  (void)field_mode;
-  (void)which;
-  proxy_missing("tb_proxy_geometry");
-  return -1;
+  rsl_geometry g;
+  int proxy_width, proxy_height;
+  rsl_proxy_size(width, height, field_mode != 0, &proxy_width, &proxy_height);
+  proxy_geometry(width, height, slice_mbs, field_mode != 0, field_mode == 2, &g);
+  switch (which) {
+    case 0:
+      return proxy_width;
+    case 1:
+      return proxy_height;
+    case 2:
+      return (int)g.num_slices;
+    case 3:
+      return (int)g.data_offset;
+    case 4:
+      return (int)g.first_slices;
+    case 5:
+      return field_mode ? (proxy_height + 1) / 2 : proxy_height;
+    default:
+      return field_mode ? proxy_height / 2 : 0;
+  }
 }
