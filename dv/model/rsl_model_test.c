@@ -2445,6 +2445,321 @@ static void test_field_checkerboard(void) {
   }
 }
 
+/* Proxy geometry against the format's rules, worked cases included */
+static void test_proxy_geometry(void) {
+  int width, height, interlaced, ok = 1;
+  char detail[160] = "";
+  rsl_params params, proxy;
+  rsl_geometry g;
+  picture pic;
+  printf("proxy geometry\n");
+
+  /* Every height mod 4 in both field modes */
+  for (interlaced = 0; interlaced < 2; interlaced++)
+    for (height = 32; height <= 4320 && ok; height += height < 64 ? 1 : 997)
+      for (width = 32; width <= 8192 && ok; width += width < 40 ? 1 : 1531) {
+        int proxy_width, proxy_height;
+        int top = (height + 1) / 2, bottom = height / 2;
+        rsl_proxy_size(width, height, interlaced, &proxy_width, &proxy_height);
+        if (proxy_width != (width + 1) / 2) ok = 0;
+        if (!interlaced && proxy_height != (height + 1) / 2) ok = 0;
+        if (interlaced && ((proxy_height + 1) / 2 != (top + 1) / 2 || proxy_height / 2 != (bottom + 1) / 2))
+          ok = 0;
+        if (!ok)
+          sprintf(detail, "%dx%d %s: proxy %dx%d", width, height,
+                  interlaced ? "interlaced" : "progressive", proxy_width, proxy_height);
+      }
+  check(ok, "W_p and H_p for heights 32 to 63 in both field modes, proxy fields as the interlaced split", detail);
+
+  /* 1082 interlaced lines give proxy fields of 271 and 271 */
+  picture_alloc(&pic, 1920, 1082, 0, 10);
+  default_params(&params, &pic, 1, 3.0);
+  params.interlaced = 1;
+  rsl_proxy_params(&params, 100000, 100000, &proxy);
+  rsl_frame_geometry_ex(proxy.width, proxy.height, 1, 1, 0, &g);
+  sprintf(detail, "%dx%d, fields of %d and %d lines, %u slices, data_offset %u", proxy.width,
+          proxy.height, g.lines_first, g.lines_second, g.num_slices, g.data_offset);
+  check(proxy.width == 960 && proxy.height == 542 && g.lines_first == 271 &&
+            g.lines_second == 271 && g.num_slices == 2040 && g.data_offset == 4256 &&
+            proxy.interlaced == 1 && proxy.slice_mbs == 1,
+        "1920x1082 interlaced: proxy 960x542, fields of 271 and 271, 2040 slices, data_offset 4256",
+        detail);
+  picture_free(&pic);
+
+  /* Sizes and targets that the proxy check refuses */
+  picture_alloc(&pic, 33, 33, 0, 10);
+  default_params(&params, &pic, 2, 6.0);
+  rsl_frame_geometry(17, 17, 2, &g);
+  ok = rsl_proxy_valid(&params, g.data_offset, g.data_offset) &&
+       !rsl_proxy_valid(&params, g.data_offset - 1, g.data_offset) &&
+       !rsl_proxy_valid(&params, g.data_offset, g.data_offset - 1);
+  params.width = 31;
+  ok &= !rsl_proxy_valid(&params, 100000, 100000);
+  params.width = 33;
+  params.height = 31;
+  ok &= !rsl_proxy_valid(&params, 100000, 100000);
+  params.height = 32;
+  ok &= rsl_proxy_valid(&params, 100000, 100000);
+  check(ok, "proxy needs W and H of 32, and a target and buffer of data_offset_p", NULL);
+  picture_free(&pic);
+}
+
+/* Proxy sample from the format's text: frame lines 4y + f and 4y + 2 + f in a field */
+static int proxy_reference(const uint16_t *plane, int stride, int width, int height, int depth,
+                           int interlaced, int x, int line) {
+  int mask = (1 << depth) - 1;
+  int x0 = 2 * x, x1 = 2 * x + 1 < width ? 2 * x + 1 : width - 1;
+  int y0, y1;
+  if (interlaced) {
+    int parity = line & 1, y = line >> 1;
+    y0 = 4 * y + parity;
+    y1 = y0 + 2 < height ? y0 + 2 : y0;
+  } else {
+    y0 = 2 * line;
+    y1 = y0 + 1 < height ? y0 + 1 : y0;
+  }
+  return ((plane[y0 * stride + x0] & mask) + (plane[y0 * stride + x1] & mask) +
+          (plane[y1 * stride + x0] & mask) + (plane[y1 * stride + x1] & mask) + 2) >> 2;
+}
+
+/* Proxy of a picture and its alpha, planes sized from the proxy descriptor */
+typedef struct {
+  rsl_params params;
+  uint16_t *plane[4];
+  int stride[4];
+} proxy_picture;
+
+static void proxy_make(const rsl_params *params, const picture *pic, const uint16_t *alpha,
+                       proxy_picture *proxy) {
+  rsl_picture view;
+  rsl_geometry g;
+  int c;
+  memset(&view, 0, sizeof(view));
+  as_picture(pic, &view);
+  view.plane[3] = alpha;
+  view.stride[3] = pic->width;
+
+  /* A quarter of the main target's slice bytes, after the proxy's own header and table */
+  rsl_proxy_params(params, 0, params->out_size, &proxy->params);
+  rsl_frame_geometry_ex(proxy->params.width, proxy->params.height, params->slice_mbs,
+                        params->interlaced, params->bottom_first, &g);
+  proxy->params.target = g.data_offset + params->target / 4;
+  rsl_plane_widths(&proxy->params, proxy->stride);
+  for (c = 0; c < 4; c++) {
+    proxy->plane[c] = calloc((size_t)proxy->stride[c] * (size_t)proxy->params.height, 2);
+    /* Poison, so that a sample the model skips shows */
+    memset(proxy->plane[c], 0xEE, (size_t)proxy->stride[c] * (size_t)proxy->params.height * 2);
+  }
+  rsl_proxy_picture(params, &view, proxy->plane, proxy->stride);
+}
+
+static void proxy_release(proxy_picture *proxy) {
+  int c;
+  for (c = 0; c < 4; c++) free(proxy->plane[c]);
+}
+
+static void test_proxy_picture(void) {
+  static const struct {
+    int width, height, chroma444, depth, interlaced, bottom_first, alpha, kind;
+  } cases[] = {
+      {33, 33, 0, 10, 0, 0, 0, TEXTURE}, {35, 33, 0, 10, 0, 0, 0, NOISE},
+      {35, 33, 1, 12, 0, 0, 0, TEXTURE}, {32, 32, 0, 12, 0, 0, 0, CHECKER},
+      {64, 34, 0, 10, 1, 0, 0, WOVEN},   {64, 34, 1, 12, 1, 1, 0, WOVEN},
+      {37, 35, 0, 10, 1, 0, 1, NOISE},   {33, 45, 1, 12, 0, 0, 1, TEXTURE},
+      {50, 33, 0, 10, 1, 1, 1, NOISE},
+  };
+  int c;
+  printf("proxy picture\n");
+  seed(811);
+  for (c = 0; c < (int)(sizeof(cases) / sizeof(cases[0])); c++) {
+    picture pic;
+    uint16_t *alpha = NULL;
+    rsl_params params;
+    proxy_picture proxy;
+    int widths[4], p, x, y, wrong = 0, expected_height;
+    char name[200], detail[160] = "";
+    picture_alloc(&pic, cases[c].width, cases[c].height, cases[c].chroma444, cases[c].depth);
+    picture_fill(&pic, cases[c].kind);
+    default_params(&params, &pic, 2, 6.0);
+    params.interlaced = cases[c].interlaced;
+    params.bottom_first = cases[c].bottom_first;
+    params.alpha = cases[c].alpha;
+    if (params.alpha) {
+      alpha = calloc((size_t)pic.width * (size_t)pic.height, 2);
+      alpha_fill(alpha, pic.width, pic.width, pic.height, pic.bit_depth, ALPHA_SOFT);
+    }
+    proxy_make(&params, &pic, alpha, &proxy);
+    rsl_plane_widths(&params, widths);
+    expected_height = cases[c].interlaced
+                          ? ((cases[c].height + 1) / 2 + 1) / 2 + (cases[c].height / 2 + 1) / 2
+                          : (cases[c].height + 1) / 2;
+    if (proxy.params.height != expected_height) wrong++;
+    for (p = 0; p < (params.alpha ? 4 : 3); p++) {
+      const uint16_t *source = p < 3 ? pic.plane[p] : alpha;
+      if (proxy.stride[p] != (widths[p] + 1) / 2) wrong++;
+      for (y = 0; y < proxy.params.height; y++)
+        for (x = 0; x < proxy.stride[p]; x++) {
+          int expected = proxy_reference(source, widths[p], widths[p], pic.height, pic.bit_depth,
+                                         params.interlaced, x, y);
+          int seen = proxy.plane[p][y * proxy.stride[p] + x];
+          if (seen != expected && !wrong++)
+            sprintf(detail, "plane %d (%d, %d): %d, expected %d", p, x, y, seen, expected);
+        }
+    }
+    sprintf(name, "%dx%d %s %d-bit%s%s: proxy %dx%d matches the 2 x 2 mean of every plane",
+            cases[c].width, cases[c].height, cases[c].chroma444 ? "444" : "422", cases[c].depth,
+            !cases[c].interlaced ? "" : cases[c].bottom_first ? " bottom first" : " top first",
+            cases[c].alpha ? " with alpha" : "", proxy.params.width, proxy.params.height);
+    check(!wrong, name, detail);
+    proxy_release(&proxy);
+    free(alpha);
+    picture_free(&pic);
+  }
+
+  /* A constant picture gives a constant proxy, and 2 x 2 blocks give their decimation */
+  {
+    picture pic;
+    rsl_params params;
+    proxy_picture proxy;
+    int p, x, y, constant = 1, decimated = 1, interlaced;
+    for (interlaced = 0; interlaced < 2; interlaced++) {
+      picture_alloc(&pic, 67, 37, 0, 12);
+      default_params(&params, &pic, 1, 6.0);
+      params.interlaced = interlaced;
+      for (p = 0; p < 3; p++)
+        for (y = 0; y < pic.height; y++)
+          for (x = 0; x < pic.stride[p]; x++)
+            pic.plane[p][y * pic.stride[p] + x] = (uint16_t)((0x7A5 + p) | 0xF000);
+      proxy_make(&params, &pic, NULL, &proxy);
+      for (p = 0; p < 3; p++)
+        for (y = 0; y < proxy.params.height; y++)
+          for (x = 0; x < proxy.stride[p]; x++)
+            if (proxy.plane[p][y * proxy.stride[p] + x] != 0x7A5 + p) constant = 0;
+      proxy_release(&proxy);
+
+      /* Blocks of 2 x 2 in each field */
+      for (p = 0; p < 3; p++)
+        for (y = 0; y < pic.height; y++)
+          for (x = 0; x < pic.stride[p]; x++) {
+            int block_line = interlaced ? (y >> 2) * 2 + (y & 1) : y >> 1;
+            pic.plane[p][y * pic.stride[p] + x] =
+                (uint16_t)(((x >> 1) * 37 + block_line * 101 + p * 500) & 0xFFF);
+          }
+      proxy_make(&params, &pic, NULL, &proxy);
+      for (p = 0; p < 3; p++)
+        for (y = 0; y < proxy.params.height; y++)
+          for (x = 0; x < proxy.stride[p]; x++)
+            if (proxy.plane[p][y * proxy.stride[p] + x] != ((x * 37 + y * 101 + p * 500) & 0xFFF))
+              decimated = 0;
+      proxy_release(&proxy);
+      picture_free(&pic);
+    }
+    check(constant, "a constant picture gives a constant proxy, upper container bits ignored", NULL);
+    check(decimated, "a picture of 2 x 2 blocks gives its decimation, also field by field", NULL);
+  }
+}
+
+/* Proxy frames: the flag in byte 26, the rest as any frame of the proxy picture */
+static void test_proxy_frames(void) {
+  static const struct {
+    int width, height, chroma444, depth, slice_mbs, interlaced, bottom_first, alpha, kind;
+    double bpp, floor_db;
+  } cases[] = {
+      {33, 33, 0, 10, 2, 0, 0, 0, SMOOTH, 6.0, 40.0},  {35, 33, 0, 10, 1, 0, 0, 0, SMOOTH, 6.0, 40.0},
+      {35, 33, 1, 12, 8, 0, 0, 0, SMOOTH, 9.0, 40.0},  {32, 32, 1, 12, 4, 0, 0, 0, SMOOTH, 9.0, 40.0},
+      {64, 34, 0, 10, 2, 1, 0, 0, WOVEN, 6.0, 40.0},    {64, 34, 1, 12, 1, 1, 1, 0, WOVEN, 9.0, 40.0},
+      {48, 40, 0, 10, 4, 0, 0, 1, SMOOTH, 12.0, 40.0},  {50, 35, 1, 12, 2, 1, 1, 1, SMOOTH, 9.0, 40.0},
+      {200, 72, 0, 10, 8, 0, 0, 0, NOISE, 1.5, 0.0},
+  };
+  int c;
+  printf("proxy frames\n");
+  seed(823);
+  for (c = 0; c < (int)(sizeof(cases) / sizeof(cases[0])); c++) {
+    picture pic;
+    uint16_t *alpha = NULL;
+    rsl_params params;
+    proxy_picture proxy;
+    rsl_picture view;
+    rsl_result main_frame, flagged, plain;
+    rsl_header h;
+    uint16_t *decoded[4], *decoded_plain[4];
+    int p, ok, same = 1;
+    double worst = RSL_PSNR_CAP;
+    char name[240], detail[160] = "";
+
+    picture_alloc(&pic, cases[c].width, cases[c].height, cases[c].chroma444, cases[c].depth);
+    picture_fill(&pic, cases[c].kind);
+    default_params(&params, &pic, cases[c].slice_mbs, cases[c].bpp);
+    params.interlaced = cases[c].interlaced;
+    params.bottom_first = cases[c].bottom_first;
+    params.alpha = cases[c].alpha;
+    if (params.alpha) {
+      alpha = calloc((size_t)pic.width * (size_t)pic.height, 2);
+      alpha_fill(alpha, pic.width, pic.width, pic.height, pic.bit_depth, ALPHA_MATTE);
+    }
+    memset(&view, 0, sizeof(view));
+    as_picture(&pic, &view);
+    view.plane[3] = alpha;
+    view.stride[3] = pic.width;
+    rsl_encode(&params, &view, &main_frame);
+    proxy_make(&params, &pic, alpha, &proxy);
+    memset(&view, 0, sizeof(view));
+    for (p = 0; p < 4; p++) {
+      view.plane[p] = proxy.plane[p];
+      view.stride[p] = proxy.stride[p];
+    }
+    rsl_encode_proxy(&proxy.params, &view, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS, 1, &flagged);
+    rsl_encode(&proxy.params, &view, &plain);
+
+    /* Same frame as the plain one but for byte 26 */
+    ok = main_frame.code == RSL_OK && main_frame.frame[26] == 0 && flagged.code == RSL_OK &&
+         plain.code == RSL_OK && flagged.frame_bytes == plain.frame_bytes &&
+         flagged.frame[26] == 1 && flagged.frame[27] == 0 && plain.frame[26] == 0 &&
+         memcmp(flagged.frame, plain.frame, 26) == 0 &&
+         memcmp(flagged.frame + 27, plain.frame + 27, plain.frame_bytes - 27) == 0 &&
+         frame_consistent(&proxy.params, &plain, detail);
+    if (ok && (rsl_parse_header(flagged.frame, flagged.frame_bytes, &h) != 0 || h.proxy != 1 ||
+               h.width != proxy.params.width || h.height != proxy.params.height))
+      ok = 0, sprintf(detail, "proxy header fields");
+
+    /* Decodes like the plain frame, close to the proxy picture */
+    for (p = 0; p < 4; p++) {
+      decoded[p] = calloc((size_t)proxy.stride[p] * (size_t)proxy.params.height, 2);
+      decoded_plain[p] = calloc((size_t)proxy.stride[p] * (size_t)proxy.params.height, 2);
+    }
+    if (ok && (rsl_decode_ex(flagged.frame, flagged.frame_bytes, decoded, proxy.stride) != 0 ||
+               rsl_decode_ex(plain.frame, plain.frame_bytes, decoded_plain, proxy.stride) != 0))
+      ok = 0, sprintf(detail, "decode error");
+    for (p = 0; ok && p < (params.alpha ? 4 : 3); p++) {
+      size_t bytes = (size_t)proxy.stride[p] * (size_t)proxy.params.height * 2;
+      double value = rsl_plane_psnr(proxy.plane[p], proxy.stride[p], decoded[p], proxy.stride[p],
+                                    proxy.stride[p], proxy.params.height, proxy.params.bit_depth);
+      if (memcmp(decoded[p], decoded_plain[p], bytes) != 0) same = 0;
+      if (p < 3 && value < worst) worst = value;
+      if (p == 3 && value != RSL_PSNR_CAP) ok = 0, sprintf(detail, "proxy alpha not exact");
+    }
+    sprintf(name,
+            "%dx%d %s %d-bit slices of %d%s%s: proxy frame %dx%d, flag in byte 26, decodes like a "
+            "plain frame, PSNR %.1f dB >= %.0f",
+            cases[c].width, cases[c].height, cases[c].chroma444 ? "444" : "422", cases[c].depth,
+            cases[c].slice_mbs,
+            !cases[c].interlaced ? "" : cases[c].bottom_first ? " bottom first" : " top first",
+            cases[c].alpha ? " with alpha" : "", proxy.params.width, proxy.params.height, worst,
+            cases[c].floor_db);
+    check(ok && same && worst >= cases[c].floor_db, name, detail);
+    for (p = 0; p < 4; p++) {
+      free(decoded[p]);
+      free(decoded_plain[p]);
+    }
+    rsl_result_free(&main_frame);
+    rsl_result_free(&flagged);
+    rsl_result_free(&plain);
+    proxy_release(&proxy);
+    free(alpha);
+    picture_free(&pic);
+  }
+}
+
 int main(int argc, char **argv) {
   const char *dump = NULL;
   if (argc == 2 && strcmp(argv[1], "--alpha-longest") == 0) {
@@ -2481,6 +2796,9 @@ int main(int argc, char **argv) {
   test_interlaced_alpha();
   test_interlaced_limits();
   test_field_checkerboard();
+  test_proxy_geometry();
+  test_proxy_picture();
+  test_proxy_frames();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
