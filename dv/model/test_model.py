@@ -49,6 +49,19 @@ INTERLACED_ALPHA_CLIPS = [
     ("mandelbrot", "136x72", "444", 12, 2, "high", 1, "noise", "top"),
 ]
 
+# Proxy clips: source, size, format, depth, slice width, rate, field first in time (None:
+# progressive), alpha from luma, PSNR floor of the decoded proxy (None: decode only)
+PROXY_CLIPS = [
+    ("testsrc2", "360x200", "422", 10, 8, "high", None, False, 36.0),
+    ("mandelbrot", "200x120", "444", 12, 2, "high", "bottom", False, 36.0),
+    ("generated", "33x33", "422", 10, 2, "high", None, False, 30.0),
+    ("generated", "35x33", "444", 12, 1, "high", None, False, 30.0),
+    ("generated", "65x34", "422", 10, 4, "high", "top", False, 36.0),
+    ("generated", "99x34", "444", 12, 1, "high", "bottom", False, 36.0),
+    ("generated", "77x41", "444", 12, 4, "middle", None, True, None),
+    ("noise", "136x72", "422", 10, 8, "low", None, False, None),
+]
+
 
 def run(command):
     try:
@@ -324,6 +337,115 @@ def alpha_clip(build, rslenc, clip_spec, index, field_order=None):
     return True
 
 
+def halve(plane):
+    """Rounded mean of each 2 x 2 square, the last line and column replicated"""
+    if plane.shape[0] % 2:
+        plane = np.vstack([plane, plane[-1:]])
+    if plane.shape[1] % 2:
+        plane = np.hstack([plane, plane[:, -1:]])
+    total = plane[0::2, 0::2] + plane[1::2, 0::2] + plane[0::2, 1::2] + plane[1::2, 1::2]
+    return (total + 2) >> 2
+
+
+def proxy_planes(planes, depth, interlaced):
+    """Proxy of every plane, an interlaced picture halved field by field"""
+    result = []
+    for plane in planes:
+        plane = plane.astype(np.int64) & ((1 << depth) - 1)
+        if not interlaced:
+            result.append(halve(plane))
+            continue
+        top, bottom = halve(plane[0::2]), halve(plane[1::2])
+        woven = np.zeros((top.shape[0] + bottom.shape[0], top.shape[1]), dtype=np.int64)
+        woven[0::2], woven[1::2] = top, bottom
+        result.append(woven)
+    return result
+
+
+def read_planes(path, width, height, fmt):
+    """Y, Cb and Cr of the first frame of a raw clip"""
+    chroma_w = width if fmt == "444" else (width + 1) // 2
+    data = np.fromfile(path, dtype="<u2")
+    planes, offset = [], 0
+    for plane_w in (width, chroma_w, chroma_w):
+        planes.append(data[offset:offset + plane_w * height].reshape(height, plane_w))
+        offset += plane_w * height
+    return planes
+
+
+def proxy_clip(build, rslenc, clip_spec, index):
+    """Code a clip with its proxy and check the proxy picture, frame and decode"""
+    source, size, fmt, depth, slice_mbs, rate, order, alpha, floor = clip_spec
+    width, height = (int(value) for value in size.split("x"))
+    if source == "generated" and order:
+        clip = generate_clip(build, size, fmt, depth, 2, 600 + index)
+        clip = weave_clip(clip, size, fmt, 2)
+    elif source == "generated":
+        clip = generate_clip(build, size, fmt, depth, 1, 600 + index)
+    else:
+        clip, output = make_clip(build, source, size, fmt, depth, 1, woven=bool(order))
+        if clip is None:
+            print(output)
+            return False
+    stem = clip[:-4] + (f"_{order}" if order else "") + ("_alpha" if alpha else "") + "_proxy"
+    options = (["-I", order] if order else []) + (["-l"] if alpha else [])
+    encode = [rslenc, "encode", "-i", clip, "-W", str(width), "-H", str(height), "-f", fmt,
+              "-d", str(depth), "-s", str(slice_mbs), "-r", rate, "-n", "1"] + options
+
+    # Main frame with and without the proxy
+    steps = [
+        encode + ["-o", f"{stem}_plain.rsl"],
+        encode + ["-o", f"{stem}_main.rsl", "-p", f"{stem}.rsl", "-P", f"{stem}.yuv"],
+        [rslenc, "decode", "-i", f"{stem}.rsl", "-o", f"{stem}_dec.yuv", "-a",
+         f"{stem}_alpha_dec.yuv"],
+    ]
+    for step in steps:
+        code, output = run(step)
+        for line in output.splitlines():
+            if re.match(r"(proxy|frame 0: proxy)", line):
+                print(f"        {line}")
+        if code != 0:
+            print(output)
+            return False
+        if step[1] == "decode" and "frame 0: proxy" not in output:
+            print("        decoder did not report a proxy frame")
+            return False
+    with open(f"{stem}_plain.rsl", "rb") as plain, open(f"{stem}_main.rsl", "rb") as main:
+        if plain.read() != main.read():
+            print("        main frame changed when the proxy was coded")
+            return False
+
+    # Proxy picture against the rule worked out here
+    planes = read_planes(clip, width, height, fmt)
+    expected = proxy_planes(planes, depth, bool(order))
+    proxy_w, proxy_h = expected[0].shape[1], expected[0].shape[0]
+    seen = read_planes(f"{stem}.yuv", proxy_w, proxy_h, fmt)
+    for name, want, got in zip(("Y", "Cb", "Cr"), expected, seen):
+        if want.shape != got.shape or not np.array_equal(want, got):
+            print(f"        proxy {name} plane differs from the 2 x 2 mean")
+            return False
+    if alpha:
+        decoded_alpha = np.fromfile(f"{stem}_alpha_dec.yuv", dtype="<u2")
+        if decoded_alpha.size != expected[0].size or \
+                not np.array_equal(decoded_alpha.reshape(expected[0].shape), expected[0]):
+            print("        decoded proxy alpha differs from the proxy of the luma")
+            return False
+    print(f"        proxy picture {proxy_w}x{proxy_h} equals the 2 x 2 mean of every plane")
+
+    # Decoded proxy against the proxy picture
+    psnr = [sys.executable, os.path.join(HERE, "psnr.py"), f"{stem}.yuv", f"{stem}_dec.yuv",
+            "-W", str(proxy_w), "-H", str(proxy_h), "-f", fmt, "-d", str(depth)]
+    psnr += (["--floor", str(floor)] if floor is not None else []) + (["--fields"] if order else [])
+    code, output = run(psnr)
+    for line in output.splitlines():
+        if re.match(r"(mean|PASS|FAIL)", line):
+            print(f"        {line}")
+    if code != 0:
+        print(output)
+        return False
+    return True
+
+
 def code_clip(rslenc, clip, output, size, fmt, depth, slice_mbs, rate, floor, order=None):
     """Encode, decode and compare one clip, interlaced when the field order is given"""
     if clip is None:
@@ -437,6 +559,21 @@ def main():
             ok = alpha_clip(args.build, rslenc, clip_spec[:8], 50 + index, order)
         print(f"  {'pass' if ok else 'FAIL'}  {source} {size} {fmt} {depth}-bit slices of "
               f"{slice_mbs} at {rate} rate, {kind} alpha, {order} field first", flush=True)
+        passed += ok
+        failed += not ok
+
+    # Proxy clips, main frame unchanged and proxy picture checked here
+    print("proxy clips", flush=True)
+    for index, clip_spec in enumerate(PROXY_CLIPS):
+        source, size, fmt, depth, slice_mbs, rate, order, alpha, _ = clip_spec
+        if source != "generated" and shutil.which("ffmpeg") is None:
+            ok = False
+        else:
+            ok = proxy_clip(args.build, rslenc, clip_spec, index)
+        print(f"  {'pass' if ok else 'FAIL'}  {source} {size} {fmt} {depth}-bit slices of "
+              f"{slice_mbs} at {rate} rate with a proxy"
+              + (f", {order} field first" if order else "") + (", luma alpha" if alpha else ""),
+              flush=True)
         passed += ok
         failed += not ok
 
