@@ -1475,8 +1475,8 @@ static int proxy_fields_valid(const tb_job *job) {
 
 /*
  * Compare the proxy planes in memory. With samples set, every sample must
- * equal the expected proxy picture; with untouched set, every byte must
- * still be its canary. Padding canaries are checked always.
+ * equal the expected proxy picture, and with untouched set, every byte must
+ * still be its canary. The padding canaries are always checked.
  */
 static int check_proxy_picture(const tb_job *job, int samples, int untouched) {
   static const char *names[4] = {"Y", "Cb", "Cr", "alpha"};
@@ -1664,7 +1664,7 @@ int tb_job_proxy_check(int id, int tag, int result, int result_bytes, int result
   rsl_result main_result, proxy_result;
   tb_job view;
 
-  /* Model: main frame, then the proxy of a valid descriptor whose main frame fits */
+  /* Run the model on the main frame, then on the proxy if the main frame fits */
   memset(&proxy_result, 0, sizeof(proxy_result));
   main_code = model_main(job, smaller_fit_stat && expect_code < 0, &main_result);
   proxy_make_picture(job);
@@ -1677,7 +1677,7 @@ int tb_job_proxy_check(int id, int tag, int result, int result_bytes, int result
                                   smaller_fit_stat && expect_code < 0, &proxy_result);
   }
 
-  /* Expected outcome */
+  /* Work out the expected outcome */
   if (expect_code < 0) {
     expect_code = main_code != RSL_OK ? main_code : proxy_code;
     expect_pass = main_code != RSL_OK ? 0 : 1;
@@ -1703,7 +1703,7 @@ int tb_job_proxy_check(int id, int tag, int result, int result_bytes, int result
   *expect_bytes = main_done ? (int)main_result.frame_bytes : 0;
   *expect_proxy_bytes = proxy_done ? (int)proxy_result.frame_bytes : 0;
 
-  /* Result word and byte counts */
+  /* Compare the result word and byte counts */
   if (seen_tag != (tag & 0xFFFF)) {
     printf("  FAIL result tag: expected 0x%04x, seen 0x%04x\n", tag & 0xFFFF, seen_tag);
     failures++;
@@ -1736,7 +1736,7 @@ int tb_job_proxy_check(int id, int tag, int result, int result_bytes, int result
   }
   if (job->canary) failures += check_canary(job, "");
 
-  /* Proxy picture: exact after a complete main pass, never written by an invalid descriptor */
+  /* Check the proxy picture, which an invalid descriptor never writes */
   failures += check_proxy_picture(job, main_done, expect_code == RSL_INVALID);
 
   /* Proxy frame */
