@@ -1388,9 +1388,9 @@ int tb_job_proxy(int id, int enable, int pad_units) {
   proxy->stride[2] = proxy->stride[1];
   proxy->stride[3] = proxy->stride[0];
 
-  /* Planes full of canaries, padding included */
+  /* Fill the planes with canaries, padding and one guard line past the last included */
   for (c = 0; c < proxy_planes(job); c++) {
-    uint64_t bytes = (uint64_t)proxy->stride[c] * (uint64_t)proxy->params.height;
+    uint64_t bytes = (uint64_t)proxy->stride[c] * (uint64_t)(proxy->params.height + 1);
     uint64_t i;
     proxy->plane_addr[c] = allocate(bytes);
     for (i = 0; i < bytes; i++) mem_set(proxy->plane_addr[c] + i, canary_byte(proxy->plane_addr[c] + i));
@@ -1488,9 +1488,20 @@ static int check_proxy_picture(const tb_job *job, int samples, int untouched) {
     uint32_t wrong = 0, padding = 0, written = 0;
     int first_x = -1, first_y = -1;
     uint64_t first_padding = 0;
-    for (y = 0; y < proxy->params.height; y++) {
+    for (y = 0; y <= proxy->params.height; y++) {
       uint64_t line = proxy->plane_addr[c] + (uint64_t)y * proxy->stride[c];
       uint32_t b;
+
+      /* Check the guard line after the last line as padding */
+      if (y == proxy->params.height) {
+        for (b = 0; b < proxy->stride[c]; b++) {
+          if (mem_get(line + b) != canary_byte(line + b)) {
+            if (!padding) first_padding = line + b;
+            padding++;
+          }
+        }
+        continue;
+      }
       for (x = 0; x < proxy->plane_width[c]; x++) {
         uint64_t a = line + 2u * (uint32_t)x;
         uint16_t seen = (uint16_t)(mem_get(a) | mem_get(a + 1) << 8);
@@ -1524,7 +1535,8 @@ static int check_proxy_picture(const tb_job *job, int samples, int untouched) {
       failures++;
     }
     if (padding) {
-      printf("  FAIL proxy %s plane: %u stride padding bytes overwritten, first at 0x%010llx\n",
+      printf("  FAIL proxy %s plane: %u bytes of stride padding or of the line after the plane "
+             "overwritten, first at 0x%010llx\n",
              names[c], padding, (unsigned long long)first_padding);
       failures++;
     }
