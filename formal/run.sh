@@ -68,21 +68,24 @@ run_task() {
 # Start every selected task, at most $jobs at a time
 started=$SECONDS
 count=0
+# A filter word names a proof (every task of it) or one task
+selected() {
+  [ "${#filter[@]}" -eq 0 ] || [[ " ${filter[*]} " =~ " $1 " ]] || [[ " ${filter[*]} " =~ " $2 " ]]
+}
+
 for sby_file in formal/*/*.sby; do
   proof=$(basename "$sby_file" .sby)
-  if [ "${#filter[@]}" -ne 0 ] && [[ ! " ${filter[*]} " =~ " ${proof} " ]]; then
-    continue
-  fi
   tasks=$(sby --dumptasks "$sby_file")
   for task in $tasks; do
     name="$proof${task:+_$task}"
+    selected "$proof" "$name" || continue
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
       wait -n
     done
     run_task "$sby_file" "$name" "$task" &
     count=$((count + 1))
   done
-  if [ -z "$tasks" ]; then
+  if [ -z "$tasks" ] && selected "$proof" "$proof"; then
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
       wait -n
     done

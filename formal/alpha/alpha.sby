@@ -1,6 +1,7 @@
 [tasks]
 mb1 proof group1
 mb2 proof group2
+mb1_cover reach group1
 mb2_cover reach group2
 
 [options]

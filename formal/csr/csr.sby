@@ -2,6 +2,7 @@
 queue8 proof
 progress
 queue8_cover reach
+progress_cover reach_progress
 
 [options]
 proof: mode prove
@@ -10,16 +11,20 @@ progress: mode bmc
 progress: depth 40
 reach: mode cover
 reach: depth 45
+reach_progress: mode cover
+reach_progress: depth 40
 
 [engines]
 proof: smtbmc bitwuzla
 progress: smtbmc bitwuzla
 reach: smtbmc yices
+reach_progress: smtbmc yices
 
 [script]
 proof: read_slang -I. rsl_spram_tag.sv rsl_csr_check_free.sv rsl_csr.v rsl_fifo.v rsl_fifo_lemma.sv rsl_csr_formal.sv --top rsl_csr_formal
 reach: read_slang -I. rsl_spram_tag.sv rsl_csr_check_free.sv rsl_csr.v rsl_fifo.v rsl_fifo_lemma.sv rsl_csr_formal.sv --top rsl_csr_formal
 progress: read_slang -I. -D WRITE_PROGRESS rsl_spram_tag.sv rsl_csr_check_free.sv rsl_csr.v rsl_fifo.v rsl_fifo_lemma.sv rsl_csr_formal.sv --top rsl_csr_formal
+reach_progress: read_slang -I. -D WRITE_PROGRESS rsl_spram_tag.sv rsl_csr_check_free.sv rsl_csr.v rsl_fifo.v rsl_fifo_lemma.sv rsl_csr_formal.sv --top rsl_csr_formal
 prep -flatten -top rsl_csr_formal
 memory_map
 opt_clean

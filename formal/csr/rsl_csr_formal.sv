@@ -217,6 +217,10 @@ module rsl_csr_formal #(
 `ifdef WRITE_PROGRESS
   a_write_progress :
   assert property (@(posedge clk) rst || !started_reg || 32'(write_wait_reg) < WRITE_LIMIT);
+
+  // Reach a held write that waits behind other work
+  c_write_wait :
+  cover property (@(posedge clk) !rst && started_reg && u_dut.write_go && write_wait_reg >= 8'd8);
 `endif  a_read_progress :
   assert property (@(posedge clk) rst || !started_reg || 32'(read_wait_reg) < READ_LIMIT);
 
