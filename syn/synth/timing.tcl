@@ -189,7 +189,7 @@ dict for {name count} $macros {
 }
 close $out
 
-# Keep the worst path in full for the owner of its unit
+# Report the worst path in full
 report_checks -path_delay max -format full_clock_expanded -fields {fanout cap slew} -digits 1
 
 # Write a timing model for the level above
