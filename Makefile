@@ -30,6 +30,9 @@ export OBJCACHE := $(if $(CCACHE),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 
+# Make variables of Verilator's C++ build, for example to leave out its precompiled header
+SIM_MAKE_VARS ?=
+
 RTL_LIST := rtl/rsl_venc.f
 MACRO_LIST := rtl/macros.f
 RTL_FILES := $(shell cat $(RTL_LIST))
@@ -46,7 +49,7 @@ INCLUDES := -Irtl
 COVERAGE_FLAGS ?= --coverage-line --coverage-user
 SIM_FLAGS = --binary --timing --assert $(if $(JOBS),-j $(JOBS)) --x-initial unique \
 	--x-assign unique -Wno-fatal -Wno-lint -Wno-style $(INCLUDES) $(LINT_WAIVERS) $(COVERAGE_FLAGS) \
-	-MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(SIM_OPT)"
+	-MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(SIM_OPT) $(SIM_MAKE_VARS)"
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 coverage_file = +verilator+coverage+file+$(1)
 
@@ -69,8 +72,7 @@ LIB_LINT_CASES := \
 	rsl_spram:WIDTH=40,DEPTH=600 rsl_clkgate:
 LIB_FILES := rtl/rsl_fifo.v rtl/rsl_skid.v rtl/rsl_spram_tile.v rtl/rsl_spram.v rtl/rsl_clkgate.v
 
-# The alpha coder is not instantiated in rsl_venc yet, so it is linted and elaborated on its
-# own top at every maximum slice width
+# The alpha coder is also linted and elaborated on its own top, at every maximum slice width
 ALPHA_SIZES := 1 2 4 8
 
 .PHONY: help ci lint lint-lists lint-lib lint-alpha lint-format elab elab-alpha test synth clean \
@@ -187,7 +189,9 @@ TEST_FRAGMENTS := $(sort $(filter-out dv/coverage/%,$(wildcard dv/*/*.mk)))
 TEST_TARGETS := test-tb $(filter-out test-tb,$(foreach fragment,$(TEST_FRAGMENTS),\
 	test-$(basename $(notdir $(fragment)))))
 
-include $(TEST_FRAGMENTS)
+# The model library comes first, because several fragments link it
+include dv/model/model.mk
+include $(filter-out dv/model/model.mk,$(TEST_FRAGMENTS))
 include dv/coverage/coverage.mk
 
 # Run every test target in one make, so shared prerequisites are built once. Under a
@@ -447,6 +451,9 @@ clean:
 # below once its unit's tests pass, and rows of other targets are listed as waiting.
 # Every test also runs on an unchanged copy and must pass there. Mutant builds compile
 # their C++ without optimization because the builds take far longer than the runs.
+# They also leave out Verilator's precompiled header. GCC does not write the same header
+# twice, and ccache hashes it into every file that includes it, so with it a copy would
+# share no object file with its baseline.
 # One copy runs per CPU, and the copies compile under the job server of the make that
 # started them.
 
@@ -456,13 +463,14 @@ MUTANT_PARALLEL ?= $(NPROC)
 MUTANT_IDS ?=
 MUTANT_MODEL_FLAGS := -CFLAGS -I$(CURDIR)/dv/model
 MUTANT_MAKE_ARGS := JOBS= SIM_OPT=-O0 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 COVERAGE_FLAGS= \
+	'SIM_MAKE_VARS=VK_PCH_I_FAST= VK_PCH_I_SLOW=' \
 	'ENT_CFLAGS=$(MUTANT_MODEL_FLAGS)' 'RCOUNT_CFLAGS=$(MUTANT_MODEL_FLAGS)' \
 	'QSEARCH_CFLAGS=$(MUTANT_MODEL_FLAGS)'
 
 .PHONY: mutants
 
 mutants: $(MODEL_LIB)
-	python3 tools/mutants.py run $(MUTANT_IDS) --parallel $(MUTANT_PARALLEL) \
+	python3 tools/mutants.py run $(MUTANT_IDS) --build $(BUILD) --parallel $(MUTANT_PARALLEL) \
 		--make-args "$(MUTANT_MAKE_ARGS)" --targets "$(MUTANT_TARGETS)"
 
 # Formal proofs (SymbiYosys), one folder per proof under formal/, each task under a

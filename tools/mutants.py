@@ -6,7 +6,8 @@ from concurrent.futures import ThreadPoolExecutor, wait
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.csv")
-WORK = os.path.join(ROOT, "build", "mutants")
+BUILD = os.path.join(ROOT, "build")
+WORK = os.path.join(BUILD, "mutants")
 LIMIT = 3600
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "result", "note"]
 TABLE_HEADER = """\
@@ -447,7 +448,7 @@ def prepare(name, row):
     for entry in ("Makefile", "dv", "tests", "tools", "sw", "doc"):
         os.symlink(os.path.join(ROOT, entry), os.path.join(destination, entry))
     os.makedirs(os.path.join(destination, "build"))
-    os.symlink(os.path.join(ROOT, "build", "model"), os.path.join(destination, "build", "model"))
+    os.symlink(os.path.join(BUILD, "model"), os.path.join(destination, "build", "model"))
     return destination
 
 
@@ -535,6 +536,10 @@ def run_copy(name, test, row, make_args):
 
 
 def command_run(args):
+    # Take the copies and the reference model from the build folder of the make that started us
+    global BUILD, WORK
+    BUILD = os.path.join(ROOT, args.build)
+    WORK = os.path.join(BUILD, "mutants")
     rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
     targets = args.targets.split() if args.targets else None
     waiting = [row for row in rows if targets is not None and row["test"].split()[0] not in targets]
@@ -545,8 +550,8 @@ def command_run(args):
     os.makedirs(WORK, exist_ok=True)
 
     # Build the reference model once, as several tests link it
-    subprocess.run(["make", "--no-print-directory", "-C", ROOT,
-                    os.path.join(ROOT, "build", "model", "librsl_model.a")],
+    subprocess.run(["make", "--no-print-directory", "-C", ROOT, f"BUILD={args.build}",
+                    os.path.join(BUILD, "model", "librsl_model.a")],
                    check=True, stdout=subprocess.DEVNULL)
     for row in waiting:
         print(f"{row['id']} waiting, {row['test'].split()[0]} has not joined the mutant run",
@@ -624,6 +629,7 @@ def main():
     run.add_argument("ids", nargs="*")
     run.add_argument("--targets", help="test targets that have joined the run")
     run.add_argument("--parallel", type=int, default=3)
+    run.add_argument("--build", default="build", help="build folder, relative to the repository")
     run.add_argument("--make-args", help="extra make variables for every run")
     run.set_defaults(handler=command_run)
 

@@ -1,7 +1,7 @@
 # Alpha coder tests
 
 ALPHA_DIR := $(BUILD)/alpha
-ALPHA_MODEL_LIB := $(CURDIR)/build/model/librsl_model.a
+ALPHA_MODEL_LIB := $(MODEL_LIB)
 ALPHA_LIB_RTL := rtl/rsl_fifo.v rtl/rsl_skid.v rtl/rsl_clkgate.v rtl/rsl_spram_tile.v rtl/rsl_spram.v
 ALPHA_RTL ?= $(ALPHA_LIB_RTL) $(sort $(wildcard rtl/rsl_alpha*.v)) $(MACRO_FILES)
 ALPHA_CHECKERS := dv/checkers/rsl_fifo_chk.sv dv/checkers/rsl_skid_chk.sv \

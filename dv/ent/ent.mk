@@ -1,7 +1,7 @@
 # Quantizer and entropy coder tests
 
 ENT_DIR := $(BUILD)/ent
-ENT_MODEL_LIB := $(CURDIR)/build/model/librsl_model.a
+ENT_MODEL_LIB := $(MODEL_LIB)
 ENT_LIB_RTL := rtl/rsl_fifo.v rtl/rsl_skid.v rtl/rsl_clkgate.v
 ENT_RTL := $(ENT_LIB_RTL) rtl/rsl_tokenize.v rtl/rsl_chain.v rtl/rsl_code.v \
 	rtl/rsl_ent_pack.v rtl/rsl_ent_word.v rtl/rsl_ent.v

@@ -1,8 +1,8 @@
 # Reference model build and self-test
 
 MODEL_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
-MODEL_ROOT := $(abspath $(MODEL_DIR)/../..)
-MODEL_BUILD := $(MODEL_ROOT)/build/model
+BUILD ?= build
+MODEL_BUILD := $(abspath $(BUILD))/model
 MODEL_CC ?= cc
 MODEL_CFLAGS ?= -std=c99 -O2 -g -Wall -Wextra -fPIC
 MODEL_SRCS := $(addprefix $(MODEL_DIR)/,rsl_code.c rsl_alpha.c rsl_dct.c rsl_rate.c rsl_encode.c rsl_decode.c)

@@ -1,7 +1,7 @@
 # Scale search and rate control test
 
 QSEARCH_DIR := $(BUILD)/qsearch
-QSEARCH_MODEL_LIB := $(CURDIR)/build/model/librsl_model.a
+QSEARCH_MODEL_LIB := $(MODEL_LIB)
 QSEARCH_RTL := rtl/rsl_fifo.v rtl/rsl_qsearch.v
 QSEARCH_CHECKERS := dv/checkers/rsl_fifo_chk.sv dv/checkers/rsl_qsearch_chk.sv
 QSEARCH_C := dv/qsearch/tb_qsearch.c

@@ -1,7 +1,7 @@
 # Counter bank and code length tests
 
 RCOUNT_DIR := $(BUILD)/rcount
-RCOUNT_MODEL_LIB := $(CURDIR)/build/model/librsl_model.a
+RCOUNT_MODEL_LIB := $(MODEL_LIB)
 RCOUNT_CORE_RTL := rtl/rsl_rw_rom.v rtl/rsl_rs_rom.v rtl/rsl_qpre.v rtl/rsl_qmul.v \
 	rtl/rsl_tokenize.v rtl/rsl_chain.v rtl/rsl_code.v
 RCOUNT_RTL := rtl/rsl_fifo.v rtl/rsl_clkgate.v $(RCOUNT_CORE_RTL) rtl/rsl_rcount_counter.v \
