@@ -394,7 +394,9 @@ in the unit's bound checker under ``dv/checkers/``, so they also run in
 Verilator in the unit tests and at the top level.
 
 You run every proof with ``make formal``, or a few with
-``make formal FORMAL_PROOFS="fifo csr"``. ``FORMAL_JOBS`` tasks run at a
+``make formal FORMAL_PROOFS="fifo csr"``. A word of ``FORMAL_PROOFS`` names
+a proof, which runs all of its tasks, or a single task such as
+``csr_progress_cover``. ``FORMAL_JOBS`` tasks run at a
 time (the number of CPUs by default), and each task has a wall-clock limit
 of ``FORMAL_TIMEOUT`` seconds (300 by default). A task that fails, hits its
 limit, ends undecided or gives no result fails ``make formal``. Each result
@@ -557,10 +559,15 @@ the write master, a gate closing, a carried chain state, a full fetch
 tracker with the last beat of a tracked burst, the first handover of a slice
 buffer from fill to the coarse pass, a frame with alpha after a frame
 without and then a group held in the slice and alpha buffers of one index,
-the second use of an alpha group buffer
+the second use of an alpha group buffer at MAX_SLICE_MB = 1 and 2
 and the reading of a group of two alpha slices, and in rsl_csr a rejected descriptor, a
 popped result, a frame with two descriptors queued behind it, a valid alpha
-descriptor and one that only its alpha fields make invalid.
+descriptor and one that only its alpha fields make invalid. ``csr_progress_cover``
+reads the wrapper with the write progress bound of ``csr_progress`` and
+reaches a held AXI4-Lite write that waits 8 cycles before it takes effect.
+``alpha_mb1_cover`` passed in 19 s and ``csr_progress_cover`` in 24 s, two
+tasks at a time (``make formal FORMAL_PROOFS="alpha_mb1_cover
+csr_progress_cover"``).
 
 Mutants
 -------
@@ -576,6 +583,10 @@ been built. ``MUTANT_PARALLEL`` copies run at a time (the number of CPUs by
 default) and compile under the job server of the make that started them.
 The copies share the compiler cache, so a mutant build verilates its
 testbench again but compiles only the C++ files that its fault changes.
+Mutant builds leave out Verilator's precompiled header for this reason:
+GCC does not write the same header twice, and ccache hashes the header into
+every file that includes it, so with it a copy missed the cache on every
+file that the baseline had compiled.
 
 ``make mutants MUTANT_IDS="m05 m12"`` runs a few rows and the baselines of
 their tests, and ``tools/mutants.py draw --list`` shows every line that the
@@ -626,6 +637,14 @@ except the two nets that the mutated line drives, in 272 s with the
 baseline. abc pdr on a miter of the whole pack had not proved the write
 data after an hour.
 
+Rows m43 to m50 were drawn on the lines that the interlaced frames added
+or changed, four in control logic, and committed before they ran. They sit
+in rsl_csr_check (m43), rsl_fetch_walk (m44), rsl_sbuf (m45), rsl_qpre
+(m46), rsl_rcount (m47), rsl_quant (m48), rsl_ent (m49) and rsl_pack
+(m50), and each runs against the unit test named in its row. All eight are
+killed. m43 changes a reset value that lives for one cycle, so the register
+testbench checks the frame geometry in the first cycle after every reset.
+
 The runner finds a row's line by its text, taking the occurrence nearest to
 the row's line number. Rows m02, m24 and m28 had drifted onto another
 occurrence of their text (a reset branch in m02 and m24), where m24
@@ -639,3 +658,116 @@ flush and the next ``restart``, so the changed reset term cannot be seen at
 the ports. It is not proved, because a proof of rsl_alpha_buf needs rsl_fifo
 and the RAM wrapper and four group RAMs that start with equal contents in
 both copies, which the proof step does not provide.
+
+CI run time
+-----------
+
+``make ci`` runs the proofs first and alone, because each task has a
+wall-clock limit. Lint, elaboration, the tests and the mutants then share
+one job server, so their builds fill every core, and ``make coverage``
+merges the data files last. On 8 cores the proofs take about as long as
+``chain_lanes16`` alone, and every later step is limited by the CPU time of
+the work, most of which is Verilator builds.
+
+The table gives the pieces of one CI run in CPU-seconds (user and system
+time from ``/usr/bin/time -v``). Each piece was measured with two jobs on
+the shared 8-core machine at a load average of 8 to 17, next to
+a layout whose detailed route held 19 GB, so the figures are above what an
+idle machine gives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 12 12 10 20
+
+   * - Piece
+     - Count in CI
+     - CPU-s each
+     - CPU-s in CI
+     - Peak memory
+     - Measured by
+   * - Formal proofs, every task
+     - 1
+     - 380
+     - 420
+     - 0.5 GB
+     - ``make formal FORMAL_JOBS=2`` (30 tasks, 244 s, of which
+       ``chain_lanes16`` took 241 s)
+   * - Lint
+     - 1
+     - 285
+     - 285
+     - 1.6 GB
+     - ``make lint``
+   * - Top-level build, default (-O1, coverage)
+     - 1
+     - 449
+     - 449
+     - 2.2 GB
+     - ``make JOBS=2 build/tb/obj/Vtb_rsl_venc``
+   * - Top-level build of another shipped build (-O0)
+     - 6
+     - 271 to 279
+     - 1,650
+     - 1.6 GB
+     - the ``slice2`` and ``slice4`` builds, without the precompiled
+       header
+   * - ``ci`` set on the default build, 88 tests
+     - 1
+     - 426
+     - 426
+     - 0.1 GB
+     - ``make test-top TB_SET=ci TB_TEST_JOBS=2``
+   * - ``builds`` set on another build, 7 tests
+     - 6
+     - 139
+     - 830
+     - 0.1 GB
+     - ``make test-top-slice2 TB_TEST_JOBS=2``
+   * - Unit tests, 25 testbench builds and their runs
+     - 1
+     - 1,873
+     - 1,873
+     - 1.0 GB
+     - ``make -j2`` of the 12 unit test targets (the DCT run did not start
+       for lack of SciPy)
+   * - Mutant baselines, 10 tests in 15 builds
+     - 1
+     - about 850
+     - 850
+     - 0.8 GB
+     - estimated from the unit builds
+   * - Mutant rows, 46 copies in 64 builds
+     - 46
+     - 10 to 70
+     - about 1,200
+     - 0.8 GB
+     - ``make mutants MUTANT_IDS="m04 m44"`` and the unit builds
+   * - Mutant proofs (m20, m31, m36, m42)
+     - 4
+     - 84 to 272
+     - about 780
+     - not measured
+     - the wall times under Mutants
+
+Elaboration and ``make coverage`` were not measured. With them left out,
+the run comes to about 8,800 CPU-seconds. On 2 cores that is about 70
+minutes after the proofs (about 4 minutes), and on 8 cores about 18
+minutes after them if the builds keep every core busy. These are estimates
+from the table, not a CI run.
+
+Before the mutant builds left out the precompiled header, every mutant copy
+compiled its testbenches whole. ``make mutants MUTANT_IDS=m04`` from an
+empty cache took 239 CPU-seconds before and 168 after, and the m04 copy
+found 60 of its 61 compilations in the cache. The baseline compiles about
+20% more without the header, and each row saves the whole C++ build of
+its testbenches, 100 to 200 CPU-seconds for the larger ones (rsl_csr,
+rsl_fetch, rsl_rcount and rsl_sbuf). Over the 46 rows that is an estimated
+4,000 CPU-seconds before against 1,200 now. A mutant copy now spends most
+of its time in Verilator's conversion and in its test, which the cache
+does not shorten. With the cache filled, the fetch row m44 took 59 s.
+
+The job count scales with ``nproc``, and the machine's memory does not.
+The six other shipped builds can convert at the same time (about 9.6 GB)
+beside the default build or lint (2.2 GB) and one mutant copy per CPU
+(0.8 GB each), which comes to about 18 GB at 8 jobs. This bound is worked
+out from the peaks above and was not measured in a run.
