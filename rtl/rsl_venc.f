@@ -15,6 +15,7 @@ rtl/rsl_scan_raster.v
 rtl/rsl_scan_rot.v
 rtl/rsl_scan.v
 rtl/rsl_csr_check.v
+rtl/rsl_csr_proxy.v
 rtl/rsl_csr.v
 rtl/rsl_fetch_walk.v
 rtl/rsl_fetch_seq.v

@@ -112,6 +112,7 @@ module rsl_venc #(
   wire [                8:0] cfg_field_rows;
   wire [               17:0] cfg_first_slices;
   wire                       cfg_proxy;
+  wire                       cfg_proxy_frame;
   wire [               39:0] cfg_proxy_y_addr;
   wire [               39:0] cfg_proxy_cb_addr;
   wire [               39:0] cfg_proxy_cr_addr;
@@ -157,16 +158,13 @@ module rsl_venc #(
   wire [               39:0] fetch_alpha_place;
 
   // Proxy picture bursts to the write master
-  wire                       proxy_wr_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Taken by the write master once it has its proxy port
   wire                       proxy_wr_valid;
+  wire                       proxy_wr_ready;
   wire [               39:0] proxy_wr_addr;
   wire [                4:0] proxy_wr_beats;
   wire [              255:0] proxy_wr_data;
   wire [               31:0] proxy_wr_strb;
   wire                       proxy_wr_last;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Proxy to DCT
   wire                       row_valid;
@@ -256,80 +254,77 @@ module rsl_venc #(
   assign units_idle = fetch_idle & ~|region_active[REGION_DCT+:2] & sbuf_idle & coarse_idle &
       fine_idle & qsearch_idle & quant_idle & ent_idle & pack_idle & alpha_idle & proxy_idle;
 
-  // Proxy descriptor fields and the write master's proxy port. The register block and the
-  // write master do not have them yet, so the proxy stays off and its bursts go nowhere.
-  assign cfg_proxy = 1'b0;
-  assign cfg_proxy_y_addr = 40'd0;
-  assign cfg_proxy_cb_addr = 40'd0;
-  assign cfg_proxy_cr_addr = 40'd0;
-  assign cfg_proxy_alpha_addr = 40'd0;
-  assign cfg_proxy_y_stride = 24'd0;
-  assign cfg_proxy_c_stride = 24'd0;
-  assign proxy_wr_ready = 1'b0;
-
   rsl_csr #(
       .MAX_WIDTH(MAX_WIDTH),
       .MAX_SLICE_MB(MAX_SLICE_MB)
   ) u_csr (
-      .clk             (clk),
-      .rst             (rst),
-      .s_axil_awvalid  (s_axil_awvalid),
-      .s_axil_awready  (s_axil_awready),
-      .s_axil_awaddr   (s_axil_awaddr),
-      .s_axil_awprot   (s_axil_awprot),
-      .s_axil_wvalid   (s_axil_wvalid),
-      .s_axil_wready   (s_axil_wready),
-      .s_axil_wdata    (s_axil_wdata),
-      .s_axil_wstrb    (s_axil_wstrb),
-      .s_axil_bvalid   (s_axil_bvalid),
-      .s_axil_bready   (s_axil_bready),
-      .s_axil_bresp    (s_axil_bresp),
-      .s_axil_arvalid  (s_axil_arvalid),
-      .s_axil_arready  (s_axil_arready),
-      .s_axil_araddr   (s_axil_araddr),
-      .s_axil_arprot   (s_axil_arprot),
-      .s_axil_rvalid   (s_axil_rvalid),
-      .s_axil_rready   (s_axil_rready),
-      .s_axil_rdata    (s_axil_rdata),
-      .s_axil_rresp    (s_axil_rresp),
-      .irq             (irq),
-      .frame_start     (frame_start),
-      .cfg_width       (cfg_width),
-      .cfg_height      (cfg_height),
-      .cfg_chroma444   (cfg_chroma444),
-      .cfg_depth12     (cfg_depth12),
-      .cfg_slice_log2  (cfg_slice_log2),
-      .cfg_mb_cols     (cfg_mb_cols),
-      .cfg_mb_rows     (cfg_mb_rows),
-      .cfg_num_slices  (cfg_num_slices),
-      .cfg_data_offset (cfg_data_offset),
-      .cfg_y_addr      (cfg_y_addr),
-      .cfg_cb_addr     (cfg_cb_addr),
-      .cfg_cr_addr     (cfg_cr_addr),
-      .cfg_y_stride    (cfg_y_stride),
-      .cfg_c_stride    (cfg_c_stride),
-      .cfg_out_addr    (cfg_out_addr),
-      .cfg_out_size    (cfg_out_size),
-      .cfg_index_addr  (cfg_index_addr),
-      .cfg_target      (cfg_target),
-      .cfg_matrix_y    (cfg_matrix_y),
-      .cfg_matrix_c    (cfg_matrix_c),
-      .cfg_alpha       (cfg_alpha),
-      .cfg_alpha_addr  (cfg_alpha_addr),
-      .cfg_alpha_stride(cfg_alpha_stride),
-      .cfg_interlaced  (cfg_interlaced),
-      .cfg_bottom_first(cfg_bottom_first),
-      .cfg_field_rows  (cfg_field_rows),
-      .cfg_first_slices(cfg_first_slices),
-      .units_idle      (units_idle),
-      .frame_done      (frame_done),
-      .frame_bytes     (frame_bytes),
-      .read_error      (read_error),
-      .write_error     (write_error),
-      .overflow        (overflow),
-      .flush           (flush),
-      .count_sel       (count_sel),
-      .count_value     (count_value)
+      .clk                 (clk),
+      .rst                 (rst),
+      .s_axil_awvalid      (s_axil_awvalid),
+      .s_axil_awready      (s_axil_awready),
+      .s_axil_awaddr       (s_axil_awaddr),
+      .s_axil_awprot       (s_axil_awprot),
+      .s_axil_wvalid       (s_axil_wvalid),
+      .s_axil_wready       (s_axil_wready),
+      .s_axil_wdata        (s_axil_wdata),
+      .s_axil_wstrb        (s_axil_wstrb),
+      .s_axil_bvalid       (s_axil_bvalid),
+      .s_axil_bready       (s_axil_bready),
+      .s_axil_bresp        (s_axil_bresp),
+      .s_axil_arvalid      (s_axil_arvalid),
+      .s_axil_arready      (s_axil_arready),
+      .s_axil_araddr       (s_axil_araddr),
+      .s_axil_arprot       (s_axil_arprot),
+      .s_axil_rvalid       (s_axil_rvalid),
+      .s_axil_rready       (s_axil_rready),
+      .s_axil_rdata        (s_axil_rdata),
+      .s_axil_rresp        (s_axil_rresp),
+      .irq                 (irq),
+      .frame_start         (frame_start),
+      .cfg_width           (cfg_width),
+      .cfg_height          (cfg_height),
+      .cfg_chroma444       (cfg_chroma444),
+      .cfg_depth12         (cfg_depth12),
+      .cfg_slice_log2      (cfg_slice_log2),
+      .cfg_mb_cols         (cfg_mb_cols),
+      .cfg_mb_rows         (cfg_mb_rows),
+      .cfg_num_slices      (cfg_num_slices),
+      .cfg_data_offset     (cfg_data_offset),
+      .cfg_y_addr          (cfg_y_addr),
+      .cfg_cb_addr         (cfg_cb_addr),
+      .cfg_cr_addr         (cfg_cr_addr),
+      .cfg_y_stride        (cfg_y_stride),
+      .cfg_c_stride        (cfg_c_stride),
+      .cfg_out_addr        (cfg_out_addr),
+      .cfg_out_size        (cfg_out_size),
+      .cfg_index_addr      (cfg_index_addr),
+      .cfg_target          (cfg_target),
+      .cfg_matrix_y        (cfg_matrix_y),
+      .cfg_matrix_c        (cfg_matrix_c),
+      .cfg_alpha           (cfg_alpha),
+      .cfg_alpha_addr      (cfg_alpha_addr),
+      .cfg_alpha_stride    (cfg_alpha_stride),
+      .cfg_interlaced      (cfg_interlaced),
+      .cfg_bottom_first    (cfg_bottom_first),
+      .cfg_field_rows      (cfg_field_rows),
+      .cfg_first_slices    (cfg_first_slices),
+      .cfg_proxy           (cfg_proxy),
+      .cfg_proxy_frame     (cfg_proxy_frame),
+      .cfg_proxy_y_addr    (cfg_proxy_y_addr),
+      .cfg_proxy_cb_addr   (cfg_proxy_cb_addr),
+      .cfg_proxy_cr_addr   (cfg_proxy_cr_addr),
+      .cfg_proxy_alpha_addr(cfg_proxy_alpha_addr),
+      .cfg_proxy_y_stride  (cfg_proxy_y_stride),
+      .cfg_proxy_c_stride  (cfg_proxy_c_stride),
+      .units_idle          (units_idle),
+      .frame_done          (frame_done),
+      .frame_bytes         (frame_bytes),
+      .read_error          (read_error),
+      .write_error         (write_error),
+      .overflow            (overflow),
+      .flush               (flush),
+      .count_sel           (count_sel),
+      .count_value         (count_value)
   );
 
   rsl_fetch #(
@@ -684,6 +679,7 @@ module rsl_venc #(
       .cfg_interlaced  (cfg_interlaced),
       .cfg_bottom_first(cfg_bottom_first),
       .cfg_first_slices(cfg_first_slices),
+      .cfg_proxy_frame (cfg_proxy_frame),
       .frame_done      (frame_done),
       .frame_bytes     (frame_bytes),
       .write_error     (write_error),
@@ -703,6 +699,13 @@ module rsl_venc #(
       .s_alpha_bytes   (aword_bytes),
       .s_alpha_last    (aword_last),
       .s_alpha_slice   (aword_slice),
+      .s_proxy_valid   (proxy_wr_valid),
+      .s_proxy_ready   (proxy_wr_ready),
+      .s_proxy_addr    (proxy_wr_addr),
+      .s_proxy_beats   (proxy_wr_beats),
+      .s_proxy_data    (proxy_wr_data),
+      .s_proxy_strb    (proxy_wr_strb),
+      .s_proxy_last    (proxy_wr_last),
       .m_axi_awvalid   (m_axi_awvalid),
       .m_axi_awready   (m_axi_awready),
       .m_axi_awaddr    (m_axi_awaddr),
