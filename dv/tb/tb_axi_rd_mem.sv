@@ -27,7 +27,7 @@ module tb_axi_rd_mem #(
   localparam int BYTES = DATA_W / 8;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam int STAGE_FIRST = REG_Y_ADDR_LO;
-  localparam int STAGE_WORDS = (REG_ALPHA_STRIDE - REG_Y_ADDR_LO) / 4 + 1;
+  localparam int STAGE_WORDS = (REG_PROXY_TARGET - REG_Y_ADDR_LO) / 4 + 1;
   localparam int PLANES = 4;
   localparam int ALPHA_PLANE = 3;
   localparam int MAX_REPORTS = 8;
@@ -40,6 +40,7 @@ module tb_axi_rd_mem #(
     int unsigned     number;
     bit              alpha;
     bit              second;
+    bit              proxy;
     bit              marked_error;
   } burst_t;
 
@@ -48,6 +49,9 @@ module tb_axi_rd_mem #(
   int unsigned         accepted;
   int unsigned         alpha_accepted;
   int unsigned         second_accepted;
+  int unsigned         proxy_accepted;
+  int unsigned         proxy_passes;
+  logic                beat_proxy;
   int unsigned         field_changes;
   int unsigned         field_changes_in_flight;
   logic                beat_second;
@@ -68,6 +72,7 @@ module tb_axi_rd_mem #(
     longint unsigned lines;
     bit              interlaced;
     bit              bottom_first;
+    bit              proxy;
   } planes_t;
 
   logic        [11:0] lite_addr       [          $];
@@ -80,7 +85,9 @@ module tb_axi_rd_mem #(
   int unsigned        outside_reports;
   int                 burst_plane;
   bit                 burst_second;
+  bit                 burst_proxy;
   bit                 second_started  [          $];
+  bit                 pass_started    [          $];
 
   initial trace = $test$plusargs("trace_axi");
   initial outside_reads = 0;
@@ -130,6 +137,60 @@ module tb_axi_rd_mem #(
     return planes;
   endfunction
 
+  // Take the proxy planes of the staged descriptor, as its proxy pass reads them
+  function automatic planes_t staged_proxy_planes();
+    planes_t         planes;
+    longint unsigned width = staging[(REG_SIZE-STAGE_FIRST)/4][15:0];
+    longint unsigned height = staging[(REG_SIZE-STAGE_FIRST)/4][31:16];
+    bit              chroma444 = staging[(REG_FORMAT-STAGE_FIRST)/4][1:0] == 2'd1;
+    bit              alpha = staging[(REG_FORMAT-STAGE_FIRST)/4][FORMAT_ALPHA];
+    bit              interlaced = staging[(REG_FORMAT-STAGE_FIRST)/4][FORMAT_INTERLACED];
+    longint unsigned luma_width = proxy_width(int'(width));
+    longint unsigned chroma_width = proxy_chroma_width(int'(width), chroma444);
+    planes.low[0] = stage_addr(REG_PROXY_Y_ADDR_LO - STAGE_FIRST);
+    planes.low[1] = stage_addr(REG_PROXY_CB_ADDR_LO - STAGE_FIRST);
+    planes.low[2] = stage_addr(REG_PROXY_CR_ADDR_LO - STAGE_FIRST);
+    planes.low[ALPHA_PLANE] = stage_addr(REG_PROXY_ALPHA_ADDR_LO - STAGE_FIRST);
+    planes.stride[0] = staging[(REG_PROXY_Y_STRIDE-STAGE_FIRST)/4][23:0];
+    planes.stride[1] = staging[(REG_PROXY_C_STRIDE-STAGE_FIRST)/4][23:0];
+    planes.stride[2] = planes.stride[1];
+    planes.stride[ALPHA_PLANE] = planes.stride[0];
+    planes.line_bytes[0] = beat_round(2 * luma_width);
+    planes.line_bytes[1] = beat_round(2 * chroma_width);
+    planes.line_bytes[2] = planes.line_bytes[1];
+    planes.line_bytes[ALPHA_PLANE] = alpha ? planes.line_bytes[0] : 0;
+    planes.lines = width == 0 ? 0 : proxy_height(int'(height), interlaced);
+    planes.interlaced = interlaced;
+    planes.bottom_first = interlaced && staging[(REG_FORMAT-STAGE_FIRST)/4][FORMAT_BOTTOM_FIRST];
+    planes.proxy = 1'b1;
+    for (int c = 0; c < PLANES; c++) begin
+      planes.high[c] = planes.low[c];
+      if (planes.lines != 0) begin
+        planes.high[c] += planes.stride[c] * (planes.lines - 1) + planes.line_bytes[c];
+      end
+    end
+    return planes;
+  endfunction
+
+  // Publish the proxy planes to the write memory, with exact line lengths
+  function automatic void publish_proxy_planes(planes_t planes);
+    longint unsigned width = staging[(REG_SIZE-STAGE_FIRST)/4][15:0];
+    bit chroma444 = staging[(REG_FORMAT-STAGE_FIRST)/4][1:0] == 2'd1;
+    longint unsigned bytes[PLANES];
+    bytes[0] = 2 * proxy_width(int'(width));
+    bytes[1] = 2 * proxy_chroma_width(int'(width), chroma444);
+    bytes[2] = bytes[1];
+    bytes[ALPHA_PLANE] = planes.line_bytes[ALPHA_PLANE] == 0 ? 0 : bytes[0];
+    for (int c = 0; c < PLANES; c++) begin
+      if (bytes[c] == 0) continue;
+      ctl.proxy_plane_low.push_back(planes.low[c]);
+      ctl.proxy_plane_stride.push_back(planes.stride[c]);
+      ctl.proxy_plane_bytes.push_back(bytes[c]);
+      ctl.proxy_plane_lines.push_back(planes.lines);
+      ctl.proxy_plane_key.push_back(planes.low[0]);
+    end
+  endfunction
+
   // Apply one register write; a submit records the staged planes
   function automatic void lite_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strobe);
     int word = (int'({addr[11:2], 2'b00}) - STAGE_FIRST) / 4;
@@ -137,7 +198,17 @@ module tb_axi_rd_mem #(
     if ({addr[11:2], 2'b00} == REG_SUBMIT) begin
       submitted.push_back(staged_planes());
       second_started.push_back(1'b0);
+      pass_started.push_back(1'b0);
       count_submit(submitted[$]);
+
+      // A proxy descriptor's second pass reads the proxy picture after the main pass
+      if (staging[(REG_FORMAT-STAGE_FIRST)/4][FORMAT_PROXY]) begin
+        submitted.push_back(staged_proxy_planes());
+        second_started.push_back(1'b0);
+        pass_started.push_back(1'b0);
+        count_submit(submitted[$]);
+        publish_proxy_planes(submitted[$]);
+      end
       if (trace) begin
         for (int c = 0; c < PLANES; c++) begin
           $display("[%0d] submit %0d plane %0d 0x%010h to 0x%010h", ctl.cycle,
@@ -220,9 +291,15 @@ module tb_axi_rd_mem #(
     string           where = "outside the planes of every submitted descriptor";
     burst_plane  = -1;
     burst_second = 1'b0;
+    burst_proxy  = 1'b0;
     for (int i = active; i < submitted.size(); i++) begin
       if (inside_samples(submitted[i], low, beats)) begin
         active = i;
+        burst_proxy = submitted[i].proxy;
+        if (burst_proxy && !pass_started[i]) begin
+          pass_started[i] = 1'b1;
+          proxy_passes++;
+        end
         if (ctl.read_beats.exists(submitted[i].low[0])) begin
           ctl.read_beats[submitted[i].low[0]] += longint'(beats);
         end
@@ -257,6 +334,13 @@ module tb_axi_rd_mem #(
       lite_data.delete();
       submitted.delete();
       second_started.delete();
+      pass_started.delete();
+      ctl.proxy_plane_low.delete();
+      ctl.proxy_plane_stride.delete();
+      ctl.proxy_plane_bytes.delete();
+      ctl.proxy_plane_lines.delete();
+      ctl.proxy_plane_key.delete();
+      ctl.proxy_written.delete();
       active = 0;
       ctl.read_beats.delete();
       ctl.read_expected.delete();
@@ -284,6 +368,7 @@ module tb_axi_rd_mem #(
       rlast <= 1'b0;
       beat_alpha <= 1'b0;
       beat_second <= 1'b0;
+      beat_proxy <= 1'b0;
       rresp <= RESP_OKAY;
       rid <= '0;
       rdata <= '0;
@@ -299,6 +384,12 @@ module tb_axi_rd_mem #(
       ctl.second_errors <= 0;
       ctl.field_changes <= 0;
       ctl.field_changes_in_flight <= 0;
+      ctl.proxy_ar_count <= 0;
+      ctl.proxy_r_beats <= 0;
+      ctl.proxy_errors <= 0;
+      ctl.proxy_passes <= 0;
+      proxy_accepted = 0;
+      proxy_passes = 0;
       alpha_accepted = 0;
       second_accepted = 0;
       field_changes = 0;
@@ -314,10 +405,12 @@ module tb_axi_rd_mem #(
         check_burst(araddr, int'(arlen) + 1);
         alpha = burst_plane == ALPHA_PLANE;
         marked = (alpha && int'(alpha_accepted) == ctl.rd_error_alpha_burst) ||
-            (burst_second && int'(second_accepted) == ctl.rd_error_second_burst);
+            (burst_second && int'(second_accepted) == ctl.rd_error_second_burst) ||
+            (burst_proxy && int'(proxy_accepted) == ctl.rd_error_proxy_burst);
         bursts.push_back('{araddr, int'(arlen) + 1, arid, ctl.cycle + ctl.rd_latency, accepted,
-                         alpha, burst_second, marked});
+                         alpha, burst_second, burst_proxy, marked});
         accepted = accepted + 1;
+        if (burst_proxy) proxy_accepted = proxy_accepted + 1;
         if (alpha) alpha_accepted = alpha_accepted + 1;
         if (burst_second) second_accepted = second_accepted + 1;
       end
@@ -327,6 +420,7 @@ module tb_axi_rd_mem #(
       if (rvalid && rready) ctl.r_beats <= ctl.r_beats + 1;
       if (rvalid && rready && beat_alpha) ctl.alpha_r_beats <= ctl.alpha_r_beats + 1;
       if (rvalid && rready && beat_second) ctl.second_r_beats <= ctl.second_r_beats + 1;
+      if (rvalid && rready && beat_proxy) ctl.proxy_r_beats <= ctl.proxy_r_beats + 1;
 
       // Present the next beat
       if (!rvalid || rready) begin
@@ -340,12 +434,14 @@ module tb_axi_rd_mem #(
           rlast  <= beat + 1 == bursts[0].beats;
           beat_alpha <= bursts[0].alpha;
           beat_second <= bursts[0].second;
+          beat_proxy <= bursts[0].proxy;
           if ((int'(bursts[0].number) == ctl.rd_error_burst || bursts[0].marked_error) &&
               (beat == ctl.rd_error_beat ||
                (beat + 1 == bursts[0].beats && ctl.rd_error_beat >= bursts[0].beats))) begin
             rresp <= ctl.rd_error_resp;
             if (bursts[0].alpha) ctl.alpha_errors <= ctl.alpha_errors + 1;
             if (bursts[0].second) ctl.second_errors <= ctl.second_errors + 1;
+            if (bursts[0].proxy) ctl.proxy_errors <= ctl.proxy_errors + 1;
             if (trace)
               $display(
                   "[%0d] R  error %0d on beat %0d of burst %0d",
@@ -372,6 +468,8 @@ module tb_axi_rd_mem #(
       ctl.ar_count <= accepted;
       ctl.alpha_ar_count <= alpha_accepted;
       ctl.second_ar_count <= second_accepted;
+      ctl.proxy_ar_count <= proxy_accepted;
+      ctl.proxy_passes <= proxy_passes;
       ctl.field_changes <= field_changes;
       ctl.field_changes_in_flight <= field_changes_in_flight;
       ctl.r_bursts <= completed;

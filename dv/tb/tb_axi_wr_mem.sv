@@ -35,6 +35,8 @@ module tb_axi_wr_mem #(
     int unsigned beats;
     logic [3:0]  id;
     int unsigned number;
+    int          plane;
+    int          proxy_number;
   } burst_t;
 
   typedef struct {
@@ -63,8 +65,57 @@ module tb_axi_wr_mem #(
   logic        [ 39:0] beat_addr;
   beat_t               next_beat;
   bit                  trace;
+  int                  aw_plane;
+  int unsigned         proxy_accepted;
+  int unsigned         proxy_written_beats;
+  int unsigned         stray;
+  int unsigned         splits;
+  int unsigned         partial;
+  int unsigned         aw_stalls;
+  int unsigned         w_stalls;
+  int unsigned         stray_reports;
 
   initial trace = $test$plusargs("trace_axi");
+
+  // Find the proxy plane whose span holds an address, or -1
+  function automatic int proxy_plane(logic [39:0] addr);
+    for (int p = ctl.proxy_plane_low.size() - 1; p >= 0; p--) begin
+      longint unsigned low = ctl.proxy_plane_low[p];
+      longint unsigned lines = ctl.proxy_plane_lines[p];
+      longint unsigned stride = ctl.proxy_plane_stride[p];
+      if (lines == 0 || stride == 0) continue;
+      if (longint'(addr) >= low && longint'(addr) < low + stride * lines) return p;
+    end
+    return -1;
+  endfunction
+
+  // Count the strobed bytes of a proxy beat that land in line samples, and the rest as
+  // stray bytes in the stride padding or past the plane's last line
+  function automatic void proxy_beat(int plane, logic [39:0] addr, logic [31:0] strobe);
+    longint unsigned low = ctl.proxy_plane_low[plane];
+    longint unsigned stride = ctl.proxy_plane_stride[plane];
+    longint unsigned key = ctl.proxy_plane_key[plane];
+    int in_line = 0;
+    for (int b = 0; b < BYTES; b++) begin
+      longint unsigned byte_addr = longint'(addr) + longint'(b);
+      longint unsigned offset;
+      if (!strobe[b]) continue;
+      offset = byte_addr - low;
+      if (byte_addr >= low && offset / stride < ctl.proxy_plane_lines[plane] &&
+          offset % stride < ctl.proxy_plane_bytes[plane]) begin
+        in_line++;
+      end else begin
+        stray = stray + 1;
+        if (stray_reports < 8) begin
+          stray_reports++;
+          $display("[%0d] FAIL proxy write byte 0x%010h is outside the samples of proxy plane at 0x%010h (line %0d, column byte %0d)",
+                   ctl.cycle, byte_addr, low, offset / stride, offset % stride);
+        end
+      end
+    end
+    if (!ctl.proxy_written.exists(key)) ctl.proxy_written[key] = 0;
+    ctl.proxy_written[key] += longint'(in_line);
+  endfunction
 
   always @(posedge clk) begin
     if (rst) begin
@@ -86,8 +137,24 @@ module tb_axi_wr_mem #(
       ctl.aw_count <= 0;
       ctl.w_beats <= 0;
       ctl.b_count <= 0;
+      ctl.b_last_due <= 0;
       ctl.wr_outside <= 0;
       ctl.protocol_errors <= 0;
+      proxy_accepted = 0;
+      proxy_written_beats = 0;
+      stray = 0;
+      splits = 0;
+      partial = 0;
+      aw_stalls = 0;
+      w_stalls = 0;
+      stray_reports = 0;
+      ctl.proxy_aw_count <= 0;
+      ctl.proxy_w_beats <= 0;
+      ctl.proxy_stray_bytes <= 0;
+      ctl.proxy_splits <= 0;
+      ctl.proxy_partial_beats <= 0;
+      ctl.proxy_aw_stalls <= 0;
+      ctl.proxy_w_stalls <= 0;
     end else begin
       // Take addresses and beats
       if (trace && awvalid && awready) begin
@@ -97,8 +164,24 @@ module tb_axi_wr_mem #(
         $display("[%0d] W  strb %h last %0d", ctl.cycle, wstrb, wlast);
       end
       if (trace && bvalid && bready) $display("[%0d] B  %0d", ctl.cycle, bresp);
+      aw_plane = awvalid ? proxy_plane(awaddr) : -1;
+      if (awvalid && !awready && aw_plane >= 0) aw_stalls = aw_stalls + 1;
+      if (wvalid && !wready && bursts.size() != 0 && bursts[0].plane >= 0) w_stalls = w_stalls + 1;
       if (awvalid && awready) begin
-        bursts.push_back('{awaddr, int'(awlen) + 1, awid, accepted});
+        bursts.push_back('{awaddr, int'(awlen) + 1, awid, accepted, aw_plane,
+                          aw_plane >= 0 ? int'(proxy_accepted) : -1});
+
+        // A proxy burst that ends on a 4 KB boundary inside a line was split there
+        if (aw_plane >= 0) begin
+          longint unsigned finish = longint'(awaddr) + (longint'(awlen) + 1) * BYTES;
+          longint unsigned offset = finish - ctl.proxy_plane_low[aw_plane];
+          longint unsigned stride = ctl.proxy_plane_stride[aw_plane];
+          if (finish % 4096 == 0 && offset % stride != 0 &&
+              offset % stride < ctl.proxy_plane_bytes[aw_plane]) begin
+            splits = splits + 1;
+          end
+          proxy_accepted = proxy_accepted + 1;
+        end
         accepted = accepted + 1;
       end
       if (wvalid && wready) begin
@@ -116,15 +199,23 @@ module tb_axi_wr_mem #(
         strobes = '0;
         strobes[BYTES-1:0] = next_beat.strb;
         outside = outside + int'(tb_mem_write(beat_addr, BYTES, line, strobes));
+        if (bursts[0].plane >= 0) begin
+          proxy_beat(bursts[0].plane, beat_addr, strobes);
+          proxy_written_beats = proxy_written_beats + 1;
+          if (beat + 1 == bursts[0].beats && next_beat.strb != '1) partial = partial + 1;
+        end
         if (next_beat.last != (beat + 1 == bursts[0].beats)) begin
           errors = errors + 1;
           $display("tb: WLAST %0d on beat %0d of a %0d-beat burst at 0x%010h", next_beat.last,
                    beat, bursts[0].beats, bursts[0].addr);
         end
         if (beat + 1 == bursts[0].beats) begin
+          ctl.b_last_due <= ctl.cycle + ctl.b_latency;
           responses.push_back(
               '{ctl.cycle + ctl.b_latency,
-              int'(bursts[0].number) == ctl.wr_error_burst ? ctl.wr_error_resp : RESP_OKAY,
+              int'(bursts[0].number) == ctl.wr_error_burst ||
+              (bursts[0].plane >= 0 && bursts[0].proxy_number == ctl.wr_error_proxy_burst) ?
+              ctl.wr_error_resp : RESP_OKAY,
               bursts[0].id});
           void'(bursts.pop_front());
           beat = 0;
@@ -154,6 +245,13 @@ module tb_axi_wr_mem #(
       ctl.b_count <= answered;
       ctl.wr_outside <= outside;
       ctl.protocol_errors <= errors;
+      ctl.proxy_aw_count <= proxy_accepted;
+      ctl.proxy_w_beats <= proxy_written_beats;
+      ctl.proxy_stray_bytes <= stray;
+      ctl.proxy_splits <= splits;
+      ctl.proxy_partial_beats <= partial;
+      ctl.proxy_aw_stalls <= aw_stalls;
+      ctl.proxy_w_stalls <= w_stalls;
     end
   end
 

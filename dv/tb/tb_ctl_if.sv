@@ -18,6 +18,7 @@ interface tb_ctl_if (
   logic            [1:0] rd_error_resp;
   int                    rd_error_alpha_burst;
   int                    rd_error_second_burst;
+  int                    rd_error_proxy_burst;
 
   // Write memory knobs
   int unsigned           aw_ready_percent;
@@ -25,6 +26,7 @@ interface tb_ctl_if (
   logic                  aw_hold;
   logic                  w_hold;
   int                    wr_error_burst;
+  int                    wr_error_proxy_burst;
   logic            [1:0] wr_error_resp;
   int unsigned           b_latency;
 
@@ -37,6 +39,7 @@ interface tb_ctl_if (
   int unsigned           aw_count;
   int unsigned           w_beats;
   int unsigned           b_count;
+  longint unsigned       b_last_due;
   int unsigned           wr_outside;
   int unsigned           protocol_errors;
   int unsigned           alpha_ar_count;
@@ -51,6 +54,30 @@ interface tb_ctl_if (
   int unsigned           field_changes;
   int unsigned           field_changes_in_flight;
 
+  // Proxy pass reads, and the proxy passes whose first read was seen
+  int unsigned           proxy_ar_count;
+  int unsigned           proxy_r_beats;
+  int unsigned           proxy_errors;
+  int unsigned           proxy_passes;
+
+  // Proxy planes of every submitted proxy descriptor, one entry a plane, from the
+  // register writes. Each line holds exactly line bytes of samples at its stride.
+  longint unsigned       proxy_plane_low    [$];
+  longint unsigned       proxy_plane_stride [$];
+  longint unsigned       proxy_plane_bytes  [$];
+  longint unsigned       proxy_plane_lines  [$];
+  longint unsigned       proxy_plane_key    [$];
+
+  // Proxy picture writes, bytes by proxy luma address, and the events the cover points want
+  int unsigned           proxy_aw_count;
+  int unsigned           proxy_w_beats;
+  int unsigned           proxy_stray_bytes;
+  int unsigned           proxy_splits;
+  int unsigned           proxy_partial_beats;
+  int unsigned           proxy_aw_stalls;
+  int unsigned           proxy_w_stalls;
+  longint unsigned       proxy_written      [longint unsigned];
+
   // Read beats of each submitted descriptor, keyed by its luma plane address
   longint unsigned       read_beats         [longint unsigned];
   longint unsigned       read_expected      [longint unsigned];
@@ -63,6 +90,8 @@ interface tb_ctl_if (
   logic            [1:0] result_field_mode;
   logic            [3:0] result_format;
   int                    result_case;
+  logic                  result_proxy;
+  logic            [2:0] result_proxy_bits;
 
   // Signals the tests wait on
   logic                  arvalid;

@@ -37,13 +37,46 @@ typedef enum int {
   CASE_FIELD_QUEUE,
   CASE_FIELD_GATED,
   CASE_FIELD_RESET,
-  CASE_FIELD_ORDER_ALONE
+  CASE_FIELD_ORDER_ALONE,
+  CASE_PROXY_SMALL,
+  CASE_PROXY_NARROW,
+  CASE_PROXY_FIELDS,
+  CASE_PROXY_ALPHA,
+  CASE_PROXY_OVERFLOW,
+  CASE_PROXY_READ_ERROR,
+  CASE_PROXY_WRITE_ERROR,
+  CASE_PROXY_ABORT_MAIN,
+  CASE_PROXY_ABORT_BETWEEN,
+  CASE_PROXY_ABORT_PASS,
+  CASE_PROXY_STOP_BETWEEN,
+  CASE_PROXY_STOP_PASS,
+  CASE_PROXY_QUEUE,
+  CASE_PROXY_RESET,
+  CASE_PROXY_INVALID,
+  CASE_PROXY_IGNORED,
+  CASE_PROXY_ZERO,
+  CASE_PROXY_CHECKER
 } test_case_e;
 
 // Field mode of a job, as in the frame header
 localparam int FIELDS_NONE = 0;
 localparam int FIELDS_TOP_FIRST = 1;
 localparam int FIELDS_BOTTOM_FIRST = 2;
+
+// Proxy geometry of a source picture: half width, and half height field by field
+function automatic int proxy_width(int width);
+  return (width + 1) / 2;
+endfunction
+
+function automatic int proxy_height(int height, bit interlaced);
+  if (!interlaced) return (height + 1) / 2;
+  return ((height + 1) / 2 + 1) / 2 + (height / 2 + 1) / 2;
+endfunction
+
+function automatic int proxy_chroma_width(int width, bit chroma444);
+  int luma = proxy_width(width);
+  return chroma444 ? luma : (luma + 1) / 2;
+endfunction
 
 // One descriptor as software writes it
 class tb_desc;
@@ -66,6 +99,18 @@ class tb_desc;
   // The alpha registers are written only when set, so a descriptor without
   // alpha makes the same AXI4-Lite writes as a driver without alpha support
   bit                     write_alpha;
+  // The proxy registers, likewise, are written only when set
+  longint unsigned        proxy_y_addr;
+  longint unsigned        proxy_cb_addr;
+  longint unsigned        proxy_cr_addr;
+  longint unsigned        proxy_alpha_addr;
+  bit              [31:0] proxy_y_stride;
+  bit              [31:0] proxy_c_stride;
+  longint unsigned        proxy_out_addr;
+  bit              [31:0] proxy_out_size;
+  longint unsigned        proxy_index_addr;
+  bit              [31:0] proxy_target;
+  bit                     write_proxy;
 
   function string describe();
     string chroma = format[1:0] == 0 ? "4:2:2" : format[1:0] == 1 ? "4:4:4" : "bad-chroma";
@@ -80,6 +125,14 @@ class tb_desc;
       alpha = $sformatf(", alpha 0x%010h stride %0d", alpha_addr, alpha_stride);
     end else if (write_alpha) begin
       alpha = $sformatf(", alpha off with 0x%010h stride %0d", alpha_addr, alpha_stride);
+    end
+    if (format[FORMAT_PROXY]) begin
+      alpha = {alpha, $sformatf(
+               ", proxy target %0d, out 0x%010h size %0d, index 0x%010h, strides %0d and %0d",
+               proxy_target, proxy_out_addr, proxy_out_size, proxy_index_addr, proxy_y_stride,
+               proxy_c_stride)};
+    end else if (write_proxy) begin
+      alpha = {alpha, ", proxy registers written with the proxy bit clear"};
     end
     return $sformatf(
         "%0dx%0d %s %0d-bit slice %0d%s, target %0d, out 0x%010h size %0d, index 0x%010h, tag 0x%04h%s",
@@ -103,6 +156,7 @@ typedef struct {
   bit              seen;
   bit [31:0]       word;
   bit [31:0]       bytes;
+  bit [31:0]       proxy_bytes;
   longint unsigned cycle;
   bit              irq;
 } tb_result_t;
@@ -126,6 +180,8 @@ class tb_env;
   real               block_cycles_sum;
   longint unsigned   blocks_sum;
   test_case_e        job_case          [int];
+  // Read RESULT_PROXY_BYTES with every result, as the proxy tests do
+  bit                proxy_results;
 
   function new(virtual tb_axil_if axil, virtual tb_ctl_if ctl, int max_width, int max_slice_mb,
                int data_w);
@@ -140,6 +196,7 @@ class tb_env;
     frame_count       = 0;
     block_cycles_sum  = 0.0;
     blocks_sum        = 0;
+    proxy_results     = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("clipdir=%s", clip_dir)) clip_dir = "build/clips";
     tb_setup(seed, max_width, max_slice_mb, $test$plusargs("nostat") ? 0 : 1);
@@ -150,6 +207,8 @@ class tb_env;
     ctl.result_field_mode = '0;
     ctl.result_format = '0;
     ctl.result_case = CASE_NONE;
+    ctl.result_proxy = 1'b0;
+    ctl.result_proxy_bits = '0;
     ctl.rst = 1'b1;
   endfunction
 
@@ -183,11 +242,13 @@ class tb_env;
     ctl.rd_error_resp    = 2'b10;
     ctl.rd_error_alpha_burst = -1;
     ctl.rd_error_second_burst = -1;
+    ctl.rd_error_proxy_burst = -1;
     ctl.aw_ready_percent = $value$plusargs("wready=%d", value) ? value : 90;
     ctl.w_ready_percent  = ctl.aw_ready_percent;
     ctl.aw_hold          = 1'b0;
     ctl.w_hold           = 1'b0;
     ctl.wr_error_burst   = -1;
+    ctl.wr_error_proxy_burst = -1;
     ctl.wr_error_resp    = 2'b10;
     ctl.b_latency        = 4;
   endfunction
@@ -367,6 +428,20 @@ class tb_env;
     end
     d.format[FORMAT_INTERLACED] = tb_job_param(id, 8) != 0;
     d.format[FORMAT_BOTTOM_FIRST] = tb_job_param(id, 9) != 0;
+    if (tb_job_param(id, 11) != 0) begin
+      d.format[FORMAT_PROXY] = 1'b1;
+      d.proxy_y_addr = tb_job_addr(id, 6);
+      d.proxy_cb_addr = tb_job_addr(id, 7);
+      d.proxy_cr_addr = tb_job_addr(id, 8);
+      d.proxy_alpha_addr = tb_job_addr(id, 9);
+      d.proxy_out_addr = tb_job_addr(id, 10);
+      d.proxy_index_addr = tb_job_addr(id, 11);
+      d.proxy_y_stride = tb_job_stride(id, 3);
+      d.proxy_c_stride = tb_job_stride(id, 4);
+      d.proxy_out_size = tb_job_param(id, 12);
+      d.proxy_target = tb_job_param(id, 13);
+      d.write_proxy = 1'b1;
+    end
     d.tag = tag;
     return d;
   endfunction
@@ -422,6 +497,50 @@ class tb_env;
       addr.push_back(REG_ALPHA_STRIDE);
       data.push_back(d.alpha_stride);
     end
+    if (d.write_proxy) begin
+      bit [11:0] proxy_addr[$];
+      bit [31:0] proxy_data[$];
+      proxy_addr = '{
+          REG_PROXY_Y_ADDR_LO,
+          REG_PROXY_Y_ADDR_HI,
+          REG_PROXY_CB_ADDR_LO,
+          REG_PROXY_CB_ADDR_HI,
+          REG_PROXY_CR_ADDR_LO,
+          REG_PROXY_CR_ADDR_HI,
+          REG_PROXY_ALPHA_ADDR_LO,
+          REG_PROXY_ALPHA_ADDR_HI,
+          REG_PROXY_Y_STRIDE,
+          REG_PROXY_C_STRIDE,
+          REG_PROXY_OUT_ADDR_LO,
+          REG_PROXY_OUT_ADDR_HI,
+          REG_PROXY_OUT_SIZE,
+          REG_PROXY_INDEX_ADDR_LO,
+          REG_PROXY_INDEX_ADDR_HI,
+          REG_PROXY_TARGET
+      };
+      proxy_data = '{
+          d.proxy_y_addr[31:0],
+          {24'd0, d.proxy_y_addr[39:32]},
+          d.proxy_cb_addr[31:0],
+          {24'd0, d.proxy_cb_addr[39:32]},
+          d.proxy_cr_addr[31:0],
+          {24'd0, d.proxy_cr_addr[39:32]},
+          d.proxy_alpha_addr[31:0],
+          {24'd0, d.proxy_alpha_addr[39:32]},
+          d.proxy_y_stride,
+          d.proxy_c_stride,
+          d.proxy_out_addr[31:0],
+          {24'd0, d.proxy_out_addr[39:32]},
+          d.proxy_out_size,
+          d.proxy_index_addr[31:0],
+          {24'd0, d.proxy_index_addr[39:32]},
+          d.proxy_target
+      };
+      foreach (proxy_addr[i]) begin
+        addr.push_back(proxy_addr[i]);
+        data.push_back(proxy_data[i]);
+      end
+    end
     if (with_matrices) begin
       for (int i = 0; i < 16; i++) begin
         addr.push_back(REG_MATRIX_Y + 12'(4 * i));
@@ -470,6 +589,8 @@ class tb_env;
     end
     reg_read(REG_RESULT, result.word);
     reg_read(REG_RESULT_BYTES, result.bytes);
+    result.proxy_bytes = '0;
+    if (proxy_results) reg_read(REG_RESULT_PROXY_BYTES, result.proxy_bytes);
     reg_write(REG_RESULT_POP, 32'h1);
     reg_write(REG_IRQ_STATUS, 32'h7);
     result.seen = 1'b1;
@@ -478,7 +599,7 @@ class tb_env;
   function int unsigned frame_limit(int id);
     int unsigned per_block;
     if (!$value$plusargs("watchdog=%d", per_block)) per_block = 64;
-    return 30000 + per_block * tb_job_blocks(id);
+    return 30000 + per_block * job_blocks(id);
   endfunction
 
   // Run one descriptor from staging registers to the memory compare
@@ -577,12 +698,20 @@ class tb_env;
       tb_job_param(id, 2) == 1, tb_job_param(id, 3) == 12, 2'($clog2(tb_job_param(id, 4)))
     };
     ctl.result_case = job_case.exists(id) ? job_case[id] : CASE_NONE;
+    ctl.result_proxy = tb_job_param(id, 11) != 0;
+    ctl.result_proxy_bits = clean ? word[6:4] : 3'b000;
     ctl.result_count++;
     job_case.delete(id);
   endfunction
 
+  // Blocks of a job, over both frames of a proxy job
+  function int job_blocks(int id);
+    if (tb_job_param(id, 11) == 0) return tb_job_blocks(id);
+    return tb_job_blocks(id) + tb_job_proxy_blocks(id);
+  endfunction
+
   function void report_speed(int id, longint unsigned frame_cycles);
-    int blocks = tb_job_blocks(id);
+    int blocks = job_blocks(id);
     real per_block = real'(frame_cycles) / real'(blocks);
     string remark = blocks < 20000 ? " (small frame, early figure)" : "";
     $display("  speed: %0d cycles for %0d blocks, %.2f cycles per 8x8 block%s", frame_cycles,

@@ -183,6 +183,12 @@ module tb_rsl_venc;
       .ctl(ctl)
   );
 
+  // Cover points of the proxy
+  tb_proxy_cover u_proxy_cover (
+      .clk(clk),
+      .ctl(ctl)
+  );
+
   // Signals the tests watch
   assign ctl.irq     = irq;
   assign ctl.arvalid = arvalid;
@@ -200,6 +206,31 @@ module tb_rsl_venc;
       $fatal(1, "cycle limit");
     end
   end
+
+  // Names of the proxy constants in the register header
+  localparam string PROXY_HEADER_NAMES[21] = '{
+      "RESULT_PROXY_BYTES",
+      "PROXY_Y_ADDR_LO",
+      "PROXY_Y_ADDR_HI",
+      "PROXY_CB_ADDR_LO",
+      "PROXY_CB_ADDR_HI",
+      "PROXY_CR_ADDR_LO",
+      "PROXY_CR_ADDR_HI",
+      "PROXY_ALPHA_ADDR_LO",
+      "PROXY_ALPHA_ADDR_HI",
+      "PROXY_Y_STRIDE",
+      "PROXY_C_STRIDE",
+      "PROXY_OUT_ADDR_LO",
+      "PROXY_OUT_ADDR_HI",
+      "PROXY_OUT_SIZE",
+      "PROXY_INDEX_ADDR_LO",
+      "PROXY_INDEX_ADDR_HI",
+      "PROXY_TARGET",
+      "FORMAT_PROXY",
+      "RESULT_PROXY_INDEX_VALID",
+      "RESULT_PROXY_PASS",
+      "PROXY_MIN_SIZE"
+  };
 
   // Register header values by name, from the C side
   import "DPI-C" function longint tb_reg_header(input string name);
@@ -377,6 +408,16 @@ module tb_rsl_venc;
     tests.check(header_mismatches == 0,
                 "testbench register constants agree with the register header");
     if (!$value$plusargs("test=%s", names)) names = "csr_regs";
+
+    // Take the proxy names from the register header for the proxy register test
+    for (int i = 0; i + 10 <= names.len(); i++) begin
+      if (names.substr(i, i + 9) == "proxy_regs") begin
+        foreach (PROXY_HEADER_NAMES[k]) begin
+          tests.proxy_header_values[PROXY_HEADER_NAMES[k]] = tb_reg_header(PROXY_HEADER_NAMES[k]);
+        end
+        break;
+      end
+    end
     name = "";
     for (int i = 0; i <= names.len(); i++) begin
       if (i == names.len() || names[i] == ",") begin

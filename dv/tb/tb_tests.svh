@@ -58,6 +58,7 @@ class tb_tests extends tb_env;
         bit found;
         run_alpha(name, found);
         if (!found) run_interlaced(name, found);
+        if (!found) run_proxy(name, found);
         if (!found) fail($sformatf("unknown test %s", name));
       end
     endcase
@@ -1127,5 +1128,6 @@ class tb_tests extends tb_env;
 `include "tb_tests_power.svh"
 `include "tb_tests_alpha.svh"
 `include "tb_tests_interlaced.svh"
+`include "tb_tests_proxy.svh"
 
 endclass

@@ -4,6 +4,8 @@
   string           region_names  [$];
   longint unsigned region_flops  [$];
   longint unsigned ungated_flops;
+  // The table has no row for the proxy region, the last one
+  bit              proxy_row_missing;
 
   // One read of every ACTIVITY register, with the cycle of each read and the cycle at which
   // each count stood (the cycle after its read address was accepted)
@@ -18,7 +20,11 @@
   endfunction
 
   function int num_regions();
-    return 9 + 2 * num_counters();
+    return 10 + 2 * num_counters();
+  endfunction
+
+  function bit is_proxy_region(int region);
+    return region == 9 + 2 * num_counters();
   endfunction
 
   // First of the two alpha regions, the alpha coder, followed by the alpha group buffers
@@ -42,7 +48,8 @@
     if (region == 5 + 2 * counters) return "coder";
     if (region == 6 + 2 * counters) return "pack";
     if (region == 7 + 2 * counters) return "alpha";
-    return "alphabuf";
+    if (region == 8 + 2 * counters) return "alphabuf";
+    return "proxy";
   endfunction
 
   // Pad to a column width, on the left for a positive width and on the right for a negative one
@@ -66,6 +73,7 @@
     longint unsigned stated_total = 0;
     bit have_total = 0;
     ok = 0;
+    proxy_row_missing = 0;
     region_names.delete();
     region_flops.delete();
     ungated_flops = 0;
@@ -112,9 +120,18 @@
     end
     $fclose(file);
 
-    // Check the table against the interface and its own total
-    check(region_flops.size() == num_regions(), $sformatf(
-          "region table lists %0d regions, the build has %0d", region_flops.size(), num_regions()));
+    // Check the table against the interface and its own total. A table made before the proxy
+    // region was added lacks only its last row, which is reported and left out of the duty.
+    if (region_flops.size() == num_regions() - 1) begin
+      proxy_row_missing = 1;
+      $display("  region table %s has no row for region %0d (proxy), so its flops are missing",
+               path, num_regions() - 1);
+      $display("  from the duty below; make region-flops writes the row");
+    end else begin
+      check(region_flops.size() == num_regions(), $sformatf(
+            "region table lists %0d regions, the build has %0d", region_flops.size(),
+            num_regions()));
+    end
     foreach (region_names[r]) begin
       if (region_names[r] != region_name(r)) begin
         fail($sformatf(
@@ -124,7 +141,8 @@
     end
     check(have_total && stated_total == total, $sformatf(
           "region table weights sum to %0d flops, stated total %0d", total, stated_total));
-    ok = region_flops.size() == num_regions() && have_total && stated_total == total;
+    ok = (region_flops.size() == num_regions() || proxy_row_missing) && have_total &&
+        stated_total == total;
   endtask
 
   task read_activity(output activity_t snapshot);
@@ -263,11 +281,19 @@
     int busy_permille = plus_int("busy_permille", 181);
     int duty_target = plus_int("duty_target", 0);
     string alpha = plus_string("alpha", "");
+    bit proxy = $test$plusargs("proxy");
     bit ok;
     activity_t idle_start, idle_again;
 
     load_region_flops(ok);
     if (!ok) return;
+
+    // The duty with the proxy needs the proxy region's flops
+    if (proxy) proxy_results = 1'b1;
+    if (proxy && proxy_row_missing) begin
+      fail($sformatf("region table has no flops for region %0d (proxy), so the duty with the proxy is incomplete",
+                     num_regions() - 1));
+    end
 
     // Let every gate close after reset, then read the counters twice while idle
     cycles(256);
@@ -294,8 +320,14 @@
       int never_enabled = 0;
       int alpha_opened = 0;
       int out_of_range = 0;
+      int proxy_opened = 0;
       string remark = "";
       if (id < 0) return;
+      if (proxy && tb_job_proxy(id, 1, -1) != 0) begin
+        fail($sformatf("proxy of %0dx%0d cannot be made", width, height));
+        tb_job_free(id);
+        return;
+      end
 
       // Read the counters at the start of the period, then program and submit
       read_activity(start);
@@ -303,7 +335,8 @@
       start_job(id, 16'h6000 + f, submitted);
       wait_result(frame_limit(id), result);
       busy = ctl.cycle - period_start;
-      finish_job(id, 16'h6000 + f, EXPECT_MODEL, rate == RATE_MIDDLE, submitted, result);
+      if (proxy) finish_proxy(id, 16'h6000 + f, EXPECT_MODEL, 0, rate == RATE_MIDDLE, submitted, result);
+      else finish_job(id, 16'h6000 + f, EXPECT_MODEL, rate == RATE_MIDDLE, submitted, result);
       if (!result.seen) return;
 
       // Without a stated period, scale it from the busy time to the 4K60 busy fraction
@@ -354,10 +387,18 @@
         if (enabled > elapsed) beyond_window++;
         if (is_alpha_region(r) && alpha == "") begin
           if (enabled != 0) alpha_opened++;
+        end else if (is_proxy_region(r) && !proxy) begin
+          if (enabled != 0) proxy_opened++;
         end else if (enabled == 0) begin
           never_enabled++;
         end
         if (fraction < 0.0 || fraction > 1.0) out_of_range++;
+        if (r >= region_flops.size()) begin
+          $display("  %s %s %s %s %s %s", pad($sformatf("%0d", r), 2), pad(region_name(r), -8), pad(
+                   $sformatf("%0.0f", period_enabled), 12), pad($sformatf("%0d", frame_period), 10),
+                   pad($sformatf("%.4f", fraction), 9), pad("missing", 9));
+          continue;
+        end
         $display("  %s %s %s %s %s %s", pad($sformatf("%0d", r), 2), pad(region_name(r), -8), pad(
                  $sformatf("%0.0f", period_enabled), 12), pad($sformatf("%0d", frame_period), 10),
                  pad($sformatf("%.4f", fraction), 9), pad($sformatf("%0d", region_flops[r]), 9));
@@ -378,6 +419,12 @@
               "frame %0d without alpha: alpha regions %0d and %0d never enabled (%0d were)", f,
               alpha_region(), alpha_region() + 1, alpha_opened));
       end
+      // Frames without the proxy leave the proxy region closed for the whole period
+      if (!proxy) begin
+        check(proxy_opened == 0, $sformatf(
+              "frame %0d without the proxy: proxy region %0d never enabled", f,
+              num_regions() - 1));
+      end
       check(out_of_range == 0, $sformatf(
             "frame %0d: every enabled fraction within 0 to 1 (%0d outside)", f, out_of_range));
 
@@ -396,8 +443,10 @@
         $display("  to %0d, which the idle check requires to be zero",
                  idle_last.stood[num_regions()-1]);
       end
-      $display("clock-enable duty, frame %0d: %.2f%% of %0.0f flops over %0d cycles%s (target %s)",
-               f, 100.0 * enabled_sum / (flops_sum * real'(frame_period)), flops_sum, frame_period,
+      if (proxy_row_missing) remark = {remark, ", proxy region's flops missing from the table"};
+      $display("clock-enable duty, frame %0d%s: %.2f%% of %0.0f flops over %0d cycles%s (target %s)",
+               f, proxy ? " with the proxy" : "",
+               100.0 * enabled_sum / (flops_sum * real'(frame_period)), flops_sum, frame_period,
                remark, "at most 35%");
       $fflush();
       if (duty_target != 0) begin
