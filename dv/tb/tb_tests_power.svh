@@ -444,8 +444,9 @@
                  idle_last.stood[num_regions()-1]);
       end
       if (proxy_row_missing) remark = {remark, ", proxy region's flops missing from the table"};
-      $display("clock-enable duty, frame %0d%s: %.2f%% of %0.0f flops over %0d cycles%s (target %s)",
-               f, proxy ? " with the proxy" : "",
+      if (proxy) remark = {remark, ", proxy on"};
+      $display("clock-enable duty, frame %0d: %.2f%% of %0.0f flops over %0d cycles%s (target %s)",
+               f,
                100.0 * enabled_sum / (flops_sum * real'(frame_period)), flops_sum, frame_period,
                remark, "at most 35%");
       $fflush();

@@ -817,14 +817,14 @@
       if (kind == 0) wait_until_reads(tb_job_read_beats(id) / 3, frame_limit(id), reached);
       else wait_proxy_reads(tb_job_proxy_read_beats(id) / 2, frame_limit(id), reached);
       if (!reached) begin
-        fail($sformatf("descriptor read too little to abort in its %s pass",
-                       kind == 0 ? "main" : "proxy"));
+        fail($sformatf("descriptor read too little to abort in its pass %0d", kind));
         reset_block();
         tb_job_free(id);
         continue;
       end
       reg_write(REG_CONTROL, 32'h1 << CONTROL_ABORT);
-      $display("  abort in the %s pass", kind == 0 ? "main" : "proxy");
+      if (kind == 0) $display("  abort in the main pass");
+      else $display("  abort in the proxy pass");
       mark_case(id, kind == 0 ? CASE_PROXY_ABORT_MAIN : CASE_PROXY_ABORT_PASS);
       wait_result(frame_limit(id), result);
       finish_proxy(id, tag++, RESULT_ABORTED, kind, 1'b0, start, result);
