@@ -653,7 +653,7 @@
     int tag = 16'hA400;
     for (int f = 0; f < 2; f++) begin
       for (int sw = 1; sw <= max_slice_mb; sw *= max_slice_mb > 1 ? max_slice_mb : 2) begin
-        int id = proxy_job(f == 0 ? "testsrc2" : "blocks", 32, 32, f == 1, sw, RATE_HIGH,
+        int id = proxy_job(f == 0 ? "ramp" : "blocks", 32, 32, f == 1, sw, RATE_HIGH,
                            FIELDS_NONE, "", 0, 0, tag);
         mark_case(id, CASE_PROXY_SMALL);
         run_proxy_job(id, tag++);
