@@ -547,7 +547,7 @@
     foreach (names[k]) begin
       int width = k == 0 ? 31 : 128;
       int height = k == 1 ? 31 : 64;
-      int id = proxy_job("testsrc2", width, height, 1'b0, widest(8), RATE_MIDDLE, FIELDS_NONE,
+      int id = proxy_job("ramp", width, height, 1'b0, widest(8), RATE_MIDDLE, FIELDS_NONE,
                          k == 9 ? "luma" : "", 0, 0, 1, 0, 0, 1'b1);
       int offset_p;
       int unsigned ar_before, aw_before;
@@ -843,7 +843,7 @@
     string what = stop ? "stop" : "abort";
     int hits = 0;
     for (int delay = -4; delay < 60 && hits == 0; delay++) begin
-      int id = proxy_job("testsrc2", 64, 32, 1'b0, widest(2), RATE_MIDDLE);
+      int id = proxy_job("testsrc2", 66, 32, 1'b0, widest(2), RATE_MIDDLE);
       longint unsigned start, key, due;
       tb_result_t result;
       int unsigned aw_seen, w_seen, proxy_reads;
@@ -922,7 +922,7 @@
     wait_idle(4000, status);
     check(status[STATUS_IDLE] && !status[STATUS_BUSY], $sformatf(
           "idle bit set and busy clear under stop (STATUS 0x%08h)", status));
-    id = proxy_job("mandelbrot", 64, 32, 1'b1, 1, RATE_MIDDLE);
+    id = proxy_job("mandelbrot", 66, 32, 1'b1, 1, RATE_MIDDLE);
     if (id < 0) return;
     d = job_desc(id, tag);
     $display("[%0d] frame under stop: %s", ctl.cycle, d.describe());
