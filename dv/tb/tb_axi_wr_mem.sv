@@ -138,6 +138,7 @@ module tb_axi_wr_mem #(
       ctl.w_beats <= 0;
       ctl.b_count <= 0;
       ctl.b_last_due <= 0;
+      ctl.b_pending <= 0;
       ctl.wr_outside <= 0;
       ctl.protocol_errors <= 0;
       proxy_accepted = 0;
@@ -226,7 +227,7 @@ module tb_axi_wr_mem #(
 
       // Answer in order
       if (!bvalid || bready) begin
-        if (responses.size() != 0 && responses[0].due <= ctl.cycle) begin
+        if (!ctl.b_hold && responses.size() != 0 && responses[0].due <= ctl.cycle) begin
           bvalid <= 1'b1;
           bresp  <= responses[0].resp;
           bid    <= responses[0].id;
@@ -245,6 +246,7 @@ module tb_axi_wr_mem #(
       ctl.b_count <= answered;
       ctl.wr_outside <= outside;
       ctl.protocol_errors <= errors;
+      ctl.b_pending <= responses.size();
       ctl.proxy_aw_count <= proxy_accepted;
       ctl.proxy_w_beats <= proxy_written_beats;
       ctl.proxy_stray_bytes <= stray;

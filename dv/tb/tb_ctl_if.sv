@@ -25,6 +25,7 @@ interface tb_ctl_if (
   int unsigned           w_ready_percent;
   logic                  aw_hold;
   logic                  w_hold;
+  logic                  b_hold;
   int                    wr_error_burst;
   int                    wr_error_proxy_burst;
   logic            [1:0] wr_error_resp;
@@ -40,6 +41,7 @@ interface tb_ctl_if (
   int unsigned           w_beats;
   int unsigned           b_count;
   longint unsigned       b_last_due;
+  int unsigned           b_pending;
   int unsigned           wr_outside;
   int unsigned           protocol_errors;
   int unsigned           alpha_ar_count;

@@ -247,6 +247,7 @@ class tb_env;
     ctl.w_ready_percent  = ctl.aw_ready_percent;
     ctl.aw_hold          = 1'b0;
     ctl.w_hold           = 1'b0;
+    ctl.b_hold           = 1'b0;
     ctl.wr_error_burst   = -1;
     ctl.wr_error_proxy_burst = -1;
     ctl.wr_error_resp    = 2'b10;

@@ -832,27 +832,27 @@
     end
   endtask
 
-  // Abort or stop timed against the main pass's last write response. Every B response is held
-  // for 300 cycles, so the last one is known a long time before it arrives, and each attempt
-  // lands the request a few cycles later than the one before. An attempt ends in the main pass
-  // (code 4, bits 6:4 clear), between the passes (code 4, bits 4 and 6, and no read of the proxy
-  // pass), in the proxy pass (code 4, bits 4 and 6, with reads of the proxy pass) or after both
-  // passes (code 0). The test needs at least one attempt between the passes.
+  // Abort or stop timed against the main pass's last write response. Once the main pass has read
+  // its picture, every B response is held until the write channel has been quiet for 3,000
+  // cycles. The held responses then go out one a cycle, so the cycle of the last one is known,
+  // and each attempt lands the request one cycle later than the one before. An attempt ends in
+  // the main pass (code 4, bits 6:4 clear), between the passes (code 4, bits 4 and 6, and no
+  // read of the proxy pass), in the proxy pass (code 4, bits 4 and 6, with reads of the proxy
+  // pass) or after both passes (code 0). The test needs at least one attempt between the passes.
   task test_proxy_between(bit stop);
     int tag = stop ? 16'hAD00 : 16'hAC00;
     string what = stop ? "stop" : "abort";
     int hits = 0;
-    for (int delay = -4; delay < 60 && hits == 0; delay++) begin
+    for (int delay = 0; delay < 80 && hits == 0; delay++) begin
       int id = proxy_job("testsrc2", 66, 32, 1'b0, widest(2), RATE_MIDDLE);
-      longint unsigned start, key, due;
+      longint unsigned start, key;
       tb_result_t result;
-      int unsigned aw_seen, w_seen, proxy_reads;
+      int unsigned aw_seen, w_seen, proxy_reads, pending;
       int unsigned waited = 0;
-      int unsigned quiet;
+      int unsigned quiet = 0;
       bit between;
       if (id < 0) return;
       mem_defaults();
-      ctl.b_latency = 300;
       ctl.aw_ready_percent = 100;
       ctl.w_ready_percent = 100;
       key = longint'(tb_job_addr(id, 0));
@@ -866,33 +866,44 @@
         waited++;
       end
 
-      // Follow the due cycle of the last write response, once the write channel has been quiet
-      // for 64 cycles, until it is reached
-      aw_seen = ctl.aw_count;
-      w_seen = ctl.w_beats;
-      due = ctl.b_last_due;
-      quiet = 0;
-      while (waited < frame_limit(id) && ctl.proxy_ar_count == proxy_reads &&
-             (quiet < 64 || longint'(ctl.cycle) + 1 < longint'(due) + delay)) begin
-        @(negedge ctl.clk);
-        waited++;
-        quiet++;
-        if (ctl.aw_count != aw_seen || ctl.b_last_due != due || ctl.w_beats != w_seen) begin
-          aw_seen = ctl.aw_count;
-          w_seen = ctl.w_beats;
-          due = ctl.b_last_due;
-          quiet = 0;
+      // Hold the write responses until the write channel is quiet, then release them and land
+      // the request after the last one. A write issued after the release starts another round,
+      // because the write master may wait for responses before it issues more.
+      for (int round = 0; round < 64; round++) begin
+        bit moved = 1'b0;
+        ctl.b_hold = 1'b1;
+        aw_seen = ctl.aw_count;
+        w_seen = ctl.w_beats;
+        quiet = 0;
+        while (waited < frame_limit(id) && quiet < 3000) begin
+          @(negedge ctl.clk);
+          waited++;
+          quiet++;
+          if (ctl.aw_count != aw_seen || ctl.w_beats != w_seen) begin
+            aw_seen = ctl.aw_count;
+            w_seen = ctl.w_beats;
+            quiet = 0;
+          end
         end
+        pending = ctl.b_pending;
+        ctl.b_hold = 1'b0;
+        for (int c = 0; c < int'(pending) + delay; c++) begin
+          @(negedge ctl.clk);
+          waited++;
+          if (ctl.aw_count != aw_seen) moved = 1'b1;
+        end
+        if (!moved) break;
       end
       reg_write(REG_CONTROL, stop ? 32'h1 << CONTROL_STOP : 32'h1 << CONTROL_ABORT);
       wait_result(frame_limit(id), result);
       between = result.seen && result.word[3:0] == RESULT_ABORTED &&
           result.word[RESULT_PROXY_PASS] && ctl.proxy_ar_count == proxy_reads;
-      $display("  %s %0d cycles after the last B response was due: code %0d, bits 6:4 = %0d%0d%0d, %0d reads of the proxy pass%s",
-               what, delay, result.word[3:0], result.word[6], result.word[5], result.word[4],
-               ctl.proxy_ar_count - proxy_reads, between ? ", between the passes" : "");
+      $display("  %s %0d cycles after the release of %0d held B responses: code %0d, bits 6:4 = %0d%0d%0d, %0d reads of the proxy pass",
+               what, pending + delay, pending, result.word[3:0], result.word[6], result.word[5],
+               result.word[4], ctl.proxy_ar_count - proxy_reads);
       if (between) begin
         hits++;
+        $display("  %s landed between the passes", what);
         mark_case(id, stop ? CASE_PROXY_STOP_BETWEEN : CASE_PROXY_ABORT_BETWEEN);
       end
       if (result.seen && result.word[3:0] == RESULT_OK) begin
