@@ -1018,6 +1018,12 @@ module tb_proxy
       run_frame(fields(with_alpha(frame("odd fields 4:4:4 alpha", 33, 35, 1, 0)), 0));
     end
 
+    // Progressive heights of every remainder mod 4
+    if (!short_run) begin
+      run_frame(frame("progressive 34 lines", 40, 34, 0, 1));
+      run_frame(with_alpha(frame("progressive 35 lines", 34, 35, 1, 0)));
+    end
+
     // More than one tile
     f = with_alpha(frame("two tiles 4:2:2 alpha", 600, 40, 0, 1));
     f.slice_log2 = MAX_SLICE_MB >= 8 ? 3 : 0;
@@ -1083,6 +1089,16 @@ module tb_proxy
       f.write_percent = 0;
       run_flush(f, 0, 900);
       run_frame(frame("frame after blocked flush", 35, 33, 1, 1));
+    end
+
+    // Flush in the second field, and flush once the fetch has handed over every row
+    if (!short_run) begin
+      f = fields(with_alpha(frame("flush in second field", 300, 40, 0, 1)), 1);
+      run_flush(f, 0, row_beats_expected(f) * 3 / 4);
+      f = frame("flush while draining", 300, 36, 1, 0);
+      f.write_percent = 5;
+      run_flush(f, 0, row_beats_expected(f));
+      run_frame(frame("frame after drain flush", 32, 32, 0, 1));
     end
 
     // Reset in mid-traffic
