@@ -1,6 +1,6 @@
 // Proxy picture testbench
 
-module tb_proxy
+module tb_rsl_proxy
   import tb_fetch_pkg::*;
 #(
     parameter int AXI_DATA_W = 256,
@@ -947,7 +947,10 @@ module tb_proxy
     program_frame(f);
     @(posedge clk);
     pulse_start();
-    while ((bursts_taken < after_bursts || rows_out < after_rows) && waited < 50000) begin
+
+    // Stop early once the rows stall, as they do behind blocked writes
+    while ((bursts_taken < after_bursts || rows_out < after_rows) && waited < 50000 &&
+           !(blocked && rows_out > 0 && cycle - last_stream_cycle > 2000)) begin
       @(posedge clk);
       waited++;
     end
@@ -992,7 +995,7 @@ module tb_proxy
     failed = 0;
     void'($urandom(SEED));
     short_run = $test$plusargs("short");
-    $display("tb_proxy: AXI_DATA_W %0d, MAX_SLICE_MB %0d, seed %0d", AXI_DATA_W, MAX_SLICE_MB,
+    $display("tb_rsl_proxy: AXI_DATA_W %0d, MAX_SLICE_MB %0d, seed %0d", AXI_DATA_W, MAX_SLICE_MB,
              SEED);
     f = frame("reset", 32, 32, 0, 0);
     program_frame(f);
@@ -1079,27 +1082,25 @@ module tb_proxy
     // Flush in mid-frame, then a clean frame
     run_flush(with_alpha(frame("flush 4:4:4 alpha", 600, 48, 1, 1)), 40);
     run_frame(fields(frame("frame after flush", 33, 33, 0, 0), 1));
+    f = frame("flush with writes held", 300, 40, 0, 0);
+    f.write_percent = 10;
+    f.write_hold = 40;
+    run_flush(f, 10);
+    run_frame(with_alpha(frame("frame after second flush", 64, 32, 1, 1)));
     if (!short_run) begin
-      f = frame("flush with writes held", 300, 40, 0, 0);
-      f.write_percent = 10;
-      f.write_hold = 40;
-      run_flush(f, 10);
-      run_frame(with_alpha(frame("frame after second flush", 64, 32, 1, 1)));
       f = fields(with_alpha(frame("flush with writes blocked", 300, 40, 1, 0)), 0);
       f.write_percent = 0;
       run_flush(f, 0, 900);
       run_frame(frame("frame after blocked flush", 35, 33, 1, 1));
-    end
-
-    // Flush in the second field, and flush once the fetch has handed over every row
-    if (!short_run) begin
       f = fields(with_alpha(frame("flush in second field", 300, 40, 0, 1)), 1);
       run_flush(f, 0, row_beats_expected(f) * 3 / 4);
-      f = frame("flush while draining", 300, 36, 1, 0);
-      f.write_percent = 5;
-      run_flush(f, 0, row_beats_expected(f));
-      run_frame(frame("frame after drain flush", 32, 32, 0, 1));
     end
+
+    // Flush once the fetch has handed over every row
+    f = frame("flush while draining", 300, 36, 1, 0);
+    f.write_percent = 5;
+    run_flush(f, 0, row_beats_expected(f));
+    run_frame(frame("frame after drain flush", 32, 32, 0, 1));
 
     // Reset in mid-traffic
     f = with_alpha(frame("reset mid-frame", 600, 40, 0, 1));
@@ -1109,8 +1110,8 @@ module tb_proxy
     run_stall_free(with_alpha(frame("stall free 4:2:2", 600, 40, 0, 1)));
     if (!short_run) run_stall_free(frame("stall free 4:4:4", 600, 40, 1, 0));
 
-    $display("tb_proxy: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "tb_proxy failed");
+    $display("tb_rsl_proxy: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_rsl_proxy failed");
     $finish;
   end
 
