@@ -1096,6 +1096,16 @@ module tb_rsl_proxy
       run_flush(f, 0, row_beats_expected(f) * 3 / 4);
     end
 
+    // Flush at spread points of one picture, each followed by a clean frame
+    if (!short_run) begin
+      for (int point = 0; point < 4; point++) begin
+        f = with_alpha(frame($sformatf("flush sweep %0d", point), 300, 40, point % 2 == 1, 1));
+        f.write_percent = 30 + 20 * point;
+        run_flush(f, 5 + 13 * point);
+        run_frame(frame($sformatf("frame after flush sweep %0d", point), 33, 32, 0, 0));
+      end
+    end
+
     // Flush once the fetch has handed over every row
     f = frame("flush while draining", 300, 36, 1, 0);
     f.write_percent = 5;
