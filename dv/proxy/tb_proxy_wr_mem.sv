@@ -43,9 +43,9 @@ module tb_proxy_wr_mem #(
   localparam int PROXY_MAX_BEATS = 8;
   localparam int CANARY_LINES = 2;
 
-  logic   [  7:0] memory                 [logic [39:0]];
-  int             write_count            [logic [39:0]];
-  logic   [  7:0] canary                 [logic [39:0]];
+  logic   [  7:0] memory        [logic [39:0]];
+  int             write_count   [logic [39:0]];
+  logic   [  7:0] canary        [logic [39:0]];
 
   longint         cycle;
   int             beat_in_burst;
@@ -53,7 +53,6 @@ module tb_proxy_wr_mem #(
   int             burst_beats;
   bit             flushed;
   longint         flush_cycle;
-  bit             burst_offered_at_flush;
 
   logic           held_valid;
   logic   [ 39:0] held_addr;
@@ -103,7 +102,6 @@ module tb_proxy_wr_mem #(
     page_splits = 0;
     errors = 0;
     flushed = 1'b0;
-    burst_offered_at_flush = 1'b0;
     bursts_after_flush = 0;
     for (int p = 0; p < 4; p++) begin
       for (int b = 1; b <= BEAT_BYTES; b++) begin
@@ -141,11 +139,11 @@ module tb_proxy_wr_mem #(
     return memory.exists(addr) ? memory[addr] : 8'hxx;
   endfunction
 
-  // Mark the flush, letting the burst in progress or already offered finish
+  // Mark the flush, which drops the rest of the burst in progress
   task automatic note_flush();
     flushed = 1'b1;
     flush_cycle = cycle;
-    burst_offered_at_flush = wr_valid && beat_in_burst == 0;
+    beat_in_burst = 0;
   endtask
 
   always @(posedge clk) begin
@@ -183,12 +181,13 @@ module tb_proxy_wr_mem #(
           burst_addr  = wr_addr;
           burst_beats = int'(wr_beats);
           if (flushed) begin
-            if (burst_offered_at_flush) burst_offered_at_flush = 1'b0;
-            else begin
-              bursts_after_flush++;
-              fail($sformatf("burst at %h of %0d beats started %0d cycles after the flush", wr_addr,
-                             wr_beats, cycle - flush_cycle));
-            end
+            bursts_after_flush++;
+            fail($sformatf(
+                 "burst at %h of %0d beats started %0d cycles after the flush",
+                 wr_addr,
+                 wr_beats,
+                 cycle - flush_cycle
+                 ));
           end
           if (wr_addr[4:0] != 5'd0)
             fail($sformatf("burst address %h not a multiple of 32", wr_addr));

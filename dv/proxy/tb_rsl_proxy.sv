@@ -932,7 +932,7 @@ module tb_rsl_proxy
   endtask
 
   // Flush once some proxy bursts and rows are taken, then check that the unit drains and goes
-  // idle. With writes blocked until the flush, the burst offered then must still complete.
+  // idle. A flush drops the burst in progress, and no burst may start after it.
   task automatic run_flush(frame_t f, int after_bursts, int after_rows = 0);
     bit blocked = f.write_percent == 0;
     bit offered;
@@ -966,7 +966,7 @@ module tb_rsl_proxy
     ok = waited < 50000 && !timed_out && stream_errors == 0 && stall_errors == 0 &&
         idle_errors == 0 && write_errors == 0 && read_errors == 0 && canaries == 0 &&
         bursts_after_flush == 0 && !proxy_active && gate_ok && (!blocked || (offered &&
-        bursts_taken == 1));
+        bursts_taken == 0));
     report(f.name, ok, $sformatf(
            "%0s, flush after %0d bursts and %0d rows, burst offered %0b, %0d bursts in all, %0d started after the flush, timeout %0d",
            describe(
