@@ -80,7 +80,7 @@ PNR_MAIN_BLOCKS := $(filter-out rsl_alpha%,$(PNR_BLOCKS))
 PNR_TRACE_SCOPES ?= dut.u_csr dut.u_fetch dut.u_dct dut.u_sbuf dut.u_qsearch dut.u_quant \
 	dut.u_ent dut.u_pack dut.u_pwr dut.u_alpha
 
-.PHONY: pnr pnr-layout pnr-stage pnr-vcd pnr-tb
+.PHONY: pnr pnr-layout pnr-stage pnr-flops pnr-vcd pnr-tb
 
 # Lay out every block, then time and measure each one, and fail unless every figure is met
 pnr: pnr-layout pnr-vcd
@@ -102,6 +102,16 @@ pnr-stage:
 	@status=0; for block in $(PNR_BLOCKS); do \
 	  syn/pnr/stage.sh $(PNR_DIR) $$block || status=1; \
 	done; exit $$status
+
+# Count the flops that take clip activity in each block's synthesized netlist, without a
+# layout, and fail a block with more untraced flops than syn/pnr/untraced_flops.txt allows
+pnr-flops: pnr-vcd
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	syn/pnr/flops.sh $(PNR_DIR) $(abspath $(PNR_ACTIVITY)) \
+		$(foreach block,$(PNR_MAIN_BLOCKS),$(block)@$(PNR_SCOPE_$(firstword $(subst :, ,$(block))))) || true
+	$(if $(PNR_ALPHA_BLOCKS),syn/pnr/flops.sh $(PNR_DIR) $(abspath $(PNR_ALPHA_ACTIVITY)) \
+		$(foreach block,$(PNR_ALPHA_BLOCKS),$(block)@$(PNR_SCOPE_$(firstword $(subst :, ,$(block))))) || true)
+	python3 syn/pnr/report.py --flops $(PNR_DIR) $(PNR_BLOCKS)
 
 # Write the trace configuration only when the scope list changes
 pnr-tb:

@@ -2,6 +2,7 @@
 """Rossland-VENC layout summary."""
 
 import glob
+import math
 import json
 import os
 import re
@@ -33,8 +34,38 @@ REQUIRED = ["block", "cells", "area_um2", "unrouted_nets", "unclocked_pins",
             "unconstrained_endpoints", "clock_gates", "vcd_scope", "vcd_pins", "vcd_flops"]
 
 
+UNTRACED_LIST = os.path.join(os.path.dirname(os.path.abspath(__file__)), "untraced_flops.txt")
+
+
 class Missing(Exception):
     pass
+
+
+def read_untraced():
+    """Flops of a block allowed to go without clip activity, from the list with reasons."""
+    allowed = {}
+    with open(UNTRACED_LIST) as listing:
+        for number, line in enumerate(listing, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split(None, 2)
+            if len(fields) < 3 or not fields[1].isdigit():
+                sys.exit(f"{UNTRACED_LIST}:{number}: want BLOCK FLOPS REASON")
+            allowed[fields[0]] = int(fields[1])
+    return allowed
+
+
+def flop_share(figures, block, allowed):
+    """Share of flops with clip activity, and a problem if more are untraced than listed."""
+    matched, flops = (int(value) for value in figures["vcd_flops"].split())
+    untraced = flops - matched
+    # Round the percentage down, so that a share short of 100% never prints as 100
+    percent = math.floor(10000 * matched / flops) / 100 if flops else 100.0
+    share = f"{matched:,} of {flops:,} ({percent:.2f}%)"
+    if untraced > allowed.get(block, 0):
+        return share, f"{untraced} flops without clip activity"
+    return share, None
 
 
 def read_signoff(path):
@@ -101,10 +132,47 @@ def read_runtime(work, unit):
     return seconds, peak_kb
 
 
+def report_flops(pnr_dir, blocks, allowed):
+    """Shares of flops with clip activity in the synthesized netlists."""
+    rows = []
+    failures = []
+    print("pnr: flops with clip activity after synthesis")
+    for block in blocks:
+        work = os.path.join(pnr_dir, re.sub("[:,=]", "_", block))
+        path = os.path.join(work, "flops.txt")
+        figures = {}
+        if os.path.exists(path):
+            with open(path) as report:
+                for line in report:
+                    key, _, rest = line.strip().partition(" ")
+                    figures[key] = rest
+        if not re.fullmatch(LINE_FORMATS["vcd_flops"], figures.get("vcd_flops", "")):
+            failures.append(block)
+            rows.append(f"| {block} | | | FAIL, no flop count in {path} |")
+            continue
+        share, untraced = flop_share(figures, block, allowed)
+        if untraced:
+            failures.append(block)
+        rows.append(f"| {block} | {share} | {allowed.get(block, 0)} "
+                    f"| {'FAIL, ' + untraced if untraced else 'pass'} |")
+    print("\n".join(["| block | flops with clip activity | untraced flops listed | result |",
+                     "|" + "---|" * 4] + rows))
+    if failures:
+        print(f"pnr: FAIL, {len(failures)} of {len(blocks)} blocks: {' '.join(failures)}")
+        sys.exit(1)
+    print(f"pnr: every one of {len(blocks)} blocks has its flops traced or listed")
+
+
 def main():
-    if len(sys.argv) < 3:
-        sys.exit("usage: report.py PNR_DIR NAME[:PARAM=VALUE,...] ...")
-    pnr_dir, blocks = sys.argv[1], sys.argv[2:]
+    flops_only = len(sys.argv) > 1 and sys.argv[1] == "--flops"
+    arguments = sys.argv[2:] if flops_only else sys.argv[1:]
+    if len(arguments) < 2:
+        sys.exit("usage: report.py [--flops] PNR_DIR NAME[:PARAM=VALUE,...] ...")
+    pnr_dir, blocks = arguments[0], arguments[1:]
+    allowed = read_untraced()
+    if flops_only:
+        report_flops(pnr_dir, blocks, allowed)
+        return
     rows = []
     trees = []
     failures = []
@@ -143,6 +211,9 @@ def main():
             problems.append("unclocked register pins")
         if int(figures["unconstrained_endpoints"]):
             problems.append("unconstrained endpoints")
+        share, untraced = flop_share(figures, block, allowed)
+        if untraced:
+            problems.append(untraced)
         if problems:
             failures.append(block)
         for key, values in figures.items():
@@ -156,7 +227,7 @@ def main():
             f"| {block} | {figures['cells']} | {float(figures['area_um2']):.0f} "
             f"| {setup_wc:+.0f} / {setup_tns:.0f} | {hold_bc:+.0f} | {setup_bc:+.0f} / {hold_wc:+.0f} "
             f"| {drc} | {unrouted} | {power_default * 1e3:.3f} / {power_vcd * 1e3:.3f} "
-            f"| {figures['vcd_pins'].replace(' ', ' of ')} | {figures['vcd_flops'].replace(' ', ' of ')} "
+            f"| {figures['vcd_pins'].replace(' ', ' of ')} | {share} "
             f"| {seconds / 60:.0f} | {peak_kb / 1048576:.1f} "
             f"| {'FAIL, ' + ', '.join(problems) if problems else 'pass'} |")
 

@@ -110,103 +110,15 @@ if { [info exists ::env(PNR_VCD)] && $::env(PNR_VCD) != "" } {
   }
   puts $out "vcd_pins $annotated [expr { $annotated + $unannotated }]"
 
-  # Give each flop output the activity of its register bit in the clip. Synthesis names a
-  # flop after its register bit with a cell suffix and "." between levels of hierarchy,
-  # and a flop it renamed keeps the propagated activity. A RAM macro output takes the
-  # activity of the same port of the macro's simulation model.
-  if { ![file exists $::env(PNR_ACTIVITY)] } {
-    puts "signoff: $::env(PNR_ACTIVITY) is missing"
+  # Give each flop output the activity of its register bit in the clip. A RAM macro
+  # output takes the activity of the same port of the macro's simulation model.
+  source [file join [file dirname [info script]] flop_activity.tcl]
+  if { [catch { match_flop_activity $::env(PNR_ACTIVITY) $::env(PNR_SCOPE) 1 } counts] } {
+    puts "signoff: $counts"
     exit 1
   }
-  set table [open $::env(PNR_ACTIVITY)]
-  if { [gets $table header] < 0 || ![regexp {^cycles \d+$} $header] } {
-    puts "signoff: $::env(PNR_ACTIVITY) has no cycle count"
-    exit 1
-  }
-  set prefix "$::env(PNR_SCOPE)/"
-  set length [string length $prefix]
-  while { [gets $table line] >= 0 } {
-    if { [string equal -length $length $prefix $line] } {
-      lassign [split [string range $line $length end]] name activity duty
-      set bits($name) [list $activity $duty]
-
-      # Note the word width of each array in the clip
-      if { [regexp {^(.*)\[(\d+)\]\[(\d+)\]$} $name -> memory word bit]
-        && (![info exists word_width($memory)] || $bit >= $word_width($memory)) } {
-        set word_width($memory) [expr { $bit + 1 }]
-      }
-    }
-  }
-  close $table
-
-  # Name each flop output after its register bit
-  set outputs {}
-  foreach pin [all_registers -output_pins] {
-    set path [string map {\\ "" . /} [get_full_name $pin]]
-    if { ![regexp {^(.*)\$_[A-Z0-9_]+_/(QN?)$} $path -> name port] } {
-      set name $path
-      set port ""
-    }
-    lappend outputs [list $pin $name $port]
-    if { [regexp {^(.*)\[(\d+)\]\[(\d+)\]$} $name -> memory word bit]
-      && [info exists word_width($memory)]
-      && (![info exists flop_width($memory)] || $bit >= $flop_width($memory)) } {
-      set flop_width($memory) [expr { $bit + 1 }]
-    }
-  }
-
-  # Yosys widens a memory whose ports all take a power-of-two group of adjacent words
-  # together, and names its flops after the wide word. Bit B of wide word W of a memory
-  # widened N times holds bit B mod WIDTH of word W * N + B / WIDTH.
-  foreach memory [array names flop_width] {
-    set width $word_width($memory)
-    if { $flop_width($memory) > $width } {
-      set factor 2
-      while { $factor * $width < $flop_width($memory) } {
-        set factor [expr { $factor * 2 }]
-      }
-      set widened($memory) $factor
-      puts "signoff: $memory widened $factor times by synthesis, $width-bit words"
-    }
-  }
-
-  # Match the flops to the clip, and list the registers left without activity
-  set flops 0
-  set matched 0
-  set renamed 0
-  foreach output $outputs {
-    lassign $output pin name port
-    incr flops
-    if { [regexp {^(.*)\[(\d+)\]\[(\d+)\]$} $name -> memory word bit]
-      && [info exists widened($memory)] } {
-      set width $word_width($memory)
-      set name [format {%s[%d][%d]} $memory [expr { $word * $widened($memory) + $bit / $width }] \
-        [expr { $bit % $width }]]
-    }
-    if { ![info exists bits($name)] } {
-      if { [regexp {(^|/)_\d+_(/QN?)?$} $name] } {
-        incr renamed
-      } else {
-        regsub {\[\d+\]$} $name "" register
-        incr unmatched($register)
-      }
-      continue
-    }
-    lassign $bits($name) activity duty
-    if { $port == "QN" } {
-      set duty [expr { 1.0 - $duty }]
-    }
-    set_power_activity -pins $pin -activity $activity -duty $duty
-    incr matched
-  }
-  puts "signoff: $matched of $flops flops take their activity from the clip"
-  if { $renamed } {
-    puts "signoff: no clip activity for $renamed flops that synthesis renamed"
-  }
-  foreach register [lsort [array names unmatched]] {
-    puts "signoff: no clip activity for $unmatched($register) flops of $register"
-  }
-  puts $out "vcd_flops $matched $flops"
+  report_flop_activity $counts
+  puts $out "vcd_flops [dict get $counts matched] [dict get $counts flops]"
   foreach corner $::env(CORNERS) {
     lassign [sta::design_power [sta::find_scene $corner]] internal switching leakage total
     puts $out [format "power_vcd %s %.6e %.6e %.6e %.6e" $corner $internal $switching \
