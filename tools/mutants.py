@@ -39,6 +39,7 @@ UNITS = [
     ("pack", ["rsl_pack*.v"], "test-pack"),
     ("pwr", ["rsl_pwr.v"], "test-csr"),
     ("alpha", ["rsl_alpha*.v"], "test-alpha ALPHA_MAX_MBS=8"),
+    ("proxy", ["rsl_proxy*.v"], "test-proxy"),
 ]
 
 # Relative run times of the tests, to start the long ones first

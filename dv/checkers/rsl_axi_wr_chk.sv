@@ -34,7 +34,7 @@ module rsl_axi_wr_chk #(
   localparam logic [2:0] BEAT_SIZE = 3'(OFFSET_W);
   localparam int MAX_BEATS = 16;
   localparam int PAGE_BYTES = 4096;
-  localparam int REGIONS = 16;
+  localparam int REGIONS = 64;
 
   typedef struct packed {
     logic [39:0] addr;
@@ -97,6 +97,7 @@ module rsl_axi_wr_chk #(
   logic [39:0] stage_index_addr;
   logic [31:0] stage_size;
   logic [31:0] stage_format;
+  logic [39:0] stage_proxy[16];
   logic [39:0] region_low       [REGIONS];
   logic [40:0] region_high      [REGIONS];
   logic        region_used      [REGIONS];
@@ -134,7 +135,44 @@ module rsl_axi_wr_chk #(
       REG_INDEX_ADDR_HI: stage_index_addr[39:32] = data[7:0];
       REG_SIZE: stage_size = data;
       REG_FORMAT: stage_format = data;
+      REG_PROXY_Y_ADDR_LO: stage_proxy[0][31:0] = data;
+      REG_PROXY_Y_ADDR_HI: stage_proxy[0][39:32] = data[7:0];
+      REG_PROXY_CB_ADDR_LO: stage_proxy[1][31:0] = data;
+      REG_PROXY_CB_ADDR_HI: stage_proxy[1][39:32] = data[7:0];
+      REG_PROXY_CR_ADDR_LO: stage_proxy[2][31:0] = data;
+      REG_PROXY_CR_ADDR_HI: stage_proxy[2][39:32] = data[7:0];
+      REG_PROXY_ALPHA_ADDR_LO: stage_proxy[3][31:0] = data;
+      REG_PROXY_ALPHA_ADDR_HI: stage_proxy[3][39:32] = data[7:0];
+      REG_PROXY_Y_STRIDE: stage_proxy[4] = 40'(data[23:0]);
+      REG_PROXY_C_STRIDE: stage_proxy[5] = 40'(data[23:0]);
+      REG_PROXY_OUT_ADDR_LO: stage_proxy[6][31:0] = data;
+      REG_PROXY_OUT_ADDR_HI: stage_proxy[6][39:32] = data[7:0];
+      REG_PROXY_OUT_SIZE: stage_proxy[7] = 40'(data);
+      REG_PROXY_INDEX_ADDR_LO: stage_proxy[8][31:0] = data;
+      REG_PROXY_INDEX_ADDR_HI: stage_proxy[8][39:32] = data[7:0];
       REG_SUBMIT: begin
+        if (stage_format[27]) begin
+          longint w = longint'(stage_size[15:0]);
+          longint h = longint'(stage_size[31:16]);
+          longint hp = stage_format[25] ? ((h + 1) / 2 + 1) / 2 + (h / 2 + 1) / 2 : (h + 1) / 2;
+          longint wp = (w + 1) / 2;
+          logic [31:0] psize = {16'(hp), 16'(wp)};
+          for (int p = 0; p < 4; p++) begin
+            region_low[region_next] = stage_proxy[p];
+            region_high[region_next] = {1'b0, stage_proxy[p]} +
+                41'(hp * longint'((p == 1 || p == 2) ? stage_proxy[5] : stage_proxy[4]));
+            region_used[region_next] = 1'b1;
+            region_next = (region_next + 1) % REGIONS;
+          end
+          region_low[region_next] = stage_proxy[6];
+          region_high[region_next] = {1'b0, stage_proxy[6]} + 41'(stage_proxy[7]);
+          region_used[region_next] = 1'b1;
+          region_next = (region_next + 1) % REGIONS;
+          region_low[region_next] = stage_proxy[8];
+          region_high[region_next] = {1'b0, stage_proxy[8]} + 41'(index_bytes(psize, stage_format));
+          region_used[region_next] = 1'b1;
+          region_next = (region_next + 1) % REGIONS;
+        end
         region_low[region_next] = stage_out_addr;
         region_high[region_next] = {1'b0, stage_out_addr} + 41'(stage_out_size);
         region_used[region_next] = 1'b1;

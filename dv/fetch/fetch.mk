@@ -18,7 +18,7 @@ PROXY_CHECKERS := $(FETCH_CHECKERS) dv/checkers/rsl_proxy_chk.sv
 PROXY_TB := dv/fetch/tb_fetch_pkg.sv dv/fetch/tb_fetch_mem.sv dv/fetch/tb_proxy.sv
 PROXY_BUILDS := default axi128
 
-.PHONY: test-fetch test-proxy
+.PHONY: test-fetch test-fetch-proxy
 
 $(FETCH_DIR)/%/Vtb_fetch: $(LIB_FILES) $(MACRO_FILES) $(FETCH_RTL) $(FETCH_CHECKERS) $(FETCH_TB)
 	@echo "build tb_fetch $* ($(FETCH_PARAMS_$*))"
@@ -37,7 +37,7 @@ $(FETCH_DIR)/proxy-%/Vtb_proxy: $(LIB_FILES) $(MACRO_FILES) $(FETCH_RTL) $(PROXY
 		$(PROXY_RTL) $(PROXY_CHECKERS) $(PROXY_TB) > $(FETCH_DIR)/proxy-$*/build.log 2>&1 || \
 		{ tail -40 $(FETCH_DIR)/proxy-$*/build.log; exit 1; }
 
-test-fetch: $(foreach build,$(FETCH_BUILDS),$(FETCH_DIR)/$(build)/Vtb_fetch) test-proxy
+test-fetch: $(foreach build,$(FETCH_BUILDS),$(FETCH_DIR)/$(build)/Vtb_fetch) test-fetch-proxy
 	@status=0; \
 	for build in $(FETCH_BUILDS); do \
 	  echo "run tb_fetch $$build"; \
@@ -46,7 +46,7 @@ test-fetch: $(foreach build,$(FETCH_BUILDS),$(FETCH_DIR)/$(build)/Vtb_fetch) tes
 	done; \
 	exit $$status
 
-test-proxy: $(foreach build,$(PROXY_BUILDS),$(FETCH_DIR)/proxy-$(build)/Vtb_proxy)
+test-fetch-proxy: $(foreach build,$(PROXY_BUILDS),$(FETCH_DIR)/proxy-$(build)/Vtb_proxy)
 	@status=0; \
 	for build in $(PROXY_BUILDS); do \
 	  echo "run tb_proxy $$build"; \
