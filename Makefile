@@ -459,7 +459,7 @@ clean:
 # started them.
 
 MUTANT_TARGETS := test-common test-csr test-dct test-fetch test-sbuf test-rcount test-qsearch \
-	test-ent test-pack test-alpha
+	test-ent test-pack test-alpha test-proxy
 MUTANT_PARALLEL ?= $(NPROC)
 MUTANT_IDS ?=
 MUTANT_MODEL_FLAGS := -CFLAGS -I$(CURDIR)/dv/model

@@ -21,7 +21,7 @@ def region_names(counters):
     names = ["fetch", "dct0", "dct1", "sbuf"]
     names += [f"coarse{i}" for i in range(counters)]
     names += [f"fine{i}" for i in range(counters)]
-    return names + ["quant", "coder", "pack", "alpha", "alphabuf"]
+    return names + ["quant", "coder", "pack", "alpha", "alphabuf", "proxy"]
 
 
 def run_yosys(work, params):

@@ -44,7 +44,8 @@ TB_MODEL_LIB = $(MODEL_LIB)
 TB_DPI_OBJ := $(BUILD)/tb/tb_dpi.o
 TB_SV := dv/tb/tb_power_mon.sv dv/tb/tb_ctl_if.sv dv/tb/tb_axil_if.sv dv/tb/tb_pkg.sv \
 	dv/tb/tb_axi_rd_mem.sv dv/tb/tb_axi_wr_mem.sv dv/tb/tb_rsl_venc.sv
-TB_SV += dv/tb/tb_alpha_cover.sv dv/tb/tb_alpha_long_cover.sv dv/tb/tb_interlaced_cover.sv
+TB_SV += dv/tb/tb_alpha_cover.sv dv/tb/tb_alpha_long_cover.sv dv/tb/tb_interlaced_cover.sv \
+	dv/tb/tb_proxy_cover.sv
 TB_DEPS := $(TB_SV) $(wildcard dv/tb/*.svh) $(CHECKER_FILES) $(RTL_LIST) $(MACRO_LIST) \
 	$(shell cat $(RTL_LIST) $(MACRO_LIST) 2>/dev/null) rtl/rsl_defs.vh
 # The reference model library comes from the model's own fragment
@@ -62,6 +63,8 @@ TB_LONG_CLIPS := 1920x1080:testsrc2,mandelbrot 8192x4320:testsrc2:422p10
 TB_LONG_CLIPS += 8192x4320:testsrc2:444p12
 # 8K interlaced for the throughput tests of interlaced frames
 TB_LONG_CLIPS += 8192x4320:testsrc2:422p10:i
+# 4K for the duty test with the proxy
+TB_LONG_CLIPS += 3840x2160:testsrc2:422p10
 # Set of the test list that test-top-long runs (alpha_long holds the throughput tests with alpha)
 TB_LONG_SET ?= long
 # Wall-clock limit of each long test in seconds. An 8K frame with alpha takes about 4,300

@@ -1224,6 +1224,24 @@ long long tb_reg_header(const char *name) {
       {"ALPHA_ADDR_LO", RSL_ALPHA_ADDR_LO},
       {"ALPHA_ADDR_HI", RSL_ALPHA_ADDR_HI},
       {"ALPHA_STRIDE", RSL_ALPHA_STRIDE},
+      {"RESULT_PROXY_BYTES", RSL_RESULT_PROXY_BYTES},
+      {"PROXY_Y_ADDR_LO", RSL_PROXY_Y_ADDR_LO},
+      {"PROXY_Y_ADDR_HI", RSL_PROXY_Y_ADDR_HI},
+      {"PROXY_CB_ADDR_LO", RSL_PROXY_CB_ADDR_LO},
+      {"PROXY_CB_ADDR_HI", RSL_PROXY_CB_ADDR_HI},
+      {"PROXY_CR_ADDR_LO", RSL_PROXY_CR_ADDR_LO},
+      {"PROXY_CR_ADDR_HI", RSL_PROXY_CR_ADDR_HI},
+      {"PROXY_ALPHA_ADDR_LO", RSL_PROXY_ALPHA_ADDR_LO},
+      {"PROXY_ALPHA_ADDR_HI", RSL_PROXY_ALPHA_ADDR_HI},
+      {"PROXY_Y_STRIDE", RSL_PROXY_Y_STRIDE},
+      {"PROXY_C_STRIDE", RSL_PROXY_C_STRIDE},
+      {"PROXY_OUT_ADDR_LO", RSL_PROXY_OUT_ADDR_LO},
+      {"PROXY_OUT_ADDR_HI", RSL_PROXY_OUT_ADDR_HI},
+      {"PROXY_OUT_SIZE", RSL_PROXY_OUT_SIZE},
+      {"PROXY_INDEX_ADDR_LO", RSL_PROXY_INDEX_ADDR_LO},
+      {"PROXY_INDEX_ADDR_HI", RSL_PROXY_INDEX_ADDR_HI},
+      {"PROXY_TARGET", RSL_PROXY_TARGET},
+      {"PROXY_MIN_SIZE", RSL_PROXY_MIN_SIZE},
       {"MATRIX_Y", RSL_MATRIX_Y(0)},
       {"MATRIX_C", RSL_MATRIX_C(0)},
       {"ACTIVITY", RSL_ACTIVITY(0)},
@@ -1258,6 +1276,9 @@ long long tb_reg_header(const char *name) {
       {"FORMAT_ALPHA", RSL_FORMAT_ALPHA},
       {"FORMAT_INTERLACED", RSL_FORMAT_INTERLACED},
       {"FORMAT_BOTTOM_FIRST", RSL_FORMAT_BOTTOM_FIRST},
+      {"FORMAT_PROXY", RSL_FORMAT_PROXY},
+      {"RESULT_PROXY_INDEX_VALID", RSL_RESULT_PROXY_INDEX_VALID},
+      {"RESULT_PROXY_PASS", RSL_RESULT_PROXY_PASS},
   };
   size_t i;
 
@@ -1285,13 +1306,6 @@ long long tb_reg_header(const char *name) {
 }
 
 /* Quarter-resolution proxy of a job */
-
-#ifndef RSL_RESULT_PROXY_INDEX_VALID
-#define RSL_RESULT_PROXY_INDEX_VALID (1u << 5)
-#endif
-#ifndef RSL_RESULT_PROXY_PASS
-#define RSL_RESULT_PROXY_PASS (1u << 6)
-#endif
 
 /* Canary bytes have their top two bits set, so a sample container left
    unwritten never matches an expected one, whose upper bits are zero. */
