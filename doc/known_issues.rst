@@ -20,8 +20,8 @@ here. A release has none of the feature or corruption entries.
        routing where its token logic crowds the input pins, so it is taken
        by its sub-modules, and all six of them pass. Of the other units that
        alpha changed, rsl_csr, rsl_pwr, rsl_qsearch, rsl_sbuf_rd and
-       rsl_sbuf_wr pass on this RTL, and so does rsl_pack. rsl_fetch has no
-       passing layout of it yet (README, Layout).
+       rsl_sbuf_wr pass on the RTL before the proxy stream, and so do
+       rsl_pack and rsl_fetch (README, Layout).
    * - Interlaced field scans sign-off
      - Interlaced frames code at the top level, and their tests run in
        ``make test`` on every build, bit-exact against the reference model.
@@ -29,9 +29,9 @@ here. A release has none of the feature or corruption entries.
        progressive 8K figure and the 4K60 duty are no worse than on the alpha
        RTL, ``make synth`` times the whole design with positive slack and
        ``make netlist-test`` passes with an interlaced frame in every
-       netlist-top group (README, Measured results). Of the blocks that the
-       interlaced frames changed, rsl_fetch has no passing layout (entry
-       Layout below).
+       netlist-top group (README, Measured results). Every block that the
+       interlaced frames changed passes ``make pnr`` on the RTL before the
+       proxy stream, rsl_fetch included.
    * - Field quality under the frame's rate control
      - The rate rule of the bitstream format spreads the frame's bytes over
        the slices of both fields in coded order, and unspent bytes only
@@ -85,34 +85,75 @@ here. A release has none of the feature or corruption entries.
        end with an error or an abort are not counted, because the interface
        document requires the once-each rule only of a frame that runs to its
        end.
+   * - Quarter-resolution proxy sign-off
+     - The proxy codes at the top level, and its tests run in ``make test``
+       on every build, bit-exact against the reference model. Not run on
+       this RTL: the 8K throughput with the proxy (``perf_8k_proxy_sw8`` and
+       ``perf_8k_proxy_sw1``, limit 4.4 cycles per 8x8 block over both
+       frames), the 4K60 duty with the proxy (``duty_4k_proxy``), and the
+       ``perf_8k`` set and ``duty_4k`` without it; ``make synth``,
+       ``make synth SYNTH_FLAT=1`` and ``make netlist-test`` with a proxy
+       frame; ``make pnr`` of rsl_proxy and of rsl_fetch, rsl_csr, rsl_pack
+       and rsl_pwr on their changed RTL. Every other figure of these blocks
+       comes from the RTL before the proxy stream. ``make synth-unit`` gives
+       rsl_proxy +938 ps (6,578 flops, eight 64 x 256 macros) and rsl_csr
+       +1435 ps (30,682 cells).
+   * - Top-level cover point of a 4 KB proxy split
+     - ``c_proxy_burst_split_4k`` of dv/tb/tb_proxy_cover.sv is never hit.
+       The write memory counts a proxy burst that ends on a 4 KB page inside
+       a proxy line, and no top-level test has counted one, although
+       ``proxy_read_error`` writes 600-wide proxy lines across pages. Whether
+       the count or the test is at fault has not been found. ``make
+       test-proxy`` checks bursts split at 4 KB at the unit level.
+       dv/coverage/known_missed.txt lists the point, so ``make coverage``
+       reports it instead of failing.
+   * - Write master proof depth
+     - ``pack_wr_order`` proves, with the proxy source, that every accepted
+       address gets exactly its beats in order, that no address is issued
+       before its beats are held and that every B response is counted, but
+       only to depth 10 (smtbmc boolector). Step 11 runs past five minutes
+       with every engine tried, so a whole 16-beat data burst appears only in
+       the cover trace. An unbounded proof needs lemmas that tie the tags in
+       the four beat banks to the source counters.
+   * - Write master without proxy bursts
+     - That rsl_pack_wr with no proxy burst offered is cycle-identical to
+       the write master before the proxy stream was shown by running the
+       old pack testbench against both (seeds 1 to 5 at both bus widths,
+       identical logs) and by a miter of the two proved from reset to depth
+       9. Its induction step did not finish in 15 minutes, and the miter is
+       not committed.
+   * - Mutant m56
+     - The row on the even-line load of rsl_proxy_mean survives and is
+       waived. The copy differs only if the row stream offers an even-line
+       beat that is not taken between the two taken lines of a pair, which
+       no test produced. It is not proved equivalent, because at the ports
+       of rsl_proxy_mean the copies differ, and a proof would need the fetch
+       as its environment.
+   * - Size of rsl_csr
+     - rsl_csr.v holds 1,159 lines after the proxy pass, beyond the house
+       limit of about 600 lines of logic, although the proxy staging, queue
+       words and shadow moved to rsl_csr_proxy.v.
+   * - Submit of a proxy descriptor
+     - A submit with the proxy bit copies eight queue words instead of six,
+       so the next register write waits two cycles longer, and the proxy
+       pass starts 8 cycles after the main pass completes while its derived
+       geometry settles. A descriptor without the bit is unchanged.
    * - Layout (``make pnr``)
-     - Not every block has been signed off. The README's Layout section
-       lists every block with its result. Every block that the interlaced
-       frames left alone passes, and so do rsl_csr, rsl_pack, rsl_qpre,
-       rsl_qsearch, rsl_sbuf_bank, rsl_sbuf_rd and rsl_sbuf_wr on this RTL.
-       rsl_pack (66,988 cells) passed on its third attempt, with the machine
-       alone for its detailed route (20.2 GB peak). rsl_fetch is a miss
-       after two attempts. It (37,571 cells) passed
-       clock-tree synthesis and global routing on the RTL before the alpha
-       plane (+387 ps setup at WC, +22 ps hold at BC). On this RTL its hold
-       repair after the clock tree stopped at the buffer limit with 8,983
-       hold buffers and -195 ps of hold slack left at WC (entry Clock
-       insertion delay against the minimum input delay). The macro
-       placement file of rsl_fetch places the nine luma and chroma ring
-       macros at coordinates chosen for the smaller die of the RTL before
-       the alpha plane, and leaves the three alpha ring macros to the macro
-       placer. That placer put the ring macros' clock pins at the die edge
-       before the file existed, which then cost about 800 ps of insertion
-       delay, so the file is the likely cause of the 858 ps on this RTL. This
-       has not been tried. No third attempt was made.
+     - Every block passes on the RTL before the proxy stream, as the
+       README's Layout section lists. rsl_fetch (37,571 cells) passed on its
+       second attempt with all twelve ring macros placed. The first was
+       ended by the out-of-memory killer in detailed routing at 19.4 GB, and
+       the second peaked at 19.7 GB, so it needs the machine nearly alone.
+       rsl_proxy has not been laid out, and rsl_fetch, rsl_csr, rsl_pack and
+       rsl_pwr have not been laid out again on their proxy RTL.
    * - Gated clock trees
      - The gates of rsl_dct_lane (3,614 and 1,075 sinks, 317 and 298 ps of
        insertion delay at WC) and rsl_pack (11,535 sinks, 330 ps and 24 ps of
        skew at WC) have been through routing. That of rsl_fetch (1,956
-       sinks, 548 ps, RTL before the alpha plane) has been only through
-       global routing. On this RTL the fetch gate drives 4,102 sinks with
-       635 to 837 ps of insertion delay at WC after the clock tree, and the
-       free-running tree spreads from 240 to 858 ps. The two gates of rsl_alpha sit outside its laid-out
+       sinks before the alpha plane) has now been through routing too: on
+       the RTL before the proxy stream it drives 4,102 sinks with 612 ps of
+       insertion delay and 114 ps of skew at WC, and the free-running tree
+       reaches 677 ps with 558 ps of skew. The two gates of rsl_alpha sit outside its laid-out
        sub-modules, and were last through a clock tree when rsl_alpha was
        laid out whole (4,912 and 2,637 sinks, 746 and 691 ps at WC). A
        sub-module's gated clock input is timed as an ideal clock
@@ -122,19 +163,13 @@ here. A release has none of the feature or corruption entries.
      - The SDC's 10% minimum input delay assumes 150 to 300 ps of insertion
        delay in the neighbouring units. Behind the clock gates it reached
        746 ps at WC in rsl_alpha laid out whole after the clock tree, 317 ps
-       in rsl_dct_lane and 330 ps in rsl_pack after routing. rsl_fetch needed 4,936 hold buffers on the paths from its
-       inputs to close hold at the clock tree on the RTL before the alpha
-       plane. On this RTL its registers sit at up to 858 ps, and 2,230
-       endpoints start with negative hold slack at WC after the clock tree
-       (wires estimated from placement). The worst are the 256 bits from
-       ``m_axi_rdata`` into the read path's beat register (-489 ps), then
-       the plane address, stride, width and height inputs into the four
-       walkers (-186 to -341 ps), which sit behind the fetch gate since the
-       walkers moved there, and single control inputs into flops on either
-       clock (for example ``frame_start`` into ``busy_reg``, -266 ps). The
-       fix is either a shallower tree at the ring macros or input delays
-       modelled against the insertion delay of the neighbouring units. No
-       third attempt was made.
+       in rsl_dct_lane and 330 ps in rsl_pack after routing, and 612 to
+       677 ps in rsl_fetch. rsl_fetch closes hold at the clock tree with
+       9,612 hold buffers, 4,215 of them on its input nets, 2,734 on the R
+       data register and its flags and about 2,340 on the walkers'
+       configuration inputs. The fix is either a shallower tree at the ring
+       macros (a smaller die was not tried) or input delays modelled against
+       the insertion delay of the neighbouring units.
    * - Hold uncertainty
      - The SDC gives hold 20 ps of clock uncertainty and setup 50 ps. With
        50 ps on hold, repair reached its buffer limit in rsl_qsearch and
@@ -147,16 +182,15 @@ here. A release has none of the feature or corruption entries.
        warning comes from the platform's libraries.
    * - Power from VCD activity
      - Power is measured only on blocks that finished routing. Flops take
-       their activity from the VCD by register name. The few that synthesis
-       renamed (4 of 3,778 in an earlier rsl_csr layout, not counted again on this RTL, 6 of 2,118 in rsl_sbuf_rd, 69 of 1,524 in
-       rsl_sbuf_wr, 21 of 4,994 in rsl_qsearch) and every combinational net keep OpenSTA's propagated
-       activity. Synthesis widens a memory whose ports all take a
-       power-of-two group of adjacent words, and names its flops after the
-       wide word. The sign-off maps those flops back to the RTL word and
-       bit, so all 4,689 flops of rsl_dct_lane now take clip activity
-       (2,673 before, with 144 of them mapped to the wrong line). The power
-       of rsl_dct_lane, rsl_sbuf_rd and rsl_sbuf_wr was measured again with
-       the mapping, and that of the other blocks was not. rsl_code and
+       their activity from the VCD by register name, and ``make pnr`` fails a
+       block with more untraced flops than syn/pnr/untraced_flops.txt
+       allows. The untraced ones (8 of 8,012 in rsl_fetch, 14 of 11,535 in
+       rsl_pack, 69 of 1,524 in rsl_sbuf_wr and a few in six other blocks)
+       are flops that synthesis left without a register name, and bits of
+       the state registers of rsl_csr and rsl_qsearch that synthesis recodes
+       one-hot. They and every combinational net keep OpenSTA's propagated
+       activity. The recoded bits that do match a name take the activity of
+       the RTL's binary bit, which is wrong for a one-hot bit. rsl_code and
        rsl_tokenize take their activity from their instances in rsl_ent,
        because the counter banks are not traced.
    * - Whole-design timing before placement
@@ -165,9 +199,8 @@ here. A release has none of the feature or corruption entries.
        The worst path of one counter on its own (+528 ps) runs from the
        operand enable port through the isolation gate into the multiplier,
        timed with a 30% input budget. In the whole-netlist run
-       (``SYNTH_FLAT=1``, last made before the keep attribute on the counter
-       enable copies and the reset of the slice buffer readers' pair selects)
-       the counter banks' worst path has +1275 ps.
+       (``SYNTH_FLAT=1``, on the RTL before the proxy stream) the whole
+       design has +1207 ps.
    * - Netlist tests
      - The whole netlist (2.86 million cells) fits in neither simulator here.
        ``make netlist-top`` and ``make netlist-reset`` replace groups of units

@@ -17,6 +17,7 @@ module rsl_proxy_mean_miter (
   wire [8*12-1:0] mutant_samples;
   wire [    39:0] mutant_place;
   reg             started = 1'b0;
+  reg             pair_open = 1'b0;
 
   rsl_proxy_mean u_gold (
       .clk      (clk),
@@ -49,6 +50,19 @@ module rsl_proxy_mean_miter (
 
   always @(posedge clk) begin
     if (rst) started <= 1'b1;
+  end
+
+  // Take lines in pairs, even line first, as the fetch sends them
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      pair_open <= 1'b0;
+    end else if (s_take) begin
+      pair_open <= !s_place[2];
+    end
+  end
+
+  always @(*) begin
+    if (s_take && !rst && !clear) assume (s_place[2] == pair_open);
   end
 
   // Compare means only while valid, as the mean registers have no reset value

@@ -764,6 +764,22 @@
       mem_defaults();
       proxy_recovery(tag++, kind == 0);
     end
+
+    // Wide lines that cross 4 KB pages, then SLVERR in the main pass: no proxy pass
+    begin
+      int id = proxy_job("ramp", 600, 48, 1'b0, widest(8), RATE_MIDDLE);
+      if (id >= 0) run_proxy_job(id, tag++);
+      id = proxy_job("ramp", 600, 48, 1'b0, widest(8), RATE_MIDDLE);
+      if (id >= 0) begin
+        ctl.rd_error_burst = ctl.ar_count + 24;
+        ctl.rd_error_resp = 2'b10;
+        ctl.rd_error_beat = 0;
+        mark_case(id, CASE_PROXY_READ_ERROR);
+        run_proxy_job(id, tag++, RESULT_READ_ERROR, 0);
+        mem_defaults();
+        proxy_recovery(tag++);
+      end
+    end
   endtask
 
   // SLVERR on the first proxy picture write and DECERR on a later one, both in the main pass

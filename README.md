@@ -41,6 +41,9 @@ ASAP7.
   rsl_alpha at 8 samples per clock and copied after each slice's chroma.
 - Interlaced frames (FORMAT bits 25 and 26), coded as two fields in one
   bitstream frame with a field scan, top or bottom field first.
+- A quarter-resolution proxy (FORMAT bit 27): the picture at half its
+  width and height, written to memory during the main frame and coded as a
+  second frame from the same descriptor.
 
 The bitstream is specified in the
 [Rossland-VENC bitstream format](doc/format.rst), the ports, registers and
@@ -132,27 +135,77 @@ Of the blocks that the interlaced frames changed, every one passes `make pnr`
 except rsl_fetch, which is listed in the Layout section and the known issues
 with its best figures.
 
+## Quarter-resolution proxy
+
+A descriptor with FORMAT bit 27 set also codes a proxy of its picture, the
+rounded mean of every 2 x 2 square (edges replicated, each plane on its own
+grid, an interlaced picture field by field), as a second complete frame
+with its own output buffer, index table and byte target (registers 0x150 to
+0x18C). The descriptor runs as two passes. In the main pass the block codes
+the picture as before, and rsl_proxy, between the fetch and its two
+consumers, forms the proxy picture of every plane, alpha included, and
+writes it line by line to the proxy planes through the write master, which
+takes its bursts as a second source. Once the main frame and every proxy
+write have been answered, rsl_csr loads the proxy frame into the shadow
+and the pipeline codes it, reading the proxy picture back, with the frame
+header's proxy flag (byte 26) set. One result word and one interrupt end
+the descriptor. Result bit 5 says that the proxy index is valid and bit 6
+that the code belongs to the proxy pass, RESULT_BYTES holds the main
+frame's size whenever its index is valid, and RESULT_PROXY_BYTES the proxy
+frame's. The interface document gives the geometry, the memory to provide,
+the outcome of every error, abort and stop (section Quarter-resolution
+proxy), and the bitstream format document the proxy picture (section Proxy
+frames). A descriptor without bit 27 is coded exactly as before, whatever
+the proxy registers hold. W and H must be at least 32.
+
+Its rating is the main target counted over the blocks of both frames: at
+most 4.4 cycles per 8x8 block for an 8K 4:2:2 10-bit descriptor with the
+proxy, which keeps 8K60 (7680 wide) with a proxy. 4:4:4 12-bit and 4:2:2
+with alpha are rated with a proxy to about 39 frames per second at 8192 x
+4320 and 42 at 7680 wide. These ratings have not been measured yet (see
+the known issues).
+
+`make test` runs 28 proxy tests on the default build (clips from testsrc2,
+mandelbrot and noise in 4:2:2 10-bit and 4:4:4 12-bit at every slice
+width, and the directed cases of the test plan in
+[Verification runs](doc/verification.rst)), and `build_proxy` on every
+other build. Each checks both frames, both index tables, the result word
+and both byte registers against the reference model, the proxy picture in
+memory byte for byte with canaries in the stride padding of every proxy
+plane, and reports the PSNR of the decoded proxy. `make test-proxy` checks
+rsl_proxy behind the fetch against a byte model of the proxy picture, with
+bursts split at 4 KB, partial last beats, backpressure, flushes and reset.
+
 ## Release 1.0
 
 This is version 1.0. It has every feature listed above except the alpha
-plane and the interlaced frames, the first two later features, which are
-built but not yet signed off (see their sections). The known issues hold no
-missing feature of release 1.0, no data corruption and no hang. The
-sign-off of release 1.0 is not complete. On this tree `make synth` times
-the whole design at 360 MHz with no negative setup slack at the slow
-corner, and `make netlist-test` passes with the units as netlists in groups
-and each counter bank represented by one counter. `make pnr` has signed off
-the blocks marked pass in the Layout section below, twenty-one in all, each
-on RTL that is unchanged in this tree. rsl_fetch has no passing layout and
-is listed there with its best figures and in the known issues. The CI time of this tree is given under Measured results.
+plane, the interlaced frames and the quarter-resolution proxy, the first
+three later features, which are built but not yet signed off (see their
+sections). The known issues hold no missing feature of release 1.0, no data
+corruption and no hang.
 
-These were not run on this tree:
+The sign-off runs stand as follows. On the RTL before the proxy stream,
+`make synth` and `make synth SYNTH_FLAT=1` time the whole design at 360 MHz
+with no negative setup slack at the slow corner, `make netlist-test` passes
+with the units as netlists in groups and each counter bank represented by
+one counter, and `make pnr` passes on every block as the Layout section takes it,
+rsl_fetch included, which passed on that RTL with all twelve of its ring
+macros placed. The proxy stream then changed rsl_fetch (the place fields
+of its two output streams), rsl_csr, rsl_pack, rsl_pwr (one more region)
+and rsl_venc, and added rsl_proxy. On this tree the lint, elaboration,
+unit and top-level tests, formal proofs, mutants and coverage of `make ci`
+pass, and `make synth-unit` passes for rsl_proxy and rsl_csr.
 
-- `make pnr` to the end on rsl_fetch.
-- `make synth SYNTH_FLAT=1`, which times the whole netlist in one OpenSTA
-  run. Its figure comes from the release 1.0 RTL before its last two
-  changes (the reset of the slice buffer readers' pair selects and the keep
-  attribute on the counter enable copies) and before the alpha plane.
+These were not run on this tree, and are listed in the known issues
+(quarter-resolution proxy sign-off):
+
+- `make synth` and `make synth SYNTH_FLAT=1` of the whole design, and
+  `make netlist-test` with a proxy frame.
+- `make pnr` of rsl_proxy, and again of rsl_fetch, rsl_csr, rsl_pack and
+  rsl_pwr on their changed RTL.
+- The 8K throughput with the proxy (perf_8k_proxy_sw8, perf_8k_proxy_sw1),
+  the 4K60 duty with the proxy (duty_4k_proxy), and the perf_8k set and
+  duty_4k without it.
 - The whole netlist in one simulation, and either counter bank whole as a
   netlist (it fits in neither simulator here).
 
@@ -199,6 +252,10 @@ Targets outside CI:
 ## Measured results
 
 Every figure below was measured by the make target or script named beside it.
+The quarter-resolution proxy changed rsl_fetch, rsl_csr, rsl_pack, rsl_pwr
+and rsl_venc. A row that says "this RTL" was measured on the RTL before
+that change, and so were the synthesis, netlist, 8K and duty rows. The
+test, coverage, formal, mutant and CI rows are of this tree where they say so.
 Simulation figures come from Verilator at the RTL. Timing figures before
 placement come from synthesis only.
 
@@ -225,7 +282,7 @@ placement come from synthesis only.
 | Mutants killed or proved equivalent | every row, at most two waived | 50 rows (30 of release 1.0, 6 on the alpha coder, 6 on the lines that alpha added to other units, 8 on the lines of the interlaced frames): 45 killed, 4 proved equivalent, 1 waived (m32, reason in the table). The interlaced rows m43 to m50 were run on their own | `make mutants` |
 | Formal proofs | every task decided | 30 of 30 tasks pass: 13 unbounded proofs, 3 bounded (depth 40, 12 and 12), 14 cover tasks | `make formal` |
 | Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models, rsl_alpha included | at least 0 | +1207 ps (the DCT's read bank select to the column pass of lane 0) on this RTL | `make synth` |
-| Worst setup slack, whole netlist in one OpenSTA run, counters included (release 1.0 RTL before its last two changes and before the alpha plane, not re-run) | at least 0 | +1206 ps (8.8 GB peak) | `make synth SYNTH_FLAT=1` |
+| Worst setup slack, whole netlist in one OpenSTA run, counters included, RTL before the proxy stream | at least 0 | +1207 ps, 2,855,816 cells, 206,209 flops, 69 macros (9.1 GB peak, 11.4 minutes) | `make synth SYNTH_FLAT=1` |
 | Worst setup slack of one counter on its own, ports at the constraint budgets | at least 0 | +528 ps | `make synth` |
 | Cells, flops and RAM macros of the default build | none | 2,855,816 cells, 206,209 flops, 69 macros (rsl_alpha 69,093 cells, 7,545 flops, 4 macros; rsl_fetch 37,600 cells, 4,940 flops, 12 macros) | `make synth` |
 | Worst setup slack per unit at 360 MHz, ASAP7 slow corner, after synthesis (an earlier RTL, not re-run) | at least 0 | +427 ps (rsl_pack) to +1593 ps (rsl_csr) | `make synth-unit UNIT=...` |
@@ -299,7 +356,7 @@ that step.
 | rsl_qsearch | unit, whole | 32,098 (29,059 before the alpha plane) | +574 | +27 | 3.406 | pass on this RTL: its router violations fell from 6,904 after the first detailed-routing iteration through 599, 290, 4, 2 and 2 to none | 36 min with a peak of 10.4 GB: 16 min to global routing on 2 threads beside the 8K simulations, then 19 min of detailed routing on 6 threads beside the rsl_sbuf_rd and rsl_csr routes, load average about 8 on 8 cores |
 | rsl_qmul | part of rsl_quant and of every counter, whole | 34,885 | +469 | +30 | 1.349 | pass | 87 min with a peak of 8.9 GB, beside two other detailed routes at a load average of about 10 on 8 cores |
 | rsl_dct_lane | part of rsl_dct, whole | 37,092 | +276 | +18 | 1.900 | pass on this RTL: its router violations fell from 7,836 after the first detailed-routing iteration through 736, 383 and 7 to none | 39 min with a peak of 12.2 GB: 16 min to global routing on 3 threads beside the 8K simulations, then 21 min of detailed routing on 6 threads beside the rsl_sbuf_rd route, load average about 8 on 8 cores |
-| rsl_fetch | unit, whole, with nine of its twelve ring macros placed by syn/pnr/fetch_macros.tcl | 37,571 (23,303 before the alpha plane) | +387 after global routing, RTL before the alpha plane | +22 after global routing, RTL before the alpha plane | not measured | miss after two attempts on the RTL before the alpha plane, which passed clock-tree synthesis (4,936 hold buffers) and global routing and was stopped before detailed routing for lack of time. On this RTL hold repair after the clock tree stopped at its buffer limit (8,983 hold buffers, worst hold slack from -485 to -195 ps at WC), see the known issues | 16 min to the failed clock-tree step on 2 threads, load average about 6 on 8 cores |
+| rsl_fetch | unit, whole, with all twelve ring macros placed by syn/pnr/fetch_macros.tcl | 37,571 (48,683 after layout) | +155 | +10 (+83 at WC) | 11.854 | pass on the RTL before the proxy stream: no router DRC violation, every net routed, 9,612 hold buffers placed at the clock tree. Its router violations fell from 14,384 after the first detailed-routing iteration through 2,475 and 2,080 to none. The first attempt was ended by the out-of-memory killer in detailed routing at 19.4 GB | 109 min of flow time, 77 min of it detailed routing on 6 threads with a peak of 19.7 GB, beside testbench builds at a load average of 5 to 22 on 8 cores |
 | rsl_chain | part of rsl_ent and of every counter, whole | 42,608 | +1147 | +28 | 3.020 | pass on the third attempt of this pass: its router violations fell from 12,737 after the first iteration through 1,805, 1,288, 28, 3 and 3 to none. The first two routes were ended by the out-of-memory killer at about 12.2 GB, while rsl_ent_word and later rsl_alpha_buf routed beside them and testbenches were compiled | 57 min of detailed routing on 3 threads with a peak of 12.2 GB, beside placement and global routing of smaller blocks and unit tests, load average 7 to 11 on 8 cores |
 | rsl_qpre | part of rsl_quant and rsl_rcount, whole | 44,776 (46,983 before the interlaced frames) | +1030 | +30 | 1.254 | pass on this RTL | 33 min with a peak of 13.0 GB on 6 threads, its detailed route beside unit tests, a testbench build and `make synth`, load average about 7 on 8 cores |
 | rsl_pack_wr | part of rsl_pack | 56,816 | | | | laid out only within rsl_pack | |
@@ -328,8 +385,8 @@ figures below come from the `clock_tree` lines that `make pnr` and
 | rsl_dct_lane | behind u_lane_gate | 3,614 | 317 | 36 | 168 | 24 | routing |
 | rsl_dct_lane | behind u_row_gate | 1,075 | 298 | 18 | 155 | 12 | routing |
 | rsl_dct_lane | clk, to the two gates | 2 | 105 | 32 | 60 | 17 | routing |
-| rsl_fetch | behind u_gate | 4,102 | 837 | 202 | 525 | 135 | the clock tree, wires estimated from placement, this RTL (1,956 sinks, 548 ps at WC after global routing on the RTL before the alpha plane) |
-| rsl_fetch | clk, to the gate and the ungated flops | 595 | 858 | 617 | 529 | 365 | the clock tree, wires estimated from placement, this RTL (1,008 sinks, 546 ps at WC after global routing on the RTL before the alpha plane) |
+| rsl_fetch | behind u_gate | 4,102 | 612 | 114 | 362 | 79 | routing, RTL before the proxy stream (834 ps at WC after the clock tree) |
+| rsl_fetch | clk, to the gate and the ungated flops | 595 | 677 | 558 | 383 | 312 | routing, RTL before the proxy stream (834 ps at WC after the clock tree) |
 | rsl_pack | behind u_gate | 11,535 | 330 | 24 | 178 | 15 | routing, this RTL |
 | rsl_pack | clk, to the gate | 1 | 14 | 0 | 13 | 0 | routing, this RTL |
 | rsl_sbuf_rd | clk | 480 | 136 | 16 | 71 | 11 | routing |
@@ -351,13 +408,13 @@ figures below come from the `clock_tree` lines that `make pnr` and
 | rsl_csr | clk | 3,684 | 284 | 30 | 160 | 18 | routing |
 | rsl_alpha_buf | clk | 2,637 | 285 | 83 | 175 | 23 | routing |
 
-The rows marked pass on this RTL were laid out from this tree's RTL. The
+The rows marked pass on this RTL were laid out from the RTL before the proxy stream. The
 RTL of rsl_chain, rsl_ent_word, the other rsl_alpha sub-modules,
 rsl_ent_pack, rsl_code, rsl_qmul and rsl_pwr has not changed since their
-layouts passed, and that of rsl_tokenize has changed only in a comment. The figures of rsl_fetch after global routing
-come from the RTL before the alpha plane. rsl_fetch on this RTL stopped in clock-tree
-synthesis, and its clock trees above were measured on that placement by
-running the flow's clock-tree command again by hand, outside any make target. Run time is the sum of
+layouts passed, and that of rsl_tokenize has changed only in a comment.
+The rows of rsl_fetch, rsl_csr, rsl_pack and rsl_pwr come from the RTL
+before the proxy stream, which has since changed all four, and rsl_proxy
+has not been laid out. Run time is the sum of
 the elapsed times that the flow's step logs give. The rsl_alpha
 sub-modules take their power from the same clip with its luma as the alpha
 plane (`PNR_ALPHA_CLIP`). The units are covered as follows.
@@ -376,6 +433,32 @@ plane (`PNR_ALPHA_CLIP`). The units are covered as follows.
   FIFO of four groups and the stream joins, about 4,800 of its 68,604
   cells.
 
+`make pnr` and `make pnr-flops` (which needs only the flow's synthesis)
+report for every block the share of its flops that take their activity
+from the clip's VCD, and fail a block with more untraced flops than
+syn/pnr/untraced_flops.txt allows. That file gives each block's count and
+reason: flops that synthesis leaves without a register name, and bits of
+a state register that synthesis recodes one-hot. On the RTL before the
+proxy stream every block passes:
+
+| Block | Flops with clip activity | Block | Flops with clip activity |
+|---|---|---|---|
+| rsl_sbuf_bank | 769 of 769 | rsl_ent_word | 1,105 of 1,105 |
+| rsl_code | 157 of 157 | rsl_sbuf_rd | 2,230 of 2,236 |
+| rsl_alpha_token | 817 of 821 | rsl_csr | 3,935 of 3,939 |
+| rsl_tokenize | 888 of 888 | rsl_ent_pack | 1,691 of 1,694 |
+| rsl_pwr | 957 of 957 | rsl_qsearch | 5,229 of 5,250 |
+| rsl_alpha_chain | 867 of 867 | rsl_qmul | 994 of 994 |
+| rsl_alpha_word | 573 of 573 | rsl_fetch | 8,004 of 8,012 |
+| rsl_sbuf_wr | 1,455 of 1,524 | rsl_dct_lane | 4,689 of 4,689 |
+| rsl_alpha_pack | 594 of 594 | rsl_chain | 3,798 of 3,798 |
+| rsl_alpha_buf | 3,648 of 3,657 | rsl_qpre | 1,035 of 1,035 |
+| rsl_alpha_code | 987 of 987 | rsl_pack | 11,521 of 11,535 |
+
+No share changed from the mapping that the power rows above used (the
+widened memories of rsl_dct_lane were already mapped), so no power was
+measured again.
+
 Two blocks have settings of their own in syn/config.mk. rsl_ent_word is
 placed at 30% core utilization and 0.45 placement density instead of 40%
 and 0.60, because its word shifters left 2,082 router violations after the
@@ -383,22 +466,21 @@ third detailed-routing iteration although global routing found no overflow
 (49% of M2 and 43% of M3 in use). At the new settings global routing uses
 45% of M2 and 39% of M3.
 
-rsl_fetch takes the placement of its nine ring macros from
-syn/pnr/fetch_macros.tcl. The macro placer puts them along the top and
-bottom die edges, and in its orientations their clock pins sit at the die
-edge, 84 um from the core. One clock buffer then drove six of those pins
-(1.2 ns slew, about 730 ps clock arrival at the macros at BC), and CTS
-delayed every register tree to match, up to 880 ps at WC behind u_gate.
-Each flop that captures an input port then missed hold against the 278 ps
-minimum input delay. The worst was u_rd/wr_data (the R data register) at
-WC, with data at 363 ps against a hold requirement of 848 ps, and 2,219
-endpoints failed at WC before repair. The placement file keeps the macro
-positions and flips each macro so that its clock and control pins face the
-core. Before repair the worst hold slack is then -326 ps at WC on 1,049
-endpoints, and repair at the clock tree closes it with 4,936 hold buffers
-(1.3% of the area). The gated tree is still 548 ps deep at WC after
-global routing, so most of those buffers sit on the R data and
-configuration inputs.
+rsl_fetch takes the placement of all twelve ring macros (luma, Cb, Cr and
+alpha) from syn/pnr/fetch_macros.tcl. The macro placer puts them along the
+die edges with their clock pins facing out, 84 um from the core, and CTS
+then delays every register tree to match the long macro branches. The file
+places them in two rows of three facing pairs on the 311.4 um die, luma
+and Cr at the bottom and Cb and alpha at the top, each flipped so that its
+clock and control pins face the core across a 28 um channel. The clock
+tree is still 834 ps deep at WC after CTS (612 and 677 ps after routing),
+against the 278 ps minimum input delay of the SDC, so hold repair at the
+clock tree places 9,612 buffers, 4,215 of them on the input nets, 2,734 in
+u_rd (the R data register and its flags) and about 2,340 in the four
+walkers (their configuration inputs). Registering the R channel and the
+walkers' configuration on the free-running clock would help only if that
+stage's clock branch stays short, because error_beat and rready_reg are
+on clk already and arrive at 628 and 673 ps. A smaller die was not tried.
 
 The last pass routed one block of more than 30,000 cells at a time
 (rsl_dct_lane, then rsl_qsearch, each on 6 threads) with smaller blocks on
