@@ -380,6 +380,108 @@ machine, two tests at a time.
      - ``perf_8k_il_sw8``, ``perf_8k_il_sw1``
      - none, outside the coverage check
 
+Proxy tests
+-----------
+
+The tests of the quarter-resolution proxy run in ``make test`` like the
+interlaced tests: the directed and clip tests in the ``ci`` set of the
+default build, ``build_proxy`` in the ``builds`` set of every build, and the
+8K throughput and 4K60 duty tests with the proxy in ``make test-top-long``.
+The sets ``proxy``, ``proxy_builds`` and ``proxy_long`` select them alone.
+
+Every proxy descriptor is coded by the reference model as well, which makes
+the proxy picture and codes it with the same encoder. The testbench
+compares both frames and both index tables byte for byte, checks the
+result word, RESULT_BYTES and RESULT_PROXY_BYTES against the outcome that
+the interface document gives, and reports the PSNR of the decoded proxy
+against the proxy picture. Every byte of each proxy plane, its stride
+padding included, and a guard line after it start as canary bytes. The
+proxy picture must match the model in every sample byte, and every canary
+must be left alone. The read memory checks that the proxy pass reads the
+proxy picture back exactly once. The points below are in
+dv/tb/tb_proxy_cover.sv.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - Case
+     - Tests
+     - Cover points
+   * - testsrc2, mandelbrot and noise clips of 128 x 64 and 66 x 32, 4:2:2
+       10-bit and 4:4:4 12-bit at slice widths 1, 2, 4 and 8, with read
+       gaps, write backpressure and latency
+     - ``proxy_clips_422_sw*``, ``proxy_clips_444_sw*``
+     - ``c_proxy_422_10_sw*``, ``c_proxy_444_12_sw*``
+   * - W = H = 32, and W = 33 and 35 with H = 33 and a narrow last slice
+       column
+     - ``proxy_small``, ``proxy_odd``
+     - ``c_proxy_smallest``, ``c_proxy_narrow_slice``
+   * - Interlaced H = 34 in both field orders
+     - ``proxy_interlaced``
+     - ``c_proxy_interlaced``, ``c_proxy_fields_34``
+   * - Proxy with alpha
+     - ``proxy_alpha``
+     - ``c_proxy_with_alpha``
+   * - Proxy output buffer too small, code 3 of the proxy pass
+     - ``proxy_overflow``
+     - ``c_proxy_pass_overflow``
+   * - Read error in the proxy pass, and in the main pass of a proxy
+       descriptor after a frame whose proxy lines cross 4 KB pages
+     - ``proxy_read_error``
+     - ``c_proxy_pass_read_error``, ``c_proxy_main_read_error``,
+       ``c_proxy_burst_split_4k`` (not hit, see the known issues)
+   * - Write error on a proxy picture write, and on a proxy frame write
+     - ``proxy_write_error``
+     - ``c_proxy_main_write_error``, ``c_proxy_pass_write_error``
+   * - Abort in the main pass, between the passes and in the proxy pass
+     - ``proxy_abort``, ``proxy_abort_between``
+     - ``c_proxy_main_aborted``, ``c_proxy_abort_between``,
+       ``c_proxy_pass_aborted``
+   * - Stop between the passes and during the proxy pass
+     - ``proxy_stop_between``, ``proxy_stop``
+     - ``c_proxy_stop_between``, ``c_proxy_stop_in_pass``
+   * - Queued descriptors that switch the proxy on, off and on, with
+       interlace and alpha changing
+     - ``proxy_queue``
+     - ``c_proxy_switch_on``, ``c_proxy_switch_off``
+   * - Reset in the proxy pass, then an access in the first cycle after
+       reset
+     - ``proxy_reset``
+     - ``c_proxy_after_reset``
+   * - Invalid proxy fields, each rule, with code 5
+     - ``proxy_invalid``
+     - ``c_proxy_invalid``
+   * - The proxy bit clear with every proxy register at zero, and with
+       junk in them
+     - ``proxy_zero``, ``proxy_ignored``
+     - ``c_proxy_bit_clear_zero``, ``c_proxy_bit_clear_ignored``
+   * - Full-range 12-bit checkerboard at scale 1 with the proxy, 50% random
+       AWREADY and WREADY, under the cycle watchdog
+     - ``proxy_checker_bp``
+     - ``c_proxy_checker_backpressure``, ``c_proxy_aw_backpressure``,
+       ``c_proxy_w_backpressure``
+   * - Registers 0x150 to 0x18C and RESULT_PROXY_BYTES, reset values and
+       read-back, and the register header against the model's geometry
+     - ``proxy_regs``
+     - none, register checks only
+   * - Proxy region of the clock-enable duty
+     - ``duty_proxy``
+     - none
+   * - Proxy frames on every other build
+     - ``build_proxy``
+     - none, the other builds are not instrumented
+   * - 8192 x 4320 4:2:2 10-bit testsrc2 with the proxy at slice widths 8
+       and 1, at most 4.4 cycles per 8 x 8 block over both frames
+     - ``perf_8k_proxy_sw8``, ``perf_8k_proxy_sw1``
+     - none, outside the coverage check
+
+``make test-proxy`` runs rsl_proxy behind rsl_fetch in a unit testbench of
+its own, at both bus widths, and checks the proxy picture against a byte
+model, every burst (32-byte aligned, no 4 KB crossing, strobes only on the
+last beat, no byte outside a proxy line), the pass-through of both streams
+with the proxy bit clear, flushes at many points and reset in mid-frame.
+
 Formal proofs
 -------------
 
@@ -440,6 +542,16 @@ the assumptions leave the interesting cases reachable.
      - smtbmc boolector, k-induction depth 2
      - 12 s, 12 s
      - A write slave with at most 16 bursts outstanding
+   * - ``pack_wr_order_axi256``, ``pack_wr_order_axi128``
+     - The write master with both sources: every accepted address gets
+       exactly its beats, in order, with the source, address and strobes
+       of each beat, no address is issued before all its beats are held,
+       every B response is counted, an error response raises the write
+       error, and a bitstream burst waits behind at most one proxy burst.
+     - smtbmc boolector, bounded, depth 10
+     - 29 s, 23 s
+     - Depth 10, so a whole 16-beat data burst appears only in the cover
+       trace (see the known issues)
    * - ``pwr_regions25``
      - Every clock enable of rsl_pwr is on during reset, flush and activity
        and off after 64 idle cycles.
