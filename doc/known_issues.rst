@@ -107,6 +107,12 @@ here. A release has none of the feature or corruption entries.
        test-proxy`` checks bursts split at 4 KB at the unit level.
        dv/coverage/known_missed.txt lists the point, so ``make coverage``
        reports it instead of failing.
+   * - CI time
+     - One clean ``.ci/run`` of this tree on 8 cores took 32.6 minutes, over
+       the 30-minute aim, because the proxy stream added 28 top-level tests,
+       two unit testbenches and ten mutant rows. The 2-core time has not
+       been measured on this tree; the last figure, 83.3 minutes, is from the
+       tree before the fetch walkers moved behind the fetch gate.
    * - Write master proof depth
      - ``pack_wr_order`` proves, with the proxy source, that every accepted
        address gets exactly its beats in order, that no address is issued

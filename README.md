@@ -276,11 +276,11 @@ placement come from synthesis only.
 | Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure | at most 35% | 25.93% and 25.84% over two frame periods, of 191,492 flops (alpha off, its two regions never enabled). 26.24% and 26.15% on the alpha RTL, and 26.33% and 26.24% on this RTL before the fetch walkers moved behind the fetch clock gate | `make test-duty-4k` (duty_4k), weights from `make region-flops` |
 | Region enables after the block goes idle | none after 64 cycles | no ACTIVITY count of the 25 regions moved over the idle rest of either frame period (about 4.9 million cycles each, starting about 1,000 cycles after the last port activity), nor after reset | `make test-duty-4k` (duty_4k) |
 | Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4), progressive and across the field boundary of an interlaced frame alike | `make test-front` |
-| Line coverage of rtl/, unit and top-level tests merged, the alpha coder's unit tests included | at least 90% | 100% (3,880 of 3,880; the scan tables are now generated as one case statement each) | `make coverage` after `make test` |
-| Branch coverage of rtl/, same tests | at least 90% | 100% (1,532 of 1,532) | `make coverage` after `make test` |
-| Test-plan cover points hit | all | 117 of 117 (42 of the top level, 27 of the alpha coder, 24 `c_alpha_*`, 24 `c_il_*`) | `make coverage` after `make test` |
-| Mutants killed or proved equivalent | every row, at most two waived | 50 rows (30 of release 1.0, 6 on the alpha coder, 6 on the lines that alpha added to other units, 8 on the lines of the interlaced frames): 45 killed, 4 proved equivalent, 1 waived (m32, reason in the table). The interlaced rows m43 to m50 were run on their own | `make mutants` |
-| Formal proofs | every task decided | 30 of 30 tasks pass: 13 unbounded proofs, 3 bounded (depth 40, 12 and 12), 14 cover tasks | `make formal` |
+| Line coverage of rtl/, unit and top-level tests merged, the alpha coder's and the proxy unit tests included | at least 90% | 100% (4,259 of 4,259) on this tree | `make coverage` after `make test` |
+| Branch coverage of rtl/, same tests | at least 90% | 99.71% (1,748 of 1,753) on this tree | `make coverage` after `make test` |
+| Test-plan cover points hit | all | 155 of 156 on this tree. `c_proxy_burst_split_4k` is never hit and is listed in the known issues and in dv/coverage/known_missed.txt | `make coverage` after `make test` |
+| Mutants killed or proved equivalent | every row, at most two waived | 60 rows on this tree (30 of release 1.0, 12 on the alpha plane, 8 on the interlaced frames, 10 on the lines of the proxy stream): 53 killed, 5 proved equivalent (m58 by dv/mutants/rsl_proxy_mean_miter.sv), 2 waived (m32 and m56, reasons in the table) | `make mutants` |
+| Formal proofs | every task decided | 38 of 38 tasks pass on this tree: 14 unbounded proofs, 5 bounded (depth 40, 12, 12, and 10 for both widths of `pack_wr_order`), 19 cover tasks | `make formal` |
 | Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models, rsl_alpha included | at least 0 | +1207 ps (the DCT's read bank select to the column pass of lane 0) on this RTL | `make synth` |
 | Worst setup slack, whole netlist in one OpenSTA run, counters included, RTL before the proxy stream | at least 0 | +1207 ps, 2,855,816 cells, 206,209 flops, 69 macros (9.1 GB peak, 11.4 minutes) | `make synth SYNTH_FLAT=1` |
 | Worst setup slack of one counter on its own, ports at the constraint budgets | at least 0 | +528 ps | `make synth` |
@@ -292,8 +292,8 @@ placement come from synthesis only.
 | Units as netlists started from unknown state in Icarus, in three groups (rsl_alpha with the second) | every VALID, READY and interrupt output known after reset | known in every group | `make netlist-reset` |
 | Counter bank testbench with counter 0 as a netlist | pass | 4,264 checks, none failed | `make netlist-rcount` |
 | Every netlist target above, on the netlists of `make synth` of this RTL | pass | every target and group passes. The targets ran as separate invocations, up to three side by side beside a layout's placement and the 8K simulations, 86 minutes from first start to last finish. Verilator builds took 3 to 15 minutes at up to 4.9 GB (the rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch group) | `make netlist-test` |
-| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, `CI_NPROC=2`, pinned to cores 6 and 7 | within the 120-minute CI limit | 83.3 minutes (4,999 s) on the tree before the fetch walkers moved behind the fetch clock gate (not measured again), while the other six cores ran a 6-core CI run and the rsl_csr and rsl_fetch layouts at a load average of 7 to 23. Formal took about 4 minutes and the mutants 34 minutes beside the builds, and coverage passed at minute 83. It was 72.0 minutes on the alpha RTL | `.ci/run` |
-| CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | 22.2 minutes (1,330 s) on this tree's RTL, with nothing else running. Formal passed, the 50 mutant rows ran as their table says, every unit and top-level test passed, and coverage passed at 100% of lines (3,880) and branches (1,532) with 117 of 117 cover points | `.ci/run` |
+| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, `CI_NPROC=2`, pinned to cores 6 and 7 | within the 120-minute CI limit | 83.3 minutes (4,999 s), not measured on this tree, on the tree before the fetch walkers moved behind the fetch clock gate (not measured again), while the other six cores ran a 6-core CI run and the rsl_csr and rsl_fetch layouts at a load average of 7 to 23. Formal took about 4 minutes and the mutants 34 minutes beside the builds, and coverage passed at minute 83. It was 72.0 minutes on the alpha RTL | `.ci/run` |
+| CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | 32.6 minutes (1,956 s) on this tree (commit 4d955a3; later commits change documents only), with nothing else running. Formal passed (224 s), the 60 mutant rows ran as their table says (987 s), lint, elaboration and every unit and top-level test passed, and coverage passed with one listed cover point. It was 22.2 minutes (1,330 s) on the interlaced RTL before the proxy tests | `.ci/run` |
 | CI run on 6 of the 8 cores (`CI_NPROC=6`, pinned to cores 0 to 5), beside the 2-core run and the detailed route of rsl_csr, load average up to 23 | none | 41.8 minutes (2,508 s) on the tree before the fetch walkers moved behind the fetch clock gate. Formal passed, the 50 mutant rows ran as their table says, every unit and top-level test passed, and coverage passed at 100% of lines and branches with 117 of 117 cover points | `.ci/run` |
 
 The fill figure follows the definition in the bitstream format document: it
