@@ -224,8 +224,8 @@ coverage data of the unit tests and the default build's top-level tests and
 fails below 90% of lines or branches or on a missed cover point. `make test`
 builds the top-level testbench for every shipped build: the default build
 runs the whole short set, and the NUM_COUNTERS = 4, MAX_SLICE_MB = 1, 2 and
-4, AXI_DATA_W = 128 and MAX_WIDTH = 512 builds each run the seven `build_*`
-tests, `build_alpha` and `build_interlaced` among them. `make mutants` plants each deliberate one-line fault of the mutant
+4, AXI_DATA_W = 128 and MAX_WIDTH = 512 builds each run the eight `build_*`
+tests, `build_alpha`, `build_interlaced` and `build_proxy` among them. `make mutants` plants each deliberate one-line fault of the mutant
 table in a copy of the RTL and runs the test named in its row, which must
 fail.
 
