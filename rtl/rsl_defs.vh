@@ -161,6 +161,7 @@ localparam REG_RESULT = 12'h020;
 localparam REG_RESULT_BYTES = 12'h024;
 localparam REG_RESULT_POP = 12'h028;
 localparam REG_RESULT_PROXY_BYTES = 12'h02C;
+localparam REG_CONFIG = 12'h030;
 localparam REG_Y_ADDR_LO = 12'h100;
 localparam REG_Y_ADDR_HI = 12'h104;
 localparam REG_CB_ADDR_LO = 12'h108;
