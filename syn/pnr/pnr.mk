@@ -23,8 +23,8 @@ PNR_CORES ?= 3
 # sub-modules, because laid out whole its token logic crowded the input pins.
 PNR_BLOCKS ?= rsl_sbuf_bank rsl_code rsl_alpha_token rsl_tokenize rsl_pwr rsl_alpha_chain \
 	rsl_alpha_word rsl_sbuf_wr rsl_alpha_pack rsl_alpha_buf rsl_alpha_code rsl_ent_word \
-	rsl_sbuf_rd rsl_csr rsl_ent_pack rsl_qsearch rsl_qmul rsl_fetch rsl_dct_lane rsl_chain \
-	rsl_qpre rsl_pack
+	rsl_sbuf_rd rsl_csr rsl_ent_pack rsl_qsearch rsl_qmul rsl_proxy rsl_fetch rsl_dct_lane \
+	rsl_chain rsl_qpre rsl_pack
 
 # Instance of each block in the top-level testbench whose activity it takes. The counter's
 # sub-modules take theirs from the same modules in rsl_ent and rsl_quant, because the
@@ -38,6 +38,7 @@ PNR_SCOPE_rsl_quant := dut.u_quant
 PNR_SCOPE_rsl_ent := dut.u_ent
 PNR_SCOPE_rsl_pack := dut.u_pack
 PNR_SCOPE_rsl_pwr := dut.u_pwr
+PNR_SCOPE_rsl_proxy := dut.u_proxy
 PNR_SCOPE_rsl_alpha := dut.u_alpha
 PNR_SCOPE_rsl_code := dut.u_ent.g_code[0].u_code
 PNR_SCOPE_rsl_chain := dut.u_ent.u_chain
@@ -78,7 +79,7 @@ PNR_MAIN_BLOCKS := $(filter-out rsl_alpha%,$(PNR_BLOCKS))
 # Every unit but the two counter banks is traced. The banks hold most of the design's
 # nets, and no layout takes a bank whole.
 PNR_TRACE_SCOPES ?= dut.u_csr dut.u_fetch dut.u_dct dut.u_sbuf dut.u_qsearch dut.u_quant \
-	dut.u_ent dut.u_pack dut.u_pwr dut.u_alpha
+	dut.u_ent dut.u_pack dut.u_pwr dut.u_alpha dut.u_proxy
 
 .PHONY: pnr pnr-layout pnr-stage pnr-flops pnr-vcd pnr-tb
 
