@@ -239,8 +239,8 @@ synth:
 # The whole netlist fits in neither simulator here, so each test takes the RTL top level
 # and swaps a group of units for their netlists from the last make synth. A unit is named
 # by module or instance, and BANK:INDEX names one counter of a counter bank. netlist-top
-# runs four short bit-exact frames on each group's top level in Verilator, one of them
-# interlaced. netlist-reset starts each group's top level in Icarus from unknown state and
+# runs five short bit-exact frames on each group's top level in Verilator, one of them
+# interlaced and one with a proxy frame. netlist-reset starts each group's top level in Icarus from unknown state and
 # checks that every VALID, READY and interrupt output is known after reset. Checkers stay only where their module
 # is still RTL, because a bind to a module that has become a netlist finds no instance.
 # Example: make netlist-top NETLIST_UNITS="rsl_csr rsl_pwr"
@@ -254,20 +254,22 @@ NETLIST_PARTS := rsl_venc rsl_rcount_counter rsl_chain rsl_qpre rsl_ent rsl_dct_
 NETLIST_FILES = $(foreach part,$(NETLIST_PARTS),$(SYNTH_WORK)/$(part)/netlist_linked.v)
 
 # Short bit-exact frames run on every netlist-top build
-NETLIST_TB_TESTS ?= clip_422_sw8 clip_444_sw1 clip_alpha_422_sw4 clip_interlaced_422_sw2
+NETLIST_TB_TESTS ?= clip_422_sw8 clip_444_sw1 clip_alpha_422_sw4 clip_interlaced_422_sw2 clip_proxy_422_sw4
 NETLIST_TEST_clip_422_sw8 := +test=clip +clip=testsrc2 +w=128 +h=64 +fmt=422 +rate=middle +sw=8 +seed=60
 NETLIST_TEST_clip_444_sw1 := +test=clip +clip=mandelbrot +w=128 +h=64 +fmt=444 +rate=middle +sw=1 +seed=61
 NETLIST_TEST_clip_alpha_422_sw4 := +test=clip +clip=testsrc2 +w=128 +h=64 +fmt=422 +rate=middle +sw=4 \
 	+alpha=luma +seed=62
 NETLIST_TEST_clip_interlaced_422_sw2 := +test=il_clip +clip=testsrc2 +w=128 +h=64 +fmt=422 \
 	+rate=middle +sw=2 +fields=bottom +seed=63
+NETLIST_TEST_clip_proxy_422_sw4 := +test=proxy_clip +clip=testsrc2 +w=128 +h=64 +fmt=422 +rate=middle \
+	+sw=4 +seed=64
 
 # Groups of units, comma-separated, each of which fits in one build within 5 GB here.
 # NETLIST_UNITS on the command line runs one group of its own instead.
 NETLIST_TOP_GROUPS ?= rsl_ent,rsl_csr,rsl_pwr rsl_quant,rsl_dct rsl_sbuf,rsl_pack,rsl_qsearch,rsl_fetch \
-	rsl_alpha u_fine:0 u_coarse:0
+	rsl_alpha,rsl_proxy u_fine:0 u_coarse:0
 NETLIST_RESET_GROUPS ?= rsl_ent,rsl_quant,rsl_dct \
-	rsl_sbuf,rsl_pack,rsl_qsearch,rsl_fetch,rsl_csr,rsl_pwr,rsl_alpha u_coarse:0,u_fine:0
+	rsl_sbuf,rsl_pack,rsl_qsearch,rsl_fetch,rsl_csr,rsl_pwr,rsl_alpha,rsl_proxy u_coarse:0,u_fine:0
 NETLIST_UNITS ?=
 netlist_groups = $(if $(NETLIST_UNITS),$(subst $(eval) ,$(comma),$(strip $(NETLIST_UNITS))),$(1))
 netlist_dir = $(NETLIST_DIR)/$(1)-$(subst :,-,$(subst $(comma),+,$(2)))
