@@ -37,11 +37,26 @@ The block has one clock, ``clk``, and one synchronous, active-high reset,
    * - AXI_DATA_W
      - 128, 256
      - 256
-     - Data width of both AXI4 masters
+     - Data width of the write master, and of the read master on the
+       two-lane builds
    * - MAX_WIDTH
      - 16 to 8192
      - 8192
      - Widest picture in luma samples that the build accepts
+   * - NUM_LANES
+     - 2, 3
+     - 2
+     - DCT lanes. 3 selects the three-lane build (section Three-lane build)
+   * - RD_DATA_W
+     - 512 or AXI_DATA_W
+     - derived
+     - Data width of the read master, 512 with NUM_LANES = 3 and AXI_DATA_W
+       otherwise. Leave it at its default.
+
+NUM_LANES = 3 requires AXI_DATA_W = 256, and a build with NUM_LANES = 3 and
+AXI_DATA_W = 128 fails elaboration. The builds with NUM_LANES = 2 are called
+the two-lane builds below, and the one with the default values of every
+parameter is the default build.
 
 Reset
 ~~~~~
@@ -146,7 +161,7 @@ Ports
    * - ``m_axi_arsize``
      - out
      - 3
-     - log2(AXI_DATA_W/8)
+     - log2(RD_DATA_W/8)
    * - ``m_axi_arburst``
      - out
      - 2
@@ -169,7 +184,7 @@ Ports
      - Read data handshake
    * - ``m_axi_rdata``
      - in
-     - AXI_DATA_W
+     - RD_DATA_W
      - Read data
    * - ``m_axi_rresp``
      - in
@@ -252,20 +267,22 @@ AXI behaviour
 -------------
 
 Each master uses one ID (0), so responses return in order. Bursts are INCR
-with full-width beats (ARSIZE and AWSIZE equal to log2(AXI_DATA_W/8)), at
-most 16 beats long, and never cross a 4 KB boundary. The read master has up
-to 16 bursts outstanding. The write master writes partial beats with WSTRB
-and never writes a byte outside the output buffers, the index tables and the
-lines of the proxy picture (section Quarter-resolution proxy). ARCACHE
-and AWCACHE are 0011 and ARPROT and AWPROT are 000. A raised VALID stays high
-until it is accepted, also during an abort.
+with full-width beats, at most 16 beats long, and never cross a 4 KB
+boundary. A read beat is RD_DATA_W bits (ARSIZE equal to log2(RD_DATA_W/8))
+and a write beat AXI_DATA_W bits (AWSIZE equal to log2(AXI_DATA_W/8)), so on
+the three-lane build a read beat is 64 bytes and a write beat 32. The read
+master has up to 16 bursts outstanding. The write master writes partial
+beats with WSTRB and never writes a byte outside the output buffers, the
+index tables and the lines of the proxy picture (section Quarter-resolution
+proxy). ARCACHE and AWCACHE are 0011 and ARPROT and AWPROT are 000. A raised
+VALID stays high until it is accepted, also during an abort.
 
 The read master reads only beats that hold picture samples. In each plane
 it reads lines 0 to H-1, and in each line only the beats from the line's
 start address to the beat that holds its last sample. A luma or alpha line
 holds 2W bytes of samples and a chroma line twice the chroma plane's width
-(``ceil(W/2)`` in 4:2:2, W in 4:4:4), each rounded up to a whole beat of
-AXI_DATA_W bits. The rest of every stride is never read, because the block
+(``ceil(W/2)`` in 4:2:2, W in 4:4:4), each rounded up to a whole read
+beat. The rest of every stride is never read, because the block
 replicates the picture's edges itself. You can keep other data there.
 A frame that runs to its end reads each of these beats once. The order of
 the bursts between the planes is not specified, and the alpha plane's bursts
@@ -305,7 +322,8 @@ Register map
 ------------
 
 Every register is 32 bits wide. Bits not listed read as zero and ignore
-writes. Every register resets to zero, except ID and the idle bit of STATUS.
+writes. Every register resets to zero, except ID, CONFIG and the idle bit of
+STATUS.
 
 .. list-table:: Registers
    :header-rows: 1
@@ -358,6 +376,10 @@ writes. Every register resets to zero, except ID and the idle bit of STATUS.
      - RESULT_PROXY_BYTES
      - RO
      - Proxy frame bytes of the head result, see Result word
+   * - 0x030
+     - CONFIG
+     - RO
+     - Build configuration, see below
    * - 0x100 to 0x18C
      - Descriptor
      - RW
@@ -406,6 +428,39 @@ writes. Every register resets to zero, except ID and the idle bit of STATUS.
 
 Entry ``w[v][u]`` of a matrix (entry ``8v + u`` in the order of the bitstream
 format's frame header) is byte ``(8v + u) mod 4`` of word ``(8v + u) / 4``.
+
+CONFIG is a constant of the build, so a driver can read it once to learn
+which build it runs on and which alignment its planes need.
+
+.. list-table:: CONFIG
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - lanes
+     - NUM_LANES, 2 or 3
+   * - 15:8
+     - read beat
+     - Bytes of a read beat, RD_DATA_W/8 (16, 32 or 64)
+   * - 23:16
+     - plane alignment
+     - Bytes of which every plane address and stride must be a multiple
+       (section Descriptor), 32 on the two-lane builds and 64 on the
+       three-lane build
+
+.. list-table:: CONFIG of the builds
+   :header-rows: 1
+
+   * - Build
+     - CONFIG
+   * - NUM_LANES = 2, AXI_DATA_W = 256 (default)
+     - 0x00202002
+   * - NUM_LANES = 2, AXI_DATA_W = 128
+     - 0x00201002
+   * - NUM_LANES = 3
+     - 0x00404003
 
 Descriptor
 ----------
@@ -507,27 +562,35 @@ traffic, when any of these holds:
 - The chroma format is not 0 or 1, or the bit depth is not 10 or 12.
 - The slice width is not 1, 2, 4 or 8, or is above MAX_SLICE_MB.
 - Any matrix entry is zero.
-- A plane address, stride, OUT_ADDR or INDEX_ADDR is not a multiple of 32.
+- Y_ADDR, CB_ADDR, CR_ADDR, Y_STRIDE or C_STRIDE is not a multiple of the
+  plane alignment, or OUT_ADDR or INDEX_ADDR is not a multiple of 32.
 - Y_STRIDE is smaller than 2W, or C_STRIDE is smaller than twice the chroma
   plane's width in samples (``ceil(W/2)`` in 4:2:2, W in 4:4:4).
 - TARGET or OUT_SIZE is smaller than ``data_offset`` of the bitstream
   format, the size of the header and slice table.
 - The alpha enable bit is set, and ALPHA_ADDR or ALPHA_STRIDE is not a
-  multiple of 32, or ALPHA_STRIDE is smaller than 2W.
+  multiple of the plane alignment, or ALPHA_STRIDE is smaller than 2W.
 - The proxy bit is set, and any of these holds (``W_p``, ``C_p`` and
   ``data_offset_p`` are given in section Quarter-resolution proxy):
 
   - W or H is below 32. A build with MAX_WIDTH below 32 therefore accepts
     no descriptor with the proxy bit.
-  - PROXY_Y_ADDR, PROXY_CB_ADDR, PROXY_CR_ADDR, PROXY_Y_STRIDE,
-    PROXY_C_STRIDE, PROXY_OUT_ADDR or PROXY_INDEX_ADDR is not a multiple
-    of 32, or the alpha enable bit is set and PROXY_ALPHA_ADDR is not.
+  - PROXY_Y_ADDR, PROXY_CB_ADDR, PROXY_CR_ADDR, PROXY_Y_STRIDE or
+    PROXY_C_STRIDE is not a multiple of the plane alignment, or the alpha
+    enable bit is set and PROXY_ALPHA_ADDR is not.
+  - PROXY_OUT_ADDR or PROXY_INDEX_ADDR is not a multiple of 32.
   - PROXY_Y_STRIDE is smaller than ``2 * W_p``, or PROXY_C_STRIDE is
     smaller than ``2 * C_p``.
   - PROXY_TARGET or PROXY_OUT_SIZE is smaller than ``data_offset_p``.
 
 The proxy fields are checked only with the proxy bit set. With it clear
 they are ignored whatever they hold.
+
+The plane alignment is the value of CONFIG bits 23:16. It covers every
+plane that the read master reads, because AXI places a read beat by address
+and the fetch expects each line to start on a beat. OUT_ADDR, INDEX_ADDR,
+PROXY_OUT_ADDR and PROXY_INDEX_ADDR are only written, and keep the 32-byte
+rule on every build.
 
 Alpha plane
 ~~~~~~~~~~~
@@ -734,7 +797,9 @@ Interlaced frames on W_p x H_p.
 Memory for the proxy
 ~~~~~~~~~~~~~~~~~~~~
 
-You provide the areas below. Every address and stride is a multiple of 32.
+You provide the areas below. Every proxy plane address and stride is a
+multiple of the plane alignment (section Descriptor), and PROXY_INDEX_ADDR
+and PROXY_OUT_ADDR are multiples of 32.
 
 .. list-table:: Memory of a proxy descriptor
    :header-rows: 1
@@ -894,6 +959,53 @@ table and the proxy picture are complete, and the proxy output buffer and
 proxy index table are undefined. After a main pass that did not complete,
 the proxy planes are undefined too. The cases in which an abort, stop,
 reset or submit meets a pass are listed in section Requests that meet.
+
+Three-lane build
+----------------
+
+The three-lane build (NUM_LANES = 3) codes 4:4:4 at 24 samples per clock,
+where the two-lane builds take 16. It has three DCT lanes, a 512-bit read
+master and a coding core of 24 coefficients per clock, and its write master
+stays at 256 bits. In 4:4:4 lane 0 takes luma, lane 1 Cb and lane 2 Cr. In
+4:2:2 the build runs the two-lane schedule with the third lane gated,
+because the eight blocks of a 4:2:2 macroblock do not divide over three
+lanes.
+
+For every descriptor that both builds accept, the three-lane build writes
+the same frame, index table and proxy picture and returns the same result
+as the default build. Only the timing of the AXI traffic and the size of the
+read beats differ. For software the build differs in three ways:
+
+- CONFIG reads 0x00404003.
+- Every plane address and stride must be a multiple of 64 (section
+  Descriptor). A driver that places every plane at a 64-byte pitch runs
+  unchanged on both builds.
+- Each line is read in whole 64-byte beats, so the read master can read up
+  to 62 bytes past a line's last sample. These bytes lie inside the stride.
+
+The third lane has a clock region of its own. Its region number, and with
+it the ACTIVITY offsets of this build, are not specified yet.
+
+The ratings below hold at 360 MHz with a read latency of 200 cycles and 10%
+random write backpressure. An 8K frame is 8192 x 4320, and the three-lane
+build's 4:4:4 rating holds at 7680 x 4320 too.
+
+.. list-table:: Ratings
+   :header-rows: 1
+
+   * - Format
+     - Default build
+     - Three-lane build
+   * - 4:2:2 10-bit
+     - 8K60, at most 4.4 cycles per 8x8 block
+     - 8K60, at most 4.4 cycles per 8x8 block
+   * - 4:4:4 12-bit
+     - 8K48
+     - 8K60, at most 3.6 cycles per 8x8 block
+
+8K60 in 4:4:4 12-bit takes 11.9 GB/s of reads at 7680 x 4320 and 12.7 GB/s
+at 8192 x 4320 in 16-bit containers. That is more than a 256-bit bus carries
+at 360 MHz (11.5 GB/s), which is why this build has a 512-bit read master.
 
 Requests that meet
 ------------------
