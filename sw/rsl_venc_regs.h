@@ -15,6 +15,7 @@
 #define RSL_RESULT_BYTES     0x024u
 #define RSL_RESULT_POP       0x028u
 #define RSL_RESULT_PROXY_BYTES 0x02Cu
+#define RSL_CONFIG           0x030u
 #define RSL_Y_ADDR_LO        0x100u
 #define RSL_Y_ADDR_HI        0x104u
 #define RSL_CB_ADDR_LO       0x108u
@@ -64,6 +65,11 @@
 #define RSL_STATUS_RESULT_VALID  (1u << 3)
 #define RSL_STATUS_QUEUED(s)     (((s) >> 8) & 0xFu)
 #define RSL_STATUS_RESULTS(s)    (((s) >> 12) & 0xFu)
+
+/* CONFIG fields: lane count, read beat bytes, plane alignment bytes */
+#define RSL_CONFIG_LANES(c)        ((c) & 0xFu)
+#define RSL_CONFIG_READ_BEAT(c)    (((c) >> 8) & 0xFFu)
+#define RSL_CONFIG_PLANE_ALIGN(c)  (((c) >> 16) & 0xFFu)
 
 /* CONTROL fields */
 #define RSL_CONTROL_ABORT    (1u << 0)
@@ -138,10 +144,15 @@ static inline unsigned rsl_proxy_data_offset(unsigned w, unsigned h, unsigned sl
 /* Sizes */
 #define RSL_QUEUE_DEPTH      8u
 #define RSL_RESULT_DEPTH     8u
-#define RSL_ALIGN            32u
 #define RSL_PROXY_MIN_SIZE   32u
 
-/* Smallest valid proxy strides and proxy plane sizes in bytes */
+/* Output buffers and index tables take RSL_ALIGN on every build, and so do
+   the planes of the two-lane builds. Read CONFIG for the build's plane
+   alignment, or place every plane at RSL_ALIGN_THREE_LANE to suit both. */
+#define RSL_ALIGN            32u
+#define RSL_ALIGN_THREE_LANE 64u
+
+/* Smallest valid proxy strides of the two-lane builds, and proxy plane sizes in bytes */
 static inline unsigned rsl_proxy_y_stride_min(unsigned w) {
   return RSL_ALIGN * rsl_ceil_div(2u * rsl_proxy_width(w), RSL_ALIGN);
 }

@@ -1189,6 +1189,21 @@ static long long result_tag_lsb(void) {
   return -1;
 }
 
+/* Field 0 lanes, 1 read beat, 2 plane alignment of a CONFIG word */
+static uint32_t config_field(int field, uint32_t word) {
+  if (field == 0) return RSL_CONFIG_LANES(word);
+  if (field == 1) return RSL_CONFIG_READ_BEAT(word);
+  return RSL_CONFIG_PLANE_ALIGN(word);
+}
+
+static long long config_lsb(int field) {
+  long long k;
+  for (k = 0; k < 32; k++) {
+    if (config_field(field, 1u << k) == 1u) return k;
+  }
+  return -1;
+}
+
 long long tb_reg_header(const char *name) {
   static const struct {
     const char *name;
@@ -1225,6 +1240,9 @@ long long tb_reg_header(const char *name) {
       {"ALPHA_ADDR_HI", RSL_ALPHA_ADDR_HI},
       {"ALPHA_STRIDE", RSL_ALPHA_STRIDE},
       {"RESULT_PROXY_BYTES", RSL_RESULT_PROXY_BYTES},
+      {"CONFIG", RSL_CONFIG},
+      {"ALIGN", RSL_ALIGN},
+      {"ALIGN_THREE_LANE", RSL_ALIGN_THREE_LANE},
       {"PROXY_Y_ADDR_LO", RSL_PROXY_Y_ADDR_LO},
       {"PROXY_Y_ADDR_HI", RSL_PROXY_Y_ADDR_HI},
       {"PROXY_CB_ADDR_LO", RSL_PROXY_CB_ADDR_LO},
@@ -1300,6 +1318,12 @@ long long tb_reg_header(const char *name) {
   if (!strcmp(name, "FORMAT_SLICE_MBS_LSB")) return bit_of(RSL_FORMAT_VALUE(0u, 0u, 1u));
   if (!strcmp(name, "FORMAT_SLICE_MBS_W")) return bits_in(RSL_FORMAT_VALUE(0u, 0u, ~0u));
   if (!strcmp(name, "SIZE_HEIGHT_LSB")) return bit_of(RSL_SIZE_VALUE(0u, 1u));
+  if (!strcmp(name, "CONFIG_LANES_LSB")) return config_lsb(0);
+  if (!strcmp(name, "CONFIG_LANES_W")) return bits_in(config_field(0, ~0u));
+  if (!strcmp(name, "CONFIG_READ_BEAT_LSB")) return config_lsb(1);
+  if (!strcmp(name, "CONFIG_READ_BEAT_W")) return bits_in(config_field(1, ~0u));
+  if (!strcmp(name, "CONFIG_PLANE_ALIGN_LSB")) return config_lsb(2);
+  if (!strcmp(name, "CONFIG_PLANE_ALIGN_W")) return bits_in(config_field(2, ~0u));
 
   printf("tb: the register header has no value for %s\n", name);
   return -1;

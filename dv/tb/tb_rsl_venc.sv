@@ -251,6 +251,7 @@ module tb_rsl_venc;
         "RESULT",
         "RESULT_BYTES",
         "RESULT_POP",
+        "CONFIG",
         "Y_ADDR_LO",
         "Y_ADDR_HI",
         "CB_ADDR_LO",
@@ -309,7 +310,15 @@ module tb_rsl_venc;
         "RESULT_INDEX_VALID",
         "RESULT_TAG_LSB",
         "QUEUE_DEPTH",
-        "RESULT_DEPTH"
+        "RESULT_DEPTH",
+        "CONFIG_LANES_LSB",
+        "CONFIG_LANES_W",
+        "CONFIG_READ_BEAT_LSB",
+        "CONFIG_READ_BEAT_W",
+        "CONFIG_PLANE_ALIGN_LSB",
+        "CONFIG_PLANE_ALIGN_W",
+        "ALIGN",
+        "ALIGN_THREE_LANE"
     };
     values = '{
         REG_ID,
@@ -322,6 +331,7 @@ module tb_rsl_venc;
         REG_RESULT,
         REG_RESULT_BYTES,
         REG_RESULT_POP,
+        REG_CONFIG,
         REG_Y_ADDR_LO,
         REG_Y_ADDR_HI,
         REG_CB_ADDR_LO,
@@ -380,7 +390,15 @@ module tb_rsl_venc;
         RESULT_INDEX_VALID,
         RESULT_TAG_LSB,
         QUEUE_DEPTH,
-        RESULT_DEPTH
+        RESULT_DEPTH,
+        0,
+        4,
+        8,
+        8,
+        16,
+        8,
+        32,
+        64
     };
     foreach (names[i]) begin
       longint header = tb_reg_header(names[i]);

@@ -59,6 +59,7 @@ class tb_tests extends tb_env;
         run_alpha(name, found);
         if (!found) run_interlaced(name, found);
         if (!found) run_proxy(name, found);
+        if (!found) run_lanes(name, found);
         if (!found) fail($sformatf("unknown test %s", name));
       end
     endcase
@@ -1129,5 +1130,6 @@ class tb_tests extends tb_env;
 `include "tb_tests_alpha.svh"
 `include "tb_tests_interlaced.svh"
 `include "tb_tests_proxy.svh"
+`include "tb_tests_lanes.svh"
 
 endclass
