@@ -49,10 +49,6 @@ endif
 ifeq ($(UNIT),rsl_fetch)
 # Face the ring macros' clock pins to the core, because at the die edge they put 800 ps of insertion delay on every register
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pnr/fetch_macros.tcl
-# Repair hold after the clock tree with a larger buffer budget, because the default one ran
-# out with 2,374 input endpoints still failing (see the hook)
-export SKIP_CTS_REPAIR_TIMING = 1
-export POST_CTS_TCL = $(SYN_DIR)/pnr/fetch_cts.tcl
 endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
