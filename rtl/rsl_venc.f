@@ -31,6 +31,8 @@ rtl/rsl_proxy.v
 rtl/rsl_dct_row.v
 rtl/rsl_dct_col.v
 rtl/rsl_dct_lane.v
+rtl/rsl_dct_feed.v
+rtl/rsl_dct_luma.v
 rtl/rsl_dct.v
 rtl/rsl_sbuf_bank.v
 rtl/rsl_sbuf_wr.v

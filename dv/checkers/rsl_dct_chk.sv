@@ -200,3 +200,120 @@ bind rsl_dct_lane rsl_dct_lane_chk u_rsl_dct_lane_chk (
     .row_sums (row_sums),
     .coefs    (coefs)
 );
+
+// DCT line feed checker
+
+module rsl_dct_feed_chk (
+    input logic        clk,
+    input logic        clear,
+    input logic        s_valid,
+    input logic        s_ready,
+    input logic [31:0] s_tag,
+    input logic        m_valid,
+    input logic        m_take,
+    input logic [ 2:0] write_line,
+    input logic        left_free,
+    input logic        right_free,
+    input logic        chroma_tag_push,
+    input logic        luma_tag_push
+);
+
+  `include "rsl_defs.vh"
+
+  logic        accept;
+  logic [31:0] group_tag;
+
+  assign accept = s_valid && s_ready;
+
+  always_ff @(posedge clk) begin
+    if (accept && write_line == 3'd0) begin
+      group_tag <= s_tag;
+    end
+  end
+
+  // Producer holds its offer
+  a_s_hold :
+  assert property (@(posedge clk) disable iff (clear) s_valid && !s_ready |=> s_valid && $stable(
+      s_tag
+  ));
+
+  // The lanes take only a line half that is present
+  a_take_valid :
+  assert property (@(posedge clk) disable iff (clear) m_take |-> m_valid);
+
+  // Every line of a group comes under its luma pair's tag
+  a_luma_tag :
+  assert property (@(posedge clk) disable iff (clear) accept |->
+      !s_tag[TAG_COMP] && !s_tag[TAG_PAIR_LSB+1] && !s_tag[TAG_MB_LAST_PAIR]);
+  a_group_tag :
+  assert property (@(posedge clk) disable iff (clear) accept && write_line != 3'd0 |->
+      s_tag == group_tag);
+
+  // Two chroma tags and one luma tag per group
+  a_tag_pushes :
+  assert property (@(posedge clk) disable iff (clear)
+      (chroma_tag_push == (accept && write_line <= 3'd1)) &&
+      (luma_tag_push == (accept && write_line == 3'd0)));
+
+  // Coverage of a refused line and of a slot refilled as it empties
+  c_refused :
+  cover property (@(posedge clk) disable iff (clear) s_valid && !s_ready);
+  c_left_refill :
+  cover property (@(posedge clk) disable iff (clear) accept && left_free);
+  c_right_refill :
+  cover property (@(posedge clk) disable iff (clear) accept && right_free);
+
+endmodule
+
+bind rsl_dct_feed rsl_dct_feed_chk u_rsl_dct_feed_chk (
+    .clk            (clk),
+    .clear          (clear),
+    .s_valid        (s_valid),
+    .s_ready        (s_ready),
+    .s_tag          (s_tag),
+    .m_valid        (m_valid),
+    .m_take         (m_take),
+    .write_line     (write_line_reg),
+    .left_free      (left_free),
+    .right_free     (right_free),
+    .chroma_tag_push(chroma_tag_push),
+    .luma_tag_push  (luma_tag_push)
+);
+
+// DCT luma pair checker
+
+module rsl_dct_luma_chk (
+    input logic clk,
+    input logic clear,
+    input logic col_valid,
+    input logic col_right,
+    input logic out_room,
+    input logic tag_push,
+    input logic tag_ready,
+    input logic tag_valid,
+    input logic m_valid
+);
+
+  // Credits keep room for every right column in flight
+  a_out_room :
+  assert property (@(posedge clk) disable iff (clear) col_valid && col_right |-> out_room);
+
+  // A tag waits for every line group in the unit
+  a_tag_room :
+  assert property (@(posedge clk) disable iff (clear) tag_push |-> tag_ready);
+  a_tag_present :
+  assert property (@(posedge clk) disable iff (clear) m_valid |-> tag_valid);
+
+endmodule
+
+bind rsl_dct_luma rsl_dct_luma_chk u_rsl_dct_luma_chk (
+    .clk      (clk),
+    .clear    (clear),
+    .col_valid(col_valid),
+    .col_right(col_right),
+    .out_room (out_room),
+    .tag_push (tag_push),
+    .tag_ready(tag_ready),
+    .tag_valid(tag_valid),
+    .m_valid  (m_valid)
+);
