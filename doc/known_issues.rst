@@ -258,3 +258,25 @@ here. A release has none of the feature or corruption entries.
        minutes. The AXI4-Lite write progress check is bounded at depth 40,
        because pdr gave no answer. The slice buffer cover reaches only the
        first handover from fill to the coarse pass.
+   * - Three-lane DCT ports at the top level
+     - rsl_dct has the ports of the three-lane build (``cfg_chroma444``,
+       ``m_luma_*`` and NUM_LANES-wide ``gate_en`` and ``active``), and
+       rsl_venc does not connect the first two yet. Until it does,
+       ``make lint`` fails on every shipped build with Verilator's
+       PINMISSING and slang's unconnected-port errors at ``u_dct``. At
+       NUM_LANES = 2 the unit reads neither new input, so ``make elab`` and
+       the top-level tests are not affected.
+   * - Luma pairs of the three-lane DCT in bursts
+     - In 4:4:4 on three lanes the luma pairs leave ``m_luma_*`` in bursts of
+       eight beats, one every cycle, followed by eight idle cycles, instead
+       of one beat every other cycle. A lane that took the left and right
+       rows of a line on alternate cycles would fill both banks of its
+       transpose buffer at once and could read neither until both were
+       full, which halves its rate, so each lane takes a whole block and
+       lane 0's first block is held for eight columns (Forward DCT, section Three lanes). The
+       peak into rsl_sbuf is still 16 pairs in a cycle, but the slice
+       buffers must take eight such cycles in a row.
+   * - Three-lane DCT not synthesized
+     - The line feed, the luma pairing and the wider lane inputs have been
+       simulated and linted at NUM_LANES = 3 only. Their timing at 360 MHz
+       has not been checked.

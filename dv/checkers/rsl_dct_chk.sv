@@ -2,41 +2,55 @@
 
 module rsl_dct_chk #(
     parameter int TAG_W = 32,
-    parameter int OUT_DEPTH = 5
+    parameter int OUT_DEPTH = 5,
+    parameter int NUM_LANES = 2,
+    parameter int ROW_DATA_W = 16 * 12
 ) (
-    input logic             clk,
-    input logic             rst,
-    input logic             flush,
-    input logic [      1:0] gate_en,
-    input logic [      1:0] active,
-    input logic             s_row_valid,
-    input logic             s_row_ready,
-    input logic [16*12-1:0] s_row_data,
-    input logic [TAG_W-1:0] s_row_tag,
-    input logic             m_coef_valid,
-    input logic             m_coef_ready,
-    input logic [ 8*32-1:0] m_coef_data,
-    input logic [      2:0] m_coef_col,
-    input logic [TAG_W-1:0] m_coef_tag,
-    input logic             row_hold,
-    input logic             row3_valid,
-    input logic             land,
-    input logic             land_bank,
-    input logic             issue,
-    input logic             read_bank,
-    input logic [      1:0] full,
-    input logic             col1_valid,
-    input logic             col2_valid,
-    input logic             col3_valid,
-    input logic [      2:0] out_level,
-    input logic             out_room,
-    input logic             tag_push,
-    input logic             tag_ready,
-    input logic             tag_valid
+    input logic                  clk,
+    input logic                  rst,
+    input logic                  flush,
+    input logic                  cfg_chroma444,
+    input logic [ NUM_LANES-1:0] gate_en,
+    input logic [ NUM_LANES-1:0] active,
+    input logic                  s_row_valid,
+    input logic                  s_row_ready,
+    input logic [ROW_DATA_W-1:0] s_row_data,
+    input logic [     TAG_W-1:0] s_row_tag,
+    input logic                  m_coef_valid,
+    input logic                  m_coef_ready,
+    input logic [      8*32-1:0] m_coef_data,
+    input logic [           2:0] m_coef_col,
+    input logic [     TAG_W-1:0] m_coef_tag,
+    input logic                  m_luma_valid,
+    input logic                  m_luma_ready,
+    input logic [      8*32-1:0] m_luma_data,
+    input logic [           2:0] m_luma_col,
+    input logic [     TAG_W-1:0] m_luma_tag,
+    input logic                  row_hold,
+    input logic                  row3_valid,
+    input logic                  land,
+    input logic                  land_bank,
+    input logic                  issue,
+    input logic                  read_bank,
+    input logic [           1:0] full,
+    input logic                  col1_valid,
+    input logic                  col2_valid,
+    input logic                  col3_valid,
+    input logic [           2:0] out_level,
+    input logic                  out_room,
+    input logic                  luma_room,
+    input logic                  tag_push,
+    input logic                  tag_ready,
+    input logic                  tag_valid,
+    input logic [ NUM_LANES-1:0] lane_row_valid,
+    input logic [ NUM_LANES-1:0] lane_land,
+    input logic [ NUM_LANES-1:0] lane_read
 );
 
   logic clear;
-  assign clear = rst || flush;
+  logic planar;
+  assign clear  = rst || flush;
+  assign planar = (NUM_LANES == 3) && cfg_chroma444;
 
   // Row producer holds its offer
   a_row_hold :
@@ -58,13 +72,25 @@ module rsl_dct_chk #(
       m_coef_tag
   ));
 
+  // Luma beat held until taken
+  a_luma_hold :
+  assert property (@(posedge clk) disable iff (clear) m_luma_valid && !m_luma_ready |=>
+      m_luma_valid && $stable(
+      m_luma_data
+  ) && $stable(
+      m_luma_col
+  ) && $stable(
+      m_luma_tag
+  ));
+
   // Nothing accepted or offered while clearing
   a_clear_ready :
-  assert property (@(posedge clk) clear |-> !s_row_ready && !m_coef_valid);
+  assert property (@(posedge clk) clear |-> !s_row_ready && !m_coef_valid && !m_luma_valid);
 
-  // Input refused only while the transpose cannot take the landing row
+  // Input refused only while the transpose cannot take the landing row. In
+  // 4:4:4 on three lanes the line feed decides instead.
   a_ready_rule :
-  assert property (@(posedge clk) disable iff (clear) !s_row_ready |-> row_hold);
+  assert property (@(posedge clk) disable iff (clear) !planar && !s_row_ready |-> row_hold);
   a_hold_rule :
   assert property (@(posedge clk) disable iff (clear) row_hold |-> row3_valid && full[land_bank]);
 
@@ -93,16 +119,40 @@ module rsl_dct_chk #(
       !m_coef_valid || m_coef_col == $past(
       m_coef_col
   ) + 3'd1);
+  a_luma_col_step :
+  assert property (@(posedge clk) disable iff (clear) m_luma_valid && m_luma_ready |=>
+      !m_luma_valid || m_luma_col == $past(
+      m_luma_col
+  ) + 3'd1);
+
+  // Every beat of a luma pair carries the pair's tag
+  a_luma_tag_pair :
+  assert property (@(posedge clk) disable iff (clear)
+      m_luma_valid && m_luma_ready && m_luma_col != 3'd7 |=> !m_luma_valid || $stable(
+      m_luma_tag
+  ));
+
+  // Luma pairs leave on their own stream only in 4:4:4 on three lanes
+  a_luma_planar :
+  assert property (@(posedge clk) disable iff (clear) !planar |-> !m_luma_valid);
 
   // Power control opens the gate of every lane that asks
-  a_gate_open :
-  assert property (@(posedge clk) disable iff (rst) active[0] |-> gate_en[0]);
-  a_gate_open_1 :
-  assert property (@(posedge clk) disable iff (rst) active[1] |-> gate_en[1]);
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_gate
+    a_gate_open :
+    assert property (@(posedge clk) disable iff (rst) active[lane] |-> gate_en[lane]);
+  end
 
-  // A block waiting with output room is read at once
+  // The third lane takes no row, lands nothing and reads nothing in 4:2:2, and
+  // its region never asks for its clock
+  if (NUM_LANES == 3) begin : g_third
+    a_third_idle :
+    assert property (@(posedge clk) !cfg_chroma444 |->
+        !lane_row_valid[2] && !lane_land[2] && !lane_read[2] && !active[2]);
+  end
+
+  // A block waiting with room in both output FIFOs is read at once
   a_progress :
-  assert property (@(posedge clk) disable iff (clear) full[read_bank] &&
+  assert property (@(posedge clk) disable iff (clear) full[read_bank] && luma_room &&
       int'(out_level) + int'(col1_valid) + int'(col2_valid) + int'(col3_valid) < OUT_DEPTH |->
       issue);
 
@@ -113,42 +163,59 @@ module rsl_dct_chk #(
   cover property (@(posedge clk) disable iff (clear) full == 2'b11);
   c_credit_stop :
   cover property (@(posedge clk) disable iff (clear) full[read_bank] && !issue);
+  c_luma_stop :
+  cover property (@(posedge clk) disable iff (clear) full[read_bank] && !luma_room);
+  c_luma_stall :
+  cover property (@(posedge clk) disable iff (clear) m_luma_valid && !m_luma_ready && m_coef_valid &&
+      m_coef_ready);
 
 endmodule
 
 bind rsl_dct rsl_dct_chk #(
-    .TAG_W    (TAG_W),
-    .OUT_DEPTH(OUT_DEPTH)
+    .TAG_W     (TAG_W),
+    .OUT_DEPTH (OUT_DEPTH),
+    .NUM_LANES (NUM_LANES),
+    .ROW_DATA_W(ROW_DATA_W)
 ) u_rsl_dct_chk (
-    .clk         (clk),
-    .rst         (rst),
-    .flush       (flush),
-    .gate_en     (gate_en),
-    .active      (active),
-    .s_row_valid (s_row_valid),
-    .s_row_ready (s_row_ready),
-    .s_row_data  (s_row_data),
-    .s_row_tag   (s_row_tag),
-    .m_coef_valid(m_coef_valid),
-    .m_coef_ready(m_coef_ready),
-    .m_coef_data (m_coef_data),
-    .m_coef_col  (m_coef_col),
-    .m_coef_tag  (m_coef_tag),
-    .row_hold    (row_hold),
-    .row3_valid  (row3_valid_reg),
-    .land        (land),
-    .land_bank   (land_bank_reg),
-    .issue       (issue),
-    .read_bank   (read_bank_reg),
-    .full        (full_reg),
-    .col1_valid  (col1_valid_reg),
-    .col2_valid  (col2_valid_reg),
-    .col3_valid  (col3_valid_reg),
-    .out_level   (out_level),
-    .out_room    (out_room),
-    .tag_push    (accept && in_row_reg == 3'd0),
-    .tag_ready   (tag_ready),
-    .tag_valid   (tag_valid)
+    .clk           (clk),
+    .rst           (rst),
+    .flush         (flush),
+    .cfg_chroma444 (cfg_chroma444),
+    .gate_en       (gate_en),
+    .active        (active),
+    .s_row_valid   (s_row_valid),
+    .s_row_ready   (s_row_ready),
+    .s_row_data    (s_row_data),
+    .s_row_tag     (s_row_tag),
+    .m_coef_valid  (m_coef_valid),
+    .m_coef_ready  (m_coef_ready),
+    .m_coef_data   (m_coef_data),
+    .m_coef_col    (m_coef_col),
+    .m_coef_tag    (m_coef_tag),
+    .m_luma_valid  (m_luma_valid),
+    .m_luma_ready  (m_luma_ready),
+    .m_luma_data   (m_luma_data),
+    .m_luma_col    (m_luma_col),
+    .m_luma_tag    (m_luma_tag),
+    .row_hold      (row_hold),
+    .row3_valid    (row3_valid_reg),
+    .land          (land),
+    .land_bank     (land_bank_reg),
+    .issue         (issue),
+    .read_bank     (read_bank_reg),
+    .full          (full_reg),
+    .col1_valid    (col1_valid_reg),
+    .col2_valid    (col2_valid_reg),
+    .col3_valid    (col3_valid_reg),
+    .out_level     (out_level),
+    .out_room      (out_room),
+    .luma_room     (luma_room),
+    .tag_push      (tag_push),
+    .tag_ready     (tag_ready),
+    .tag_valid     (tag_valid),
+    .lane_row_valid(lane_row_valid),
+    .lane_land     (lane_land),
+    .lane_read     (lane_read)
 );
 
 // DCT lane isolation checker

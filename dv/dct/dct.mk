@@ -1,8 +1,11 @@
-# DCT unit test
+# DCT unit test, on two lanes and on three
 
 DCT_DIR := $(BUILD)/dct
-DCT_RTL := rtl/rsl_dct.v rtl/rsl_dct_lane.v rtl/rsl_dct_row.v rtl/rsl_dct_col.v rtl/rsl_fifo.v \
-	rtl/rsl_clkgate.v
+DCT2_DIR := $(DCT_DIR)/lanes2
+DCT3_DIR := $(DCT_DIR)/lanes3
+DCT_RTL := rtl/rsl_dct.v rtl/rsl_dct_lane.v rtl/rsl_dct_row.v rtl/rsl_dct_col.v rtl/rsl_dct_feed.v \
+	rtl/rsl_dct_luma.v rtl/rsl_fifo.v rtl/rsl_clkgate.v
+DCT_HEADERS := rtl/rsl_defs.vh rtl/rsl_lanes.vh
 DCT_CHECKERS := dv/checkers/rsl_dct_chk.sv dv/checkers/rsl_fifo_chk.sv
 DCT_TB := dv/dct/tb_rsl_dct.sv
 DCT_REF := dv/dct/rsl_fdct_ref.c dv/dct/rsl_fdct_ref.h
@@ -19,14 +22,25 @@ $(DCT_DIR)/blocks.hex: $(DCT_SCRIPT)
 	@mkdir -p $(DCT_DIR)
 	$(DCT_PYTHON) $(DCT_SCRIPT) gen --out $@
 
-$(DCT_DIR)/Vtb_rsl_dct: $(DCT_RTL) $(DCT_CHECKERS) $(DCT_TB) $(DCT_REF)
-	@echo "build tb_rsl_dct"
-	@mkdir -p $(DCT_DIR)
-	$(VERILATOR) $(SIM_FLAGS) -Mdir $(DCT_DIR) --top-module tb_rsl_dct \
-		-CFLAGS -I$(CURDIR)/dv/dct $(DCT_RTL) $(DCT_CHECKERS) $(DCT_TB) \
-		$(CURDIR)/dv/dct/rsl_fdct_ref.c > $(DCT_DIR)/build.log
+# Build the testbench at one lane count: folder, NUM_LANES
+define dct_build
+$(1)/Vtb_rsl_dct: $(DCT_RTL) $(DCT_HEADERS) $(DCT_CHECKERS) $(DCT_TB) $(DCT_REF)
+	@echo "build tb_rsl_dct, $(2) lanes"
+	@mkdir -p $(1)
+	$$(VERILATOR) $$(SIM_FLAGS) -Mdir $(1) --top-module tb_rsl_dct -GNUM_LANES=$(2) \
+		-CFLAGS -I$$(CURDIR)/dv/dct $(DCT_RTL) $(DCT_CHECKERS) $(DCT_TB) \
+		$$(CURDIR)/dv/dct/rsl_fdct_ref.c > $(1)/build.log
+endef
 
-test-dct: $(DCT_DIR)/Vtb_rsl_dct $(DCT_DIR)/blocks.hex
+$(eval $(call dct_build,$(DCT2_DIR),2))
+$(eval $(call dct_build,$(DCT3_DIR),3))
+
+test-dct: $(DCT2_DIR)/Vtb_rsl_dct $(DCT3_DIR)/Vtb_rsl_dct $(DCT_DIR)/blocks.hex
 	@test -n "$(DCT_PYTHON)" || { echo "test-dct: no python3 with SciPy"; exit 1; }
-	$(DCT_DIR)/Vtb_rsl_dct $(SIM_RUN_FLAGS) $(call coverage_file,$(DCT_DIR)/coverage.dat) +blocks=$(DCT_DIR)/blocks.hex +coefs=$(DCT_DIR)/coefs.txt
-	$(DCT_PYTHON) $(DCT_SCRIPT) score --blocks $(DCT_DIR)/blocks.hex --coefs $(DCT_DIR)/coefs.txt
+	@echo "test-dct: two lanes"
+	$(DCT2_DIR)/Vtb_rsl_dct $(SIM_RUN_FLAGS) $(call coverage_file,$(DCT2_DIR)/coverage.dat) +blocks=$(DCT_DIR)/blocks.hex +coefs=$(DCT2_DIR)/coefs.txt
+	$(DCT_PYTHON) $(DCT_SCRIPT) score --blocks $(DCT_DIR)/blocks.hex --coefs $(DCT2_DIR)/coefs.txt
+	@echo "test-dct: three lanes"
+	$(DCT3_DIR)/Vtb_rsl_dct $(SIM_RUN_FLAGS) $(call coverage_file,$(DCT3_DIR)/coverage.dat) +blocks=$(DCT_DIR)/blocks.hex +coefs=$(DCT3_DIR)/coefs.txt
+	$(DCT_PYTHON) $(DCT_SCRIPT) score --blocks $(DCT_DIR)/blocks.hex --coefs $(DCT3_DIR)/coefs.txt
+
