@@ -222,3 +222,10 @@ long output stops, 4:2:2 with the third region idle (no activity and no
 clock enable outside reset), 4:4:4 directly after an odd number of 4:2:2
 pairs, flushes and resets in mid-traffic, most of them in the middle of a
 group, and sparse traffic with idle gating.
+
+``make equiv-dct`` shows with eqy that rsl_dct at NUM_LANES = 2 equals its
+RTL before the three-lane build (commit 1069bbd, read from git). Both sides
+take the open clock gate of the proofs, and the new ports are dropped on the
+gate side after a SAT check that ``m_luma_valid`` is constant low. All 629
+partitions are proved by the sat strategy with temporal induction of depth
+5. The target is not part of CI, because it needs the git history.

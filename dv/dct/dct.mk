@@ -44,3 +44,22 @@ test-dct: $(DCT2_DIR)/Vtb_rsl_dct $(DCT3_DIR)/Vtb_rsl_dct $(DCT_DIR)/blocks.hex
 	$(DCT3_DIR)/Vtb_rsl_dct $(SIM_RUN_FLAGS) $(call coverage_file,$(DCT3_DIR)/coverage.dat) +blocks=$(DCT_DIR)/blocks.hex +coefs=$(DCT3_DIR)/coefs.txt
 	$(DCT_PYTHON) $(DCT_SCRIPT) score --blocks $(DCT_DIR)/blocks.hex --coefs $(DCT3_DIR)/coefs.txt
 
+# Equivalence of the unit at default parameters with its RTL before the three-lane
+# build, by eqy (not in CI, needs the git history)
+DCT_EQUIV_DIR := $(DCT_DIR)/equiv
+DCT_EQUIV_BASE := 1069bbd
+
+.PHONY: equiv-dct
+
+equiv-dct:
+	@command -v eqy >/dev/null || { echo "equiv-dct: eqy is not on PATH"; exit 1; }
+	@mkdir -p $(DCT_EQUIV_DIR)
+	@echo "equiv-dct: rsl_dct against commit $(DCT_EQUIV_BASE)"
+	git show $(DCT_EQUIV_BASE):rtl/rsl_dct.v > $(DCT_EQUIV_DIR)/rsl_dct_gold.v
+	sed 's|@GOLD@|$(DCT_EQUIV_DIR)/rsl_dct_gold.v|' dv/dct/rsl_dct_equiv.eqy > $(DCT_EQUIV_DIR)/rsl_dct_equiv.eqy
+	eqy -f -d $(DCT_EQUIV_DIR)/work -j $(or $(JOBS),2) $(DCT_EQUIV_DIR)/rsl_dct_equiv.eqy \
+		> $(DCT_EQUIV_DIR)/eqy.log 2>&1 || { tail -20 $(DCT_EQUIV_DIR)/eqy.log; exit 1; }
+	@grep -c "Proved equivalence of partition" $(DCT_EQUIV_DIR)/eqy.log | \
+		xargs -I{} echo "equiv-dct: {} partitions proved equal"
+	@grep -q "DONE (PASS" $(DCT_EQUIV_DIR)/eqy.log || { echo "equiv-dct: FAIL"; exit 1; }
+	@echo "equiv-dct: PASS"
