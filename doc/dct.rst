@@ -210,6 +210,12 @@ On three lanes the testbench also offers a 4:4:4 beat in every cycle, and
 the lanes then take 4,000 beats in 7,989 cycles (24.03 samples per clock,
 the first group's lines entering ahead of the lanes).
 
+``make synth-unit UNIT=rsl_dct UNIT_PARAMS="NUM_LANES=3"`` gives 148,772
+cells and 21,537 flops, with a worst setup slack of +245 ps at 360 MHz at
+the slow corner after synthesis. That path runs from ``cfg_chroma444``
+through lane 2's read enable into its column pass, and the worst path
+between registers has +970 ps. The unit has not been laid out.
+
 Verification
 ------------
 

@@ -276,7 +276,7 @@ here. A release has none of the feature or corruption entries.
        lane 0's first block is held for eight columns (Forward DCT, section Three lanes). The
        peak into rsl_sbuf is still 16 pairs in a cycle, but the slice
        buffers must take eight such cycles in a row.
-   * - Three-lane DCT not synthesized
-     - The line feed, the luma pairing and the wider lane inputs have been
-       simulated and linted at NUM_LANES = 3 only. Their timing at 360 MHz
-       has not been checked.
+   * - Three-lane DCT not laid out
+     - At NUM_LANES = 3 rsl_dct has been simulated, linted and timed after
+       synthesis only (Forward DCT, section Results). ``make pnr`` and a
+       top-level test of its netlist have not run.
