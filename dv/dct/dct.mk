@@ -38,10 +38,10 @@ $(eval $(call dct_build,$(DCT3_DIR),3))
 test-dct: $(DCT2_DIR)/Vtb_rsl_dct $(DCT3_DIR)/Vtb_rsl_dct $(DCT_DIR)/blocks.hex
 	@test -n "$(DCT_PYTHON)" || { echo "test-dct: no python3 with SciPy"; exit 1; }
 	@echo "test-dct: two lanes"
-	$(DCT2_DIR)/Vtb_rsl_dct $(SIM_RUN_FLAGS) $(call coverage_file,$(DCT2_DIR)/coverage.dat) +blocks=$(DCT_DIR)/blocks.hex +coefs=$(DCT2_DIR)/coefs.txt
+	$(DCT2_DIR)/Vtb_rsl_dct $(SIM_RUN_FLAGS) $(call coverage_file,$(DCT_DIR)/coverage.dat) +blocks=$(DCT_DIR)/blocks.hex +coefs=$(DCT2_DIR)/coefs.txt
 	$(DCT_PYTHON) $(DCT_SCRIPT) score --blocks $(DCT_DIR)/blocks.hex --coefs $(DCT2_DIR)/coefs.txt
 	@echo "test-dct: three lanes"
-	$(DCT3_DIR)/Vtb_rsl_dct $(SIM_RUN_FLAGS) $(call coverage_file,$(DCT3_DIR)/coverage.dat) +blocks=$(DCT_DIR)/blocks.hex +coefs=$(DCT3_DIR)/coefs.txt
+	$(DCT3_DIR)/Vtb_rsl_dct $(SIM_RUN_FLAGS) $(call coverage_file,$(DCT_DIR)/coverage_lanes3.dat) +blocks=$(DCT_DIR)/blocks.hex +coefs=$(DCT3_DIR)/coefs.txt
 	$(DCT_PYTHON) $(DCT_SCRIPT) score --blocks $(DCT_DIR)/blocks.hex --coefs $(DCT3_DIR)/coefs.txt
 
 # Equivalence of the unit at default parameters with its RTL before the three-lane
