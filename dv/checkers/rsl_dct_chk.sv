@@ -148,6 +148,14 @@ module rsl_dct_chk #(
     a_third_idle :
     assert property (@(posedge clk) !cfg_chroma444 |->
         !lane_row_valid[2] && !lane_land[2] && !lane_read[2] && !active[2]);
+
+    // The chroma format changes only while the unit holds nothing
+    a_format_idle :
+    assert property (@(posedge clk) disable iff (rst) $changed(
+        cfg_chroma444
+    ) |-> $past(
+        !active[0]
+    ));
   end
 
   // A block waiting with room in both output FIFOs is read at once
