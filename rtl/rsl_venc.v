@@ -217,6 +217,16 @@ module rsl_venc #(
   wire [                2:0] coef_col;
   wire [               31:0] coef_tag;
 
+  // Luma pairs of the three-lane DCT, always idle on two lanes, where the slice
+  // buffer takes every pair from the coefficient stream
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                       luma_valid;
+  wire [           8*32-1:0] luma_data;
+  wire [                2:0] luma_col;
+  wire [               31:0] luma_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                       luma_ready = 1'b1;
+
   // sbuf readers
   wire                       coarse_valid;
   wire                       coarse_ready;
@@ -485,22 +495,29 @@ module rsl_venc #(
   );
 
   rsl_dct #(
-      .TAG_W(32)
+      .TAG_W    (32),
+      .NUM_LANES(NUM_LANES)
   ) u_dct (
-      .clk         (clk),
-      .rst         (rst),
-      .flush       (flush),
-      .gate_en     (gate_en[REGION_DCT+:2]),
-      .active      (region_active[REGION_DCT+:2]),
-      .s_row_valid (row_valid),
-      .s_row_ready (row_ready),
-      .s_row_data  (row_data),
-      .s_row_tag   (row_tag),
-      .m_coef_valid(coef_valid),
-      .m_coef_ready(coef_ready),
-      .m_coef_data (coef_data),
-      .m_coef_col  (coef_col),
-      .m_coef_tag  (coef_tag)
+      .clk          (clk),
+      .rst          (rst),
+      .flush        (flush),
+      .cfg_chroma444(cfg_chroma444),
+      .gate_en      (gate_en[REGION_DCT+:2]),
+      .active       (region_active[REGION_DCT+:2]),
+      .s_row_valid  (row_valid),
+      .s_row_ready  (row_ready),
+      .s_row_data   (row_data),
+      .s_row_tag    (row_tag),
+      .m_coef_valid (coef_valid),
+      .m_coef_ready (coef_ready),
+      .m_coef_data  (coef_data),
+      .m_coef_col   (coef_col),
+      .m_coef_tag   (coef_tag),
+      .m_luma_valid (luma_valid),
+      .m_luma_ready (luma_ready),
+      .m_luma_data  (luma_data),
+      .m_luma_col   (luma_col),
+      .m_luma_tag   (luma_tag)
   );
 
   rsl_sbuf #(
