@@ -75,6 +75,10 @@ module tb_axi_wr_mem #(
   int unsigned         w_stalls;
   int unsigned         stray_reports;
 
+  // Tile line ends of split parts still waiting for their other part, by the page address
+  longint unsigned     split_firsts        [longint unsigned];
+  longint unsigned     split_seconds       [longint unsigned];
+
   initial trace = $test$plusargs("trace_axi");
 
   // Find the proxy plane whose span holds an address, or -1
@@ -117,6 +121,46 @@ module tb_axi_wr_mem #(
     ctl.proxy_written[key] += longint'(in_line);
   endfunction
 
+  // Count a proxy tile line split at the 4 KB page it crosses: one burst ends at the page and
+  // another starts there, and both lie within the tile line (the second may run into the tile
+  // line's last 32-byte unit). Either part may come first. A tile line that ends on a page is
+  // no split. The 128-bit write master writes a tile line in bursts of at most 128 bytes, so
+  // the parts need not reach the tile line's ends.
+  function automatic void proxy_split(int plane, logic [39:0] addr, int beats);
+    longint unsigned low = ctl.proxy_plane_low[plane];
+    longint unsigned stride = ctl.proxy_plane_stride[plane];
+    longint unsigned start = longint'(addr);
+    longint unsigned finish = start + longint'(beats) * BYTES;
+    longint unsigned column = (start - low) % stride;
+    longint unsigned tile = column / PROXY_TILE_LINE_BYTES * PROXY_TILE_LINE_BYTES;
+    longint unsigned tile_end = start - column + tile + PROXY_TILE_LINE_BYTES;
+    longint unsigned line_end = start - column + ctl.proxy_plane_bytes[plane];
+    bit matched = 1'b0;
+    if (line_end < tile_end) tile_end = line_end;
+
+    // Match a first part to a second part, or the other way round
+    if (finish % PAGE_BYTES == 0 && finish < tile_end) begin
+      if (split_seconds.exists(finish) && split_seconds[finish] == tile_end) begin
+        split_seconds.delete(finish);
+        matched = 1'b1;
+      end else begin
+        split_firsts[finish] = tile_end;
+      end
+    end else if (column != tile && start % PAGE_BYTES == 0 && finish < tile_end + 32) begin
+      if (split_firsts.exists(start) && split_firsts[start] == tile_end) begin
+        split_firsts.delete(start);
+        matched = 1'b1;
+      end else begin
+        split_seconds[start] = tile_end;
+      end
+    end
+    if (matched) begin
+      splits = splits + 1;
+      if (!ctl.proxy_plane_splits.exists(low)) ctl.proxy_plane_splits[low] = 0;
+      ctl.proxy_plane_splits[low] += 1;
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (rst) begin
       // Drop every burst and response in flight
@@ -145,6 +189,9 @@ module tb_axi_wr_mem #(
       proxy_written_beats = 0;
       stray = 0;
       splits = 0;
+      split_firsts.delete();
+      split_seconds.delete();
+      ctl.proxy_plane_splits.delete();
       partial = 0;
       aw_stalls = 0;
       w_stalls = 0;
@@ -172,15 +219,8 @@ module tb_axi_wr_mem #(
         bursts.push_back('{awaddr, int'(awlen) + 1, awid, accepted, aw_plane,
                           aw_plane >= 0 ? int'(proxy_accepted) : -1});
 
-        // A proxy burst that ends on a 4 KB boundary inside a line was split there
         if (aw_plane >= 0) begin
-          longint unsigned finish = longint'(awaddr) + (longint'(awlen) + 1) * BYTES;
-          longint unsigned offset = finish - ctl.proxy_plane_low[aw_plane];
-          longint unsigned stride = ctl.proxy_plane_stride[aw_plane];
-          if (finish % 4096 == 0 && offset % stride != 0 &&
-              offset % stride < ctl.proxy_plane_bytes[aw_plane]) begin
-            splits = splits + 1;
-          end
+          proxy_split(aw_plane, awaddr, int'(awlen) + 1);
           proxy_accepted = proxy_accepted + 1;
         end
         accepted = accepted + 1;

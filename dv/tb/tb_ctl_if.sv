@@ -79,6 +79,8 @@ interface tb_ctl_if (
   int unsigned           proxy_aw_stalls;
   int unsigned           proxy_w_stalls;
   longint unsigned       proxy_written      [longint unsigned];
+  // Proxy tile lines written as two bursts split at a 4 KB page, by proxy plane address
+  int unsigned           proxy_plane_splits [longint unsigned];
 
   // Read beats of each submitted descriptor, keyed by its luma plane address
   longint unsigned       read_beats         [longint unsigned];

@@ -1434,6 +1434,26 @@ static tb_job *proxy_job(int id, const char *caller) {
 }
 
 /*
+ * Move proxy plane c of a proxy job to a new address that lies page_offset
+ * bytes into a 4 KB page (a multiple of 32), with canaries in every byte as
+ * tb_job_proxy places them. Call it before the job is submitted.
+ */
+void tb_job_proxy_place(int id, int c, int page_offset) {
+  tb_job *job = proxy_job(id, "tb_job_proxy_place");
+  tb_proxy *proxy = &job->proxy;
+  uint64_t bytes = (uint64_t)proxy->stride[c] * (uint64_t)(proxy->params.height + 1);
+  uint64_t low, i;
+
+  /* Take a page more than the plane needs and start page_offset into it */
+  low = allocate(bytes + 4096u);
+  low += ((uint64_t)page_offset - low) & 4095u;
+  proxy->plane_addr[c] = low;
+  for (i = 0; i < bytes; i++) mem_set(low + i, canary_byte(low + i));
+  printf("tb: job %d proxy plane %d at 0x%010llx, %d bytes into its 4 KB page\n", id, c,
+         (unsigned long long)low, page_offset);
+}
+
+/*
  * New proxy output buffer and index table. A target of 0 scales the main
  * target by the ratio of proxy to source pixels (the middle rate before
  * tb_job_buffers), and an out_size of 0 gives a buffer that no proxy frame

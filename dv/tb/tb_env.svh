@@ -78,6 +78,10 @@ function automatic int proxy_chroma_width(int width, bit chroma444);
   return chroma444 ? luma : (luma + 1) / 2;
 endfunction
 
+// A proxy tile line holds proxy columns 128k to 128k + 127 of one line of its plane
+localparam int PROXY_TILE_LINE_BYTES = 256;
+localparam int PAGE_BYTES = 4096;
+
 // One descriptor as software writes it
 class tb_desc;
   longint unsigned        y_addr;

@@ -138,6 +138,11 @@ package tb_pkg;
     input int id,
     input int plane
   );
+  import "DPI-C" function void tb_job_proxy_place(
+    input int id,
+    input int plane,
+    input int page_offset
+  );
   import "DPI-C" function int tb_job_proxy_model_bytes(input int id);
   import "DPI-C" function int tb_job_proxy_blocks(input int id);
   import "DPI-C" function int tb_job_proxy_read_beats(input int id);

@@ -31,6 +31,7 @@
       "proxy_queue": test_proxy_queue();
       "proxy_reset": test_proxy_reset();
       "proxy_checker_bp": test_proxy_checker_bp();
+      "proxy_pages": test_proxy_pages();
       "build_proxy": test_build_proxy();
       default: begin
         found = 1'b0;
@@ -42,15 +43,17 @@
   // Helpers
 
   // Make a proxy job. A source below 32 lines or columns stays a proxy job, so that the
-  // invalid-descriptor test can submit it, when undersize is set.
+  // invalid-descriptor test can submit it, when undersize is set. The proxy strides end in
+  // pad_units of 32 bytes after the samples, a random 0 to 2 when pad_units is negative.
   function int proxy_job(string source, int width, int height, bit chroma444, int slice_mbs,
                          int rate, int field_mode = FIELDS_NONE, string alpha = "",
                          longint unsigned target = 0, longint unsigned out_size = 0, int seed = 1,
-                         int proxy_target = 0, int proxy_out_size = 0, bit undersize = 1'b0);
+                         int proxy_target = 0, int proxy_out_size = 0, bit undersize = 1'b0,
+                         int pad_units = -1);
     int id = new_job(source, width, height, chroma444, slice_mbs, rate, target, out_size, seed,
                      alpha, -1, field_mode);
     if (id < 0) return -1;
-    if (tb_job_proxy(id, 1, -1) != 0 && !undersize) begin
+    if (tb_job_proxy(id, 1, pad_units) != 0 && !undersize) begin
       fail($sformatf("proxy of %0dx%0d cannot be made", width, height));
       tb_job_free(id);
       return -1;
@@ -1124,6 +1127,86 @@
     mem_defaults();
   endtask
 
+  // Proxy tile lines across 4 KB pages
+
+  // Count the tile lines of a proxy plane that cross a 4 KB page where the job placed it
+  function automatic int page_crossings(int id, int plane);
+    bit luma = plane == 0 || plane == 3;
+    longint unsigned low = longint'(tb_job_addr(id, 6 + plane));
+    longint unsigned stride = longint'(tb_job_stride(id, luma ? 3 : 4));
+    int width = tb_job_param(id, 0);
+    longint unsigned bytes = 2 * longint'(luma ? proxy_width(width) :
+                                          proxy_chroma_width(width, tb_job_param(id, 2) == 1));
+    int crossings = 0;
+    for (int y = 0; y < tb_job_param(id, 15); y++) begin
+      for (longint unsigned tile = 0; tile < bytes; tile += PROXY_TILE_LINE_BYTES) begin
+        longint unsigned first = low + longint'(y) * stride + tile;
+        longint unsigned last = first + PROXY_TILE_LINE_BYTES - 1;
+        if (tile + PROXY_TILE_LINE_BYTES > bytes) last = first + (bytes - tile) - 1;
+        if (first / PAGE_BYTES != last / PAGE_BYTES) crossings++;
+      end
+    end
+    return crossings;
+  endfunction
+
+  // Place every proxy plane of a job at its own offset into a 4 KB page
+  function automatic void place_on_pages(int id, int offsets[4]);
+    int planes = tb_job_param(id, 7) != 0 ? 4 : 3;
+    for (int c = 0; c < planes; c++) tb_job_proxy_place(id, c, offsets[c]);
+  endfunction
+
+  // Run a proxy job, then check that every tile line that crosses a page was written as two
+  // bursts split at the page, plane by plane
+  task run_page_job(int id, int tag);
+    string names[4] = '{"Y", "Cb", "Cr", "alpha"};
+    longint unsigned low[4];
+    int expected[4];
+    int planes;
+    if (id < 0) return;
+    planes = tb_job_param(id, 7) != 0 ? 4 : 3;
+    for (int c = 0; c < planes; c++) begin
+      low[c] = longint'(tb_job_addr(id, 6 + c));
+      expected[c] = page_crossings(id, c);
+      $display("  proxy plane %s at 0x%010h, stride %0d: %0d tile lines cross a 4 KB page",
+               names[c], low[c], tb_job_stride(id, c == 0 || c == 3 ? 3 : 4), expected[c]);
+      check(expected[c] != 0, $sformatf(
+            "tag 0x%04h: the placement of proxy plane %s crosses a page", tag, names[c]));
+    end
+    run_proxy_job(id, tag);
+    for (int c = 0; c < planes; c++) begin
+      int seen = ctl.proxy_plane_splits.exists(low[c]) ? int'(ctl.proxy_plane_splits[low[c]]) : 0;
+      check(seen == expected[c], $sformatf(
+            "tag 0x%04h proxy plane %s: %0d tile lines split at a 4 KB page, %0d cross one", tag,
+            names[c], seen, expected[c]));
+      ctl.proxy_plane_splits.delete(low[c]);
+    end
+  endtask
+
+  // Tile lines of every plane, alpha included, across pages: 4:2:2 with partial last beats, and
+  // an interlaced 4:4:4 picture at a wider stride
+  task test_proxy_pages();
+    int tag = 16'hB300;
+    int id;
+    mem_defaults();
+    id = proxy_job("ramp", 600, 48, 1'b0, widest(8), RATE_HIGH, FIELDS_NONE, "luma", 0, 0,
+                   1, 0, 0, 1'b0, 1);
+    if (id >= 0) place_on_pages(id, '{4032, 3936, 3872, 4064});
+    run_page_job(id, tag++);
+    id = proxy_job("columns", 456, 66, 1'b1, widest(2), RATE_MIDDLE, FIELDS_BOTTOM_FIRST,
+                   "matte", 0, 0, 1, 0, 0, 1'b0, 2);
+    if (id >= 0) place_on_pages(id, '{4000, 4064, 3904, 3968});
+    run_page_job(id, tag++);
+
+    // Split bursts under write backpressure, at slice width 1
+    ctl.aw_ready_percent = 60;
+    ctl.w_ready_percent = 60;
+    id = proxy_job("random", 512, 32, 1'b0, 1, RATE_HIGH, FIELDS_NONE, "runs", 0, 0, 1, 0, 0, 1'b0,
+                   1);
+    if (id >= 0) place_on_pages(id, '{4032, 3936, 3872, 4064});
+    run_page_job(id, tag++);
+    mem_defaults();
+  endtask
+
   // Proxy descriptors on a shipped build
 
   task test_build_proxy();
@@ -1144,5 +1227,13 @@
       int id = proxy_job("ramp", width, 33, 1'b0, max_slice_mb, RATE_HIGH, FIELDS_NONE, "", 0, 0,
                          tag);
       run_proxy_job(id, tag++);
+    end
+
+    // Tile lines of every plane across 4 KB pages, each split counted at this bus width
+    begin
+      int id = proxy_job("ramp", 456, 32, 1'b0, max_slice_mb, RATE_HIGH, FIELDS_NONE, "luma",
+                         0, 0, 1, 0, 0, 1'b0, 1);
+      if (id >= 0) place_on_pages(id, '{4032, 3936, 3872, 4064});
+      run_page_job(id, tag++);
     end
   endtask
