@@ -42,6 +42,8 @@ module tb_proxy_wr_mem #(
   localparam int MAX_BEATS = 16;
   localparam int PROXY_MAX_BEATS = 8;
   localparam int CANARY_LINES = 2;
+  localparam int TILE_LINE_BYTES = 256;
+  localparam int PAGE_BYTES = 4096;
 
   logic   [  7:0] memory        [logic [39:0]];
   int             write_count   [logic [39:0]];
@@ -53,6 +55,10 @@ module tb_proxy_wr_mem #(
   int             burst_beats;
   bit             flushed;
   longint         flush_cycle;
+
+  // Tile line ends of split parts still waiting for their other part, by the page address
+  logic   [ 39:0] split_firsts  [logic [39:0]];
+  logic   [ 39:0] split_seconds [logic [39:0]];
 
   logic           held_valid;
   logic   [ 39:0] held_addr;
@@ -83,12 +89,54 @@ module tb_proxy_wr_mem #(
     return -1;
   endfunction
 
-  // Check that the byte after a burst continues the same proxy line
-  function automatic bit line_continues(logic [39:0] last_byte);
-    int p = plane_of_byte(last_byte);
-    if (p < 0 || plane_of_byte(last_byte + 40'd1) != p) return 1'b0;
-    return (last_byte - plane_base[p]) / 40'(plane_stride[p]) ==
-        (last_byte + 40'd1 - plane_base[p]) / 40'(plane_stride[p]);
+  // Count a proxy tile line split at the 4 KB page it crosses: one burst ends at the page and
+  // another starts there, and both lie within the tile line. Either part may come first. A tile
+  // line that ends on a page is no split. At AXI_DATA_W = 128 the bursts carry at most 128
+  // bytes, so the parts need not reach the tile line's ends.
+  function automatic void note_split(logic [39:0] start, int beats);
+    int p = plane_of_byte(start);
+    longint column;
+    longint tile;
+    logic [39:0] finish = start + 40'(beats * BEAT_BYTES);
+    logic [39:0] tile_end;
+    if (p < 0) return;
+    column = longint'(start - plane_base[p]) % plane_stride[p];
+    tile = column / TILE_LINE_BYTES * TILE_LINE_BYTES;
+    tile_end = start - 40'(column) + 40'((tile + TILE_LINE_BYTES < 2 * plane_width[p]) ?
+                                         tile + TILE_LINE_BYTES : 2 * plane_width[p]);
+
+    // Match a first part to a second part, or the other way round
+    if (finish % PAGE_BYTES == 0 && finish < tile_end) begin
+      if (split_seconds.exists(finish) && split_seconds[finish] == tile_end) begin
+        page_splits++;
+        split_seconds.delete(finish);
+      end else begin
+        split_firsts[finish] = tile_end;
+      end
+    end else if (column != tile && start % PAGE_BYTES == 0 && finish < tile_end + BEAT_BYTES) begin
+      if (split_firsts.exists(start) && split_firsts[start] == tile_end) begin
+        page_splits++;
+        split_firsts.delete(start);
+      end else begin
+        split_seconds[start] = tile_end;
+      end
+    end
+  endfunction
+
+  // Count the tile lines of the proxy planes that cross a 4 KB page
+  function automatic int page_crossings();
+    int crossings = 0;
+    for (int p = 0; p < planes; p++) begin
+      for (int y = 0; y < lines; y++) begin
+        for (int tile = 0; tile < 2 * plane_width[p]; tile += TILE_LINE_BYTES) begin
+          logic [39:0] first = plane_base[p] + 40'(y * plane_stride[p] + tile);
+          int bytes = (tile + TILE_LINE_BYTES < 2 * plane_width[p]) ? TILE_LINE_BYTES :
+              2 * plane_width[p] - tile;
+          if (first[39:12] != (first + 40'(bytes - 1)) >> 12) crossings++;
+        end
+      end
+    end
+    return crossings;
   endfunction
 
   // Empty the memory and place canaries around every line of all four planes
@@ -100,6 +148,8 @@ module tb_proxy_wr_mem #(
     beats_taken = 0;
     bytes_written = 0;
     page_splits = 0;
+    split_firsts.delete();
+    split_seconds.delete();
     errors = 0;
     flushed = 1'b0;
     bursts_after_flush = 0;
@@ -243,13 +293,9 @@ module tb_proxy_wr_mem #(
         beats_taken++;
         last_write_cycle = cycle;
 
-        // Close the burst, and count a split at 4 KB inside a line
+        // Close the burst, and count a tile line split at 4 KB
         if (last_wanted) begin
-          logic [39:0] end_addr;
-          end_addr = burst_addr + 40'(burst_beats * BEAT_BYTES);
-          if (end_addr[11:0] == 12'd0 && wr_strb == '1 && line_continues(end_addr - 40'd1)) begin
-            page_splits++;
-          end
+          note_split(burst_addr, burst_beats);
           beat_in_burst = 0;
         end else begin
           beat_in_burst++;

@@ -82,6 +82,18 @@ module tb_rsl_proxy
   logic [          31:0] fetch_alpha_tag;
   logic [   PLACE_W-1:0] fetch_alpha_place;
 
+  // Streams as rsl_proxy sees them, with gaps and noise while valid is low
+  logic                  stream_row_valid;
+  logic                  stream_row_ready;
+  logic [     16*12-1:0] stream_row_data;
+  logic [          31:0] stream_row_tag;
+  logic [   PLACE_W-1:0] stream_row_place;
+  logic                  stream_alpha_valid;
+  logic                  stream_alpha_ready;
+  logic [     16*12-1:0] stream_alpha_data;
+  logic [          31:0] stream_alpha_tag;
+  logic [   PLACE_W-1:0] stream_alpha_place;
+
   // Proxy to the consumers
   logic                  row_valid;
   logic                  row_ready;
@@ -181,20 +193,20 @@ module tb_rsl_proxy
       .cfg_proxy_alpha_addr(cfg_proxy_alpha_addr),
       .cfg_proxy_y_stride  (cfg_proxy_y_stride),
       .cfg_proxy_c_stride  (cfg_proxy_c_stride),
-      .s_row_valid         (fetch_row_valid),
-      .s_row_ready         (fetch_row_ready),
-      .s_row_data          (fetch_row_data),
-      .s_row_tag           (fetch_row_tag),
-      .s_row_place         (fetch_row_place),
+      .s_row_valid         (stream_row_valid),
+      .s_row_ready         (stream_row_ready),
+      .s_row_data          (stream_row_data),
+      .s_row_tag           (stream_row_tag),
+      .s_row_place         (stream_row_place),
       .m_row_valid         (row_valid),
       .m_row_ready         (row_ready),
       .m_row_data          (row_data),
       .m_row_tag           (row_tag),
-      .s_alpha_valid       (fetch_alpha_valid),
-      .s_alpha_ready       (fetch_alpha_ready),
-      .s_alpha_data        (fetch_alpha_data),
-      .s_alpha_tag         (fetch_alpha_tag),
-      .s_alpha_place       (fetch_alpha_place),
+      .s_alpha_valid       (stream_alpha_valid),
+      .s_alpha_ready       (stream_alpha_ready),
+      .s_alpha_data        (stream_alpha_data),
+      .s_alpha_tag         (stream_alpha_tag),
+      .s_alpha_place       (stream_alpha_place),
       .m_alpha_valid       (alpha_valid),
       .m_alpha_ready       (alpha_ready),
       .m_alpha_data        (alpha_data),
@@ -212,6 +224,56 @@ module tb_rsl_proxy
     clk = 1'b0;
     forever #5 clk = ~clk;
   end
+
+  // Gaps between the fetch and rsl_proxy. A beat is offered on a random share of cycles and,
+  // once offered, held until rsl_proxy takes it. Every cycle without valid carries random data,
+  // tag and place, because the stream promises them only while valid is high.
+  int                 offer_percent;
+  logic               row_open;
+  logic               row_waiting;
+  logic               alpha_open;
+  logic               alpha_waiting;
+  logic [16*12-1:0]   row_noise;
+  logic [     31:0]   row_tag_noise;
+  logic [PLACE_W-1:0] row_place_noise;
+  logic [16*12-1:0]   alpha_noise;
+  logic [     31:0]   alpha_tag_noise;
+  logic [PLACE_W-1:0] alpha_place_noise;
+
+  function automatic logic [16*12-1:0] noise_samples();
+    logic [16*12-1:0] bits;
+    for (int w = 0; w < 6; w++) bits[32*w+:32] = $urandom;
+    return bits;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      row_waiting   <= 1'b0;
+      alpha_waiting <= 1'b0;
+    end else begin
+      row_waiting   <= stream_row_valid && !stream_row_ready;
+      alpha_waiting <= stream_alpha_valid && !stream_alpha_ready;
+    end
+    row_open          <= $urandom_range(99) < offer_percent;
+    alpha_open        <= $urandom_range(99) < offer_percent;
+    row_noise         <= noise_samples();
+    row_tag_noise     <= $urandom;
+    row_place_noise   <= PLACE_W'({$urandom, $urandom});
+    alpha_noise       <= noise_samples();
+    alpha_tag_noise   <= $urandom;
+    alpha_place_noise <= PLACE_W'({$urandom, $urandom});
+  end
+
+  assign stream_row_valid   = fetch_row_valid && (row_open || row_waiting);
+  assign fetch_row_ready    = stream_row_ready && (row_open || row_waiting);
+  assign stream_row_data    = stream_row_valid ? fetch_row_data : row_noise;
+  assign stream_row_tag     = stream_row_valid ? fetch_row_tag : row_tag_noise;
+  assign stream_row_place   = stream_row_valid ? fetch_row_place : row_place_noise;
+  assign stream_alpha_valid = fetch_alpha_valid && (alpha_open || alpha_waiting);
+  assign fetch_alpha_ready  = stream_alpha_ready && (alpha_open || alpha_waiting);
+  assign stream_alpha_data  = stream_alpha_valid ? fetch_alpha_data : alpha_noise;
+  assign stream_alpha_tag   = stream_alpha_valid ? fetch_alpha_tag : alpha_tag_noise;
+  assign stream_alpha_place = stream_alpha_valid ? fetch_alpha_place : alpha_place_noise;
 
   longint cycle;
   always @(posedge clk) cycle <= cycle + 1;
@@ -485,17 +547,17 @@ module tb_rsl_proxy
   // With the proxy bit clear both streams pass straight through, and nothing is written
   always @(posedge clk) begin
     if (!rst && !cfg_proxy) begin
-      if (row_valid !== fetch_row_valid || fetch_row_ready !== row_ready ||
-          alpha_valid !== fetch_alpha_valid || fetch_alpha_ready !== alpha_ready ||
-          (fetch_row_valid && (row_data !== fetch_row_data || row_tag !== fetch_row_tag)) ||
-          (fetch_alpha_valid && (alpha_data !== fetch_alpha_data ||
-                                 alpha_tag !== fetch_alpha_tag))) begin
+      if (row_valid !== stream_row_valid || stream_row_ready !== row_ready ||
+          alpha_valid !== stream_alpha_valid || stream_alpha_ready !== alpha_ready ||
+          (stream_row_valid && (row_data !== stream_row_data || row_tag !== stream_row_tag)) ||
+          (stream_alpha_valid && (alpha_data !== stream_alpha_data ||
+                                  alpha_tag !== stream_alpha_tag))) begin
         passthrough_errors++;
         if (passthrough_errors <= 4) begin
           $display(
               "  pass-through differs at cycle %0d: row valid %b/%b ready %b/%b, alpha valid %b/%b ready %b/%b",
-              cycle, fetch_row_valid, row_valid, fetch_row_ready, row_ready, fetch_alpha_valid,
-              alpha_valid, fetch_alpha_ready, alpha_ready);
+              cycle, stream_row_valid, row_valid, stream_row_ready, row_ready, stream_alpha_valid,
+              alpha_valid, stream_alpha_ready, alpha_ready);
         end
       end
       if (wr_valid) begin
@@ -580,6 +642,7 @@ module tb_rsl_proxy
     int          alpha_percent;
     int          write_percent;
     int          write_hold;
+    int          offer_percent;
     logic [39:0] proxy_addr;
     int          proxy_pad;
     int          proxy_stride;
@@ -603,6 +666,7 @@ module tb_rsl_proxy
     f.alpha_percent = 80;
     f.write_percent = 70;
     f.write_hold = 0;
+    f.offer_percent = 75;
     f.proxy_addr = 40'h45_6780_0000;
     f.proxy_pad = 1;
     f.proxy_stride = 0;
@@ -678,6 +742,7 @@ module tb_rsl_proxy
     alpha_percent = f.alpha_percent;
     write_percent = f.write_percent;
     write_hold = f.write_hold;
+    offer_percent = f.offer_percent;
     alpha_on = f.alpha;
     proxy_on = f.proxy;
 
@@ -830,6 +895,7 @@ module tb_rsl_proxy
     longint gate_after;
     int pixel_errors;
     int canaries;
+    int crossings;
     logic [39:0] canary_addr;
     string first;
 
@@ -841,13 +907,15 @@ module tb_rsl_proxy
     settle_gate(gate_ok, gate_after);
     pixel_errors = picture_errors(f, first);
     canaries = u_wr_mem.canaries_hit(canary_addr);
+    crossings = u_wr_mem.page_crossings();
     ok = !timed_out && stream_errors == 0 && passthrough_errors == 0 && stall_errors == 0 &&
         idle_errors == 0 && gated_errors == 0 && write_errors == 0 && read_errors == 0 &&
         !read_error && rows_in == row_beats_expected(f) && rows_out == rows_in &&
         alpha_in == alpha_lines_expected(f) && alpha_out == alpha_in && pixel_errors == 0 &&
-        canaries == 0 && bytes_written == bytes_expected && page_splits >= min_splits && gate_ok;
+        canaries == 0 && bytes_written == bytes_expected && page_splits == crossings &&
+        crossings >= min_splits && gate_ok;
     report(f.name, ok, $sformatf(
-           "%0s, slice %0d%0s, %0d rows, %0d alpha lines, %0d bursts, %0d bytes of %0d, %0d split at 4 KB, %0d cycles, gate closed %0d after, timeout %0d",
+           "%0s, slice %0d%0s, %0d rows, %0d alpha lines, %0d bursts, %0d bytes of %0d, %0d tile lines split at 4 KB of %0d crossing, %0d cycles, gate closed %0d after, timeout %0d",
            describe(
                f
            ),
@@ -859,6 +927,7 @@ module tb_rsl_proxy
            bytes_written,
            bytes_expected,
            page_splits,
+           crossings,
            stream_cycles,
            gate_after,
            timed_out
@@ -919,6 +988,7 @@ module tb_rsl_proxy
     f.row_percent = 100;
     f.alpha_percent = 100;
     f.write_percent = 100;
+    f.offer_percent = 100;
     f.latency = 20;
     f.proxy = 1'b0;
     f.name = {name, " without proxy"};
@@ -1063,6 +1133,7 @@ module tb_rsl_proxy
       f.row_percent = 100;
       f.alpha_percent = 100;
       f.write_percent = 100;
+      f.offer_percent = 100;
       f.latency = 20;
       run_frame(f);
     end
