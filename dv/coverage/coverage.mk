@@ -42,4 +42,4 @@ coverage:
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 \
 		$(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/annotate.log
 	python3 dv/coverage/coverage.py $(COVERAGE_DIR)/merged.dat --exclusions $(COVERAGE_EXCLUSIONS) \
-		--target $(COVERAGE_TARGET) --known-missed dv/coverage/known_missed.txt $(addprefix --cover-file ,$(COVERAGE_COVER_FILES)) | tee $(COVERAGE_DIR)/summary.txt
+		--target $(COVERAGE_TARGET) $(addprefix --cover-file ,$(COVERAGE_COVER_FILES)) | tee $(COVERAGE_DIR)/summary.txt

@@ -2,7 +2,6 @@
 """Line and branch coverage of rtl/ and the test plan's cover points from merged Verilator data"""
 import argparse
 import collections
-import os
 import re
 import sys
 
@@ -65,7 +64,6 @@ def main():
     parser.add_argument("data", help="merged coverage data file")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--target", type=float, default=90.0)
-    parser.add_argument("--known-missed", help="cover points that fail in the known issues, with reasons")
     parser.add_argument("--cover-file", action="append", dest="cover_files",
                         help="file of test-plan cover points, repeated for each file")
     args = parser.parse_args()
@@ -150,21 +148,8 @@ def main():
     print(f"cover points: {len(covers) - len(missed)} of {len(covers)} hit")
     for label in sorted(covers):
         print(f"  {covers[label]:>9}  {label}")
-    known = {}
-    if args.known_missed and os.path.exists(args.known_missed):
-        with open(args.known_missed) as handle:
-            for line in handle:
-                if line.strip() and not line.startswith("#"):
-                    label, reason = line.split(None, 1)
-                    known[label] = reason.strip()
     for label in sorted(missed):
-        if label in known:
-            print(f"KNOWN ISSUE: cover point {label} never hit, listed in the known issues: {known[label]}")
-        else:
-            print(f"FAIL: cover point {label} never hit")
-            failed = True
-    for label in sorted(set(known) - set(missed)):
-        print(f"FAIL: cover point {label} is listed as never hit but was hit or does not exist")
+        print(f"FAIL: cover point {label} never hit")
         failed = True
 
     for name, percent in (("line", line_percent), ("branch", branch_percent)):
