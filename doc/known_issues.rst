@@ -98,15 +98,6 @@ here. A release has none of the feature or corruption entries.
        comes from the RTL before the proxy stream. ``make synth-unit`` gives
        rsl_proxy +938 ps (6,578 flops, eight 64 x 256 macros) and rsl_csr
        +1435 ps (30,682 cells).
-   * - Top-level cover point of a 4 KB proxy split
-     - ``c_proxy_burst_split_4k`` of dv/tb/tb_proxy_cover.sv is never hit.
-       The write memory counts a proxy burst that ends on a 4 KB page inside
-       a proxy line, and no top-level test has counted one, although
-       ``proxy_read_error`` writes 600-wide proxy lines across pages. Whether
-       the count or the test is at fault has not been found. ``make
-       test-proxy`` checks bursts split at 4 KB at the unit level.
-       dv/coverage/known_missed.txt lists the point, so ``make coverage``
-       reports it instead of failing.
    * - CI time
      - One clean ``.ci/run`` of this tree on 8 cores took 32.6 minutes, over
        the 30-minute aim, because the proxy stream added 28 top-level tests,
@@ -128,13 +119,14 @@ here. A release has none of the feature or corruption entries.
        identical logs) and by a miter of the two proved from reset to depth
        9. Its induction step did not finish in 15 minutes, and the miter is
        not committed.
-   * - Mutant m56
-     - The row on the even-line load of rsl_proxy_mean survives and is
-       waived. The copy differs only if the row stream offers an even-line
-       beat that is not taken between the two taken lines of a pair, which
-       no test produced. It is not proved equivalent, because at the ports
-       of rsl_proxy_mean the copies differ, and a proof would need the fetch
-       as its environment.
+   * - Proxy page splits follow the block's tile lines
+     - ``proxy_pages`` and the page descriptor of ``build_proxy`` count, per
+       plane, the proxy tile lines (proxy columns 128k to 128k + 127 of one
+       line) that are split at a 4 KB page. The interface document only
+       requires bursts of at most 16 beats that never cross a page, and does
+       not say how the proxy picture is grouped into bursts. A block that
+       grouped its bursts differently but kept those rules would fail both
+       tests.
    * - Size of rsl_csr
      - rsl_csr.v holds 1,159 lines after the proxy pass, beyond the house
        limit of about 600 lines of logic, although the proxy staging, queue

@@ -401,6 +401,22 @@ must be left alone. The read memory checks that the proxy pass reads the
 proxy picture back exactly once. The points below are in
 dv/tb/tb_proxy_cover.sv.
 
+rsl_proxy writes the proxy picture by tile lines. A tile line is proxy
+columns 128k to 128k + 127 of one line of a plane (at most 256 bytes). The
+write memory counts a tile line as split when it crosses a 4 KB page and
+the burst that ends at the page and the burst that starts there both lie
+within the tile line, in either order. A tile line that merely ends on a
+page is not a split. At AXI_DATA_W = 256 a split tile line arrives as
+exactly two bursts, from its start to the page and from the page to its
+end. At AXI_DATA_W = 128 the block writes the tile lines in bursts of at
+most 128 bytes (8 beats), so the parts on either side of the page can be
+shorter. The interface document does not fix how the proxy picture is
+grouped into bursts, so the per-plane counts of ``proxy_pages`` follow the
+block's tile lines. The count of earlier trees never saw a split, although
+``proxy_read_error`` wrote proxy lines across pages, because it kept its
+addresses in block variables of a clocked process, which SystemVerilog
+initializes once at time zero.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 28 32
@@ -429,8 +445,14 @@ dv/tb/tb_proxy_cover.sv.
    * - Read error in the proxy pass, and in the main pass of a proxy
        descriptor after a frame whose proxy lines cross 4 KB pages
      - ``proxy_read_error``
-     - ``c_proxy_pass_read_error``, ``c_proxy_main_read_error``,
-       ``c_proxy_burst_split_4k`` (not hit, see the known issues)
+     - ``c_proxy_pass_read_error``, ``c_proxy_main_read_error``
+   * - Proxy planes placed so that tile lines of every plane, alpha
+       included, cross 4 KB pages: 4:2:2 600 x 48, interlaced 4:4:4
+       456 x 66, and 4:2:2 512 x 32 under 60% AWREADY and WREADY, each with
+       alpha. The tile lines split at a page are counted per plane and
+       must equal the tile lines that cross one
+     - ``proxy_pages``, and one 456 x 32 descriptor in ``build_proxy``
+     - ``c_proxy_burst_split_4k``
    * - Write error on a proxy picture write, and on a proxy frame write
      - ``proxy_write_error``
      - ``c_proxy_main_write_error``, ``c_proxy_pass_write_error``
@@ -468,7 +490,8 @@ dv/tb/tb_proxy_cover.sv.
    * - Proxy region of the clock-enable duty
      - ``duty_proxy``
      - none
-   * - Proxy frames on every other build
+   * - Proxy frames on every other build, with the page splits of one
+       descriptor counted at the build's bus width
      - ``build_proxy``
      - none, the other builds are not instrumented
    * - 8192 x 4320 4:2:2 10-bit testsrc2 with the proxy at slice widths 8
@@ -481,6 +504,14 @@ its own, at both bus widths, and checks the proxy picture against a byte
 model, every burst (32-byte aligned, no 4 KB crossing, strobes only on the
 last beat, no byte outside a proxy line), the pass-through of both streams
 with the proxy bit clear, flushes at many points and reset in mid-frame.
+Between the fetch and rsl_proxy the testbench offers the row and alpha
+beats on a random 75% of cycles (all of them in the throughput and
+unthrottled cases) and holds an offered beat until rsl_proxy takes it. On
+every cycle without valid it drives random data, tag and place on both
+inputs, because the stream rule promises them only while valid is high.
+Both consumers take beats under random backpressure. In every frame the
+tile lines split at a 4 KB page, counted as at the top level, must equal
+the tile lines that cross a page.
 
 Formal proofs
 -------------
@@ -756,6 +787,18 @@ in rsl_csr_check (m43), rsl_fetch_walk (m44), rsl_sbuf (m45), rsl_qpre
 (m50), and each runs against the unit test named in its row. All eight are
 killed. m43 changes a reset value that lives for one cycle, so the register
 testbench checks the frame geometry in the first cycle after every reset.
+
+Rows m51 to m60 sit on the lines of the proxy stream: rsl_csr (m51, m52),
+rsl_fetch (m53), rsl_pack_wr (m54, m55), rsl_proxy_mean (m56, m58),
+rsl_proxy_drain (m57, m60) and rsl_proxy_plane (m59). m58 is proved
+equivalent by ``dv/mutants/rsl_proxy_mean_miter.sv`` and the others are
+killed by the unit test of their row. m56 loads the even-line register of
+rsl_proxy_mean on every cycle that shows an even line, taken or not. The
+fetch holds its data and place while it waits, so m56 survived until the
+proxy unit testbench drove random data and place on the cycles without
+valid. It now fails the first frame of ``make test-proxy``. In two runs of
+these rows with two copies at a time on the loaded machine, the baselines
+took 27 to 417 s and the mutants 11 to 215 s.
 
 The runner finds a row's line by its text, taking the occurrence nearest to
 the row's line number. Rows m02, m24 and m28 had drifted onto another

@@ -165,16 +165,19 @@ with alpha are rated with a proxy to about 39 frames per second at 8192 x
 4320 and 42 at 7680 wide. These ratings have not been measured yet (see
 the known issues).
 
-`make test` runs 28 proxy tests on the default build (clips from testsrc2,
+`make test` runs 29 proxy tests on the default build (clips from testsrc2,
 mandelbrot and noise in 4:2:2 10-bit and 4:4:4 12-bit at every slice
 width, and the directed cases of the test plan in
 [Verification runs](doc/verification.rst)), and `build_proxy` on every
 other build. Each checks both frames, both index tables, the result word
 and both byte registers against the reference model, the proxy picture in
 memory byte for byte with canaries in the stride padding of every proxy
-plane, and reports the PSNR of the decoded proxy. `make test-proxy` checks
-rsl_proxy behind the fetch against a byte model of the proxy picture, with
-bursts split at 4 KB, partial last beats, backpressure, flushes and reset.
+plane, and reports the PSNR of the decoded proxy. `proxy_pages` and
+`build_proxy` also count, plane by plane, the proxy tile lines split at a
+4 KB page. `make test-proxy` checks rsl_proxy behind the fetch against a
+byte model of the proxy picture, with bursts split at 4 KB, partial last
+beats, gaps and random data between valid beats, backpressure, flushes and
+reset.
 
 ## Release 1.0
 
@@ -278,8 +281,8 @@ placement come from synthesis only.
 | Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4), progressive and across the field boundary of an interlaced frame alike | `make test-front` |
 | Line coverage of rtl/, unit and top-level tests merged, the alpha coder's and the proxy unit tests included | at least 90% | 100% (4,259 of 4,259) on this tree | `make coverage` after `make test` |
 | Branch coverage of rtl/, same tests | at least 90% | 99.71% (1,748 of 1,753) on this tree | `make coverage` after `make test` |
-| Test-plan cover points hit | all | 155 of 156 on this tree. `c_proxy_burst_split_4k` is never hit and is listed in the known issues and in dv/coverage/known_missed.txt | `make coverage` after `make test` |
-| Mutants killed or proved equivalent | every row, at most two waived | 60 rows on this tree (30 of release 1.0, 12 on the alpha plane, 8 on the interlaced frames, 10 on the lines of the proxy stream): 53 killed, 5 proved equivalent (m58 by dv/mutants/rsl_proxy_mean_miter.sv), 2 waived (m32 and m56, reasons in the table) | `make mutants` |
+| Test-plan cover points hit | all | 155 of 156 on the tree before the `proxy_pages` test, which hits `c_proxy_burst_split_4k`, the one point missed there. `make coverage` has not been run since | `make coverage` after `make test` |
+| Mutants killed or proved equivalent | every row, at most two waived | 60 rows on this tree (30 of release 1.0, 12 on the alpha plane, 8 on the interlaced frames, 10 on the lines of the proxy stream): 54 killed, 5 proved equivalent (m58 by dv/mutants/rsl_proxy_mean_miter.sv), 1 waived (m32, reason in the table). m56 was waived until the proxy unit testbench drove random data between valid beats, and rows m51 to m60 were run again after that change | `make mutants` |
 | Formal proofs | every task decided | 38 of 38 tasks pass on this tree: 14 unbounded proofs, 5 bounded (depth 40, 12, 12, and 10 for both widths of `pack_wr_order`), 19 cover tasks | `make formal` |
 | Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models, rsl_alpha included | at least 0 | +1207 ps (the DCT's read bank select to the column pass of lane 0) on this RTL | `make synth` |
 | Worst setup slack, whole netlist in one OpenSTA run, counters included, RTL before the proxy stream | at least 0 | +1207 ps, 2,855,816 cells, 206,209 flops, 69 macros (9.1 GB peak, 11.4 minutes) | `make synth SYNTH_FLAT=1` |
