@@ -829,7 +829,11 @@ chroma) of samples, in 16-bit little-endian containers with the value in
 the low bits and zero above. The block writes exactly these ``2 * W_p`` or
 ``2 * C_p`` bytes of each line 0 to ``H_p - 1`` of each plane. It never
 writes the padding between the end of a line and the next stride, nor
-anything after line ``H_p - 1``, so you can keep other data there. In an
+anything after line ``H_p - 1``, so you can keep other data there. A
+line is written in tile lines of 128 samples (proxy columns 128k to
+128k + 127, fewer at the line's end). No burst holds samples of two tile
+lines, and a tile line that crosses a 4 KB page is written as bursts on
+either side of it. In an
 interlaced proxy, proxy field line y of parity f (0 for the top field, 1
 for the bottom field) is proxy line ``2y + f``. The proxy frame never
 exceeds PROXY_OUT_SIZE, and the block writes nothing outside the proxy

@@ -125,14 +125,6 @@ here. A release has none of the feature or corruption entries.
        identical logs) and by a miter of the two proved from reset to depth
        9. Its induction step did not finish in 15 minutes, and the miter is
        not committed.
-   * - Proxy page splits follow the block's tile lines
-     - ``proxy_pages`` and the page descriptor of ``build_proxy`` count, per
-       plane, the proxy tile lines (proxy columns 128k to 128k + 127 of one
-       line) that are split at a 4 KB page. The interface document only
-       requires bursts of at most 16 beats that never cross a page, and does
-       not say how the proxy picture is grouped into bursts. A block that
-       grouped its bursts differently but kept those rules would fail both
-       tests.
    * - Size of rsl_csr
      - rsl_csr.v holds 1,159 lines after the proxy pass, beyond the house
        limit of about 600 lines of logic, although the proxy staging, queue
