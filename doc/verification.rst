@@ -482,6 +482,139 @@ model, every burst (32-byte aligned, no 4 KB crossing, strobes only on the
 last beat, no byte outside a proxy line), the pass-through of both streams
 with the proxy bit clear, flushes at many points and reset in mid-frame.
 
+Three-lane build
+----------------
+
+The three-lane build (NUM_LANES = 3) is being built, and none of the runs
+below has taken place on it. rsl_venc takes NUM_LANES and RD_DATA_W in its
+port list, but its units do not use them yet: the third DCT lane, the
+512-bit fetch, the 24-coefficient coding core, CONFIG and the 64-byte
+alignment check are not in this tree. The top-level testbench has its side
+of the build in place. Its read memory returns 64-byte beats placed by address, the
+testbench places every plane address and stride at a multiple of 64 and
+counts read units of 64 bytes, and the read memory fails any burst whose
+ARSIZE is not that of the read beat or whose address is not a multiple of
+it. The memory also leaves no sample to read in a descriptor whose planes
+break the build's plane alignment, so a read of such a descriptor fails as
+a read outside the planes.
+
+The bound read checker (dv/checkers/rsl_axi_rd_chk.sv) still takes its beat
+size from AXI_DATA_W, so on the three-lane build it must take RD_DATA_W.
+
+The testbench build ``lanes3`` in dv/tb/tb.mk is left out of ``make test``.
+You can build it and run a set on it with
+``make test-top TB_VARIANT=lanes3 TB_SET=lanes``, but until the RTL is in,
+its tests fail.
+
+Short set
+~~~~~~~~~
+
+Once the RTL is in, ``make test`` runs these on the three-lane build, within
+the CI time limit:
+
+* every 4:4:4 test of the default build's ``ci`` set, among them
+  ``alpha_clips_444_sw*``, ``il_clips_444_sw*`` and ``proxy_clips_444_sw*``
+* ``clips_sw8``, which holds 4:2:2 and 4:4:4 clips, and one 4:2:2 test each
+  of interlaced frames, alpha and the proxy
+* the ``builds`` set
+* the ``lanes`` set
+
+The ``lanes`` set also runs on the default build, outside ``make test``,
+where the descriptors of finding 25 of the design review must be coded as
+before. On this tree ``align_stride``, ``align_addr`` and
+``align_proxy_stride`` pass on the default build, and ``config_reg`` fails
+because CONFIG is not implemented yet (see the known issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Test
+     - Case
+     - Outcome on the three-lane build
+   * - ``config_reg``
+     - CONFIG after reset, after a write, in the first cycle after reset
+       and while a frame runs
+     - 0x00404003, and the value of the interface document on every other
+       build
+   * - ``align_stride``
+     - Y_STRIDE and C_STRIDE of 32 on a 16 x 16 4:2:2 frame, C_STRIDE of
+       160, ALPHA_STRIDE of 288
+     - Code 5, no memory traffic, then a valid frame
+   * - ``align_addr``
+     - Y_ADDR, CR_ADDR (4:4:4) and ALPHA_ADDR 32 bytes past a 64-byte
+       boundary
+     - Code 5, no memory traffic, then a valid frame
+   * - ``align_proxy_stride``
+     - PROXY_Y_STRIDE of 160, PROXY_C_STRIDE of 96, PROXY_CR_ADDR 32 bytes
+       past a 64-byte boundary
+     - Code 5, no memory traffic, then a valid proxy frame
+
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+The DCT, counter, coder, slice buffer and fetch testbenches will run at both
+widths, 16 and 24 samples or coefficients per clock, and the fetch at both
+256 and 512 bits. The slice buffer testbench takes 12 pairs per clock with
+every scan and group geometry, and the proxy testbench runs behind a
+512-bit fetch. The front test (``make test-front``) measures 24 samples per
+clock into the DCT in 4:4:4 on three lanes. The proofs whose sizes follow
+the lane count or the read width (``chain_lanes16``,
+``fetch_rd_outstanding4``, ``sbuf_mb1`` and ``sbuf_pair_mb1``) run at both.
+None of these runs exists yet at the three-lane widths.
+
+Long runs
+~~~~~~~~~
+
+``make test-top-long`` will run the rows below, the first seven on the
+three-lane build. None of them has run there. A test marked not built yet
+does not exist, and its name is the planned one. Each 8K frame is
+8192 x 4320, with a read latency of 200 cycles and 10% random write
+backpressure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 26 30
+
+   * - Frame
+     - Limit
+     - Test
+   * - testsrc2 4:4:4 12-bit at the middle rate, slice widths 8 and 1
+     - at most 3.6 cycles per 8 x 8 block
+     - ``perf_8k_444_sw8``, ``perf_8k_444_sw1`` (not built yet)
+   * - The same frame at the high rate
+     - reported, no limit
+     - ``perf_8k_444_high`` (not built yet)
+   * - testsrc2 4:2:2 10-bit, slice widths 8 and 1
+     - at most 4.4 cycles per 8 x 8 block
+     - ``perf_8k_sw8``, ``perf_8k_sw1`` on the three-lane build
+   * - 4:4:4 12-bit with alpha, slice widths 8 and 1
+     - at most 4.8 cycles per 8 x 8 colour block
+     - ``perf_8k_alpha_444_sw8``, ``perf_8k_alpha_444_sw1`` on the
+       three-lane build
+   * - 4:4:4 12-bit with the proxy, slice widths 8 and 1
+     - at most 3.6 cycles per 8 x 8 block over both frames
+     - ``perf_8k_proxy_444_sw8``, ``perf_8k_proxy_444_sw1`` (not built
+       yet)
+   * - 3840 x 2160 4:2:2 10-bit at 60 frames per second
+     - clock-enable duty at most 35%
+     - ``duty_4k`` on the three-lane build
+   * - 3840 x 2160 4:4:4 12-bit at 60 frames per second
+     - clock-enable duty at most 35%
+     - ``duty_4k_444`` (not built yet)
+   * - The ``perf_8k`` set on the default build, with the three-lane RTL
+     - no frame takes more cycles than on the RTL before it (README,
+       Measured results)
+     - ``perf_8k_sw8``, ``perf_8k_sw1``, ``perf_8k_il_sw8``,
+       ``perf_8k_il_sw1``
+
+The high-rate 4:4:4 frame has no limit of its own because rsl_ent packs at
+most one 256-bit word per clock. Clocks whose 24 tokens average more than
+10.7 bits stall it, so its figure is reported rather than judged. The 4.8
+limit with alpha is 3.6 scaled by 16/12, the rule of the alpha limits. The
+duty of the three-lane build needs the flop count of the third lane's clock
+region, so ``make region-flops`` must also run for that build.
+
 Formal proofs
 -------------
 
