@@ -339,3 +339,78 @@ write of both passes has been answered; the ratings with a proxy count the
 proxy's blocks too (4:4:4 12-bit, and 4:2:2 with alpha, each about 39 frames
 per second at 8192 x 4320 and 42 at 7680 wide); and a build with MAX_WIDTH below 32
 accepts no proxy descriptor.
+
+Third DCT lane
+--------------
+
+The third DCT lane changes the architecture, so its plan was reviewed in
+the same way by a reviewer who had no part in it and who read the
+requirements, the whole plan and the format and interface documents as
+built. The reviewer recomputed the sample and byte rates of 8K60 4:4:4, the
+3.62 cycles per block needed at 8192 wide and the 2.93 that the pipeline
+budget gives, 16 KB in flight against 12.1 KB for 700 ns (about 13.1 KB
+after 4 KB splits), the ring slots and macro counts, the 21-clock slice at
+slice width 1, the alpha coder's rate and the 4.8 limit with alpha, and
+found them right. The three faults below were reported. Tests that are not
+built yet are named as such and are in the known-issues list.
+
+.. list-table:: Third DCT lane findings
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 25
+     - On the three-lane build a 16 x 16 4:2:2 frame with Y_STRIDE and
+       C_STRIDE of 32 puts every odd line in the upper half of a 64-byte
+       beat, so the lower half of the tile slot takes the wrong line and
+       the bitstream differs from the model. At 7680 x 4320 with Y_ADDR at
+       32 mod 64, every 1,024-byte tile line spans 17 beats, and splitting
+       it leaves 8 KB in flight, 171 clocks at 48 bytes per clock against a
+       latency of 200.
+     - Serious
+     - On the three-lane build every plane address and stride, those of
+       the alpha and proxy planes included, must be a multiple of 64, and a
+       descriptor that breaks this ends with code 5 before any memory
+       traffic. CONFIG gives the alignment (interface document, sections
+       Register map, Descriptor and Three-lane build).
+     - Top-level tests align_stride, align_addr and align_proxy_stride
+       (built, and run on the default build only until the three-lane RTL
+       is in) and config_reg; the short set on the three-lane build with
+       64-byte strides (not built yet)
+   * - 26
+     - Every other cycle the hold at lane 0's output releases 8 luma pairs
+       while lanes 1 and 2 give 8 chroma pairs, 16 writes to one slice
+       buffer in one cycle. The average of exactly 12 pairs per clock
+       leaves no idle cycle to catch up, so twelve single-port banks cannot
+       take the writes.
+     - Serious for the storage budget
+     - Each buffer of the three-lane build has 16 banks of 256 x 32 (64
+       macros, 524 Kbit in all). A 12-bank mapping is allowed only with a
+       skid after the luma hold that spreads the luma to 4 pairs a clock,
+       and only if the mapping is shown conflict-free for the DCT's write
+       order and every scan.
+     - Slice buffer testbench at 12 pairs per clock with every scan and
+       group geometry, and the front test at 24 samples per clock (both not
+       built yet)
+   * - 27
+     - With 512-sample fetch tiles, rsl_proxy's two buffers for each of four
+       planes hold 8 proxy lines of 256 samples each, 256 Kbit against its
+       128 Kbit, and its bursts grow to 16 beats.
+     - Moderate
+     - rsl_proxy closes a proxy tile every 16 macroblocks, half a fetch
+       tile, so its buffers and its 8-beat bursts stay as they are.
+     - Proxy unit testbench behind a 512-bit fetch, and the 8K 4:4:4 proxy
+       runs perf_8k_proxy_444_sw8 and perf_8k_proxy_444_sw1 on the
+       three-lane build (all not built yet)
+
+Lesser points taken into the design: a reader word of 24 coefficients never
+spans two slices or two components, because the last word of each is padded
+and the padding is marked, which costs at most one clock per component;
+rsl_ent packs at most one 256-bit word per clock, so clocks whose 24 tokens
+average more than 10.7 bits stall and the 8K 4:4:4 frame at the high rate
+is reported; and at the three-lane rate the proxy picture takes about 37.5%
+of the write bus and the bitstream at the high rate about 28%.
