@@ -78,6 +78,24 @@ here. A release has none of the feature or corruption entries.
        ``c_alpha_abort`` does not show that rsl_alpha held an open slice when
        the flush came, and only the test's log gives the alpha beats read
        before the abort.
+   * - Three-lane build
+     - Not built yet. rsl_venc only takes NUM_LANES and RD_DATA_W as
+       parameters and sizes ``m_axi_rdata`` by RD_DATA_W. The third DCT
+       lane, the 512-bit fetch, the coding core at 24 coefficients per
+       clock, CONFIG and the 64-byte alignment check are missing. A build with NUM_LANES = 3 therefore still elaborates,
+       also with AXI_DATA_W = 128, and truncates the 512-bit read data into
+       the two-lane fetch. The testbench build ``lanes3`` compiles, and its
+       ``lanes`` set fails against this RTL, as it must (32-byte read
+       bursts, descriptors of 32-byte alignment accepted). The runs that
+       the verification guide plans for the build (section Three-lane
+       build) do not exist yet: its short set in ``make test``, the unit
+       testbenches and proofs at the three-lane widths, the slice buffer
+       testbench at 12 pairs per clock, the front test at 24 samples per
+       clock, the proxy testbench behind a 512-bit fetch, and the long runs
+       ``perf_8k_444_sw8``, ``perf_8k_444_sw1``, ``perf_8k_444_high``,
+       ``perf_8k_proxy_444_sw8``, ``perf_8k_proxy_444_sw1`` and
+       ``duty_4k_444``. The bound read checker still takes its beat size
+       from AXI_DATA_W.
    * - CONFIG register
      - ``config_reg`` (test set ``lanes``) fails on this RTL, because
        CONFIG at 0x030 is not implemented yet and reads zero. The test

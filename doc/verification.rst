@@ -486,8 +486,9 @@ Three-lane build
 ----------------
 
 The three-lane build (NUM_LANES = 3) is being built, and none of the runs
-below has taken place on it. rsl_venc takes NUM_LANES and RD_DATA_W in its
-port list, but its units do not use them yet: the third DCT lane, the
+below has taken place on it. rsl_venc takes NUM_LANES and RD_DATA_W as
+parameters and sizes ``m_axi_rdata`` by RD_DATA_W, but its units do not use
+them yet: the third DCT lane, the
 512-bit fetch, the 24-coefficient coding core, CONFIG and the 64-byte
 alignment check are not in this tree. The top-level testbench has its side
 of the build in place. Its read memory returns 64-byte beats placed by address, the

@@ -3,7 +3,9 @@ module rsl_venc #(
     parameter MAX_SLICE_MB = 8,
     parameter NUM_COUNTERS = 8,
     parameter AXI_DATA_W = 256,
-    parameter MAX_WIDTH = 8192
+    parameter MAX_WIDTH = 8192,
+    parameter NUM_LANES = 2,
+    parameter RD_DATA_W = (NUM_LANES == 3) ? 512 : AXI_DATA_W
 ) (
     input wire clk,
     input wire rst,
@@ -30,21 +32,21 @@ module rsl_venc #(
     output wire [ 1:0] s_axil_rresp,
 
     // AXI4 read master
-    output wire                  m_axi_arvalid,
-    input  wire                  m_axi_arready,
-    output wire [          39:0] m_axi_araddr,
-    output wire [           7:0] m_axi_arlen,
-    output wire [           2:0] m_axi_arsize,
-    output wire [           1:0] m_axi_arburst,
-    output wire [           3:0] m_axi_arid,
-    output wire [           3:0] m_axi_arcache,
-    output wire [           2:0] m_axi_arprot,
-    input  wire                  m_axi_rvalid,
-    output wire                  m_axi_rready,
-    input  wire [AXI_DATA_W-1:0] m_axi_rdata,
-    input  wire [           1:0] m_axi_rresp,
-    input  wire                  m_axi_rlast,
-    input  wire [           3:0] m_axi_rid,
+    output wire                 m_axi_arvalid,
+    input  wire                 m_axi_arready,
+    output wire [         39:0] m_axi_araddr,
+    output wire [          7:0] m_axi_arlen,
+    output wire [          2:0] m_axi_arsize,
+    output wire [          1:0] m_axi_arburst,
+    output wire [          3:0] m_axi_arid,
+    output wire [          3:0] m_axi_arcache,
+    output wire [          2:0] m_axi_arprot,
+    input  wire                 m_axi_rvalid,
+    output wire                 m_axi_rready,
+    input  wire [RD_DATA_W-1:0] m_axi_rdata,
+    input  wire [          1:0] m_axi_rresp,
+    input  wire                 m_axi_rlast,
+    input  wire [          3:0] m_axi_rid,
 
     // AXI4 write master
     output wire                    m_axi_awvalid,

@@ -28,6 +28,11 @@ PARAMS_narrow ?= MAX_WIDTH=512
 # Builds whose short set runs in make test
 TB_CI_BUILDS ?= $(TB_BUILDS)
 
+# The three-lane build stays out of make test until its RTL is complete, and runs only when
+# named, for example make test-top TB_VARIANT=lanes3 TB_SET=lanes
+TB_LANE_BUILDS := lanes3
+PARAMS_lanes3 ?= NUM_LANES=3
+
 # make test-top runs one set of the test list on one build, for example
 # make test-top TB_VARIANT=axi128 TB_SET=builds
 TB_VARIANT ?= default
@@ -137,7 +142,7 @@ $(call tb_bin,$(1)): $(TB_DEPS) $(TB_DPI_OBJ) $(TB_MODEL_LIB)
 	@echo "tb $(1): $$$$(grep -c '%Warning' $(call tb_dir,$(1))/build.log || true) build warnings, see $(call tb_dir,$(1))/build.log"
 endef
 
-$(foreach build,$(TB_BUILDS),$(eval $(call TB_BUILD_RULE,$(build))))
+$(foreach build,$(TB_BUILDS) $(TB_LANE_BUILDS),$(eval $(call TB_BUILD_RULE,$(build))))
 
 # Small frames of generated pictures, short enough for the mutant run of rsl_pwr
 .PHONY: test-top-short test-duty-4k

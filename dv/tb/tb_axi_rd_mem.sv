@@ -1,7 +1,8 @@
 // AXI4 read memory of the testbench
 
 module tb_axi_rd_mem #(
-    parameter int DATA_W = 256
+    parameter int DATA_W    = 256,
+    parameter int NUM_LANES = 2
 ) (
     input  logic                   clk,
     input  logic                   rst,
@@ -25,6 +26,8 @@ module tb_axi_rd_mem #(
   import tb_pkg::*;
 
   localparam int BYTES = DATA_W / 8;
+  localparam logic [2:0] BEAT_SIZE = 3'($clog2(BYTES));
+  localparam int PLANE_ALIGN = NUM_LANES == 3 ? 64 : 32;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam int STAGE_FIRST = REG_Y_ADDR_LO;
   localparam int STAGE_WORDS = (REG_PROXY_TARGET - REG_Y_ADDR_LO) / 4 + 1;
@@ -57,7 +60,7 @@ module tb_axi_rd_mem #(
   logic                beat_second;
   int unsigned         completed;
   logic                beat_alpha;
-  logic        [255:0] line;
+  logic        [511:0] line;
   logic        [ 39:0] beat_addr;
   bit                  trace;
 
@@ -83,6 +86,7 @@ module tb_axi_rd_mem #(
   int unsigned        active;
   int unsigned        outside_reads;
   int unsigned        outside_reports;
+  int unsigned        beat_errors;
   int                 burst_plane;
   bit                 burst_second;
   bit                 burst_proxy;
@@ -92,6 +96,7 @@ module tb_axi_rd_mem #(
   initial trace = $test$plusargs("trace_axi");
   initial outside_reads = 0;
   initial outside_reports = 0;
+  initial beat_errors = 0;
 
   function automatic longint unsigned beat_round(longint unsigned bytes);
     return (bytes + BYTES - 1) / BYTES * BYTES;
@@ -191,23 +196,53 @@ module tb_axi_rd_mem #(
     end
   endfunction
 
+  // Check the planes that a descriptor reads against the build's plane alignment
+  function automatic bit planes_aligned(planes_t planes);
+    for (int c = 0; c < PLANES; c++) begin
+      if (planes.line_bytes[c] == 0) continue;
+      if (planes.low[c] % PLANE_ALIGN != 0 || planes.stride[c] % PLANE_ALIGN != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Leave a descriptor that breaks the plane alignment no sample to read, because the block
+  // rejects it before any memory traffic
+  function automatic planes_t without_samples(planes_t planes);
+    foreach (planes.line_bytes[c]) planes.line_bytes[c] = 0;
+    return planes;
+  endfunction
+
   // Apply one register write; a submit records the staged planes
   function automatic void lite_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strobe);
     int word = (int'({addr[11:2], 2'b00}) - STAGE_FIRST) / 4;
     if (strobe == 4'h0) return;
     if ({addr[11:2], 2'b00} == REG_SUBMIT) begin
-      submitted.push_back(staged_planes());
+      planes_t main_planes = staged_planes();
+      planes_t proxy_planes;
+      planes_t proxy_staged;
+      bit proxy = staging[(REG_FORMAT-STAGE_FIRST)/4][FORMAT_PROXY];
+      bit aligned = planes_aligned(main_planes);
+      if (proxy) begin
+        proxy_staged = staged_proxy_planes();
+        proxy_planes = proxy_staged;
+        aligned = aligned && planes_aligned(proxy_planes);
+      end
+      if (!aligned) begin
+        main_planes  = without_samples(main_planes);
+        proxy_planes = without_samples(proxy_planes);
+      end
+      submitted.push_back(main_planes);
       second_started.push_back(1'b0);
       pass_started.push_back(1'b0);
       count_submit(submitted[$]);
 
       // A proxy descriptor's second pass reads the proxy picture after the main pass
-      if (staging[(REG_FORMAT-STAGE_FIRST)/4][FORMAT_PROXY]) begin
-        submitted.push_back(staged_proxy_planes());
+      if (proxy) begin
+        submitted.push_back(proxy_planes);
         second_started.push_back(1'b0);
         pass_started.push_back(1'b0);
         count_submit(submitted[$]);
-        publish_proxy_planes(submitted[$]);
+        publish_proxy_planes(proxy_staged);
       end
       if (trace) begin
         for (int c = 0; c < PLANES; c++) begin
@@ -402,6 +437,13 @@ module tb_axi_rd_mem #(
       if (arvalid && arready) begin
         bit alpha;
         bit marked;
+        if (arsize != BEAT_SIZE || araddr % BYTES != 0) begin
+          beat_errors++;
+          if (beat_errors <= MAX_REPORTS) begin
+            $display("[%0d] FAIL read burst 0x%010h of size %0d, expected size %0d on a %0d-byte beat",
+                     ctl.cycle, araddr, arsize, BEAT_SIZE, BYTES);
+          end
+        end
         check_burst(araddr, int'(arlen) + 1);
         alpha = burst_plane == ALPHA_PLANE;
         marked = (alpha && int'(alpha_accepted) == ctl.rd_error_alpha_burst) ||

@@ -156,6 +156,10 @@ static int build_max_width = 8192;
 static int build_max_slice_mbs = 8;
 static int smaller_fit_stat = 1;
 
+/* Plane placement and read beat in bytes, both 64 on the three-lane build */
+static uint32_t plane_align = RSL_ALIGN;
+static uint32_t read_unit = 32u;
+
 /* Middle-rate fill, summed over the run */
 static double fill_sum;
 static uint32_t fill_slices;
@@ -170,11 +174,15 @@ static uint32_t rng_next(void) {
 
 static uint64_t allocate(uint64_t bytes) {
   uint64_t address;
-  next_address += RSL_ALIGN * (rng_next() % 128u);
+  next_address += plane_align * (rng_next() % 128u);
   address = next_address;
-  next_address = (address + bytes + RSL_ALIGN - 1u) & ~(uint64_t)(RSL_ALIGN - 1u);
+  next_address = (address + bytes + plane_align - 1u) & ~(uint64_t)(plane_align - 1u);
   return address;
 }
+
+static uint32_t align_plane(uint32_t bytes) { return (bytes + plane_align - 1u) & ~(plane_align - 1u); }
+
+static uint64_t round_read(uint64_t bytes) { return (bytes + read_unit - 1u) / read_unit * read_unit; }
 
 static tb_job *job_get(int id) {
   if (id < 0 || id >= MAX_JOBS || !jobs[id].used) {
@@ -190,6 +198,12 @@ void tb_setup(int seed, int max_width, int max_slice_mbs, int stat) {
   build_max_width = max_width;
   build_max_slice_mbs = max_slice_mbs;
   smaller_fit_stat = stat;
+}
+
+/* Place planes and count reads for the build's lane count */
+void tb_setup_lanes(int lanes) {
+  plane_align = lanes == 3 ? RSL_ALIGN_THREE_LANE : RSL_ALIGN;
+  read_unit = lanes == 3 ? 64u : 32u;
 }
 
 int tb_job_create(int width, int height, int chroma444, int bit_depth, int slice_mbs) {
@@ -224,12 +238,12 @@ int tb_job_create(int width, int height, int chroma444, int bit_depth, int slice
   job->plane_width[2] = job->plane_width[1];
   for (c = 0; c < 3; c++) {
     uint32_t line = (uint32_t)job->plane_width[c] * 2u;
-    uint32_t pad = RSL_ALIGN * (rng_next() % 3u);
+    uint32_t pad = plane_align * (rng_next() % 3u);
     uint64_t bytes;
     if (c == 2) {
       job->stride[2] = job->stride[1];
     } else {
-      job->stride[c] = ((line + RSL_ALIGN - 1u) & ~(RSL_ALIGN - 1u)) + pad;
+      job->stride[c] = align_plane(line) + pad;
     }
     bytes = (uint64_t)job->stride[c] * (uint64_t)height;
     job->plane_addr[c] = allocate(bytes);
@@ -342,6 +356,20 @@ static void store_picture(tb_job *job) {
   for (c = 0; c < 3; c++) store_plane(job, c);
 }
 
+/*
+ * Move plane c (0 Y, 1 Cb, 2 Cr, 3 alpha) to a new stride, or keep it with
+ * stride 0, at offset bytes past a fresh allocation, and store it again.
+ * Cb and Cr share C_STRIDE, so move both when you change it.
+ */
+void tb_job_place(int id, int c, int stride, int offset) {
+  tb_job *job = job_get(id);
+  if (stride > 0) job->stride[c] = (uint32_t)stride;
+  job->plane_addr[c] =
+      allocate((uint64_t)job->stride[c] * (uint64_t)job->params.height + (uint64_t)offset) +
+      (uint64_t)offset;
+  store_plane(job, c);
+}
+
 int tb_job_picture(int id, const char *kind, const char *path, int seed) {
   tb_job *job = job_get(id);
   if (!strcmp(kind, "clip")) {
@@ -389,7 +417,7 @@ static uint32_t alpha_sample(const tb_job *job, const char *kind, int x, int y) 
 
 /*
  * Give a job an alpha plane of a kind, at ALPHA_STRIDE of 2W rounded up to
- * a whole 32-byte unit plus pad_units more (a random 0 to 2 when negative).
+ * the plane alignment plus pad_units more (a random 0 to 2 when negative).
  */
 int tb_job_alpha(int id, const char *kind, int seed, int pad_units) {
   tb_job *job = job_get(id);
@@ -397,11 +425,11 @@ int tb_job_alpha(int id, const char *kind, int seed, int pad_units) {
   int width = job->params.width, height = job->params.height;
   uint32_t line = (uint32_t)width * 2u;
   uint32_t saved = rng_state;
-  uint32_t pad = RSL_ALIGN * (pad_units < 0 ? rng_next() % 3u : (uint32_t)pad_units);
+  uint32_t pad = plane_align * (pad_units < 0 ? rng_next() % 3u : (uint32_t)pad_units);
 
   free(job->plane[3]);
   job->plane_width[3] = width;
-  job->stride[3] = ((line + RSL_ALIGN - 1u) & ~(RSL_ALIGN - 1u)) + pad;
+  job->stride[3] = align_plane(line) + pad;
   job->plane_addr[3] = allocate((uint64_t)job->stride[3] * (uint64_t)height);
   job->plane[3] = (uint16_t *)calloc((size_t)width * (size_t)height, 2);
   if (!job->plane[3]) {
@@ -449,7 +477,7 @@ void tb_job_canary(int id) {
   tb_job *job = job_get(id);
   uint64_t a = canary_addr(job);
   int i;
-  if (next_address < a + 4u) next_address = (a + 4u + RSL_ALIGN - 1u) & ~(uint64_t)(RSL_ALIGN - 1u);
+  if (next_address < a + 4u) next_address = (a + 4u + plane_align - 1u) & ~(uint64_t)(plane_align - 1u);
   for (i = 0; i < 4; i++) mem_set(a + (uint64_t)i, (uint8_t)(CANARY_WORD >> (8 * i)));
   job->canary = 1;
 }
@@ -626,23 +654,24 @@ int tb_job_blocks(int id) {
   return mbs * (job->params.chroma444 ? 12 : 8);
 }
 
-/* Bytes the picture spans in memory, for choosing error points */
+/* Read units the picture spans in memory, for choosing error points. A unit
+   is 32 bytes, or the 64-byte read beat on the three-lane build. */
 int tb_job_read_beats(int id) {
   tb_job *job = job_get(id);
   uint64_t bytes = 0;
   int c;
   for (c = 0; c < (job->params.alpha ? 4 : 3); c++) {
-    bytes += (uint64_t)((job->plane_width[c] * 2 + 31) & ~31) * (uint64_t)job->params.height;
+    bytes += round_read((uint64_t)job->plane_width[c] * 2u) * (uint64_t)job->params.height;
   }
-  return (int)(bytes / 32u);
+  return (int)(bytes / read_unit);
 }
 
-/* 32-byte units of the alpha plane's samples, 0 without alpha */
+/* Read units of the alpha plane's samples, 0 without alpha */
 int tb_job_alpha_beats(int id) {
   tb_job *job = job_get(id);
   if (!job->params.alpha) return 0;
-  return (int)((uint64_t)((job->plane_width[3] * 2 + 31) & ~31) * (uint64_t)job->params.height /
-               32u);
+  return (int)(round_read((uint64_t)job->plane_width[3] * 2u) * (uint64_t)job->params.height /
+               read_unit);
 }
 
 void tb_job_submitted(int id) {
@@ -1008,6 +1037,15 @@ static int report_field_psnr(const tb_job *job, uint32_t bytes) {
 }
 
 /* Run the model on a job's source picture and keep the figures of its run */
+/* Plane addresses and strides against the build's plane alignment */
+static int planes_aligned(const tb_job *job) {
+  int c;
+  for (c = 0; c < (job->params.alpha ? 4 : 3); c++) {
+    if (job->plane_addr[c] % plane_align || job->stride[c] % plane_align) return 0;
+  }
+  return 1;
+}
+
 static int model_main(const tb_job *job, int stat, rsl_result *r) {
   rsl_picture pic;
   int model_code;
@@ -1015,7 +1053,11 @@ static int model_main(const tb_job *job, int stat, rsl_result *r) {
 
   picture_view(job, &pic);
   memset(r, 0, sizeof(*r));
-  model_code = rsl_encode_ex(&job->params, &pic, build_max_width, build_max_slice_mbs, stat, r);
+  if (planes_aligned(job)) {
+    model_code = rsl_encode_ex(&job->params, &pic, build_max_width, build_max_slice_mbs, stat, r);
+  } else {
+    model_code = RSL_INVALID;
+  }
   last_overruns = 0;
   last_frame_bytes = r->frame_bytes;
   last_smaller_fit = r->smaller_fit_valid ? (int)r->smaller_fit : -1;
@@ -1340,8 +1382,6 @@ static uint8_t canary_byte(uint64_t address) {
 
 static int proxy_planes(const tb_job *job) { return job->params.alpha ? 4 : 3; }
 
-static uint32_t align_up(uint32_t bytes) { return (bytes + RSL_ALIGN - 1u) & ~(RSL_ALIGN - 1u); }
-
 /* Geometry of the proxy frame, with the fields of an interlaced one */
 static void proxy_geometry(int width, int height, int slice_mbs, int interlaced, int bottom_first,
                            rsl_geometry *g) {
@@ -1386,7 +1426,7 @@ static void proxy_buffers(tb_job *job, uint32_t target, uint32_t out_size) {
   for (i = 0; i < out_size; i++) mem_set(proxy->out_addr + i, 0xA5);
   for (i = 0; i < index_bytes; i++) mem_set(proxy->index_addr + i, 0x5A);
   a = proxy->index_addr + index_bytes;
-  if (next_address < a + 4u) next_address = (a + 4u + RSL_ALIGN - 1u) & ~(uint64_t)(RSL_ALIGN - 1u);
+  if (next_address < a + 4u) next_address = (a + 4u + plane_align - 1u) & ~(uint64_t)(plane_align - 1u);
   for (c = 0; c < 4; c++) mem_set(a + (uint64_t)c, (uint8_t)(CANARY_WORD >> (8 * c)));
 }
 
@@ -1418,10 +1458,10 @@ int tb_job_proxy(int id, int enable, int pad_units) {
                  job->params.interlaced, job->params.bottom_first, &proxy->geometry);
   rsl_plane_widths(&proxy->params, proxy->plane_width);
 
-  /* Strides of whole 32-byte units plus padding, alpha at the luma stride */
+  /* Strides of whole alignment units plus padding, alpha at the luma stride */
   for (c = 0; c < 2; c++) {
-    uint32_t pad = RSL_ALIGN * (pad_units < 0 ? rng_next() % 3u : (uint32_t)pad_units);
-    proxy->stride[c] = align_up(2u * (uint32_t)proxy->plane_width[c]) + pad;
+    uint32_t pad = plane_align * (pad_units < 0 ? rng_next() % 3u : (uint32_t)pad_units);
+    proxy->stride[c] = align_plane(2u * (uint32_t)proxy->plane_width[c]) + pad;
   }
   proxy->stride[2] = proxy->stride[1];
   proxy->stride[3] = proxy->stride[0];
@@ -1446,6 +1486,35 @@ int tb_job_proxy(int id, int enable, int pad_units) {
   if (job->params.width < RSL_PROXY_MIN_SOURCE || job->params.height < RSL_PROXY_MIN_SOURCE)
     return -1;
   return 0;
+}
+
+static tb_job *proxy_job(int id, const char *caller);
+
+/*
+ * Move proxy plane c (0 Y, 1 Cb, 2 Cr, 3 alpha) to a new stride, or keep it
+ * with stride 0, at offset bytes past a fresh allocation, filled with
+ * canaries. The alpha plane takes the luma stride and Cr the chroma stride,
+ * so they follow a new stride of plane 0 or 1 and are moved with it.
+ */
+void tb_job_proxy_place(int id, int c, int stride, int offset) {
+  tb_job *job = proxy_job(id, "tb_job_proxy_place");
+  tb_proxy *proxy = &job->proxy;
+  int plane;
+  if (stride > 0) {
+    proxy->stride[c] = (uint32_t)stride;
+    if (c == 0) proxy->stride[3] = (uint32_t)stride;
+    if (c == 1) proxy->stride[2] = (uint32_t)stride;
+  }
+  for (plane = 0; plane < proxy_planes(job); plane++) {
+    int follows = stride > 0 && ((c == 0 && plane == 3) || (c == 1 && plane == 2));
+    uint64_t bytes, i;
+    if (plane != c && !follows) continue;
+    bytes = (uint64_t)proxy->stride[plane] * (uint64_t)(proxy->params.height + 1);
+    proxy->plane_addr[plane] = allocate(bytes + (uint64_t)offset) + (uint64_t)offset;
+    for (i = 0; i < bytes; i++) {
+      mem_set(proxy->plane_addr[plane] + i, canary_byte(proxy->plane_addr[plane] + i));
+    }
+  }
 }
 
 static tb_job *proxy_job(int id, const char *caller) {
@@ -1502,9 +1571,9 @@ static int proxy_fields_valid(const tb_job *job) {
   if (build_max_width < RSL_PROXY_MIN_SOURCE) return 0;
   if (!rsl_proxy_valid(&job->params, proxy->params.target, proxy->params.out_size)) return 0;
   for (c = 0; c < proxy_planes(job); c++) {
-    if (proxy->plane_addr[c] % RSL_ALIGN) return 0;
+    if (proxy->plane_addr[c] % plane_align) return 0;
   }
-  if (proxy->stride[0] % RSL_ALIGN || proxy->stride[1] % RSL_ALIGN) return 0;
+  if (proxy->stride[0] % plane_align || proxy->stride[1] % plane_align) return 0;
   if (proxy->out_addr % RSL_ALIGN || proxy->index_addr % RSL_ALIGN) return 0;
   if (proxy->stride[0] < 2u * (uint32_t)proxy->plane_width[0]) return 0;
   if (proxy->stride[1] < 2u * (uint32_t)proxy->plane_width[1]) return 0;
@@ -1831,16 +1900,16 @@ int tb_job_proxy_blocks(int id) {
   return g->mb_cols * g->mb_rows * (job->params.chroma444 ? 12 : 8);
 }
 
-/* 32-byte units of the proxy planes' samples, which the proxy pass reads */
+/* Read units of the proxy planes' samples, which the proxy pass reads */
 int tb_job_proxy_read_beats(int id) {
   tb_job *job = proxy_job(id, "tb_job_proxy_read_beats");
   uint64_t bytes = 0;
   int c;
   for (c = 0; c < proxy_planes(job); c++) {
-    bytes += (uint64_t)align_up(2u * (uint32_t)job->proxy.plane_width[c]) *
+    bytes += round_read(2u * (uint64_t)job->proxy.plane_width[c]) *
              (uint64_t)job->proxy.params.height;
   }
-  return (int)(bytes / 32u);
+  return (int)(bytes / read_unit);
 }
 
 /*

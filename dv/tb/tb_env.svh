@@ -170,6 +170,11 @@ class tb_env;
   int                max_width;
   int                max_slice_mb;
   int                data_w;
+  // Lane count, read master width, bytes of a read unit of tb_job_read_beats and plane alignment
+  int                num_lanes;
+  int                read_data_w;
+  int                read_unit;
+  int                plane_align;
   int                seed;
   string             clip_dir;
   string             test_name;
@@ -184,12 +189,16 @@ class tb_env;
   bit                proxy_results;
 
   function new(virtual tb_axil_if axil, virtual tb_ctl_if ctl, int max_width, int max_slice_mb,
-               int data_w);
+               int data_w, int num_lanes = 2);
     this.axil         = axil;
     this.ctl          = ctl;
     this.max_width    = max_width;
     this.max_slice_mb = max_slice_mb;
     this.data_w       = data_w;
+    this.num_lanes    = num_lanes;
+    read_data_w       = num_lanes == 3 ? 512 : data_w;
+    read_unit         = num_lanes == 3 ? 64 : 32;
+    plane_align       = num_lanes == 3 ? 64 : 32;
     driver            = new(axil);
     passed            = 0;
     failed            = 0;
@@ -200,6 +209,7 @@ class tb_env;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("clipdir=%s", clip_dir)) clip_dir = "build/clips";
     tb_setup(seed, max_width, max_slice_mb, $test$plusargs("nostat") ? 0 : 1);
+    tb_setup_lanes(num_lanes);
     mem_defaults();
     ctl.result_count = 0;
     ctl.result_code = '0;

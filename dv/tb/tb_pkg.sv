@@ -9,6 +9,7 @@ package tb_pkg;
     input int max_slice_mbs,
     input int stat
   );
+  import "DPI-C" function void tb_setup_lanes(input int lanes);
   import "DPI-C" function int tb_job_create(
     input int width,
     input int height,
@@ -34,6 +35,12 @@ package tb_pkg;
     input int bottom_first
   );
   import "DPI-C" function void tb_job_canary(input int id);
+  import "DPI-C" function void tb_job_place(
+    input int id,
+    input int plane,
+    input int stride,
+    input int offset
+  );
   import "DPI-C" function int tb_field_geometry(
     input int width,
     input int height,
@@ -117,6 +124,12 @@ package tb_pkg;
     input int enable,
     input int pad_units
   );
+  import "DPI-C" function void tb_job_proxy_place(
+    input int id,
+    input int plane,
+    input int stride,
+    input int offset
+  );
   import "DPI-C" function void tb_job_proxy_buffers(
     input int id,
     input int target,
@@ -152,7 +165,7 @@ package tb_pkg;
   import "DPI-C" function void tb_mem_read(
     input longint addr,
     input int bytes,
-    output bit [255:0] data
+    output bit [511:0] data
   );
   import "DPI-C" function int tb_mem_write(
     input longint addr,

@@ -8,6 +8,9 @@ module tb_rsl_venc;
   parameter int NUM_COUNTERS = 8;
   parameter int AXI_DATA_W = 256;
   parameter int MAX_WIDTH = 8192;
+  parameter int NUM_LANES = 2;
+
+  localparam int RD_DATA_W = NUM_LANES == 3 ? 512 : AXI_DATA_W;
 
   logic                    clk;
   logic                    irq;
@@ -24,7 +27,7 @@ module tb_rsl_venc;
   logic [             2:0] arprot;
   logic                    rvalid;
   logic                    rready;
-  logic [  AXI_DATA_W-1:0] rdata;
+  logic [   RD_DATA_W-1:0] rdata;
   logic [             1:0] rresp;
   logic                    rlast;
   logic [             3:0] rid;
@@ -62,7 +65,8 @@ module tb_rsl_venc;
       .MAX_SLICE_MB(MAX_SLICE_MB),
       .NUM_COUNTERS(NUM_COUNTERS),
       .AXI_DATA_W  (AXI_DATA_W),
-      .MAX_WIDTH   (MAX_WIDTH)
+      .MAX_WIDTH   (MAX_WIDTH),
+      .NUM_LANES   (NUM_LANES)
   ) dut (
       .clk           (clk),
       .rst           (ctl.rst),
@@ -122,7 +126,8 @@ module tb_rsl_venc;
   );
 
   tb_axi_rd_mem #(
-      .DATA_W(AXI_DATA_W)
+      .DATA_W   (RD_DATA_W),
+      .NUM_LANES(NUM_LANES)
   ) u_rd_mem (
       .clk    (clk),
       .rst    (ctl.rst),
@@ -420,9 +425,9 @@ module tb_rsl_venc;
     int      failures;
     int      header_mismatches;
     header_mismatches = check_register_header();
-    tests = new(axil, ctl, MAX_WIDTH, MAX_SLICE_MB, AXI_DATA_W);
-    $display("build: MAX_SLICE_MB=%0d NUM_COUNTERS=%0d AXI_DATA_W=%0d MAX_WIDTH=%0d", MAX_SLICE_MB,
-             NUM_COUNTERS, AXI_DATA_W, MAX_WIDTH);
+    tests = new(axil, ctl, MAX_WIDTH, MAX_SLICE_MB, AXI_DATA_W, NUM_LANES);
+    $display("build: MAX_SLICE_MB=%0d NUM_COUNTERS=%0d AXI_DATA_W=%0d MAX_WIDTH=%0d NUM_LANES=%0d",
+             MAX_SLICE_MB, NUM_COUNTERS, AXI_DATA_W, MAX_WIDTH, NUM_LANES);
     tests.check(header_mismatches == 0,
                 "testbench register constants agree with the register header");
     if (!$value$plusargs("test=%s", names)) names = "csr_regs";
@@ -451,6 +456,10 @@ module tb_rsl_venc;
     tests.check(u_rd_mem.outside_reads == 0, $sformatf(
                 "%0d read bursts outside the active frame's picture samples", u_rd_mem.outside_reads
                 ));
+    if (u_rd_mem.beat_errors != 0) begin
+      tests.fail($sformatf("%0d read bursts off the %0d-byte read beat", u_rd_mem.beat_errors,
+                           RD_DATA_W / 8));
+    end
     failures = tests.finish();
     if (failures != 0) $fatal(1, "%0d checks failed", failures);
     $display("PASS");

@@ -5,8 +5,8 @@ class tb_tests extends tb_env;
   int unsigned hangs;
 
   function new(virtual tb_axil_if axil, virtual tb_ctl_if ctl, int max_width, int max_slice_mb,
-               int data_w);
-    super.new(axil, ctl, max_width, max_slice_mb, data_w);
+               int data_w, int num_lanes = 2);
+    super.new(axil, ctl, max_width, max_slice_mb, data_w, num_lanes);
     hangs = 0;
   endfunction
 
@@ -484,6 +484,13 @@ class tb_tests extends tb_env;
           d.c_stride = 96;
         end
       endcase
+
+      // Widen the picture to 64 where twice a width of 48 breaks the 64-byte plane alignment
+      if (plane_align > 32 && i >= 8) begin
+        d.size[15:0] = 64;
+        d.y_stride = 128;
+        d.c_stride = d.format[1:0] == 1 ? 128 : 64;
+      end
       write_desc(d);
       reg_write(REG_SUBMIT, 1);
       wait_results(1, 500, reached);

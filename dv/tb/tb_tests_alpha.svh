@@ -66,7 +66,7 @@
 
   // AXI beats of the job's alpha samples
   function int alpha_axi_beats(int id);
-    return tb_job_alpha_beats(id) * 32 / (data_w / 8);
+    return tb_job_alpha_beats(id) * read_unit / (read_data_w / 8);
   endfunction
 
   // Registers

@@ -99,7 +99,7 @@ task test_build_read_error();
     );
     int bursts;
     if (id < 0) continue;
-    bursts = tb_job_read_beats(id) * 32 / (data_w / 8) / 16;
+    bursts = tb_job_read_beats(id) * read_unit / (read_data_w / 8) / 16;
     ctl.rd_error_burst = ctl.ar_count + bursts / 2;
     ctl.rd_error_resp = kind == 0 ? 2'b10 : 2'b11;
     ctl.rd_error_beat = kind == 0 ? 0 : 7;

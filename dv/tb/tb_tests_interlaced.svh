@@ -58,7 +58,7 @@
   // AXI beats and bursts of one line of every plane of a job; a burst may be split further
   // at a 4 KB boundary
   function void line_traffic(int id, output int beats, output int bursts);
-    int bytes = data_w / 8;
+    int bytes = read_data_w / 8;
     int width = tb_job_param(id, 0);
     int chroma = tb_job_param(id, 2) == 1 ? width : (width + 1) / 2;
     int luma_beats = (2 * width + bytes - 1) / bytes;
