@@ -5,6 +5,7 @@ module rsl_venc #(
     parameter AXI_DATA_W = 256,
     parameter MAX_WIDTH = 8192,
     parameter NUM_LANES = 2,
+    // Read master width, 512 bits on three lanes
     parameter RD_DATA_W = (NUM_LANES == 3) ? 512 : AXI_DATA_W
 ) (
     input wire clk,
@@ -70,6 +71,23 @@ module rsl_venc #(
 
     output wire irq
 );
+
+  // Reject unsupported builds. The three-lane units are not all in yet, so that
+  // build is refused until its top level is assembled.
+  generate
+    if (NUM_LANES != 2 && NUM_LANES != 3) begin : g_bad_lanes
+      $error("rsl_venc: NUM_LANES must be 2 or 3");
+    end
+    if (NUM_LANES == 3 && AXI_DATA_W != 256) begin : g_bad_lane_bus
+      $error("rsl_venc: NUM_LANES = 3 needs AXI_DATA_W = 256");
+    end
+    if (RD_DATA_W != ((NUM_LANES == 3) ? 512 : AXI_DATA_W)) begin : g_bad_read_bus
+      $error("rsl_venc: RD_DATA_W follows NUM_LANES and AXI_DATA_W and cannot be set alone");
+    end
+    if (NUM_LANES == 3) begin : g_lanes_not_built
+      $error("rsl_venc: the three-lane top level is not assembled yet");
+    end
+  endgenerate
 
   localparam NUM_REGIONS = 10 + 2 * NUM_COUNTERS;
   localparam REGION_FETCH = 0;
