@@ -79,14 +79,11 @@ here. A release has none of the feature or corruption entries.
        the flush came, and only the test's log gives the alpha beats read
        before the abort.
    * - Three-lane build
-     - Not built yet. rsl_venc only takes NUM_LANES and RD_DATA_W as
-       parameters and sizes ``m_axi_rdata`` by RD_DATA_W. The third DCT
-       lane, the 512-bit fetch, the coding core at 24 coefficients per
-       clock, CONFIG and the 64-byte alignment check are missing. A build with NUM_LANES = 3 therefore still elaborates,
-       also with AXI_DATA_W = 128, and truncates the 512-bit read data into
-       the two-lane fetch. The testbench build ``lanes3`` compiles, and its
-       ``lanes`` set fails against this RTL, as it must (32-byte read
-       bursts, descriptors of 32-byte alignment accepted). The runs that
+     - Not built yet. rsl_venc takes NUM_LANES and RD_DATA_W and sizes
+       ``m_axi_rdata`` by RD_DATA_W, but stops elaboration with NUM_LANES =
+       3 because its three-lane top level is not assembled, and CONFIG and
+       the 64-byte alignment check are not in this tree. The testbench
+       build ``lanes3`` therefore stops at that error. The runs that
        the verification guide plans for the build (section Three-lane
        build) do not exist yet: its short set in ``make test``, the unit
        testbenches and proofs at the three-lane widths, the slice buffer

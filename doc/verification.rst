@@ -486,26 +486,27 @@ Three-lane build
 ----------------
 
 The three-lane build (NUM_LANES = 3) is being built, and none of the runs
-below has taken place on it. rsl_venc takes NUM_LANES and RD_DATA_W as
-parameters and sizes ``m_axi_rdata`` by RD_DATA_W, but its units do not use
-them yet: the third DCT lane, the
-512-bit fetch, the 24-coefficient coding core, CONFIG and the 64-byte
-alignment check are not in this tree. The top-level testbench has its side
-of the build in place. Its read memory returns 64-byte beats placed by address, the
-testbench places every plane address and stride at a multiple of 64 and
-counts read units of 64 bytes, and the read memory fails any burst whose
-ARSIZE is not that of the read beat or whose address is not a multiple of
-it. The memory also leaves no sample to read in a descriptor whose planes
-break the build's plane alignment, so a read of such a descriptor fails as
-a read outside the planes.
+below has taken place on it. rsl_venc takes NUM_LANES and RD_DATA_W, but
+stops elaboration with NUM_LANES = 3 because its three-lane top level is not
+assembled yet, and CONFIG and the 64-byte alignment check are not in this
+tree. The top-level testbench has its side of the build in place. Its read
+memory returns 64-byte beats placed by address, the testbench places every
+plane address and stride at a multiple of 64 and counts read units of 64
+bytes, and the read memory fails any burst whose ARSIZE is not that of the
+read beat or whose address is not a multiple of it. The memory also leaves
+no sample to read in a descriptor whose planes break the build's plane
+alignment, so a read of such a descriptor fails as a read outside the
+planes.
 
 The bound read checker (dv/checkers/rsl_axi_rd_chk.sv) still takes its beat
 size from AXI_DATA_W, so on the three-lane build it must take RD_DATA_W.
 
 The testbench build ``lanes3`` in dv/tb/tb.mk is left out of ``make test``.
-You can build it and run a set on it with
-``make test-top TB_VARIANT=lanes3 TB_SET=lanes``, but until the RTL is in,
-its tests fail.
+You build and run it with ``make test-top TB_VARIANT=lanes3 TB_SET=lanes``,
+and until the three-lane top level is assembled the build stops at the
+RTL's elaboration error. The
+testbench builds turn an elaboration ``$error`` (Verilator's USERERROR)
+into a build failure, because their other warnings are not fatal.
 
 Short set
 ~~~~~~~~~

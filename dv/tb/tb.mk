@@ -120,8 +120,10 @@ $(TB_DPI_OBJ): dv/tb/tb_dpi.c dv/model/rsl_model.h sw/rsl_venc_regs.h
 	@mkdir -p $(dir $@)
 	$(CC) $(TB_CFLAGS) -c $< -o $@
 
-# One Verilator build per shipped build. The default build runs the whole set, so
-# its C++ is optimized (TB_OPT). The other builds run only the short set, which
+# One Verilator build per shipped build. SIM_FLAGS make every warning non-fatal, so an
+# elaboration $error of the RTL (USERERROR) is made fatal again here, or a build of
+# parameters that the RTL rejects would still compile. The default build runs the whole
+# set, so its C++ is optimized (TB_OPT). The other builds run only the short set, which
 # takes less CPU than optimizing would, so they compile without (TB_VARIANT_OPT).
 # make coverage merges the default build's runs only, so the other builds leave
 # out the coverage instrumentation (TB_VARIANT_COVERAGE).
@@ -134,7 +136,7 @@ $(call tb_bin,$(1)): $(TB_DEPS) $(TB_DPI_OBJ) $(TB_MODEL_LIB)
 	@echo "build tb_rsl_venc $(1) ($(or $(PARAMS_$(1)),default parameters))"
 	@mkdir -p $(call tb_dir,$(1))
 	@rm -f $$@
-	$(VERILATOR) $$(SIM_FLAGS) -Idv/tb --top-module tb_rsl_venc $(addprefix -G,$(PARAMS_$(1))) \
+	$(VERILATOR) $$(SIM_FLAGS) -Werror-USERERROR -Idv/tb --top-module tb_rsl_venc $(addprefix -G,$(PARAMS_$(1))) \
 		-f $(RTL_LIST) -f $(MACRO_LIST) $(CHECKER_FILES) $(TB_SV) \
 		$(abspath $(TB_DPI_OBJ)) $(abspath $(TB_MODEL_LIB)) -LDFLAGS -lm \
 		-Mdir $(call tb_dir,$(1))/obj -o Vtb_rsl_venc > $(call tb_dir,$(1))/build.log 2>&1 || \
