@@ -83,16 +83,16 @@ here. A release has none of the feature or corruption entries.
        ``m_axi_rdata`` by RD_DATA_W, but stops elaboration with NUM_LANES =
        3 because its three-lane top level is not assembled, and CONFIG and
        the 64-byte alignment check are not in this tree. The testbench
-       build ``lanes3`` therefore stops at that error. The runs that
-       the verification guide plans for the build (section Three-lane
-       build) do not exist yet: its short set in ``make test``, the unit
-       testbenches and proofs at the three-lane widths, the slice buffer
-       testbench at 12 pairs per clock, the front test at 24 samples per
-       clock, the proxy testbench behind a 512-bit fetch, and the long runs
-       ``perf_8k_444_sw8``, ``perf_8k_444_sw1``, ``perf_8k_444_high``,
-       ``perf_8k_proxy_444_sw8``, ``perf_8k_proxy_444_sw1`` and
-       ``duty_4k_444``. The bound read checker still takes its beat size
-       from AXI_DATA_W.
+       build ``lanes3`` therefore stops at that error. The runs that the
+       verification guide plans for the build (section Three-lane build)
+       do not exist yet: its short set in ``make test``, the unit
+       testbenches other than the DCT's and the proofs at the three-lane
+       widths, the slice buffer testbench at 12 pairs per clock, the front
+       test at 24 samples per clock, the proxy testbench behind a 512-bit
+       fetch, and the long runs ``perf_8k_444_sw8``, ``perf_8k_444_sw1``,
+       ``perf_8k_444_high``, ``perf_8k_proxy_444_sw8``,
+       ``perf_8k_proxy_444_sw1`` and ``duty_4k_444``. The bound read
+       checker still takes its beat size from AXI_DATA_W.
    * - CONFIG register
      - ``config_reg`` (test set ``lanes``) fails on this RTL, because
        CONFIG at 0x030 is not implemented yet and reads zero. The test

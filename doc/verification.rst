@@ -555,15 +555,17 @@ because CONFIG is not implemented yet (see the known issues).
 Unit testbenches
 ~~~~~~~~~~~~~~~~
 
-The DCT, counter, coder, slice buffer and fetch testbenches will run at both
-widths, 16 and 24 samples or coefficients per clock, and the fetch at both
-256 and 512 bits. The slice buffer testbench takes 12 pairs per clock with
-every scan and group geometry, and the proxy testbench runs behind a
-512-bit fetch. The front test (``make test-front``) measures 24 samples per
-clock into the DCT in 4:4:4 on three lanes. The proofs whose sizes follow
-the lane count or the read width (``chain_lanes16``,
-``fetch_rd_outstanding4``, ``sbuf_mb1`` and ``sbuf_pair_mb1``) run at both.
-None of these runs exists yet at the three-lane widths.
+The DCT testbench already runs on two lanes and on three (``make
+test-dct``, see the Forward DCT document). The counter, coder, slice buffer
+and fetch testbenches will run at both widths, 16 and 24 coefficients per
+clock, and the fetch at both 256 and 512 bits. The slice buffer testbench
+takes 12 pairs per clock with every scan and group geometry, and the proxy
+testbench runs behind a 512-bit fetch. The front test (``make test-front``)
+measures 24 samples per clock into the DCT in 4:4:4 on three lanes. The
+proofs whose sizes follow the lane count or the read width
+(``chain_lanes16``, ``fetch_rd_outstanding4``, ``sbuf_mb1`` and
+``sbuf_pair_mb1``) run at both. Apart from the DCT testbench, none of these
+runs exists yet at the three-lane widths.
 
 Long runs
 ~~~~~~~~~
