@@ -99,6 +99,18 @@ here. A release has none of the feature or corruption entries.
        expects the value that the interface document gives for the build
        under test (section Register map, 0x00202002 on the default build).
        It stays out of ``make test`` until the register is in.
+   * - Duty without the proxy
+     - The proxy stream made the 4K60 duty without the proxy worse in
+       enabled flops, although its percentage fell. ``duty_4k`` gives 24.99%
+       and 24.90% of 210,317 flops on the proxy RTL against 25.93% and
+       25.84% of 191,492 before, so about 52,560 flops are enabled on
+       average against 49,650, 5.8% more. Most of the rise is the write
+       master: the pack region grew from 12,656 to 22,086 flops with the
+       beat banks that hold whole bursts of both sources, and the region is
+       enabled whenever the pack runs, proxy or not. rsl_csr gained 872
+       flops on the free-running clock. A clock gate of its own for the
+       proxy banks, enabled only in a proxy pass, is the fix, and it has
+       not been built.
    * - Read-once check of the testbench
      - The read beats of a frame are counted per luma plane address, so the
        count is not checked, and the log says so, when two descriptors of the
@@ -263,14 +275,6 @@ here. A release has none of the feature or corruption entries.
        minutes. The AXI4-Lite write progress check is bounded at depth 40,
        because pdr gave no answer. The slice buffer cover reaches only the
        first handover from fill to the coarse pass.
-   * - Three-lane DCT ports at the top level
-     - rsl_dct has the ports of the three-lane build (``cfg_chroma444``,
-       ``m_luma_*`` and NUM_LANES-wide ``gate_en`` and ``active``), and
-       rsl_venc does not connect the first two yet. Until it does,
-       ``make lint`` fails on every shipped build with Verilator's
-       PINMISSING and slang's unconnected-port errors at ``u_dct``. At
-       NUM_LANES = 2 the unit reads neither new input, so ``make elab`` and
-       the top-level tests are not affected.
    * - Luma pairs of the three-lane DCT in bursts
      - In 4:4:4 on three lanes the luma pairs leave ``m_luma_*`` in bursts of
        eight beats, one every cycle, followed by eight idle cycles, instead

@@ -267,7 +267,7 @@ placement come from synthesis only.
 | Cycles per 8x8 block, 8192 x 4320 4:2:2 10-bit frame, slice width 8, 200-cycle read latency, 10% write backpressure | at most 4.4 | 4.29 (the same as on the alpha RTL and in release 1.0) | `make test-top-long TB_LONG_SET=perf_8k` (perf_8k_sw8) |
 | Cycles per 8x8 block, the same frame at slice width 1 | at most 4.4 | 4.33 | `make test-top-long TB_LONG_SET=perf_8k` (perf_8k_sw1) |
 | Cycles per 8x8 block, 8192 x 4320 4:2:2 10-bit interlaced frame woven from two testsrc2 frames, top field first, slice widths 8 and 1, same latency and backpressure | at most 4.4 | 4.18 at slice width 8, 4.29 at slice width 1 | `make test-top-long TB_LONG_SET=perf_8k` (perf_8k_il_sw8, perf_8k_il_sw1) |
-| Cycles per 8x8 block, 3840 x 2160 4:2:2 10-bit frames, slice width 8, 200-cycle read latency, 10% write backpressure | at most 4.4 (stated for 8K 4:2:2) | 4.17 over two frames (4.19 and 4.16) | `make test-duty-4k` (duty_4k) |
+| Cycles per 8x8 block, 3840 x 2160 4:2:2 10-bit frames, slice width 8, 200-cycle read latency, 10% write backpressure, proxy RTL | at most 4.4 (stated for 8K 4:2:2) | 4.17 over two frames (4.19 and 4.16), as before the proxy stream. With the proxy, 4.19 over the blocks of both frames of two descriptors (4.20 and 4.19) | `make test-duty-4k` (duty_4k, duty_4k_proxy) |
 | Cycles per 8x8 block, 1920 x 1080, 4:2:2 at slice widths 8 and 1, 4:4:4 at width 8 | at most 4.4 (stated for 8K 4:2:2) | 4.29 each | `make test-top-long` (perf_1080_*) |
 | Cycles per 8x8 block of each build, one 512 x 128 4:2:2 frame, start-up included | at most 4.4 for the default build only | default 4.97, NUM_COUNTERS = 4 9.05, MAX_SLICE_MB = 1 4.89, 2 4.79, 4 4.80, AXI_DATA_W = 128 8.83, MAX_WIDTH = 512 4.97 | `make test` (build_speed) |
 | DCT coefficients within 1 LSB of SciPy's orthonormal dctn, rounded (10,000 blocks) | at least 99.9% | 100% | `make test-dct` |
@@ -276,18 +276,18 @@ placement come from synthesis only.
 | Mean slice fill at the middle rate, 33 clips at slice widths 8 and 1 | at least 93% | 95.8%, over the 64.3% of slices that the definition counts | `make fill` |
 | Mean slice fill over every slice with a positive budget (not the format's figure) | none | 81.6% | `make fill` |
 | Slices of the clip set where a scale below the chosen one also fits | none | 7 (0.008%) | `make fill` |
-| Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure | at most 35% | 25.93% and 25.84% over two frame periods, of 191,492 flops (alpha off, its two regions never enabled). 26.24% and 26.15% on the alpha RTL, and 26.33% and 26.24% on this RTL before the fetch walkers moved behind the fetch clock gate | `make test-duty-4k` (duty_4k), weights from `make region-flops` |
-| Region enables after the block goes idle | none after 64 cycles | no ACTIVITY count of the 25 regions moved over the idle rest of either frame period (about 4.9 million cycles each, starting about 1,000 cycles after the last port activity), nor after reset | `make test-duty-4k` (duty_4k) |
+| Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure, proxy RTL | at most 35% | 24.99% and 24.90% over two frame periods, of 210,317 flops (alpha and proxy off, their regions never enabled), and 29.29% and 29.26% with the proxy on. Before the proxy stream it was 25.93% and 25.84% of 191,492 flops, so in enabled flops the duty without the proxy rose by 5.8% (known issues) | `make test-duty-4k` (duty_4k, duty_4k_proxy), weights from `make region-flops` |
+| Region enables after the block goes idle | none after 64 cycles | no ACTIVITY count of the 26 regions moved over the idle rest of either frame period (about 4.9 million cycles each, or 4.6 million with the proxy, starting about 1,000 cycles after the last port activity), nor after reset | `make test-duty-4k` (duty_4k, duty_4k_proxy) |
 | Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4), progressive and across the field boundary of an interlaced frame alike | `make test-front` |
 | Line coverage of rtl/, unit and top-level tests merged, the alpha coder's and the proxy unit tests included | at least 90% | 100% (4,259 of 4,259) on this tree | `make coverage` after `make test` |
 | Branch coverage of rtl/, same tests | at least 90% | 99.71% (1,748 of 1,753) on this tree | `make coverage` after `make test` |
 | Test-plan cover points hit | all | 155 of 156 on the tree before the `proxy_pages` test, which hits `c_proxy_burst_split_4k`, the one point missed there. `make coverage` has not been run since | `make coverage` after `make test` |
 | Mutants killed or proved equivalent | every row, at most two waived | 60 rows on this tree (30 of release 1.0, 12 on the alpha plane, 8 on the interlaced frames, 10 on the lines of the proxy stream): 54 killed, 5 proved equivalent (m58 by dv/mutants/rsl_proxy_mean_miter.sv), 1 waived (m32, reason in the table). m56 was waived until the proxy unit testbench drove random data between valid beats, and rows m51 to m60 were run again after that change | `make mutants` |
 | Formal proofs | every task decided | 38 of 38 tasks pass on this tree: 14 unbounded proofs, 5 bounded (depth 40, 12, 12, and 10 for both widths of `pack_wr_order`), 19 cover tasks | `make formal` |
-| Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models, rsl_alpha included | at least 0 | +1207 ps (the DCT's read bank select to the column pass of lane 0) on this RTL | `make synth` |
-| Worst setup slack, whole netlist in one OpenSTA run, counters included, RTL before the proxy stream | at least 0 | +1207 ps, 2,855,816 cells, 206,209 flops, 69 macros (9.1 GB peak, 11.4 minutes) | `make synth SYNTH_FLAT=1` |
+| Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models, rsl_alpha and rsl_proxy included, proxy RTL (commit e9d6e44) | at least 0 | +1200 ps (rsl_csr's flush register to an ACTIVITY counter of rsl_pwr). Synthesis took 15.5 minutes at a load average of about 12 on 8 cores | `make synth` |
+| Worst setup slack, whole netlist in one OpenSTA run, counters included, proxy RTL (commit e9d6e44) | at least 0 | +1207 ps (the DCT's read bank select to the column pass of lane 0), 2,956,633 cells, 223,144 flops, 77 macros (9.5 GB peak, 7.1 minutes of timing). +1207 ps on the RTL before the proxy stream | `make synth SYNTH_FLAT=1` |
 | Worst setup slack of one counter on its own, ports at the constraint budgets | at least 0 | +528 ps | `make synth` |
-| Cells, flops and RAM macros of the default build | none | 2,855,816 cells, 206,209 flops, 69 macros (rsl_alpha 69,093 cells, 7,545 flops, 4 macros; rsl_fetch 37,600 cells, 4,940 flops, 12 macros) | `make synth` |
+| Cells, flops and RAM macros of the default build, proxy RTL (commit e9d6e44) | none | 2,956,633 cells, 223,144 flops, 77 macros (rsl_proxy 44,600 cells, 6,570 flops, 8 macros; rsl_fetch 39,760 cells, 5,420 flops, 12 macros; rsl_pack 113,975 cells, 20,353 flops) | `make synth` |
 | Worst setup slack per unit at 360 MHz, ASAP7 slow corner, after synthesis (an earlier RTL, not re-run) | at least 0 | +427 ps (rsl_pack) to +1593 ps (rsl_csr) | `make synth-unit UNIT=...` |
 | rsl_code netlist in its own testbench | pass | 207,240 codes, none failed | `make netlist-code` |
 | Counter netlist from unknown state in Icarus | every output known after reset | known | `make netlist-reset-counter` |
@@ -349,7 +349,7 @@ that step.
 |---|---|---|---|---|---|---|---|
 | rsl_sbuf_bank | part of rsl_sbuf, whole | 1,510 | +1412 | +31 | 13.559 | pass on this RTL | 18 min with a peak of 3.4 GB on 2 threads, load average 8 to 10 on 8 cores |
 | rsl_code | part of rsl_ent and of every counter, whole | 2,898 | +1091 | +47 | 0.157 | pass | not recorded |
-| rsl_pwr | unit, whole | 6,235 | +710 | +31 | 0.844 | pass | 27 min with a peak of 2.5 GB, load average about 10 on 8 cores |
+| rsl_pwr | unit, whole | 6,536 (6,235 before the proxy stream) | +701 | +31 | 0.701 | pass on the proxy RTL (+710 and +31 before it) | 48 min on 2 threads with a peak of 3.0 GB, load average 12 to 25 on 8 cores |
 | rsl_tokenize | part of rsl_ent and of every counter, whole | 6,058 | +1241 | +23 | 0.754 | pass | not recorded |
 | rsl_sbuf_wr | part of rsl_sbuf, whole | 11,646 (10,561 before the interlaced frames) | +666 | +30 | 1.157 | pass on this RTL | 46 min with a peak of 4.5 GB on 2 threads, load average 6 to 9 on 8 cores |
 | rsl_ent_word | part of rsl_ent, whole, at 30% utilization and 0.45 placement density | 17,628 | +354 | +30 | 1.057 | pass: its router violations fell from 8,250 after the first detailed-routing iteration through 1,889, 1,485, 74, 4 and 4 to none | 87 min with a peak of 7.2 GB, beside the rsl_chain route for its first hour, load average 7 to 18 on 8 cores |
@@ -360,6 +360,7 @@ that step.
 | rsl_qmul | part of rsl_quant and of every counter, whole | 34,885 | +469 | +30 | 1.349 | pass | 87 min with a peak of 8.9 GB, beside two other detailed routes at a load average of about 10 on 8 cores |
 | rsl_dct_lane | part of rsl_dct, whole | 37,092 | +276 | +18 | 1.900 | pass on this RTL: its router violations fell from 7,836 after the first detailed-routing iteration through 736, 383 and 7 to none | 39 min with a peak of 12.2 GB: 16 min to global routing on 3 threads beside the 8K simulations, then 21 min of detailed routing on 6 threads beside the rsl_sbuf_rd route, load average about 8 on 8 cores |
 | rsl_fetch | unit, whole, with all twelve ring macros placed by syn/pnr/fetch_macros.tcl | 37,571 (48,683 after layout) | +155 | +10 (+83 at WC) | 11.854 | pass on the RTL before the proxy stream: no router DRC violation, every net routed, 9,612 hold buffers placed at the clock tree. Its router violations fell from 14,384 after the first detailed-routing iteration through 2,475 and 2,080 to none. The first attempt was ended by the out-of-memory killer in detailed routing at 19.4 GB | 109 min of flow time, 77 min of it detailed routing on 6 threads with a peak of 19.7 GB, beside testbench builds at a load average of 5 to 22 on 8 cores |
+| rsl_fetch | unit, whole, proxy RTL (commit e9d6e44) | 39,961 | | | | miss after two attempts. The first stopped in hold repair at the clock tree when it reached its buffer limit (10,607 hold buffers, hold WNS -123 ps at the R data register, 2,374 failing endpoints). The second repaired with a budget of 35% of the instances and closed hold at the clock tree with 10,909 buffers, but global routing ended with overflow on 961 gcell edges, every one at the die edge where `m_axi_rdata` enters (x 300 to 306 um, y 200 to 260 um), crowded by the hold buffer chains of the R data register | 11 min to the clock tree in the first, 48 min to the end of global routing in the second, on 6 threads at a load average of 12 to 25 on 8 cores |
 | rsl_chain | part of rsl_ent and of every counter, whole | 42,608 | +1147 | +28 | 3.020 | pass on the third attempt of this pass: its router violations fell from 12,737 after the first iteration through 1,805, 1,288, 28, 3 and 3 to none. The first two routes were ended by the out-of-memory killer at about 12.2 GB, while rsl_ent_word and later rsl_alpha_buf routed beside them and testbenches were compiled | 57 min of detailed routing on 3 threads with a peak of 12.2 GB, beside placement and global routing of smaller blocks and unit tests, load average 7 to 11 on 8 cores |
 | rsl_qpre | part of rsl_quant and rsl_rcount, whole | 44,776 (46,983 before the interlaced frames) | +1030 | +30 | 1.254 | pass on this RTL | 33 min with a peak of 13.0 GB on 6 threads, its detailed route beside unit tests, a testbench build and `make synth`, load average about 7 on 8 cores |
 | rsl_pack_wr | part of rsl_pack | 56,816 | | | | laid out only within rsl_pack | |
@@ -388,7 +389,7 @@ figures below come from the `clock_tree` lines that `make pnr` and
 | rsl_dct_lane | behind u_lane_gate | 3,614 | 317 | 36 | 168 | 24 | routing |
 | rsl_dct_lane | behind u_row_gate | 1,075 | 298 | 18 | 155 | 12 | routing |
 | rsl_dct_lane | clk, to the two gates | 2 | 105 | 32 | 60 | 17 | routing |
-| rsl_fetch | behind u_gate | 4,102 | 612 | 114 | 362 | 79 | routing, RTL before the proxy stream (834 ps at WC after the clock tree) |
+| rsl_fetch | behind u_gate | 4,102 | 612 | 114 | 362 | 79 | routing, RTL before the proxy stream (834 ps at WC after the clock tree; 4,775 sinks on the proxy RTL) |
 | rsl_fetch | clk, to the gate and the ungated flops | 595 | 677 | 558 | 383 | 312 | routing, RTL before the proxy stream (834 ps at WC after the clock tree) |
 | rsl_pack | behind u_gate | 11,535 | 330 | 24 | 178 | 15 | routing, this RTL |
 | rsl_pack | clk, to the gate | 1 | 14 | 0 | 13 | 0 | routing, this RTL |
