@@ -1496,8 +1496,8 @@ static tb_job *proxy_job(int id, const char *caller);
  * canaries. The alpha plane takes the luma stride and Cr the chroma stride,
  * so they follow a new stride of plane 0 or 1 and are moved with it.
  */
-void tb_job_proxy_place(int id, int c, int stride, int offset) {
-  tb_job *job = proxy_job(id, "tb_job_proxy_place");
+void tb_job_proxy_move(int id, int c, int stride, int offset) {
+  tb_job *job = proxy_job(id, "tb_job_proxy_move");
   tb_proxy *proxy = &job->proxy;
   int plane;
   if (stride > 0) {

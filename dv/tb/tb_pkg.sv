@@ -124,7 +124,7 @@ package tb_pkg;
     input int enable,
     input int pad_units
   );
-  import "DPI-C" function void tb_job_proxy_place(
+  import "DPI-C" function void tb_job_proxy_move(
     input int id,
     input int plane,
     input int stride,

@@ -145,9 +145,9 @@
       int unsigned aw_before = ctl.aw_count;
       if (id < 0) continue;
       case (k)
-        0: tb_job_proxy_place(id, 0, 160, 0);
-        1: tb_job_proxy_place(id, 1, 96, 0);
-        default: tb_job_proxy_place(id, 2, 0, 32);
+        0: tb_job_proxy_move(id, 0, 160, 0);
+        1: tb_job_proxy_move(id, 1, 96, 0);
+        default: tb_job_proxy_move(id, 2, 0, 32);
       endcase
       $display("  %s", names[k]);
       if (plane_align > 32) begin
