@@ -23,6 +23,13 @@ module rsl_pwr #(
   reg  [           31:0] value_reg;
   wire [NUM_REGIONS-1:0] holding;
 
+  // Check the region count against the 32 ACTIVITY registers
+  generate
+    if (NUM_REGIONS < 1 || NUM_REGIONS > 32) begin : g_bad_regions
+      $error("rsl_pwr: NUM_REGIONS must be 1 to 32, one ACTIVITY register each");
+    end
+  endgenerate
+
   genvar region;
   generate
     for (region = 0; region < NUM_REGIONS; region = region + 1) begin : g_region

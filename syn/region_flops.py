@@ -17,11 +17,16 @@ ARRAY_LIMIT = 4096
 STACK_BYTES = 1 << 30
 
 
-def region_names(counters):
+def region_names(counters, lanes):
     names = ["fetch", "dct0", "dct1", "sbuf"]
     names += [f"coarse{i}" for i in range(counters)]
     names += [f"fine{i}" for i in range(counters)]
-    return names + ["quant", "coder", "pack", "alpha", "alphabuf", "proxy"]
+    names += ["quant", "coder", "pack", "alpha", "alphabuf", "proxy"]
+
+    # Append the third lane after the proxy so that no region index moves
+    if lanes == 3:
+        names.append("dct2")
+    return names
 
 
 def run_yosys(work, params):
@@ -72,7 +77,7 @@ def instance_of(name, depth):
     return ".".join(parts[:depth]) if parts else "top"
 
 
-def count(design, counters):
+def count(design, counters, lanes):
     module = design["modules"]["rsl_venc"]
     cells = module["cells"]
     nets = module["netnames"]
@@ -87,7 +92,7 @@ def count(design, counters):
                 bit_name[bit] = (name, index)
 
     # Find the clock enables of rsl_pwr, one bit per region
-    names = region_names(counters)
+    names = region_names(counters, lanes)
     enable_bits = None
     for name, net in nets.items():
         if name.lstrip("\\") == "gate_en":
@@ -96,7 +101,7 @@ def count(design, counters):
         sys.exit("region-flops: no net gate_en at the top level")
     if len(enable_bits) != len(names):
         sys.exit(f"region-flops: gate_en has {len(enable_bits)} bits, the clock regions table "
-                 f"has {len(names)} regions at NUM_COUNTERS={counters}")
+                 f"has {len(names)} regions at NUM_COUNTERS={counters}, NUM_LANES={lanes}")
     region_of_enable = {bit: region for region, bit in enumerate(enable_bits)}
 
     # Index the kept cells by the bits they drive
@@ -243,16 +248,19 @@ def main():
     os.makedirs(args.work, exist_ok=True)
 
     counters = args.counters
+    lanes = 2
     for param in args.params:
         if param.startswith("NUM_COUNTERS="):
             counters = int(param.split("=", 1)[1])
+        if param.startswith("NUM_LANES="):
+            lanes = int(param.split("=", 1)[1])
     if args.json:
         print(f"region-flops: reading {args.json}", flush=True)
         with open(args.json) as handle:
             design = json.load(handle)
     else:
         design = run_yosys(args.work, args.params)
-    names, region_flops, ungated, instances, gates, macros = count(design, counters)
+    names, region_flops, ungated, instances, gates, macros = count(design, counters, lanes)
     print(f"region-flops: {sum(gates.values())} clock gates, {len(names)} regions, "
           f"{sum(macros.values())} RAM macros", flush=True)
     for region, name in enumerate(names):

@@ -8,8 +8,15 @@ module rsl_pwr_chk #(
     input logic                   rst,
     input logic                   flush,
     input logic [NUM_REGIONS-1:0] active,
-    input logic [NUM_REGIONS-1:0] gate_en
+    input logic [NUM_REGIONS-1:0] gate_en,
+    input logic [            4:0] count_sel,
+    input logic [           31:0] count_value
 );
+
+  // Offsets past the last region read as zero
+  a_sel_past_last :
+  assert property (@(posedge clk) disable iff (rst)
+      int'(count_sel) >= NUM_REGIONS |=> count_value == 32'd0);
 
   genvar region;
   generate

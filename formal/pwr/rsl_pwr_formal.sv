@@ -40,6 +40,11 @@ module rsl_pwr_formal #(
     end
   end
 
+  // Read zero past the last region
+  a_sel_past_last :
+  assert property (@(posedge clk) !started_reg || $past(rst) ||
+      int'($past(count_sel)) < NUM_REGIONS || count_value == 32'd0);
+
   genvar region;
   generate
     for (region = 0; region < NUM_REGIONS; region = region + 1) begin : g_region
