@@ -9,6 +9,7 @@ module tb_rsl_qsearch #(
   localparam int ROUNDS = 8 / NUM_COUNTERS;
   localparam int COUNT_LATENCY = 16;
   localparam int ISSUE_LIMIT = 12;
+  localparam int LANES3_PASS = 21;
 
   import "DPI-C" function void tb_rate_setup(
     input int mode,
@@ -120,6 +121,8 @@ module tb_rsl_qsearch #(
   int                                alpha_over;
   int                                alpha_frames;
   int                                plain_issue;
+  int                                sustained_pass;
+  int                                period_stalls;
 
   rsl_qsearch #(
       .NUM_COUNTERS(NUM_COUNTERS)
@@ -565,6 +568,37 @@ module tb_rsl_qsearch #(
     $display("full rate: %0d checks, %0d failures, %0d stall cycles", checks, failures,
              record_stalls);
     if (record_stalls != 0) fail("the fine bank waited for scale records");
+
+    // Shorten the pass until the fine bank waits for its scale records. Only
+    // slices 2 to 59 of each frame can wait, because the first two have no lag.
+    sustained_pass = 0;
+    for (int period = 32; period >= 8; period--) begin
+      pass_cycles = period;
+      record_stalls = 0;
+      count_stalls = 1'b1;
+      for (int mode = 0; mode < 6; mode++) run_frame(mode, 60, pick(4, 60), -1);
+      count_stalls  = 1'b0;
+      period_stalls = record_stalls;
+      if (period_stalls == 0) sustained_pass = period;
+      $display("pass of %0d cycles: %0d checks, %0d failures, %0d stall cycles, %.2f a slice",
+               period, checks, failures, period_stalls, real'(period_stalls) / (6.0 * 58.0));
+    end
+    $display("shortest pass sustained without a wait: %0d cycles per size record", sustained_pass);
+    if (sustained_pass == 0) fail("no pass time was sustained");
+    if (sustained_pass > LANES3_PASS) begin
+      $display("note: a three-lane pass of %0d cycles makes the fine bank wait", LANES3_PASS);
+    end
+
+    // Waits under records faster than the loop, with backpressure
+    for (int frame = 0; frame < 12; frame++) begin
+      ready_percent = pick(40, 100);
+      pass_cycles   = pick(4, sustained_pass);
+      run_frame(pick(0, 5), pick(40, 200), frame % 6 == 0 ? 0 : pick(1, 64), -1);
+    end
+    ready_percent = 100;
+    pass_cycles   = 32;
+    record_stalls = 0;
+    $display("fast records: %0d checks, %0d failures", checks, failures);
 
     // Random backpressure, pass times, targets at the edges
     for (int frame = 0; frame < 24; frame++) begin
