@@ -987,8 +987,10 @@ read beats differ. For software the build differs in three ways:
 - Each line is read in whole 64-byte beats, so the read master can read up
   to 62 bytes past a line's last sample. These bytes lie inside the stride.
 
-The third lane has a clock region of its own. Its region number, and with
-it the ACTIVITY offsets of this build, are not specified yet.
+The third lane has a clock region of its own, region 10 + 2N after every
+region of the default build (section Power). Its counter is ACTIVITY
+register 10 + 2N, and the offsets of every other region are those of the
+default build.
 
 The ratings below hold at 360 MHz with a read latency of 200 cycles and 10%
 random write backpressure. An 8K frame is 8192 x 4320, and the three-lane
@@ -1131,6 +1133,8 @@ power controller itself run on the ungated clock.
      - Alpha group buffers
    * - 9 + 2N
      - Quarter-resolution proxy
+   * - 10 + 2N
+     - DCT lane 2 (three-lane build only)
 
 Clock enables
 ~~~~~~~~~~~~~

@@ -86,13 +86,20 @@ here. A release has none of the feature or corruption entries.
        build ``lanes3`` therefore stops at that error. The runs that the
        verification guide plans for the build (section Three-lane build)
        do not exist yet: its short set in ``make test``, the unit
-       testbenches other than the DCT's and the proofs at the three-lane
-       widths, the slice buffer testbench at 12 pairs per clock, the front
+       testbenches other than the DCT's, the proofs at the three-lane
+       widths other than rsl_pwr's, the slice buffer testbench at 12 pairs per clock, the front
        test at 24 samples per clock, the proxy testbench behind a 512-bit
        fetch, and the long runs ``perf_8k_444_sw8``, ``perf_8k_444_sw1``,
        ``perf_8k_444_high``, ``perf_8k_proxy_444_sw8``,
-       ``perf_8k_proxy_444_sw1`` and ``duty_4k_444``. The bound read
-       checker still takes its beat size from AXI_DATA_W.
+       ``perf_8k_proxy_444_sw1`` and ``duty_4k_444``.
+   * - Scale search at the three-lane slice rate
+     - With eight counters rsl_qsearch sustains one slice every 24 cycles
+       in its unit testbench (counter latency 16). A 4:2:2 slice of width 1
+       at 24 coefficients per clock takes about 21 cycles a pass, so the
+       fine bank waits about 1.5 cycles per slice there and no decision is
+       lost. The fill of that slice takes 32 cycles, so the wait is not
+       expected to cost frame time, but no three-lane top-level run has
+       measured it.
    * - CONFIG register
      - ``config_reg`` (test set ``lanes``) fails on this RTL, because
        CONFIG at 0x030 is not implemented yet and reads zero. The test

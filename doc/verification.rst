@@ -529,8 +529,9 @@ no sample to read in a descriptor whose planes break the build's plane
 alignment, so a read of such a descriptor fails as a read outside the
 planes.
 
-The bound read checker (dv/checkers/rsl_axi_rd_chk.sv) still takes its beat
-size from AXI_DATA_W, so on the three-lane build it must take RD_DATA_W.
+The bound read checker (dv/checkers/rsl_axi_rd_chk.sv) is bound with
+RD_DATA_W, so it checks ARSIZE, alignment and the 4 KB rule at the width of
+the read master on both builds.
 
 The testbench build ``lanes3`` in dv/tb/tb.mk is left out of ``make test``.
 You build and run it with ``make test-top TB_VARIANT=lanes3 TB_SET=lanes``,
@@ -597,6 +598,31 @@ proofs whose sizes follow the lane count or the read width
 (``chain_lanes16``, ``fetch_rd_outstanding4``, ``sbuf_mb1`` and
 ``sbuf_pair_mb1``) run at both. Apart from the DCT testbench, none of these
 runs exists yet at the three-lane widths.
+
+rsl_qsearch has no lane parameter, and its testbench (``make
+test-qsearch``) measures the slice rate that its decision loop sustains. The
+testbench shortens the counter pass from 32 cycles to 8 with size records
+back to back, and each frame must still give every scale and slice record
+of the model. The results below assume the testbench's counter latency of
+16 cycles.
+
+.. list-table:: Scale search slice rate
+   :header-rows: 1
+
+   * - Counters
+     - Shortest pass without a wait
+     - Wait at a 21-cycle pass
+   * - 8
+     - 24 cycles
+     - 1.5 cycles per slice
+   * - 4
+     - 12 cycles per round (24 per slice)
+     - none
+
+Below the shortest pass the fine bank waits for its scales, and no decision
+is lost. With eight counters every cycle taken off the pass below 24 adds
+half a cycle of wait per slice, because the scales of slice j follow the
+fine sizes of slice j-2.
 
 Long runs
 ~~~~~~~~~
@@ -720,12 +746,15 @@ the assumptions leave the interesting cases reachable.
      - 29 s, 23 s
      - Depth 10, so a whole 16-beat data burst appears only in the cover
        trace (see the known issues)
-   * - ``pwr_regions25``
+   * - ``pwr_regions19``, ``pwr_regions25``, ``pwr_regions26``,
+       ``pwr_regions27``
      - Every clock enable of rsl_pwr is on during reset, flush and activity
-       and off after 64 idle cycles.
+       and off after 64 idle cycles, and a counter select past the last
+       region reads zero.
      - abc pdr, unbounded
-     - 39 s
-     - 25 regions, the default build
+     - 47 s, 45 s, 60 s, 65 s
+     - 26 regions is the default build and 27 the three-lane build with
+       eight counters, 19 the three-lane build with four
    * - ``chain_lanes16``
      - The adaptation chain of 16 lanes gives every token the state of the
        rule applied in order, and restarts at each component.
