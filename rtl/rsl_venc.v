@@ -89,7 +89,8 @@ module rsl_venc #(
     end
   endgenerate
 
-  localparam NUM_REGIONS = 10 + 2 * NUM_COUNTERS;
+  // The third DCT lane's region comes after every other, so no index moves
+  localparam NUM_REGIONS = 10 + 2 * NUM_COUNTERS + ((NUM_LANES == 3) ? 1 : 0);
   localparam REGION_FETCH = 0;
   localparam REGION_DCT = 1;
   localparam REGION_SBUF = 3;
@@ -101,6 +102,7 @@ module rsl_venc #(
   localparam REGION_ALPHA = 7 + 2 * NUM_COUNTERS;
   localparam REGION_ALPHA_BUF = 8 + 2 * NUM_COUNTERS;
   localparam REGION_PROXY = 9 + 2 * NUM_COUNTERS;
+  localparam REGION_LANE2 = 10 + 2 * NUM_COUNTERS;
 
   // Active descriptor
   wire                       frame_start;
@@ -280,8 +282,22 @@ module rsl_venc #(
   wire                       word_last;
   wire [               17:0] word_slice;
 
+  // Gather the DCT lanes' regions
+  wire [      NUM_LANES-1:0] dct_gate_en;
+  wire [      NUM_LANES-1:0] dct_active;
+  generate
+    if (NUM_LANES == 3) begin : g_dct_regions3
+      assign dct_gate_en = {gate_en[REGION_LANE2], gate_en[REGION_DCT+:2]};
+      assign region_active[REGION_DCT+:2] = dct_active[1:0];
+      assign region_active[REGION_LANE2] = dct_active[2];
+    end else begin : g_dct_regions2
+      assign dct_gate_en = gate_en[REGION_DCT+:2];
+      assign region_active[REGION_DCT+:2] = dct_active;
+    end
+  endgenerate
+
   // Every unit idle
-  assign units_idle = fetch_idle & ~|region_active[REGION_DCT+:2] & sbuf_idle & coarse_idle &
+  assign units_idle = fetch_idle & ~|dct_active & sbuf_idle & coarse_idle &
       fine_idle & qsearch_idle & quant_idle & ent_idle & pack_idle & alpha_idle & proxy_idle;
 
   rsl_csr #(
@@ -502,8 +518,8 @@ module rsl_venc #(
       .rst          (rst),
       .flush        (flush),
       .cfg_chroma444(cfg_chroma444),
-      .gate_en      (gate_en[REGION_DCT+:2]),
-      .active       (region_active[REGION_DCT+:2]),
+      .gate_en      (dct_gate_en),
+      .active       (dct_active),
       .s_row_valid  (row_valid),
       .s_row_ready  (row_ready),
       .s_row_data   (row_data),
