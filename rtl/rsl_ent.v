@@ -137,6 +137,7 @@ module rsl_ent (
       .s_dc   (level_dc),
       .s_first(level_first),
       .s_last (level_last),
+      .s_pad  (2'b00),
       .m_valid(token_valid),
       .m_token(token),
       .m_first(token_first),

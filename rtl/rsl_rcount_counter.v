@@ -108,6 +108,7 @@ module rsl_rcount_counter (
       .s_dc   (dc_side_reg[1]),
       .s_first(first_side_reg[1]),
       .s_last (last_side_reg[1]),
+      .s_pad  (2'b00),
       .m_valid(token_valid),
       .m_token(token),
       .m_first(token_first),

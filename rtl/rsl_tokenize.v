@@ -1,33 +1,45 @@
-// Run-level tokenizer, 16 levels per clock
-module rsl_tokenize (
+// Run-level tokenizer, 16 or 24 levels per clock
+module rsl_tokenize #(
+    parameter NUM_LANES = 2
+) (
     input wire clk,
     input wire rst,
     input wire flush,
     input wire ce,
 
     // Levels in scan order; s_dc marks lanes at scan position 0
-    input wire             s_valid,
-    input wire [16*15-1:0] s_level,
-    input wire [     15:0] s_dc,
-    input wire             s_first,
-    input wire             s_last,
+    input wire                      s_valid,
+    input wire [8*NUM_LANES*15-1:0] s_level,
+    input wire [   8*NUM_LANES-1:0] s_dc,
+    input wire                      s_first,
+    input wire                      s_last,
+
+    // Padded 8-lane groups at the top of a last beat, always 0 on two lanes
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [1:0] s_pad,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Token of lane l at bits [29*l +: 29] (fields in rsl_token.vh)
-    output wire             m_valid,
-    output wire [16*29-1:0] m_token,
-    output wire             m_first,
-    output wire             m_last
+    output wire                      m_valid,
+    output wire [8*NUM_LANES*29-1:0] m_token,
+    output wire                      m_first,
+    output wire                      m_last
 );
 
   // Latency 2 cycles of ce
 
+  `include "rsl_defs.vh"
+  `include "rsl_lanes.vh"
   `include "rsl_token.vh"
 
-  localparam LANE_N = 16;
-  localparam LANE_BITS = 4;
-  localparam LEVEL_W = 15;
+  localparam LANE_N = CORE_LANES;
+  localparam LANE_BITS = $clog2(LANE_N);
   localparam VALUE_W = 16;
-  localparam [TOKEN_RUN_W-1:0] BEAT_LANES = 12'd16;
+  localparam PAD_LANES = 2 * CORE_PAD_GROUP;
+  localparam [31:0] LANE_COUNT = LANE_N;
+  localparam [31:0] LAST_INDEX = LANE_N - 1;
+  localparam [TOKEN_RUN_W-1:0] BEAT_LANES = LANE_COUNT[TOKEN_RUN_W-1:0];
+  localparam [LANE_BITS-1:0] LAST_LANE = LAST_INDEX[LANE_BITS-1:0];
 
   reg [                 1:0] valid_reg;
   reg [     TOKEN_RUN_W-1:0] run_carry_reg;
@@ -75,6 +87,7 @@ module rsl_tokenize (
   reg [VALUE_W-1:0] diff;
   reg [VALUE_W-1:0] dc_value;
   reg [LANE_N-1:0] restart;
+  reg [LANE_N-1:0] padded;
   reg [LANE_BITS-1:0] last_restart;
   always @(*) begin : classify
     integer lane;
@@ -84,6 +97,7 @@ module rsl_tokenize (
     neg_next = {LANE_N{1'b0}};
     value_next = {LANE_N * VALUE_W{1'b0}};
     restart = {LANE_N{1'b0}};
+    padded = {LANE_N{1'b0}};
     level = {LEVEL_W{1'b0}};
     pred = {LEVEL_W{1'b0}};
     diff = {VALUE_W{1'b0}};
@@ -100,7 +114,8 @@ module rsl_tokenize (
       diff = {level[LEVEL_W-1], level} - {pred[LEVEL_W-1], pred};
       dc_value = {diff[VALUE_W-2:0], 1'b0} ^ {VALUE_W{diff[VALUE_W-1]}};
       magnitude = level[LEVEL_W-1] ? -level : level;
-      nonzero_next[lane] = |level;
+      padded[lane] = (NUM_LANES == 3) && (lane >= LANE_N - PAD_LANES * s_pad);
+      nonzero_next[lane] = |level && !padded[lane];
       neg_next[lane] = level[LEVEL_W-1];
       if (s_dc[lane]) begin
         value_next[VALUE_W*lane+:VALUE_W] = dc_value;
@@ -109,7 +124,7 @@ module rsl_tokenize (
           {(VALUE_W - TOKEN_LEVEL_W) {1'b0}}, magnitude[TOKEN_LEVEL_W-1:0] - 1'b1
         };
       end
-      restart[lane] = s_dc[lane] || |level;
+      restart[lane] = s_dc[lane] || nonzero_next[lane];
     end
 
     // Zeros since the last DC or nonzero lane before each lane
@@ -138,7 +153,7 @@ module rsl_tokenize (
     prev_level_next = {2 * LEVEL_W{1'b0}};
     if (!s_last) begin
       if (|restart) begin
-        run_carry_next = {{(TOKEN_RUN_W - LANE_BITS) {1'b0}}, ~last_restart};
+        run_carry_next = {{(TOKEN_RUN_W - LANE_BITS) {1'b0}}, LAST_LANE - last_restart};
       end else begin
         run_carry_next = run_carry_reg + BEAT_LANES;
       end
@@ -177,7 +192,24 @@ module rsl_tokenize (
     end
   end
 
-  // Add the carried run and form the tokens
+  // Hold the padding of the beat
+  wire [CORE_SCAN_PAD_W-1:0] pad1;
+  generate
+    if (NUM_LANES == 3) begin : g_pad
+      reg [CORE_SCAN_PAD_W-1:0] pad1_reg;
+      always @(posedge clk) begin
+        if (ce && s_valid) begin
+          pad1_reg <= s_pad;
+        end
+      end
+      assign pad1 = pad1_reg;
+    end else begin : g_no_pad
+      assign pad1 = {CORE_SCAN_PAD_W{1'b0}};
+    end
+  endgenerate
+
+  // Add the carried run and form the tokens. The end run sits on the last lane that
+  // holds a coefficient, below any padding.
   reg [LANE_N*TOKEN_W-1:0] token_next;
   reg [TOKEN_RUN_W-1:0] run;
   reg [TOKEN_RUN_W-1:0] local_run;
@@ -209,7 +241,7 @@ module rsl_tokenize (
         token[TOKEN_SIGN] = neg_reg[lane];
         token[TOKEN_LEVEL_LSB+:TOKEN_LEVEL_W] = value_reg[VALUE_W*lane+:TOKEN_LEVEL_W];
         token[TOKEN_RUN_LSB+:TOKEN_RUN_W] = run;
-      end else if (lane == LANE_N - 1 && last1_reg) begin
+      end else if (lane == LANE_N - 1 - PAD_LANES * pad1 && last1_reg) begin
         token[TOKEN_KIND_LSB+:TOKEN_KIND_W] = KIND_END;
         token[TOKEN_RUN_LSB+:TOKEN_RUN_W]   = run + 1'b1;
       end
