@@ -1,30 +1,34 @@
-// Adaptation chains, 16 tokens per clock
-module rsl_chain (
+// Adaptation chains, 16 or 24 tokens per clock
+module rsl_chain #(
+    parameter NUM_LANES = 2
+) (
     input wire clk,
     input wire rst,
     input wire flush,
     input wire ce,
 
     // Tokens from rsl_tokenize
-    input wire             s_valid,
-    input wire [16*29-1:0] s_token,
-    input wire             s_first,
-    input wire             s_last,
+    input wire                      s_valid,
+    input wire [8*NUM_LANES*29-1:0] s_token,
+    input wire                      s_first,
+    input wire                      s_last,
 
     // Tokens again, with the DC, run and level states in force before lane l at [9*l +: 9]
-    output wire             m_valid,
-    output wire [16*29-1:0] m_token,
-    output wire [ 16*9-1:0] m_state,
-    output wire             m_first,
-    output wire             m_last
+    output wire                      m_valid,
+    output wire [8*NUM_LANES*29-1:0] m_token,
+    output wire [ 8*NUM_LANES*9-1:0] m_state,
+    output wire                      m_first,
+    output wire                      m_last
 );
 
   // Latency 3 cycles of ce
 
   `include "rsl_defs.vh"
+  `include "rsl_lanes.vh"
   `include "rsl_token.vh"
 
-  localparam LANE_N = 16;
+  localparam LANE_N = CORE_LANES;
+  localparam PREFIX_LEVELS = $clog2(LANE_N);
   localparam CHAIN_N = 3;
   localparam CHAIN_DC = 0;
   localparam CHAIN_RUN = 1;
@@ -186,13 +190,14 @@ module rsl_chain (
     end
   end
 
-  // Resolve the whole beat
+  // Resolve the whole beat. The fifth level of a 24-lane beat shares this stage, as
+  // each level is one 8:1 select of 3 bits.
   reg [CHAIN_N*CHAIN_MAPS_W-1:0] prefix_map_next;
   always @(*) begin : beat_maps
     integer chain;
     for (chain = 0; chain < CHAIN_N; chain = chain + 1) begin
       prefix_map_next[CHAIN_MAPS_W*chain+:CHAIN_MAPS_W] =
-          prefix_levels(block_map_reg[CHAIN_MAPS_W*chain+:CHAIN_MAPS_W], 2, 3);
+          prefix_levels(block_map_reg[CHAIN_MAPS_W*chain+:CHAIN_MAPS_W], 2, PREFIX_LEVELS - 1);
     end
   end
 

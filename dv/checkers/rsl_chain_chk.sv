@@ -1,6 +1,8 @@
 // Adaptation chain checker
 
-module rsl_chain_chk (
+module rsl_chain_chk #(
+    parameter int NUM_LANES = 2
+) (
     input logic       clk,
     input logic       rst,
     input logic       flush,
@@ -11,11 +13,11 @@ module rsl_chain_chk (
     input logic [2:0] run_state_reg,
     input logic [2:0] level_state_reg,
 
-    input logic             s_valid,
-    input logic [16*29-1:0] s_token,
-    input logic             s_first,
-    input logic             m_valid,
-    input logic [ 16*9-1:0] m_state
+    input logic                      s_valid,
+    input logic [8*NUM_LANES*29-1:0] s_token,
+    input logic                      s_first,
+    input logic                      m_valid,
+    input logic [ 8*NUM_LANES*9-1:0] m_state
 );
 
   localparam logic [2:0] DC_INIT = 3'd3;
@@ -35,7 +37,7 @@ module rsl_chain_chk (
   assert property (@(posedge clk) disable iff (rst || flush) start |-> level_state_reg == LEVEL_INIT);
 
   // Ripple the format's rule lane by lane as the reference
-  localparam int LANES = 16;
+  localparam int LANES = 8 * NUM_LANES;
   localparam int TOKEN_W = 29;
   localparam logic [8:0] START = {LEVEL_INIT, RUN_INIT, DC_INIT};
 
@@ -64,12 +66,12 @@ module rsl_chain_chk (
     return {level, run, dc};
   endfunction
 
-  logic [     8:0] carry;
-  logic [     8:0] ripple_states;
-  logic [16*9-1:0] ripple_beat;
-  logic [16*9-1:0] expected       [$];
-  logic [16*9-1:0] expected_head;
-  int              expected_count;
+  logic [        8:0] carry;
+  logic [        8:0] ripple_states;
+  logic [LANES*9-1:0] ripple_beat;
+  logic [LANES*9-1:0] expected       [$];
+  logic [LANES*9-1:0] expected_head;
+  int                 expected_count;
 
   always @(posedge clk) begin
     if (rst || flush) begin
@@ -100,7 +102,9 @@ module rsl_chain_chk (
 
 endmodule
 
-bind rsl_chain rsl_chain_chk u_rsl_chain_chk (
+bind rsl_chain rsl_chain_chk #(
+    .NUM_LANES(NUM_LANES)
+) u_rsl_chain_chk (
     .clk            (clk),
     .rst            (rst),
     .flush          (flush),

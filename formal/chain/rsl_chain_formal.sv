@@ -1,17 +1,19 @@
 // Adaptation chain formal wrapper
 
-module rsl_chain_formal (
-    input logic             clk,
-    input logic             rst,
-    input logic             flush,
-    input logic             ce,
-    input logic             s_valid,
-    input logic [16*29-1:0] s_token,
-    input logic             s_first,
-    input logic             s_last
+module rsl_chain_formal #(
+    parameter int NUM_LANES = 2
+) (
+    input logic                      clk,
+    input logic                      rst,
+    input logic                      flush,
+    input logic                      ce,
+    input logic                      s_valid,
+    input logic [8*NUM_LANES*29-1:0] s_token,
+    input logic                      s_first,
+    input logic                      s_last
 );
 
-  localparam int LANES = 16;
+  localparam int LANES = 8 * NUM_LANES;
   localparam int TOKEN_W = 29;
   localparam int STATE_W = 3;
   localparam int CHAINS = 3;
@@ -49,7 +51,9 @@ module rsl_chain_formal (
   logic [LANE_STATES_W-1:0]                                      beat_start;
   logic [     STATES_W-1:0]                                      expected_state;
 
-  rsl_chain u_dut (
+  rsl_chain #(
+      .NUM_LANES(NUM_LANES)
+  ) u_dut (
       .clk    (clk),
       .rst    (rst),
       .flush  (flush),
