@@ -33,10 +33,10 @@ run_task() {
   engine=$(awk '/^\[engines\]/ { getline; print; exit }' <<<"$config")
   echo "formal: $name ($mode, $engine) running"
 
-  # Give the 16-lane chain proof four times the limit, because its induction step alone
-  # takes about ten minutes while every other task ends within two
+  # Give the chain proofs four times the limit, because their induction steps alone take
+  # about ten and fourteen minutes while every other task ends within two
   local task_limit=$limit
-  if [ "$name" = chain_lanes16 ]; then
+  if [ "$name" = chain_lanes16 ] || [ "$name" = chain_lanes24 ]; then
     task_limit=$((limit * 4))
   fi
 
