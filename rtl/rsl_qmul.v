@@ -1,35 +1,38 @@
-// Quantizer scale multiply, one beat of 16 lanes
-module rsl_qmul (
+// Quantizer scale multiply, one beat of 16 or 24 lanes
+module rsl_qmul #(
+    parameter NUM_LANES = 2
+) (
     input wire clk,
     input wire rst,
     input wire flush,
     input wire ce,
 
     // Weighted magnitudes from rsl_qpre and RS(s) of the beat's scale
-    input wire             s_valid,
-    input wire [16*19-1:0] s_mag,
-    input wire [     15:0] s_neg,
-    input wire [     16:0] s_recip,
+    input wire                      s_valid,
+    input wire [8*NUM_LANES*19-1:0] s_mag,
+    input wire [   8*NUM_LANES-1:0] s_neg,
+    input wire [              16:0] s_recip,
 
     // Signed levels, lane l at bits [15*l +: 15]
-    output wire             m_valid,
-    output wire [16*15-1:0] m_level
+    output wire                      m_valid,
+    output wire [8*NUM_LANES*15-1:0] m_level
 );
 
   // Latency 2 cycles of ce
 
-  localparam LANE_N = 16;
-  localparam MAG_W = 19;
-  localparam RECIP_W = 17;
+  `include "rsl_defs.vh"
+  `include "rsl_lanes.vh"
+  `include "rsl_token.vh"
+
+  localparam LANE_N = CORE_LANES;
   localparam RECIP_LO_W = 9;
   localparam RECIP_HI_W = RECIP_W - RECIP_LO_W;
   localparam PART_LO_W = MAG_W + RECIP_LO_W;
   localparam PART_HI_W = MAG_W + RECIP_HI_W;
   localparam SUM_W = MAG_W + RECIP_W + 1;
-  localparam LEVEL_W = 15;
   localparam SCALE_SHIFT = 20;
   localparam [SUM_W-1:0] ROUNDING = {{(SUM_W - SCALE_SHIFT) {1'b0}}, 20'd393216};
-  localparam [LEVEL_W-1:0] LEVEL_MAX = 15'd16383;
+  localparam [LEVEL_W-1:0] LEVEL_CLAMP = 15'd16383;
 
   reg [                 1:0] valid_reg;
   reg [LANE_N*PART_LO_W-1:0] part_lo_reg;
@@ -79,7 +82,7 @@ module rsl_qmul (
       sum = {part_hi_reg[PART_HI_W*lane+:PART_HI_W], {RECIP_LO_W{1'b0}}} +
           {{(SUM_W - PART_LO_W) {1'b0}}, part_lo_reg[PART_LO_W*lane+:PART_LO_W]} + ROUNDING;
       if (|sum[SUM_W-1:SCALE_SHIFT+LEVEL_W-1]) begin
-        magnitude = LEVEL_MAX;
+        magnitude = LEVEL_CLAMP;
       end else begin
         magnitude = sum[SCALE_SHIFT+:LEVEL_W];
       end

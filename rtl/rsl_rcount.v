@@ -352,6 +352,7 @@ module rsl_rcount #(
           .s_first       (side_first_reg[QPRE_STAGES-1]),
           .s_last        (side_last_reg[QPRE_STAGES-1]),
           .s_slice_last  (side_slice_last_reg[QPRE_STAGES-1]),
+          .s_pad         (2'b00),
           .m_valid       (counter_done[gcounter]),
           .m_luma_bytes  (counter_luma[BYTES_W*gcounter+:BYTES_W]),
           .m_chroma_bytes(counter_chroma[BYTES_W*gcounter+:BYTES_W])

@@ -1,20 +1,27 @@
 // One exact bit counter
-module rsl_rcount_counter (
+module rsl_rcount_counter #(
+    parameter NUM_LANES = 2
+) (
     input wire clk,
     input wire rst,
     input wire flush,
 
     // Weighted beat from the bank's rsl_qpre, with this counter's RS(s)
-    input wire             s_valid,
-    input wire [      3:0] s_operand_en,
-    input wire [16*19-1:0] s_mag,
-    input wire [     15:0] s_neg,
-    input wire [     16:0] s_recip,
-    input wire [     15:0] s_dc,
-    input wire             s_chroma,
-    input wire             s_first,
-    input wire             s_last,
-    input wire             s_slice_last,
+    input wire                      s_valid,
+    input wire [               3:0] s_operand_en,
+    input wire [8*NUM_LANES*19-1:0] s_mag,
+    input wire [   8*NUM_LANES-1:0] s_neg,
+    input wire [              16:0] s_recip,
+    input wire [   8*NUM_LANES-1:0] s_dc,
+    input wire                      s_chroma,
+    input wire                      s_first,
+    input wire                      s_last,
+    input wire                      s_slice_last,
+
+    // Padded 8-lane groups of a last beat, always 0 on two lanes
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [1:0] s_pad,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Byte counts of the slice, valid for one cycle
     output wire        m_valid,
@@ -24,11 +31,12 @@ module rsl_rcount_counter (
 
   // Latency 11 cycles
 
+  `include "rsl_defs.vh"
+  `include "rsl_lanes.vh"
   `include "rsl_token.vh"
 
-  localparam LANE_N = 16;
+  localparam LANE_N = CORE_LANES;
   localparam LANE_GROUP_N = 4;
-  localparam LEVEL_W = 15;
   localparam SIDE_STAGES = 9;
   localparam BEAT_BITS_W = 10;
   localparam COMP_BITS_W = 18;
@@ -54,6 +62,7 @@ module rsl_rcount_counter (
   wire [           LANE_N-1:0] code_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [LANE_N*CODE_LEN_W-1:0] code_length;
+  wire [  CORE_SCAN_PAD_W-1:0] pad_side;
 
   reg  [      SIDE_STAGES-1:0] chroma_side_reg;
   reg  [      SIDE_STAGES-1:0] slice_last_side_reg;
@@ -84,7 +93,9 @@ module rsl_rcount_counter (
   end
 
   // Quantize at this counter's scale
-  rsl_qmul u_qmul (
+  rsl_qmul #(
+      .NUM_LANES(NUM_LANES)
+  ) u_qmul (
       .clk    (clk),
       .rst    (rst),
       .flush  (flush),
@@ -98,7 +109,9 @@ module rsl_rcount_counter (
   );
 
   // Tokens, chain states and code lengths
-  rsl_tokenize u_tokenize (
+  rsl_tokenize #(
+      .NUM_LANES(NUM_LANES)
+  ) u_tokenize (
       .clk    (clk),
       .rst    (rst),
       .flush  (flush),
@@ -108,14 +121,16 @@ module rsl_rcount_counter (
       .s_dc   (dc_side_reg[1]),
       .s_first(first_side_reg[1]),
       .s_last (last_side_reg[1]),
-      .s_pad  (2'b00),
+      .s_pad  (pad_side),
       .m_valid(token_valid),
       .m_token(token),
       .m_first(token_first),
       .m_last (token_last)
   );
 
-  rsl_chain u_chain (
+  rsl_chain #(
+      .NUM_LANES(NUM_LANES)
+  ) u_chain (
       .clk    (clk),
       .rst    (rst),
       .flush  (flush),
@@ -172,6 +187,22 @@ module rsl_rcount_counter (
     chroma_side_reg[SIDE_STAGES-1:1]     <= chroma_side_reg[SIDE_STAGES-2:0];
     slice_last_side_reg[SIDE_STAGES-1:1] <= slice_last_side_reg[SIDE_STAGES-2:0];
   end
+
+  // Delay the padding beside the last-beat flag
+  generate
+    if (NUM_LANES == 3) begin : g_pad_side
+      reg [CORE_SCAN_PAD_W-1:0] pad_side_reg[0:1];
+      always @(posedge clk) begin
+        if (s_valid) begin
+          pad_side_reg[0] <= s_pad;
+        end
+        pad_side_reg[1] <= pad_side_reg[0];
+      end
+      assign pad_side = pad_side_reg[1];
+    end else begin : g_no_pad_side
+      assign pad_side = {CORE_SCAN_PAD_W{1'b0}};
+    end
+  endgenerate
 
   // Sum the beat
   reg [BEAT_BITS_W-1:0] sum_next;
