@@ -14,7 +14,7 @@ ENT_CFLAGS := -CFLAGS -I$(CURDIR)/dv/model
 
 .PHONY: test-ent
 
-$(ENT_DIR)/ent/Vtb_rsl_ent: $(ENT_RTL) rtl/rsl_defs.vh rtl/rsl_token.vh $(ENT_CHECKERS) \
+$(ENT_DIR)/ent/Vtb_rsl_ent: $(ENT_RTL) rtl/rsl_defs.vh rtl/rsl_lanes.vh rtl/rsl_token.vh $(ENT_CHECKERS) \
 		dv/ent/tb_rsl_ent.sv $(ENT_C) $(ENT_MODEL_LIB)
 	@echo "build tb_rsl_ent"
 	@mkdir -p $(ENT_DIR)/ent
@@ -22,7 +22,8 @@ $(ENT_DIR)/ent/Vtb_rsl_ent: $(ENT_RTL) rtl/rsl_defs.vh rtl/rsl_token.vh $(ENT_CH
 		$(ENT_RTL) $(ENT_CHECKERS) dv/ent/tb_rsl_ent.sv $(ENT_C) $(ENT_MODEL_LIB) \
 		> $(ENT_DIR)/ent/build.log
 
-$(ENT_DIR)/quant/Vtb_rsl_quant: $(QUANT_RTL) rtl/rsl_defs.vh $(QUANT_CHECKERS) \
+$(ENT_DIR)/quant/Vtb_rsl_quant: $(QUANT_RTL) rtl/rsl_defs.vh rtl/rsl_lanes.vh rtl/rsl_token.vh \
+		$(QUANT_CHECKERS) \
 		dv/ent/tb_rsl_quant.sv $(ENT_C) $(ENT_MODEL_LIB)
 	@echo "build tb_rsl_quant"
 	@mkdir -p $(ENT_DIR)/quant
