@@ -1,5 +1,10 @@
 // Rossland-VENC entropy coder
-module rsl_ent (
+module rsl_ent #(
+    parameter NUM_LANES = 2,
+    // Level beat and scan tag, CORE_LANES * LEVEL_W and CORE_SCAN_TAG_W of rsl_lanes.vh
+    parameter LEVEL_DATA_W = 8 * NUM_LANES * 15,
+    parameter LEVEL_TAG_W = 24 * NUM_LANES + 32
+) (
     input  wire clk,
     input  wire rst,
     input  wire flush,
@@ -8,10 +13,10 @@ module rsl_ent (
     output wire idle,
 
     // Levels in scan order
-    input  wire             s_level_valid,
-    output wire             s_level_ready,
-    input  wire [16*15-1:0] s_level_data,
-    input  wire [     79:0] s_level_tag,
+    input  wire                    s_level_valid,
+    output wire                    s_level_ready,
+    input  wire [LEVEL_DATA_W-1:0] s_level_data,
+    input  wire [ LEVEL_TAG_W-1:0] s_level_tag,
 
     // Slice data words, byte 0 at bits [7:0]; every slice starts a new word
     output wire         m_word_valid,
@@ -23,6 +28,7 @@ module rsl_ent (
 );
 
   `include "rsl_defs.vh"
+  `include "rsl_lanes.vh"
   `include "rsl_token.vh"
 
   localparam CORE_STAGES = 7;
@@ -30,7 +36,7 @@ module rsl_ent (
   localparam SIDE_COMP_LAST = 0;
   localparam SIDE_SLICE_LAST = 1;
   localparam SIDE_SLICE_LSB = 2;
-  localparam CHUNK_W = 512;
+  localparam CHUNK_W = 32 * CORE_LANES;
   localparam CHUNK_LEN_W = 10;
   localparam FIFO_W = CHUNK_W + CHUNK_LEN_W + SIDE_W;
   localparam FIFO_DEPTH = 2;
@@ -46,56 +52,65 @@ module rsl_ent (
   localparam [FLIGHT_W-1:0] FLIGHT_ONE = 4'd1;
 
   genvar lane;
-  integer                         i;
+  integer i;
 
-  wire                            gclk;
-  wire                            take;
-  wire    [            LANES-1:0] dc_lane;
-  wire    [           SIDE_W-1:0] side_in;
-  wire    [    LANES*LEVEL_W-1:0] level_data;
-  wire    [            LANES-1:0] level_dc;
-  wire                            level_first;
-  wire                            level_last;
+  // Check the header widths
+  generate
+    if (LEVEL_DATA_W != CORE_LANES * LEVEL_W || LEVEL_TAG_W != CORE_SCAN_TAG_W) begin : g_bad_width
+      $error("rsl_ent: LEVEL_DATA_W and LEVEL_TAG_W must follow NUM_LANES");
+    end
+  endgenerate
 
-  wire                            token_valid;
-  wire    [    LANES*TOKEN_W-1:0] token;
-  wire                            token_first;
-  wire                            token_last;
-  wire                            chain_valid;
-  wire    [    LANES*TOKEN_W-1:0] chain_token;
-  wire    [   LANES*STATES_W-1:0] chain_state;
+  wire                              gclk;
+  wire                              take;
+  wire [            CORE_LANES-1:0] dc_lane;
+  wire [                SIDE_W-1:0] side_in;
+  wire [    CORE_LANES*LEVEL_W-1:0] level_data;
+  wire [            CORE_LANES-1:0] level_dc;
+  wire [       CORE_SCAN_PAD_W-1:0] level_pad;
+  wire [            CORE_LANES-1:0] lane_pad;
+  wire                              level_first;
+  wire                              level_last;
+
+  wire                              token_valid;
+  wire [    CORE_LANES*TOKEN_W-1:0] token;
+  wire                              token_first;
+  wire                              token_last;
+  wire                              chain_valid;
+  wire [    CORE_LANES*TOKEN_W-1:0] chain_token;
+  wire [   CORE_LANES*STATES_W-1:0] chain_state;
 
   // The side register carries the component flags, and every lane is valid with lane 0
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                            chain_first;
-  wire                            chain_last;
-  wire    [            LANES-1:0] code_valid;
+  wire                              chain_first;
+  wire                              chain_last;
+  wire [            CORE_LANES-1:0] code_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire    [ LANES*CODE_LEN_W-1:0] code_length;
-  wire    [LANES*CODE_BITS_W-1:0] code_bits;
+  wire [ CORE_LANES*CODE_LEN_W-1:0] code_length;
+  wire [CORE_LANES*CODE_BITS_W-1:0] code_bits;
 
-  wire                            pack_valid;
-  wire    [          CHUNK_W-1:0] pack_chunk;
-  wire    [      CHUNK_LEN_W-1:0] pack_length;
-  wire    [           SIDE_W-1:0] pack_side;
+  wire                              pack_valid;
+  wire [               CHUNK_W-1:0] pack_chunk;
+  wire [           CHUNK_LEN_W-1:0] pack_length;
+  wire [                SIDE_W-1:0] pack_side;
 
-  wire                            push;
-  wire                            chunk_room;
-  wire                            pop;
-  wire                            fifo_valid;
-  wire    [           FIFO_W-1:0] fifo_data;
-  wire    [     FIFO_LEVEL_W-1:0] fifo_level;
-  wire    [           SIDE_W-1:0] fifo_side;
-  wire    [          CHUNK_W-1:0] word_chunk;
-  wire    [      CHUNK_LEN_W-1:0] word_length;
-  wire                            word_busy;
+  wire                              push;
+  wire                              chunk_room;
+  wire                              pop;
+  wire                              fifo_valid;
+  wire [                FIFO_W-1:0] fifo_data;
+  wire [          FIFO_LEVEL_W-1:0] fifo_level;
+  wire [                SIDE_W-1:0] fifo_side;
+  wire [               CHUNK_W-1:0] word_chunk;
+  wire [           CHUNK_LEN_W-1:0] word_length;
+  wire                              word_busy;
 
-  reg     [           SIDE_W-1:0] side_reg        [0:CORE_STAGES-1];
-  reg     [        CE_COPIES-1:0] ce_reg;
-  reg                             ce_next;
-  reg     [     FIFO_LEVEL_W-1:0] fifo_level_next;
-  reg     [         FLIGHT_W-1:0] flight_reg;
-  reg     [         FLIGHT_W-1:0] flight_next;
+  reg  [                SIDE_W-1:0] side_reg        [0:CORE_STAGES-1];
+  reg  [             CE_COPIES-1:0] ce_reg;
+  reg                               ce_next;
+  reg  [          FIFO_LEVEL_W-1:0] fifo_level_next;
+  reg  [              FLIGHT_W-1:0] flight_reg;
+  reg  [              FLIGHT_W-1:0] flight_next;
 
   rsl_clkgate u_gate (
       .clk (clk),
@@ -108,26 +123,43 @@ module rsl_ent (
   assign take = s_level_valid && s_level_ready;
 
   generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_dc
-      assign dc_lane[lane] = (s_level_tag[SCAN_RASTER_LSB+SCAN_RASTER_W*(lane/2)+:SCAN_RASTER_W] == 6'd0);
+    for (lane = 0; lane < CORE_LANES; lane = lane + 1) begin : g_dc
+      assign dc_lane[lane] = (s_level_tag[SCAN_RASTER_W*(lane/2)+:SCAN_RASTER_W] == 6'd0)
+          && !lane_pad[lane];
+    end
+  endgenerate
+
+  // Mark the padded lanes of a last beat. The reader leaves their raster
+  // indices undefined, so a padded lane must not pass for a DC coefficient.
+  generate
+    if (NUM_LANES == 3) begin : g_pad
+      assign level_pad = s_level_tag[CORE_SCAN_PAD_LSB+:CORE_SCAN_PAD_W] & {CORE_SCAN_PAD_W{s_level_valid}};
+      for (lane = 0; lane < CORE_LANES; lane = lane + 1) begin : g_lane_pad
+        assign lane_pad[lane] = (lane >= CORE_LANES - 2 * CORE_PAD_GROUP * s_level_tag[CORE_SCAN_PAD_LSB+:CORE_SCAN_PAD_W]);
+      end
+    end else begin : g_no_pad
+      assign level_pad = {CORE_SCAN_PAD_W{1'b0}};
+      assign lane_pad  = {CORE_LANES{1'b0}};
     end
   endgenerate
 
   assign side_in = {
-    s_level_tag[SCAN_SLICE_LSB+:SLICE_W],
-    s_level_tag[SCAN_SLICE_LAST],
-    s_level_tag[SCAN_COMP_LAST] || s_level_tag[SCAN_SLICE_LAST]
+    s_level_tag[CORE_SCAN_SLICE_LSB+:SLICE_W],
+    s_level_tag[CORE_SCAN_SLICE_LAST],
+    s_level_tag[CORE_SCAN_COMP_LAST] || s_level_tag[CORE_SCAN_SLICE_LAST]
   };
 
   // Zero the tokenizer inputs while no beat is offered, because the quantizer's output FIFO
   // shows a stale entry once it runs empty
-  assign level_data = s_level_data & {LANES * LEVEL_W{s_level_valid}};
-  assign level_dc = dc_lane & {LANES{s_level_valid}};
-  assign level_first = s_level_tag[SCAN_COMP_FIRST] && s_level_valid;
-  assign level_last = s_level_tag[SCAN_COMP_LAST] && s_level_valid;
+  assign level_data = s_level_data & {CORE_LANES * LEVEL_W{s_level_valid}};
+  assign level_dc = dc_lane & {CORE_LANES{s_level_valid}};
+  assign level_first = s_level_tag[CORE_SCAN_COMP_FIRST] && s_level_valid;
+  assign level_last = s_level_tag[CORE_SCAN_COMP_LAST] && s_level_valid;
 
   // Tokens and chain states
-  rsl_tokenize u_tokenize (
+  rsl_tokenize #(
+      .NUM_LANES(NUM_LANES)
+  ) u_tokenize (
       .clk    (gclk),
       .rst    (rst),
       .flush  (flush),
@@ -137,14 +169,16 @@ module rsl_ent (
       .s_dc   (level_dc),
       .s_first(level_first),
       .s_last (level_last),
-      .s_pad  (2'b00),
+      .s_pad  (level_pad),
       .m_valid(token_valid),
       .m_token(token),
       .m_first(token_first),
       .m_last (token_last)
   );
 
-  rsl_chain u_chain (
+  rsl_chain #(
+      .NUM_LANES(NUM_LANES)
+  ) u_chain (
       .clk    (gclk),
       .rst    (rst),
       .flush  (flush),
@@ -162,12 +196,12 @@ module rsl_ent (
 
   // Code of every lane
   generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_code
+    for (lane = 0; lane < CORE_LANES; lane = lane + 1) begin : g_code
       rsl_code u_code (
           .clk     (gclk),
           .rst     (rst),
           .flush   (flush),
-          .ce      (ce_reg[(lane<LANES/2)?CE_CODE_LOW : CE_CODE_HIGH]),
+          .ce      (ce_reg[(lane<CORE_LANES/2)?CE_CODE_LOW : CE_CODE_HIGH]),
           .s_valid (chain_valid),
           .s_token (chain_token[TOKEN_W*lane+:TOKEN_W]),
           .s_state (chain_state[STATES_W*lane+:STATES_W]),
@@ -190,7 +224,8 @@ module rsl_ent (
 
   // Merge the lane codes into one chunk per beat
   rsl_ent_pack #(
-      .SIDE_W(SIDE_W)
+      .SIDE_W   (SIDE_W),
+      .NUM_LANES(NUM_LANES)
   ) u_pack (
       .clk     (gclk),
       .rst     (rst),
@@ -230,7 +265,9 @@ module rsl_ent (
   assign word_chunk  = fifo_data[0+:CHUNK_W] & {CHUNK_W{fifo_valid}};
   assign word_length = fifo_data[CHUNK_W+:CHUNK_LEN_W] & {CHUNK_LEN_W{fifo_valid}};
 
-  rsl_ent_word u_word (
+  rsl_ent_word #(
+      .NUM_LANES(NUM_LANES)
+  ) u_word (
       .clk         (gclk),
       .rst         (rst),
       .flush       (flush),

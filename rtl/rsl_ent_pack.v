@@ -1,6 +1,11 @@
 // Rossland-VENC code merge tree
 module rsl_ent_pack #(
-    parameter SIDE_W = 21
+    parameter SIDE_W = 21,
+    parameter NUM_LANES = 2,
+    // Lane codes of a beat, CORE_LANES of rsl_lanes.vh
+    parameter CODES = 8 * NUM_LANES,
+    // Beat chunk, 32 bits a lane
+    parameter CHUNK_W = 32 * CODES
 ) (
     input wire clk,
     input wire rst,
@@ -8,34 +13,43 @@ module rsl_ent_pack #(
     input wire ce,
 
     // Lane codes, value right-aligned in 32 bits, length 0 to 32
-    input wire              s_valid,
-    input wire [ 16*32-1:0] s_value,
-    input wire [  16*6-1:0] s_length,
-    input wire [SIDE_W-1:0] s_side,
+    input wire                s_valid,
+    input wire [CODES*32-1:0] s_value,
+    input wire [ CODES*6-1:0] s_length,
+    input wire [  SIDE_W-1:0] s_side,
 
-    // Beat chunk, first bit at bit 511, zero past its length
-    output wire              m_valid,
-    output wire [     511:0] m_chunk,
-    output wire [       9:0] m_length,
-    output wire [SIDE_W-1:0] m_side
+    // Beat chunk, first bit at bit CHUNK_W-1, zero past its length
+    output wire               m_valid,
+    output wire [CHUNK_W-1:0] m_chunk,
+    output wire [        9:0] m_length,
+    output wire [ SIDE_W-1:0] m_side
 );
 
-  localparam CODES = 16;
+  `include "rsl_defs.vh"
+  `include "rsl_lanes.vh"
+
   localparam CODE_W = 32;
   localparam LEN_W = 6;
-  localparam L1_NODES = 8;
+  localparam L1_NODES = CODES / 2;
   localparam L1_W = 64;
   localparam L1_LEN_W = 7;
-  localparam L2_NODES = 4;
+  localparam L2_NODES = CODES / 4;
   localparam L2_W = 128;
   localparam L2_LEN_W = 8;
-  localparam L3_NODES = 2;
+  localparam L3_NODES = CODES / 8;
   localparam L3_W = 256;
   localparam L3_LEN_W = 9;
-  localparam CHUNK_W = 512;
   localparam CHUNK_LEN_W = 10;
+  localparam NODE_PLACE_W = (L3_NODES == 3) ? L3_LEN_W + CHUNK_LEN_W : L3_LEN_W;
 
   genvar node;
+
+  // Check the header widths
+  generate
+    if (CODES != CORE_LANES || CHUNK_W != CODE_W * CORE_LANES) begin : g_bad_width
+      $error("rsl_ent_pack: CODES and CHUNK_W must follow NUM_LANES");
+    end
+  endgenerate
 
   wire [     CODES*CODE_W-1:0] leaf;
 
@@ -44,22 +58,23 @@ module rsl_ent_pack #(
   wire [L1_NODES*L1_LEN_W-1:0] l1_len_next;
   wire [L2_NODES*L2_LEN_W-1:0] l2_len_s1_next;
   wire [L3_NODES*L3_LEN_W-1:0] l3_len_s1_next;
+  wire [     NODE_PLACE_W-1:0] place_s1_next;
   wire [      CHUNK_LEN_W-1:0] total_s1_next;
   wire [L2_NODES*L1_LEN_W-1:0] l1_left_next;
   wire [L3_NODES*L2_LEN_W-1:0] l2_left_next;
   reg  [    L1_NODES*L1_W-1:0] l1_data_reg;
   reg  [L2_NODES*L1_LEN_W-1:0] l1_left_reg;
   reg  [L3_NODES*L2_LEN_W-1:0] l2_left_reg;
-  reg  [         L3_LEN_W-1:0] l3_len_s1_reg;
+  reg  [     NODE_PLACE_W-1:0] place_s1_reg;
   reg  [      CHUNK_LEN_W-1:0] total_s1_reg;
   reg  [           SIDE_W-1:0] side_s1_reg;
   reg                          valid_s1_reg;
 
-  // Stage 2: quarter chunks merged up to halves
+  // Stage 2: quarter chunks merged up to 256-bit nodes
   wire [    L2_NODES*L2_W-1:0] l2_data;
   wire [    L3_NODES*L3_W-1:0] l3_data_next;
   reg  [    L3_NODES*L3_W-1:0] l3_data_reg;
-  reg  [         L3_LEN_W-1:0] l3_len_s2_reg;
+  reg  [     NODE_PLACE_W-1:0] place_s2_reg;
   reg  [      CHUNK_LEN_W-1:0] total_s2_reg;
   reg  [           SIDE_W-1:0] side_s2_reg;
   reg                          valid_s2_reg;
@@ -112,8 +127,19 @@ module rsl_ent_pack #(
     end
   endgenerate
 
-  assign total_s1_next = {1'b0, l3_len_s1_next[0+:L3_LEN_W]}
-      + {1'b0, l3_len_s1_next[L3_LEN_W+:L3_LEN_W]};
+  // Place the second and third 256-bit nodes after the nodes before them
+  generate
+    if (L3_NODES == 3) begin : g_place3
+      wire [CHUNK_LEN_W-1:0] third_place = {1'b0, l3_len_s1_next[0+:L3_LEN_W]}
+          + {1'b0, l3_len_s1_next[L3_LEN_W+:L3_LEN_W]};
+      assign place_s1_next = {third_place, l3_len_s1_next[0+:L3_LEN_W]};
+      assign total_s1_next = third_place + {1'b0, l3_len_s1_next[2*L3_LEN_W+:L3_LEN_W]};
+    end else begin : g_place2
+      assign place_s1_next = l3_len_s1_next[0+:L3_LEN_W];
+      assign total_s1_next = {1'b0, l3_len_s1_next[0+:L3_LEN_W]}
+          + {1'b0, l3_len_s1_next[L3_LEN_W+:L3_LEN_W]};
+    end
+  endgenerate
 
   // Merge pairs of pairs, then pairs of quarters
   generate
@@ -130,9 +156,18 @@ module rsl_ent_pack #(
     end
   endgenerate
 
-  // Merge the two halves
-  assign chunk_next = {l3_data_reg[0+:L3_W], {L3_W{1'b0}}}
-      | ({l3_data_reg[L3_W+:L3_W], {L3_W{1'b0}}} >> l3_len_s2_reg);
+  // Merge the 256-bit nodes, two on two lanes and three on three
+  generate
+    if (L3_NODES == 3) begin : g_merge3
+      assign chunk_next = {l3_data_reg[0+:L3_W], {(CHUNK_W - L3_W) {1'b0}}}
+          | ({l3_data_reg[L3_W+:L3_W], {(CHUNK_W - L3_W) {1'b0}}} >> place_s2_reg[0+:L3_LEN_W])
+          | ({l3_data_reg[2*L3_W+:L3_W], {(CHUNK_W - L3_W) {1'b0}}}
+             >> place_s2_reg[L3_LEN_W+:CHUNK_LEN_W]);
+    end else begin : g_merge2
+      assign chunk_next = {l3_data_reg[0+:L3_W], {L3_W{1'b0}}}
+          | ({l3_data_reg[L3_W+:L3_W], {L3_W{1'b0}}} >> place_s2_reg);
+    end
+  endgenerate
 
   // Advance valid bits
   always @(posedge clk) begin
@@ -150,21 +185,21 @@ module rsl_ent_pack #(
   // Hold each stage while it carries no beat
   always @(posedge clk) begin
     if (ce && s_valid) begin
-      l1_data_reg   <= l1_data_next;
-      l1_left_reg   <= l1_left_next;
-      l2_left_reg   <= l2_left_next;
-      l3_len_s1_reg <= l3_len_s1_next[0+:L3_LEN_W];
-      total_s1_reg  <= total_s1_next;
-      side_s1_reg   <= s_side;
+      l1_data_reg  <= l1_data_next;
+      l1_left_reg  <= l1_left_next;
+      l2_left_reg  <= l2_left_next;
+      place_s1_reg <= place_s1_next;
+      total_s1_reg <= total_s1_next;
+      side_s1_reg  <= s_side;
     end
   end
 
   always @(posedge clk) begin
     if (ce && valid_s1_reg) begin
-      l3_data_reg   <= l3_data_next;
-      l3_len_s2_reg <= l3_len_s1_reg;
-      total_s2_reg  <= total_s1_reg;
-      side_s2_reg   <= side_s1_reg;
+      l3_data_reg  <= l3_data_next;
+      place_s2_reg <= place_s1_reg;
+      total_s2_reg <= total_s1_reg;
+      side_s2_reg  <= side_s1_reg;
     end
   end
 

@@ -1,17 +1,21 @@
 // Rossland-VENC slice word assembly
-module rsl_ent_word (
+module rsl_ent_word #(
+    parameter NUM_LANES = 2,
+    // Beat chunk, 32 bits for each of the CORE_LANES codes
+    parameter CHUNK_W   = 32 * 8 * NUM_LANES
+) (
     input wire clk,
     input wire rst,
     input wire flush,
 
-    // Beat chunks, first bit at bit 511
-    input  wire         s_valid,
-    output wire         s_ready,
-    input  wire [511:0] s_chunk,
-    input  wire [  9:0] s_length,
-    input  wire         s_comp_last,
-    input  wire         s_slice_last,
-    input  wire [ 17:0] s_slice,
+    // Beat chunks, first bit at bit CHUNK_W-1
+    input  wire               s_valid,
+    output wire               s_ready,
+    input  wire [CHUNK_W-1:0] s_chunk,
+    input  wire [        9:0] s_length,
+    input  wire               s_comp_last,
+    input  wire               s_slice_last,
+    input  wire [       17:0] s_slice,
 
     // Slice data words, byte 0 at bits [7:0]
     output wire         m_word_valid,
@@ -23,8 +27,9 @@ module rsl_ent_word (
     output wire         busy
 );
 
-  localparam CHUNK_W = 512;
-  localparam RES_W = 512;
+  // A full word leaves the held bits and the chunk short of a word, so the held bits
+  // never exceed one chunk
+  localparam RES_W = CHUNK_W;
   localparam WORD_W = 256;
   localparam JOIN_W = WORD_W + CHUNK_W;
   localparam FILL_W = 10;
@@ -37,34 +42,41 @@ module rsl_ent_word (
   localparam [TOTAL_W-1:0] TOTAL_WORD = 11'd256;
   localparam [BYTES_W-1:0] BYTES_WORD = 6'd32;
 
-  integer               i;
+  integer i;
+
+  // Check the header width
+  generate
+    if (CHUNK_W != 256 * NUM_LANES) begin : g_bad_width
+      $error("rsl_ent_word: CHUNK_W must follow NUM_LANES");
+    end
+  endgenerate
 
   // Bits waiting for a word, first bit at bit 511
-  reg     [  RES_W-1:0] res_reg;
-  reg     [  RES_W-1:0] res_next;
-  reg     [ FILL_W-1:0] fill_reg;
-  reg     [ FILL_W-1:0] fill_next;
-  reg                   drain_reg;
-  reg                   drain_next;
-  reg     [SLICE_W-1:0] slice_reg;
-  reg     [SLICE_W-1:0] slice_next;
+  reg  [  RES_W-1:0] res_reg;
+  reg  [  RES_W-1:0] res_next;
+  reg  [ FILL_W-1:0] fill_reg;
+  reg  [ FILL_W-1:0] fill_next;
+  reg                drain_reg;
+  reg                drain_next;
+  reg  [SLICE_W-1:0] slice_reg;
+  reg  [SLICE_W-1:0] slice_next;
 
-  reg     [ WORD_W-1:0] keep;
-  reg     [ JOIN_W-1:0] joined;
-  reg     [TOTAL_W-1:0] total;
-  reg     [TOTAL_W-1:0] padded;
+  reg  [ WORD_W-1:0] keep;
+  reg  [ JOIN_W-1:0] joined;
+  reg  [TOTAL_W-1:0] total;
+  reg  [TOTAL_W-1:0] padded;
 
-  reg                   pop;
-  reg                   emit;
-  reg     [ WORD_W-1:0] emit_bits;
-  reg     [BYTES_W-1:0] emit_bytes;
-  reg                   emit_last;
-  reg     [SLICE_W-1:0] emit_slice;
-  reg     [ WORD_W-1:0] emit_data;
+  reg                pop;
+  reg                emit;
+  reg  [ WORD_W-1:0] emit_bits;
+  reg  [BYTES_W-1:0] emit_bytes;
+  reg                emit_last;
+  reg  [SLICE_W-1:0] emit_slice;
+  reg  [ WORD_W-1:0] emit_data;
 
-  wire                  out_ready;
-  wire                  out_valid;
-  wire    [  OUT_W-1:0] out_data;
+  wire               out_ready;
+  wire               out_valid;
+  wire [  OUT_W-1:0] out_data;
 
   // Join the waiting bits with the next chunk
   always @(*) begin

@@ -1,6 +1,11 @@
 // Entropy coder checker
 
-module rsl_ent_chk (
+module rsl_ent_chk #(
+    parameter int NUM_LANES = 2,
+    parameter int LANES = 8 * NUM_LANES,
+    parameter int TAG_W = 3 * LANES + 32,
+    parameter int CHUNK_W = 32 * LANES
+) (
     input logic         clk,
     input logic         rst,
     input logic         flush,
@@ -8,8 +13,8 @@ module rsl_ent_chk (
     input logic         idle,
     input logic         s_level_valid,
     input logic         s_level_ready,
-    input logic [239:0] s_level_data,
-    input logic [ 79:0] s_level_tag,
+    input logic [LANES*15-1:0] s_level_data,
+    input logic [   TAG_W-1:0] s_level_tag,
     input logic         m_word_valid,
     input logic         m_word_ready,
     input logic [255:0] m_word_data,
@@ -21,18 +26,21 @@ module rsl_ent_chk (
     input logic [  1:0] chunk_level,
     input logic [  9:0] fill,
     input logic         drain,
-    input logic [239:0] token_level,
-    input logic [ 15:0] token_dc,
+    input logic [LANES*15-1:0] token_level,
+    input logic [   LANES-1:0] token_dc,
+    input logic [         1:0] token_pad,
     input logic         token_first,
     input logic         token_last,
     input logic         chunk_valid,
-    input logic [511:0] word_chunk,
+    input logic [CHUNK_W-1:0] word_chunk,
     input logic [  9:0] word_length
 );
 
   localparam int FLIGHT_MAX = 10;
   localparam int CHUNK_DEPTH = 2;
-  localparam int RES_BITS = 512;
+  localparam int RES_BITS = CHUNK_W;
+  localparam int TAG_PAD_LSB = 3 * LANES + 30;
+  localparam int TAG_COMP_LAST = 3 * LANES + 22;
 
   logic        in_slice;
   logic [17:0] slice_seen;
@@ -77,6 +85,21 @@ module rsl_ent_chk (
   a_gate_reset :
   assert property (@(posedge clk) (rst || flush) |-> gate_en);
 
+  // Chunks fit their width
+  a_chunk_length :
+  assert property (@(posedge clk) disable iff (rst) chunk_valid |-> int'(word_length) <= CHUNK_W);
+
+  // Padding only on the last beat of a component, at most two groups and none on two lanes
+  a_pad_last :
+  assert property (@(posedge clk) disable iff (rst || flush)
+      s_level_valid && s_level_tag[TAG_PAD_LSB+:2] != 2'd0 |->
+      NUM_LANES == 3 && s_level_tag[TAG_COMP_LAST] && s_level_tag[TAG_PAD_LSB+:2] <= 2'd2);
+  a_pad_no_dc :
+  assert property (@(posedge clk) disable iff (rst || flush)
+      (token_dc >> (LANES - 8 * int'(token_pad))) == '0);
+  a_pad_isolated :
+  assert property (@(posedge clk) !s_level_valid |-> token_pad == 2'd0);
+
   // Pipeline occupancy stays in range
   a_flight :
   assert property (@(posedge clk) disable iff (rst) int'(flight) <= FLIGHT_MAX);
@@ -108,7 +131,9 @@ module rsl_ent_chk (
 
 endmodule
 
-bind rsl_ent rsl_ent_chk u_rsl_ent_chk (
+bind rsl_ent rsl_ent_chk #(
+    .NUM_LANES(NUM_LANES)
+) u_rsl_ent_chk (
     .clk          (clk),
     .rst          (rst),
     .flush        (flush),
@@ -131,6 +156,7 @@ bind rsl_ent rsl_ent_chk u_rsl_ent_chk (
     .drain        (u_word.drain_reg),
     .token_level  (level_data),
     .token_dc     (level_dc),
+    .token_pad    (level_pad),
     .token_first  (level_first),
     .token_last   (level_last),
     .chunk_valid  (fifo_valid),

@@ -1,6 +1,8 @@
 // Entropy coder testbench
 
-module tb_rsl_ent;
+module tb_rsl_ent #(
+    parameter int NUM_LANES = 2
+);
 
   import "DPI-C" function void ent_tb_init(input int seed);
   import "DPI-C" function int ent_tb_slice_new(
@@ -28,9 +30,11 @@ module tb_rsl_ent;
     input int p
   );
 
-  localparam int LANES = 16;
+  localparam int LANES = 8 * NUM_LANES;
   localparam int LEVEL_W = 15;
-  localparam int TAG_W = 80;
+  localparam int TAG_TAIL = 3 * LANES;
+  localparam int TAG_W = TAG_TAIL + 32;
+  localparam int PAD_GROUP_LANES = 8;
   localparam int SLICE_W = 18;
   localparam int SLICE_MASK = (1 << SLICE_W) - 1;
   localparam int SLOTS = 256;
@@ -46,16 +50,17 @@ module tb_rsl_ent;
   localparam int KIND_DCT = 4;
   localparam int KIND_MIXED = 5;
 
-  // Scan tag fields
-  localparam int SCAN_SLICE_LSB = 48;
-  localparam int SCAN_COMP = 66;
-  localparam int SCAN_SLICE_FIRST = 67;
-  localparam int SCAN_SLICE_LAST = 68;
-  localparam int SCAN_COMP_FIRST = 69;
-  localparam int SCAN_COMP_LAST = 70;
-  localparam int SCAN_FRAME_LAST = 71;
-  localparam int SCAN_MBS_LSB = 73;
-  localparam int SCAN_FIELD = 77;
+  // Scan tag fields after the raster indices
+  localparam int SCAN_SLICE_LSB = TAG_TAIL + 0;
+  localparam int SCAN_COMP = TAG_TAIL + 18;
+  localparam int SCAN_SLICE_FIRST = TAG_TAIL + 19;
+  localparam int SCAN_SLICE_LAST = TAG_TAIL + 20;
+  localparam int SCAN_COMP_FIRST = TAG_TAIL + 21;
+  localparam int SCAN_COMP_LAST = TAG_TAIL + 22;
+  localparam int SCAN_FRAME_LAST = TAG_TAIL + 23;
+  localparam int SCAN_MBS_LSB = TAG_TAIL + 25;
+  localparam int SCAN_FIELD = TAG_TAIL + 29;
+  localparam int SCAN_PAD_LSB = TAG_TAIL + 30;
 
   typedef struct {
     logic [LANES*LEVEL_W-1:0] data;
@@ -112,8 +117,14 @@ module tb_rsl_ent;
   int                               corner_one_word;
   int                               corner_lane_stall;
   int                               corner_short_wait;
+  int                               corner_pad_one;
+  int                               corner_wide_chunk;
+  int                               longest_chunk;
+  int                               corner_pad_two;
 
-  rsl_ent u_dut (
+  rsl_ent #(
+      .NUM_LANES(NUM_LANES)
+  ) u_dut (
       .clk          (clk),
       .rst          (rst),
       .flush        (flush),
@@ -224,6 +235,9 @@ module tb_rsl_ent;
       if (u_dut.u_word.s_valid && !u_dut.u_word.drain_reg && u_dut.u_word.fill_reg < 10'd256 &&
           u_dut.u_word.s_slice_last && u_dut.u_word.padded < 11'd256 && !u_dut.u_word.out_ready)
         corner_short_wait++;
+      if (u_dut.fifo_valid && u_dut.pop && int'(u_dut.word_length) > 512) corner_wide_chunk++;
+      if (u_dut.fifo_valid && u_dut.pop && int'(u_dut.word_length) > longest_chunk)
+        longest_chunk = int'(u_dut.word_length);
       if (m_word_valid && m_word_ready) in_slice = !m_word_last;
     end else begin
       in_slice = 1'b0;
@@ -294,13 +308,17 @@ module tb_rsl_ent;
   endfunction
 
   // Queue one slice's beats in scan order, the tag carrying each pair's raster index in the
-  // zigzag or, on odd slices, the field scan
+  // zigzag or, on odd slices, the field scan. On three lanes the last beat of a component
+  // is padded in groups of 8 levels, which carry random levels and raster indices.
   task automatic queue_slice(input int kind, input int mbs, input int chroma444,
                              input bit frame_last);
     int    slice = next_slice;
     int    bytes;
     int    blocks;
     int    count;
+    int    levels;
+    int    pad;
+    int    index;
     beat_t beat;
     expect_t item;
     while (beats.size() > QUEUE_BEATS || expected.size() > SLOTS / 2) @(posedge clk);
@@ -310,15 +328,24 @@ module tb_rsl_ent;
     expected.push_back(item);
     for (int comp = 0; comp < 2; comp++) begin
       blocks = ent_tb_blocks(slice, comp);
-      count  = 4 * blocks;
+      levels = 64 * blocks;
+      count  = (levels + LANES - 1) / LANES;
+      pad    = (LANES * count - levels) / PAD_GROUP_LANES;
+      if (pad == 1) corner_pad_one++;
+      if (pad == 2) corner_pad_two++;
       for (int b = 0; b < count; b++) begin
         beat.tag = '0;
         for (int i = 0; i < LANES; i++) begin
-          beat.data[LEVEL_W*i+:LEVEL_W] = LEVEL_W'(ent_tb_level(slice, comp, LANES * b + i));
+          index = LANES * b + i;
+          beat.data[LEVEL_W*i+:LEVEL_W] = index < levels ? LEVEL_W'(ent_tb_level(slice, comp, index))
+              : LEVEL_W'(ent_tb_random(1 << LEVEL_W));
         end
         for (int j = 0; j < LANES / 2; j++) begin
-          beat.tag[6*j+:6] = 6'(ent_tb_raster(slice % 2, (LANES * b + 2 * j) / blocks));
+          index = LANES * b + 2 * j;
+          beat.tag[6*j+:6] = index < levels ? 6'(ent_tb_raster(slice % 2, index / blocks))
+              : 6'(ent_tb_random(2) * ent_tb_random(64));
         end
+        if (b == count - 1) beat.tag[SCAN_PAD_LSB+:2] = 2'(pad);
         beat.tag[SCAN_FIELD] = slice[0];
         beat.tag[SCAN_SLICE_LSB+:SLICE_W] = SLICE_W'(slice);
         beat.tag[SCAN_COMP] = comp[0];
@@ -442,6 +469,10 @@ module tb_rsl_ent;
     corner_one_word = 0;
     corner_lane_stall = 0;
     corner_short_wait = 0;
+    corner_pad_one = 0;
+    corner_wide_chunk = 0;
+    longest_chunk = 0;
+    corner_pad_two = 0;
     passed = 0;
     failed = 0;
     next_slice = 0;
@@ -477,6 +508,8 @@ module tb_rsl_ent;
     $display(
         "  %0d words in %0d cycles: %0.3f words per clock, input stalled %0.1f%% of offered cycles",
         words, last_word_cycle - start_cycle + 1, rate, 100.0 * stall_share);
+    $display("  %0.3f clocks per word, %0d stalled cycles of %0d offered", 1.0 / rate, stall_cycles,
+             offer_cycles);
     check(rate >= 0.9, "checkerboard at 0.9 words per clock or more");
 
     run_phase("checkerboard at scale 1", 24, KIND_DCT, 0, 0, 100);
@@ -484,6 +517,8 @@ module tb_rsl_ent;
     stall_share = real'(stall_cycles) / real'(offer_cycles);
     $display("  %0.3f words per clock, input stalled %0.1f%% of offered cycles", rate,
              100.0 * stall_share);
+    $display("  %0.3f clocks per word, %0d stalled cycles of %0d offered", 1.0 / rate, stall_cycles,
+             offer_cycles);
     run_phase("checkerboard with backpressure", 24, KIND_CHECKER, 0, 15, 50);
 
     // Idle gaps long enough to close the gate
@@ -536,6 +571,15 @@ module tb_rsl_ent;
     check(corner_one_word != 0, "a slice of one word");
     check(corner_lane_stall != 0, "lanes stalled by a full chunk FIFO");
     check(corner_short_wait != 0, "a short last word held by a full word output");
+    if (NUM_LANES == 3) begin
+      $display("padding: %0d components end on one padded group, %0d on two", corner_pad_one,
+               corner_pad_two);
+      check(corner_pad_one != 0, "a last beat with one padded group");
+      check(corner_pad_two != 0, "a last beat with two padded groups");
+      $display("wide chunks: %0d of more than 512 bits, longest %0d bits", corner_wide_chunk,
+               longest_chunk);
+      check(corner_wide_chunk != 0, "a chunk of more than 512 bits");
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

@@ -1,6 +1,8 @@
 // Final quantizer testbench
 
-module tb_rsl_quant;
+module tb_rsl_quant #(
+    parameter int NUM_LANES = 2
+);
 
   import "DPI-C" function void ent_tb_init(input int seed);
   import "DPI-C" function int ent_tb_random(input int n);
