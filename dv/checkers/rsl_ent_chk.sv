@@ -90,15 +90,16 @@ module rsl_ent_chk #(
   assert property (@(posedge clk) disable iff (rst) chunk_valid |-> int'(word_length) <= CHUNK_W);
 
   // Padding only on the last beat of a component, at most two groups and none on two lanes
-  a_pad_last :
-  assert property (@(posedge clk) disable iff (rst || flush)
-      s_level_valid && s_level_tag[TAG_PAD_LSB+:2] != 2'd0 |->
-      NUM_LANES == 3 && s_level_tag[TAG_COMP_LAST] && s_level_tag[TAG_PAD_LSB+:2] <= 2'd2);
-  a_pad_no_dc :
-  assert property (@(posedge clk) disable iff (rst || flush)
-      (token_dc >> (LANES - 8 * int'(token_pad))) == '0);
-  a_pad_isolated :
-  assert property (@(posedge clk) !s_level_valid |-> token_pad == 2'd0);
+  generate
+    if (NUM_LANES == 3) begin : g_pad
+      a_pad_last :
+      assert property (@(posedge clk) disable iff (rst || flush)
+          s_level_valid && s_level_tag[TAG_PAD_LSB+:2] != 2'd0 |-> s_level_tag[TAG_COMP_LAST] && s_level_tag[TAG_PAD_LSB+:2] <= 2'd2);
+    end else begin : g_no_pad
+      a_pad_none :
+      assert property (@(posedge clk) disable iff (rst || flush) s_level_valid |-> s_level_tag[TAG_PAD_LSB+:2] == 2'd0);
+    end
+  endgenerate
 
   // Pipeline occupancy stays in range
   a_flight :

@@ -1,6 +1,10 @@
 // Final quantizer checker
 
-module rsl_quant_chk (
+module rsl_quant_chk #(
+    parameter int NUM_LANES = 2,
+    parameter int PAIRS = 4 * NUM_LANES,
+    parameter int TAG_W = 6 * PAIRS + 32
+) (
     input logic         clk,
     input logic         rst,
     input logic         flush,
@@ -12,24 +16,27 @@ module rsl_quant_chk (
     input logic [ 17:0] s_scale_slice,
     input logic         s_scan_valid,
     input logic         s_scan_ready,
-    input logic [255:0] s_scan_data,
-    input logic [ 79:0] s_scan_tag,
+    input logic [PAIRS*32-1:0] s_scan_data,
+    input logic [   TAG_W-1:0] s_scan_tag,
     input logic         m_level_valid,
     input logic         m_level_ready,
-    input logic [239:0] m_level_data,
-    input logic [ 79:0] m_level_tag,
+    input logic [PAIRS*30-1:0] m_level_data,
+    input logic [   TAG_W-1:0] m_level_tag,
     input logic [  3:0] flight,
-    input logic [255:0] qpre_data,
-    input logic [ 47:0] qpre_raster,
+    input logic [PAIRS*32-1:0] qpre_data,
+    input logic [ PAIRS*6-1:0] qpre_raster,
     input logic         qpre_chroma,
     input logic         recip_load,
     input logic [ 16:0] recip_last
 );
 
-  localparam int SCAN_SLICE_LSB = 48;
-  localparam int SCAN_SLICE_FIRST = 67;
-  localparam int SCAN_COMP_FIRST = 69;
-  localparam int SCAN_FIELD = 77;
+  localparam int RASTER_W = 6 * PAIRS;
+  localparam int SCAN_SLICE_LSB = RASTER_W + 0;
+  localparam int SCAN_SLICE_FIRST = RASTER_W + 19;
+  localparam int SCAN_COMP_FIRST = RASTER_W + 21;
+  localparam int SCAN_COMP_LAST = RASTER_W + 22;
+  localparam int SCAN_FIELD = RASTER_W + 29;
+  localparam int SCAN_PAD_LSB = RASTER_W + 30;
   localparam int FLIGHT_MAX = 5;
 
   // Producers hold their offers
@@ -78,12 +85,13 @@ module rsl_quant_chk (
   logic component_ac;
   logic [1:0] dc_order;
 
-  function automatic logic [1:0] dc_before_ac(input logic [47:0] raster, input logic ac_before);
+  function automatic logic [1:0] dc_before_ac(input logic [RASTER_W-1:0] raster,
+                                              input logic ac_before, input int pairs);
     logic ac;
     logic late;
     ac   = ac_before;
     late = 1'b0;
-    for (int pair = 0; pair < 8; pair++) begin
+    for (int pair = 0; pair < pairs; pair++) begin
       if (raster[6*pair+:6] == 6'd0) late = late || ac;
       else ac = 1'b1;
     end
@@ -91,7 +99,10 @@ module rsl_quant_chk (
   endfunction
 
   assign take = s_scan_valid && s_scan_ready;
-  assign dc_order = dc_before_ac(s_scan_tag[47:0], component_ac && !s_scan_tag[SCAN_COMP_FIRST]);
+  // Skip the padded pairs, whose raster indices are undefined
+  assign dc_order = dc_before_ac(s_scan_tag[RASTER_W-1:0],
+                                 component_ac && !s_scan_tag[SCAN_COMP_FIRST],
+                                 PAIRS - 4 * int'(s_scan_tag[SCAN_PAD_LSB+:2]));
 
   always @(posedge clk) begin
     if (rst || flush) begin
@@ -102,14 +113,31 @@ module rsl_quant_chk (
       end else begin
         a_slice_scan :
         assert (s_scan_tag[SCAN_FIELD] == slice_field)
-        else $error("beat of slice %0d changes the scan inside the slice", s_scan_tag[65:48]);
+        else $error("beat of slice %0d changes the scan inside the slice", s_scan_tag[SCAN_SLICE_LSB+:18]);
       end
       a_dc_first :
       assert (!dc_order[1])
-      else $error("raster index 0 after an AC pair in slice %0d", s_scan_tag[65:48]);
+      else $error("raster index 0 after an AC pair in slice %0d", s_scan_tag[SCAN_SLICE_LSB+:18]);
       component_ac <= dc_order[0];
     end
   end
+
+  // Padding only on the last beat of a component, at most two groups and none on two lanes
+  generate
+    if (NUM_LANES == 3) begin : g_pad
+      a_pad_last :
+      assert property (@(posedge clk) disable iff (rst || flush)
+          s_scan_valid && s_scan_tag[SCAN_PAD_LSB+:2] != 2'd0 |-> s_scan_tag[SCAN_COMP_LAST] && s_scan_tag[SCAN_PAD_LSB+:2] <= 2'd2);
+      a_pad_out_last :
+      assert property (@(posedge clk) disable iff (rst || flush)
+          m_level_valid && m_level_tag[SCAN_PAD_LSB+:2] != 2'd0 |-> m_level_tag[SCAN_COMP_LAST] && m_level_tag[SCAN_PAD_LSB+:2] <= 2'd2);
+    end else begin : g_no_pad
+      a_pad_none :
+      assert property (@(posedge clk) disable iff (rst || flush) s_scan_valid |-> s_scan_tag[SCAN_PAD_LSB+:2] == 2'd0);
+      a_pad_out_none :
+      assert property (@(posedge clk) disable iff (rst || flush) m_level_valid |-> m_level_tag[SCAN_PAD_LSB+:2] == 2'd0);
+    end
+  endgenerate
 
   // Clock runs whenever work is held, and through reset and flush
   a_gate_busy :
@@ -134,7 +162,9 @@ module rsl_quant_chk (
 
 endmodule
 
-bind rsl_quant rsl_quant_chk u_rsl_quant_chk (
+bind rsl_quant rsl_quant_chk #(
+    .NUM_LANES(NUM_LANES)
+) u_rsl_quant_chk (
     .clk          (clk),
     .rst          (rst),
     .flush        (flush),

@@ -27,10 +27,14 @@ endef
 $(eval $(call ent_build,ent,$(ENT_DIR)/ent,2,$(ENT_RTL),$(ENT_CHECKERS)))
 $(eval $(call ent_build,ent,$(ENT_DIR)/ent_lanes3,3,$(ENT_RTL),$(ENT_CHECKERS)))
 $(eval $(call ent_build,quant,$(ENT_DIR)/quant,2,$(QUANT_RTL),$(QUANT_CHECKERS)))
+$(eval $(call ent_build,quant,$(ENT_DIR)/quant_lanes3,3,$(QUANT_RTL),$(QUANT_CHECKERS)))
 
-test-ent: $(ENT_DIR)/quant/Vtb_rsl_quant $(ENT_DIR)/ent/Vtb_rsl_ent $(ENT_DIR)/ent_lanes3/Vtb_rsl_ent
+test-ent: $(ENT_DIR)/quant/Vtb_rsl_quant $(ENT_DIR)/quant_lanes3/Vtb_rsl_quant \
+		$(ENT_DIR)/ent/Vtb_rsl_ent $(ENT_DIR)/ent_lanes3/Vtb_rsl_ent
 	@echo "test-ent: quantizer, two lanes"
 	$(ENT_DIR)/quant/Vtb_rsl_quant $(SIM_RUN_FLAGS) $(call coverage_file,$(ENT_DIR)/quant/coverage.dat)
+	@echo "test-ent: quantizer, three lanes"
+	$(ENT_DIR)/quant_lanes3/Vtb_rsl_quant $(SIM_RUN_FLAGS) $(call coverage_file,$(ENT_DIR)/quant/coverage_lanes3.dat)
 	@echo "test-ent: coder, two lanes"
 	$(ENT_DIR)/ent/Vtb_rsl_ent $(SIM_RUN_FLAGS) $(call coverage_file,$(ENT_DIR)/ent/coverage.dat)
 	@echo "test-ent: coder, three lanes"

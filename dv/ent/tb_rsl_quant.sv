@@ -17,24 +17,27 @@ module tb_rsl_quant #(
     input int p
   );
 
-  localparam int LANES = 16;
+  localparam int LANES = 8 * NUM_LANES;
   localparam int LEVEL_W = 15;
-  localparam int TAG_W = 80;
+  localparam int TAG_TAIL = 3 * LANES;
+  localparam int TAG_W = TAG_TAIL + 32;
+  localparam int PAD_GROUP_LANES = 8;
   localparam int SLICE_W = 18;
   localparam int GATE_HOLD = 12;
   localparam int QUEUE_BEATS = 64;
 
-  localparam int SCAN_SLICE_LSB = 48;
-  localparam int SCAN_COMP = 66;
-  localparam int SCAN_SLICE_FIRST = 67;
-  localparam int SCAN_SLICE_LAST = 68;
-  localparam int SCAN_COMP_FIRST = 69;
-  localparam int SCAN_COMP_LAST = 70;
-  localparam int SCAN_MBS_LSB = 73;
-  localparam int SCAN_FIELD = 77;
+  localparam int SCAN_SLICE_LSB = TAG_TAIL + 0;
+  localparam int SCAN_COMP = TAG_TAIL + 18;
+  localparam int SCAN_SLICE_FIRST = TAG_TAIL + 19;
+  localparam int SCAN_SLICE_LAST = TAG_TAIL + 20;
+  localparam int SCAN_COMP_FIRST = TAG_TAIL + 21;
+  localparam int SCAN_COMP_LAST = TAG_TAIL + 22;
+  localparam int SCAN_MBS_LSB = TAG_TAIL + 25;
+  localparam int SCAN_FIELD = TAG_TAIL + 29;
+  localparam int SCAN_PAD_LSB = TAG_TAIL + 30;
 
   typedef struct {
-    logic [8*32-1:0]  data;
+    logic [LANES*16-1:0] data;
     logic [TAG_W-1:0] tag;
   } beat_t;
 
@@ -62,7 +65,7 @@ module tb_rsl_quant #(
   logic    [             17:0] s_scale_slice;
   logic                        s_scan_valid;
   logic                        s_scan_ready;
-  logic    [         8*32-1:0] s_scan_data;
+  logic    [     LANES*16-1:0] s_scan_data;
   logic    [        TAG_W-1:0] s_scan_tag;
   logic                        m_level_valid;
   logic                        m_level_ready;
@@ -79,12 +82,16 @@ module tb_rsl_quant #(
   int                          passed;
   int                          failed;
   int                          beat_errors;
+  int                          padded_one;
+  int                          padded_two;
   int                          next_slice;
   int                          checked_beats;
   int                          offer_cycles;
   int                          accepted_beats;
 
-  rsl_quant u_dut (
+  rsl_quant #(
+      .NUM_LANES(NUM_LANES)
+  ) u_dut (
       .clk          (clk),
       .rst          (rst),
       .flush        (flush),
@@ -205,6 +212,9 @@ module tb_rsl_quant #(
     int      count;
     int      coef;
     int      raster;
+    int      levels;
+    int      pad;
+    int      index;
     beat_t   beat;
     result_t result;
     scale_t  record;
@@ -214,11 +224,16 @@ module tb_rsl_quant #(
     scales.push_back(record);
     for (int comp = 0; comp < 2; comp++) begin
       blocks = comp == 0 ? blocks_y : blocks_c;
-      count  = 4 * blocks;
+      levels = 64 * blocks;
+      count  = (levels + LANES - 1) / LANES;
+      pad    = (LANES * count - levels) / PAD_GROUP_LANES;
+      if (pad == 1) padded_one++;
+      if (pad == 2) padded_two++;
       for (int b = 0; b < count; b++) begin
         beat.tag = '0;
         for (int j = 0; j < LANES / 2; j++) begin
-          raster = ent_tb_raster(int'(field), (LANES * b + 2 * j) / blocks);
+          index  = LANES * b + 2 * j;
+          raster = index < levels ? ent_tb_raster(int'(field), index / blocks) : ent_tb_random(64);
           beat.tag[6*j+:6] = 6'(raster);
           for (int h = 0; h < 2; h++) begin
             coef = ent_tb_coef();
@@ -235,6 +250,7 @@ module tb_rsl_quant #(
         beat.tag[SCAN_COMP_LAST] = (b == count - 1);
         beat.tag[SCAN_MBS_LSB+:4] = 4'(blocks_y / 4);
         beat.tag[SCAN_FIELD] = field;
+        if (b == count - 1) beat.tag[SCAN_PAD_LSB+:2] = 2'(pad);
         result.tag = beat.tag;
         beats.push_back(beat);
         results.push_back(result);
@@ -307,6 +323,8 @@ module tb_rsl_quant #(
     passed = 0;
     failed = 0;
     beat_errors = 0;
+    padded_one = 0;
+    padded_two = 0;
     next_slice = 0;
     checked_beats = 0;
     offer_cycles = 0;
@@ -373,6 +391,12 @@ module tb_rsl_quant #(
       end
       check(closed == 12 && results.size() == 0 && beat_errors == errors_before, $sformatf(
             "%0d of 12 slices followed by a closed gate, levels as expected", closed));
+    end
+
+    if (NUM_LANES == 3) begin
+      $display("padding: %0d components end on one padded group, %0d on two", padded_one,
+               padded_two);
+      check(padded_one != 0 && padded_two != 0, "last beats with one and with two padded groups");
     end
 
     $display("%0d passed, %0d failed", passed, failed);
