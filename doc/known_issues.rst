@@ -286,3 +286,29 @@ here. A release has none of the feature or corruption entries.
      - At NUM_LANES = 3 rsl_dct has been simulated, linted and timed after
        synthesis only (Forward DCT, section Results). ``make pnr`` and a
        top-level test of its netlist have not run.
+   * - Three-lane coder at its widest chunk
+     - On three lanes rsl_ent_word is built for chunks of up to 768 bits,
+       but the longest chunk in ``make test-ent`` is 614 bits, because no
+       phase gives 24 codes of 32 bits in one beat. Words from a chunk of
+       more than 512 bits are checked against the reference model. The
+       limit itself is checked only by the bound checker.
+   * - Three-lane weighting in two rsl_qpre instances
+     - On three lanes rsl_quant weights pairs 8 to 11 in a second 8-pair
+       rsl_qpre with its top four pairs tied to zero, because no 12-pair
+       rsl_qpre exists yet. The unused lanes are left for synthesis to
+       remove, which has not been checked.
+   * - Three-lane quantizer and coder not synthesized
+     - At NUM_LANES = 3 rsl_quant and rsl_ent have been simulated and
+       linted only. The third stage of rsl_ent_pack ORs two shifted 256-bit
+       nodes into a 768-bit chunk where the two-lane tree has one, and its
+       timing at 360 MHz is not measured.
+   * - Coder equivalence with the two-lane RTL
+     - The first run of ``make equiv-ent`` proved 2,281 of the 2,298
+       partitions of rsl_ent and failed on 17. Sixteen are the restart flags
+       of rsl_tokenize, whose cut point at the nonzero flags no longer
+       matches after the padding mask was added, and one is the chunk of
+       rsl_ent_pack, left undecided because its shift registers had other
+       names on each side. The eqy script now keeps the nonzero flags
+       inside their partitions and the registers carry their earlier names.
+       The run after these changes has not finished, so rsl_ent is not yet
+       shown equivalent.

@@ -65,7 +65,7 @@ module rsl_ent_pack #(
   reg  [    L1_NODES*L1_W-1:0] l1_data_reg;
   reg  [L2_NODES*L1_LEN_W-1:0] l1_left_reg;
   reg  [L3_NODES*L2_LEN_W-1:0] l2_left_reg;
-  reg  [     NODE_PLACE_W-1:0] place_s1_reg;
+  reg  [     NODE_PLACE_W-1:0] l3_len_s1_reg;
   reg  [      CHUNK_LEN_W-1:0] total_s1_reg;
   reg  [           SIDE_W-1:0] side_s1_reg;
   reg                          valid_s1_reg;
@@ -74,7 +74,7 @@ module rsl_ent_pack #(
   wire [    L2_NODES*L2_W-1:0] l2_data;
   wire [    L3_NODES*L3_W-1:0] l3_data_next;
   reg  [    L3_NODES*L3_W-1:0] l3_data_reg;
-  reg  [     NODE_PLACE_W-1:0] place_s2_reg;
+  reg  [     NODE_PLACE_W-1:0] l3_len_s2_reg;
   reg  [      CHUNK_LEN_W-1:0] total_s2_reg;
   reg  [           SIDE_W-1:0] side_s2_reg;
   reg                          valid_s2_reg;
@@ -160,12 +160,12 @@ module rsl_ent_pack #(
   generate
     if (L3_NODES == 3) begin : g_merge3
       assign chunk_next = {l3_data_reg[0+:L3_W], {(CHUNK_W - L3_W) {1'b0}}}
-          | ({l3_data_reg[L3_W+:L3_W], {(CHUNK_W - L3_W) {1'b0}}} >> place_s2_reg[0+:L3_LEN_W])
+          | ({l3_data_reg[L3_W+:L3_W], {(CHUNK_W - L3_W) {1'b0}}} >> l3_len_s2_reg[0+:L3_LEN_W])
           | ({l3_data_reg[2*L3_W+:L3_W], {(CHUNK_W - L3_W) {1'b0}}}
-             >> place_s2_reg[L3_LEN_W+:CHUNK_LEN_W]);
+             >> l3_len_s2_reg[L3_LEN_W+:CHUNK_LEN_W]);
     end else begin : g_merge2
       assign chunk_next = {l3_data_reg[0+:L3_W], {L3_W{1'b0}}}
-          | ({l3_data_reg[L3_W+:L3_W], {L3_W{1'b0}}} >> place_s2_reg);
+          | ({l3_data_reg[L3_W+:L3_W], {L3_W{1'b0}}} >> l3_len_s2_reg);
     end
   endgenerate
 
@@ -185,21 +185,21 @@ module rsl_ent_pack #(
   // Hold each stage while it carries no beat
   always @(posedge clk) begin
     if (ce && s_valid) begin
-      l1_data_reg  <= l1_data_next;
-      l1_left_reg  <= l1_left_next;
-      l2_left_reg  <= l2_left_next;
-      place_s1_reg <= place_s1_next;
-      total_s1_reg <= total_s1_next;
-      side_s1_reg  <= s_side;
+      l1_data_reg   <= l1_data_next;
+      l1_left_reg   <= l1_left_next;
+      l2_left_reg   <= l2_left_next;
+      l3_len_s1_reg <= place_s1_next;
+      total_s1_reg  <= total_s1_next;
+      side_s1_reg   <= s_side;
     end
   end
 
   always @(posedge clk) begin
     if (ce && valid_s1_reg) begin
-      l3_data_reg  <= l3_data_next;
-      place_s2_reg <= place_s1_reg;
-      total_s2_reg <= total_s1_reg;
-      side_s2_reg  <= side_s1_reg;
+      l3_data_reg   <= l3_data_next;
+      l3_len_s2_reg <= l3_len_s1_reg;
+      total_s2_reg  <= total_s1_reg;
+      side_s2_reg   <= side_s1_reg;
     end
   end
 

@@ -39,3 +39,32 @@ test-ent: $(ENT_DIR)/quant/Vtb_rsl_quant $(ENT_DIR)/quant_lanes3/Vtb_rsl_quant \
 	$(ENT_DIR)/ent/Vtb_rsl_ent $(SIM_RUN_FLAGS) $(call coverage_file,$(ENT_DIR)/ent/coverage.dat)
 	@echo "test-ent: coder, three lanes"
 	$(ENT_DIR)/ent_lanes3/Vtb_rsl_ent $(SIM_RUN_FLAGS) $(call coverage_file,$(ENT_DIR)/ent/coverage_lanes3.dat)
+
+# Equivalence of both units at default parameters with their RTL before the three-lane
+# build, by eqy (not in CI, needs the git history)
+ENT_EQUIV_DIR := $(ENT_DIR)/equiv
+ENT_EQUIV_BASE := 1069bbd
+ENT_EQUIV_FILES := rsl_ent.v rsl_ent_pack.v rsl_ent_word.v rsl_tokenize.v rsl_chain.v rsl_code.v \
+	rsl_quant.v rsl_qpre.v rsl_qmul.v rsl_rs_rom.v rsl_rw_rom.v rsl_fifo.v rsl_skid.v \
+	rsl_defs.vh rsl_token.vh
+
+.PHONY: equiv-ent
+
+equiv-ent:
+	@command -v eqy >/dev/null || { echo "equiv-ent: eqy is not on PATH"; exit 1; }
+	@mkdir -p $(ENT_EQUIV_DIR)/gold
+	@echo "equiv-ent: rsl_ent and rsl_quant against commit $(ENT_EQUIV_BASE)"
+	for file in $(ENT_EQUIV_FILES); do \
+	  git show $(ENT_EQUIV_BASE):rtl/$$file > $(ENT_EQUIV_DIR)/gold/$$file || exit 1; \
+	done
+	@status=0; \
+	for unit in ent quant; do \
+	  echo "equiv-ent: rsl_$$unit"; \
+	  sed 's|@GOLD@|$(ENT_EQUIV_DIR)/gold|g' dv/ent/rsl_$${unit}_equiv.eqy > $(ENT_EQUIV_DIR)/rsl_$$unit.eqy; \
+	  eqy -f -d $(ENT_EQUIV_DIR)/work_$$unit -j $(or $(JOBS),2) $(ENT_EQUIV_DIR)/rsl_$$unit.eqy \
+	    > $(ENT_EQUIV_DIR)/eqy_$$unit.log 2>&1 || tail -20 $(ENT_EQUIV_DIR)/eqy_$$unit.log; \
+	  echo "equiv-ent: rsl_$$unit, $$(grep -c 'Proved equivalence of partition' $(ENT_EQUIV_DIR)/eqy_$$unit.log) partitions proved equal"; \
+	  if grep -q "DONE (PASS" $(ENT_EQUIV_DIR)/eqy_$$unit.log; then echo "equiv-ent: rsl_$$unit PASS"; \
+	  else echo "equiv-ent: rsl_$$unit FAIL"; status=1; fi; \
+	done; \
+	exit $$status
