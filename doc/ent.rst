@@ -103,6 +103,8 @@ word assembly at its limit is covered only by the bound checker's
 ``make equiv-ent`` compares rsl_ent and rsl_quant at NUM_LANES = 2 with their
 RTL before the three-lane build (commit 1069bbd, read from git), sub-modules
 included, by eqy with the sat strategy and temporal induction of depth 5.
-Both sides take the open clock gate of the proofs. For rsl_quant all 583
-partitions are proved. The target is not part of CI, because it needs the
+Both sides take the open clock gate of the proofs. All 2,284 partitions of
+rsl_ent and all 583 of rsl_quant are proved. The tokenizer's nonzero flags
+are kept inside their partitions, because the padding mask now sits between
+them and the restart flags. The target is not part of CI, because it needs the
 git history.

@@ -302,13 +302,3 @@ here. A release has none of the feature or corruption entries.
        linted only. The third stage of rsl_ent_pack ORs two shifted 256-bit
        nodes into a 768-bit chunk where the two-lane tree has one, and its
        timing at 360 MHz is not measured.
-   * - Coder equivalence with the two-lane RTL
-     - The first run of ``make equiv-ent`` proved 2,281 of the 2,298
-       partitions of rsl_ent and failed on 17. Sixteen are the restart flags
-       of rsl_tokenize, whose cut point at the nonzero flags no longer
-       matches after the padding mask was added, and one is the chunk of
-       rsl_ent_pack, left undecided because its shift registers had other
-       names on each side. The eqy script now keeps the nonzero flags
-       inside their partitions and the registers carry their earlier names.
-       The run after these changes has not finished, so rsl_ent is not yet
-       shown equivalent.
