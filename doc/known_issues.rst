@@ -135,10 +135,6 @@ here. A release has none of the feature or corruption entries.
        no test produced. It is not proved equivalent, because at the ports
        of rsl_proxy_mean the copies differ, and a proof would need the fetch
        as its environment.
-   * - Size of rsl_csr
-     - rsl_csr.v holds 1,159 lines after the proxy pass, beyond the house
-       limit of about 600 lines of logic, although the proxy staging, queue
-       words and shadow moved to rsl_csr_proxy.v.
    * - Submit of a proxy descriptor
      - A submit with the proxy bit copies eight queue words instead of six,
        so the next register write waits two cycles longer, and the proxy

@@ -763,6 +763,12 @@ occurrence of their text (a reset branch in m02 and m24), where m24
 survived and m28 hung the pack testbench, so their line numbers were brought
 up to date and all three are killed again.
 
+The rows of rsl_csr (m02 to m05, m51 and m52) moved with their lines when
+rsl_csr.v was split into rsl_csr_regs, rsl_csr_queue, rsl_csr_frame and
+rsl_csr_result, with the same old and new text. m02 had drifted onto the
+reset branch once more and now names the copy-end line again. All six, and
+m37 and m43 in rsl_csr_check, are killed by ``make test-csr``.
+
 Row m32 (rsl_alpha_buf) is waived, the only waiver. Every frame with alpha
 starts with ``restart``, which clears the write buffer select and address
 before the frame's first line, and no word is written between a reset or

@@ -10,7 +10,7 @@ lint_off -rule UNUSEDPARAM
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_csr.v" -match "*'s_axil_a?prot'*"
 
 // Registers are whole words, so the byte offset within a word is ignored.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_csr.v" -match "*'s_axil_a?addr'?1:0?*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_csr_regs.v" -match "*'s_axil_a?addr'?1:0?*"
 
 // The pack's slice number and the slice tags of the coders are compared by the bound checker only.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rsl_pack.v" -match "*'s_word_slice'*"

@@ -16,6 +16,10 @@ rtl/rsl_scan_rot.v
 rtl/rsl_scan.v
 rtl/rsl_csr_check.v
 rtl/rsl_csr_proxy.v
+rtl/rsl_csr_regs.v
+rtl/rsl_csr_queue.v
+rtl/rsl_csr_frame.v
+rtl/rsl_csr_result.v
 rtl/rsl_csr.v
 rtl/rsl_fetch_walk.v
 rtl/rsl_fetch_seq.v

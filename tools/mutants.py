@@ -26,7 +26,8 @@ TABLE_HEADER = """\
 # which instantiates it twice.
 UNITS = [
     ("common", ["rsl_fifo.v", "rsl_skid.v"], "test-common"),
-    ("csr", ["rsl_csr.v", "rsl_csr_check.v"], "test-csr"),
+    ("csr", ["rsl_csr.v", "rsl_csr_regs.v", "rsl_csr_queue.v", "rsl_csr_frame.v", "rsl_csr_result.v",
+             "rsl_csr_check.v"], "test-csr"),
     ("fetch", ["rsl_fetch*.v"], "test-fetch FETCH_BUILDS=default"),
     ("dct", ["rsl_dct*.v"], "test-dct"),
     ("sbuf", ["rsl_sbuf*.v", "rsl_scan*.v"], "test-sbuf SBUF_BUILDS=default:8:8"),

@@ -1,8 +1,8 @@
 # Register block tests
 
 CSR_DIR := $(BUILD)/csr
-CSR_RTL := rtl/rsl_fifo.v rtl/rsl_spram_tile.v rtl/rsl_spram.v rtl/rsl_csr_check.v rtl/rsl_csr_proxy.v rtl/rsl_csr.v \
-	rtl/rsl_pwr.v
+CSR_RTL := rtl/rsl_fifo.v rtl/rsl_spram_tile.v rtl/rsl_spram.v rtl/rsl_csr_check.v rtl/rsl_csr_proxy.v \
+	rtl/rsl_csr_regs.v rtl/rsl_csr_queue.v rtl/rsl_csr_frame.v rtl/rsl_csr_result.v rtl/rsl_csr.v rtl/rsl_pwr.v
 CSR_CHECKERS := dv/checkers/rsl_fifo_chk.sv dv/checkers/rsl_csr_chk.sv dv/checkers/rsl_pwr_chk.sv
 CSR_TB := dv/csr/tb_rsl_csr.sv
 

@@ -2568,9 +2568,9 @@ module tb_rsl_csr;
         for (int cycle = 0; cycle < 400 && push_cycle < 0; cycle++) begin
           @(negedge clk);
           if (u_dut.submit_write && submit_cycle < 0) submit_cycle = cycle;
-          if (u_dut.copy_active_reg) copy_cycles++;
+          if (u_dut.copy_active) copy_cycles++;
           if (frame_start && start_cycle < 0) start_cycle = cycle;
-          if (u_dut.frame_end) end_cycle = cycle;
+          if (u_dut.u_frame.frame_end) end_cycle = cycle;
           if (u_dut.result_push) push_cycle = cycle;
         end
       join
@@ -2741,10 +2741,10 @@ module tb_rsl_csr;
       for (int cycle = 0; cycle < frame_cycles + 40; cycle++) begin
         @(negedge clk);
         if (frame_done && done_cycle < 0) done_cycle = cycle;
-        if (u_dut.write_go && u_dut.aw_word_reg == CONTROL[11:2]) begin
+        if (u_dut.write_go && u_dut.write_word == CONTROL[11:2]) begin
           event_cycle = cycle;
         end
-        if (u_dut.start_state_reg == 3'd4) load_cycles.push_back(cycle);
+        if (u_dut.proxy_loading) load_cycles.push_back(cycle);
         if (frame_start && cfg_proxy_frame && proxy_start < 0) proxy_start = cycle;
         if (cycle == frame_cycles - 8 + offset) bready = 1'b1;
       end

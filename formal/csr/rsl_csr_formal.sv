@@ -138,7 +138,7 @@ module rsl_csr_formal #(
       .count_value     (count_value)
   );
 
-  assign start_state = u_dut.start_state_reg;
+  assign start_state = u_dut.u_queue.start_state_reg;
   assign result_tag  = u_dut.result_push_data[TAG_LSB+:16];
   assign head_tag    = u_dut.result_head[TAG_LSB+:16];
   assign proxy_load  = (start_state == START_PROXY_LOAD);
@@ -183,8 +183,8 @@ module rsl_csr_formal #(
     if (s_axil_rvalid && 32'(r_wait_reg) >= RESPONSE_WAIT) begin
       assume (s_axil_rready);
     end
-    if (u_dut.copy_begin) begin
-      assume (u_dut.stage_tag_reg == accepted_reg);
+    if (u_dut.u_queue.copy_begin) begin
+      assume (u_dut.u_regs.stage_tag_reg == accepted_reg);
     end
   end
 
@@ -195,9 +195,9 @@ module rsl_csr_formal #(
       posted_reg   <= '0;
       popped_reg   <= '0;
     end else begin
-      accepted_reg <= accepted_reg + 16'(u_dut.copy_begin);
+      accepted_reg <= accepted_reg + 16'(u_dut.u_queue.copy_begin);
       posted_reg   <= posted_reg + 16'(u_dut.result_push);
-      popped_reg   <= popped_reg + 16'(u_dut.result_pop);
+      popped_reg   <= popped_reg + 16'(u_dut.u_result.result_pop);
     end
   end
 
@@ -207,7 +207,7 @@ module rsl_csr_formal #(
       write_wait_reg <= '0;
       read_wait_reg  <= '0;
     end else begin
-      write_wait_reg <= (u_dut.aw_held_reg && u_dut.w_held_reg && !u_dut.write_go) ?
+      write_wait_reg <= (u_dut.u_regs.aw_held_reg && u_dut.u_regs.w_held_reg && !u_dut.write_go) ?
           write_wait_reg + 8'd1 : 8'd0;
       read_wait_reg <= (s_axil_arvalid && !s_axil_arready) ? read_wait_reg + 8'd1 : 8'd0;
     end
@@ -215,14 +215,18 @@ module rsl_csr_formal #(
 
   // Results are posted and popped in submit order, one per descriptor, never dropped
   a_result_order :
-  assert property (@(posedge clk) rst || !started_reg || !u_dut.result_push || result_tag == posted_reg);
+  assert property (@(posedge clk) rst || !started_reg || !u_dut.result_push ||
+      result_tag == posted_reg);
   a_result_room :
-  assert property (@(posedge clk) rst || !started_reg || !u_dut.result_push || u_dut.result_push_ready);
+  assert property (@(posedge clk) rst || !started_reg || !u_dut.result_push ||
+      u_dut.u_result.result_push_ready);
   a_pop_order :
-  assert property (@(posedge clk) rst || !started_reg || !u_dut.result_pop || head_tag == popped_reg);
+  assert property (@(posedge clk) rst || !started_reg || !u_dut.u_result.result_pop ||
+      head_tag == popped_reg);
   a_in_flight :
   assert property (@(posedge clk) rst || !started_reg ||
-      accepted_reg - posted_reg == 16'(u_dut.count_reg) + 16'(u_dut.active_reg) + 16'(proxy_load));
+      accepted_reg - posted_reg ==
+      16'(u_dut.u_queue.count_reg) + 16'(u_dut.u_frame.active_reg) + 16'(proxy_load));
 
   // Result bits agree: the proxy index only with both frames complete, the proxy-pass bit
   // only with the main frame complete, and each size only with its index
@@ -240,10 +244,11 @@ module rsl_csr_formal #(
   // No frame starts while stop is set, and the proxy pass follows a completed main pass
   a_start_not_stopped :
   assert property (@(posedge clk) rst || !started_reg ||
-      !(u_dut.descriptor_start || u_dut.proxy_start) || !u_dut.stop_reg);
+      !(u_dut.descriptor_start || u_dut.proxy_start) || !u_dut.u_regs.stop_reg);
   a_proxy_load_after_done :
   assert property (@(posedge clk) rst || !started_reg || !u_dut.proxy_load_begin ||
-      (u_dut.frame_end && u_dut.done_seen_reg && !u_dut.flush_reg && u_dut.shadow_proxy_reg));
+      (u_dut.u_frame.frame_end && u_dut.u_frame.done_seen_reg && !u_dut.u_frame.flush_reg &&
+       u_dut.u_frame.shadow_proxy_reg));
   a_results_held :
   assert property (@(posedge clk) rst || !started_reg ||
       posted_reg - popped_reg == 16'(u_dut.result_level));
@@ -261,11 +266,12 @@ module rsl_csr_formal #(
 
   // Reach a frame with two descriptors queued behind it, a rejected descriptor and a popped result
   c_queue_two :
-  cover property (@(posedge clk) !rst && u_dut.count_reg == 4'd2 && u_dut.active_reg);
+  cover property (@(posedge clk) !rst && u_dut.u_queue.count_reg == 4'd2 &&
+      u_dut.u_frame.active_reg);
   c_reject :
   cover property (@(posedge clk) !rst && u_dut.descriptor_reject && posted_reg == 16'd1);
   c_pop :
-  cover property (@(posedge clk) !rst && u_dut.result_pop && popped_reg == 16'd1);
+  cover property (@(posedge clk) !rst && u_dut.u_result.result_pop && popped_reg == 16'd1);
 
   // Reach the load of a proxy shadow, and an abort or stop that ends it
   c_proxy_load :
@@ -280,78 +286,92 @@ module rsl_csr_formal #(
   logic       load_phase_ok;
   logic       shadow_due;
 
-  assign load_last = u_dut.shadow_proxy_reg ? 3'd7 : 3'd5;
-  assign copy_last = u_dut.stage_proxy_reg ? 3'd7 : 3'd5;
+  assign load_last = u_dut.u_frame.shadow_proxy_reg ? 3'd7 : 3'd5;
+  assign copy_last = u_dut.u_regs.stage_proxy_reg ? 3'd7 : 3'd5;
 
-  assign tail_expected = 3'(u_dut.head_reg + 3'(u_dut.count_reg) - 3'(u_dut.copy_active_reg));
-  assign load_phase_ok = u_dut.load_issue_reg ?
-      (u_dut.load_word_reg <= load_last && u_dut.capture_valid_reg == (u_dut.load_word_reg != 3'd0) &&
-       (u_dut.load_word_reg == 3'd0 || u_dut.capture_word_reg == u_dut.load_word_reg - 3'd1)) :
-      (u_dut.capture_valid_reg && u_dut.capture_word_reg == load_last);
-  assign shadow_due = (start_state == START_LOAD && (!u_dut.load_issue_reg || u_dut.load_word_reg >= 3'd3)) ||
+  assign tail_expected = 3'(u_dut.u_queue.head_reg + 3'(u_dut.u_queue.count_reg) -
+      3'(u_dut.u_queue.copy_active_reg));
+  assign load_phase_ok = u_dut.u_queue.load_issue_reg ?
+      (u_dut.u_queue.load_word_reg <= load_last &&
+       u_dut.u_queue.capture_valid_reg == (u_dut.u_queue.load_word_reg != 3'd0) &&
+       (u_dut.u_queue.load_word_reg == 3'd0 ||
+        u_dut.u_queue.capture_word_reg == u_dut.u_queue.load_word_reg - 3'd1)) :
+      (u_dut.u_queue.capture_valid_reg && u_dut.u_queue.capture_word_reg == load_last);
+  assign shadow_due = (start_state == START_LOAD &&
+      (!u_dut.u_queue.load_issue_reg || u_dut.u_queue.load_word_reg >= 3'd3)) ||
       start_state == START_CHECK || start_state == START_PROXY_CHECK || proxy_load ||
-      u_dut.active_reg;
+      u_dut.u_frame.active_reg;
 
   l_state :
   assert property (@(posedge clk) rst || !started_reg || start_state <= START_PROXY_LOAD);
   l_count :
-  assert property (@(posedge clk) rst || !started_reg || (u_dut.count_reg <= 4'(QUEUE_DEPTH) &&
-      u_dut.count_reg >= 4'(u_dut.copy_active_reg) +
+  assert property (@(posedge clk) rst || !started_reg ||
+      (u_dut.u_queue.count_reg <= 4'(QUEUE_DEPTH) &&
+      u_dut.u_queue.count_reg >= 4'(u_dut.u_queue.copy_active_reg) +
       4'(start_state != START_IDLE && start_state != START_PROXY_LOAD)));
   l_tail :
-  assert property (@(posedge clk) rst || !started_reg || u_dut.tail_reg == tail_expected);
+  assert property (@(posedge clk) rst || !started_reg || u_dut.u_queue.tail_reg == tail_expected);
   l_copy :
-  assert property (@(posedge clk) rst || !started_reg || !u_dut.copy_active_reg ||
-      (u_dut.copy_word_reg <= copy_last && u_dut.count_reg != '0 && u_dut.stage_tag_reg == accepted_reg - 16'd1));
+  assert property (@(posedge clk) rst || !started_reg || !u_dut.u_queue.copy_active_reg ||
+      (u_dut.u_queue.copy_word_reg <= copy_last && u_dut.u_queue.count_reg != '0 &&
+       u_dut.u_regs.stage_tag_reg == accepted_reg - 16'd1));
   l_starting :
   assert property (@(posedge clk) rst || !started_reg || start_state == START_IDLE ||
-      ((u_dut.count_reg != '0 || proxy_load) && !u_dut.active_reg &&
+      ((u_dut.u_queue.count_reg != '0 || proxy_load) && !u_dut.u_frame.active_reg &&
        u_dut.result_level < 4'(RESULT_DEPTH)));
   l_proxy_load :
   assert property (@(posedge clk) rst || !started_reg || !proxy_load ||
-      (!u_dut.flush_reg && !u_dut.done_seen_reg && !u_dut.proxy_cancel_reg &&
-       !u_dut.load_issue_reg && !u_dut.shadow_proxy_reg));
+      (!u_dut.u_frame.flush_reg && !u_dut.u_frame.done_seen_reg &&
+       !u_dut.u_frame.proxy_cancel_reg && !u_dut.u_queue.load_issue_reg &&
+       !u_dut.u_frame.shadow_proxy_reg));
   l_flush_done :
-  assert property (@(posedge clk) rst || !started_reg || !(u_dut.flush_reg && u_dut.done_seen_reg));
+  assert property (@(posedge clk) rst || !started_reg ||
+      !(u_dut.u_frame.flush_reg && u_dut.u_frame.done_seen_reg));
   l_proxy_pass :
   assert property (@(posedge clk) rst || !started_reg ||
-      !(u_dut.shadow_proxy_reg && u_dut.shadow_proxy_frame_reg));
+      !(u_dut.u_frame.shadow_proxy_reg && u_dut.u_frame.shadow_proxy_frame_reg));
   l_flush_code :
-  assert property (@(posedge clk) rst || !started_reg || !u_dut.flush_reg ||
-      (u_dut.flush_code_reg != 4'd0 && u_dut.flush_code_reg <= 4'd4));
+  assert property (@(posedge clk) rst || !started_reg || !u_dut.u_frame.flush_reg ||
+      (u_dut.u_frame.flush_code_reg != 4'd0 && u_dut.u_frame.flush_code_reg <= 4'd4));
   l_check_main :
   assert property (@(posedge clk) rst || !started_reg ||
       !((start_state == START_CHECK || start_state == START_PROXY_CHECK ||
-         (start_state == START_LOAD && (!u_dut.load_issue_reg || u_dut.load_word_reg >= 3'd3))) &&
-        u_dut.shadow_proxy_frame_reg));
+         (start_state == START_LOAD &&
+          (!u_dut.u_queue.load_issue_reg || u_dut.u_queue.load_word_reg >= 3'd3))) &&
+        u_dut.u_frame.shadow_proxy_frame_reg));
   l_proxy_active :
-  assert property (@(posedge clk) rst || !started_reg || u_dut.active_reg ||
-      (!u_dut.flush_reg && !u_dut.done_seen_reg && !u_dut.proxy_cancel_reg));
+  assert property (@(posedge clk) rst || !started_reg || u_dut.u_frame.active_reg ||
+      (!u_dut.u_frame.flush_reg && !u_dut.u_frame.done_seen_reg &&
+       !u_dut.u_frame.proxy_cancel_reg));
   l_active_room :
-  assert property (@(posedge clk) rst || !started_reg || !u_dut.active_reg ||
+  assert property (@(posedge clk) rst || !started_reg || !u_dut.u_frame.active_reg ||
       u_dut.result_level < 4'(RESULT_DEPTH));
   l_load :
   assert property (@(posedge clk) rst || !started_reg || start_state != START_LOAD ||
-      (!u_dut.copy_active_reg && load_phase_ok));
+      (!u_dut.u_queue.copy_active_reg && load_phase_ok));
   l_load_idle :
   assert property (@(posedge clk) rst || !started_reg || start_state == START_LOAD ||
-      (!u_dut.load_issue_reg && !u_dut.capture_valid_reg));
+      (!u_dut.u_queue.load_issue_reg && !u_dut.u_queue.capture_valid_reg));
   l_check_count :
   assert property (@(posedge clk) rst || !started_reg ||
-      (start_state == START_CHECK ? u_dut.check_count_reg <= 3'd5 :
-       (start_state == START_PROXY_CHECK || proxy_load) ? u_dut.check_count_reg <= 3'd6 :
-       u_dut.check_count_reg == '0));
+      (start_state == START_CHECK ? u_dut.u_queue.check_count_reg <= 3'd5 :
+       (start_state == START_PROXY_CHECK || proxy_load) ? u_dut.u_queue.check_count_reg <= 3'd6 :
+       u_dut.u_queue.check_count_reg == '0));
   l_capture_tag :
   assert property (@(posedge clk) rst || !started_reg || start_state != START_LOAD ||
-      !u_dut.capture_valid_reg || u_dut.capture_word_reg != 3'd1 ||
-      (u_dut.u_queue_ram.tag_read_reg && u_dut.u_queue_ram.tag_rdata_reg == posted_reg));
+      !u_dut.u_queue.capture_valid_reg || u_dut.u_queue.capture_word_reg != 3'd1 ||
+      (u_dut.u_queue.u_queue_ram.tag_read_reg &&
+       u_dut.u_queue.u_queue_ram.tag_rdata_reg == posted_reg));
   l_shadow_tag :
-  assert property (@(posedge clk) rst || !started_reg || !shadow_due || u_dut.shadow_tag_reg == posted_reg);
+  assert property (@(posedge clk) rst || !started_reg || !shadow_due ||
+      u_dut.u_frame.shadow_tag_reg == posted_reg);
 
   l_read_wait :
   assert property (@(posedge clk) rst || !started_reg ||
-      (!u_dut.read_busy_reg ? (32'(read_wait_reg) <= RESPONSE_WAIT + 3 && !u_dut.r_valid_reg) :
-       !u_dut.r_valid_reg ? (u_dut.read_step_reg <= 2'd1 && read_wait_reg <= 8'(u_dut.read_step_reg)) :
+      (!u_dut.u_regs.read_busy_reg ?
+           (32'(read_wait_reg) <= RESPONSE_WAIT + 3 && !u_dut.u_regs.r_valid_reg) :
+       !u_dut.u_regs.r_valid_reg ?
+           (u_dut.u_regs.read_step_reg <= 2'd1 && read_wait_reg <= 8'(u_dut.u_regs.read_step_reg)) :
        (read_wait_reg <= r_wait_reg + 8'd2 && 32'(r_wait_reg) <= RESPONSE_WAIT)));
   l_b_wait :
   assert property (@(posedge clk) rst || !started_reg || 32'(b_wait_reg) <= RESPONSE_WAIT);
@@ -362,22 +382,23 @@ module rsl_csr_formal #(
       logic        written;
       logic [15:0] stored_tag;
 
-      assign written = 32'(entry) + 1 < 32'(u_dut.count_reg) ||
-          (32'(entry) + 1 == 32'(u_dut.count_reg) &&
-           (!u_dut.copy_active_reg || u_dut.copy_word_reg >= 3'd2));
+      assign written = 32'(entry) + 1 < 32'(u_dut.u_queue.count_reg) ||
+          (32'(entry) + 1 == 32'(u_dut.u_queue.count_reg) &&
+           (!u_dut.u_queue.copy_active_reg || u_dut.u_queue.copy_word_reg >= 3'd2));
 
-      assign stored_tag = u_dut.u_queue_ram.tag_mem[3'(u_dut.head_reg+3'(entry))];
+      assign stored_tag = u_dut.u_queue.u_queue_ram.tag_mem[3'(u_dut.u_queue.head_reg+3'(entry))];
 
       l_entry_tag :
       assert property (@(posedge clk) rst || !started_reg || !written ||
           stored_tag ==
-          posted_reg + 16'(u_dut.active_reg) + 16'(proxy_load) + 16'(entry));
+          posted_reg + 16'(u_dut.u_frame.active_reg) + 16'(proxy_load) + 16'(entry));
     end
 
     for (entry = 0; entry < RESULT_DEPTH; entry = entry + 1) begin : g_result
       logic [95:0] stored_result;
 
-      assign stored_result = u_dut.u_results.mem[3'(u_dut.u_results.rd_ptr_reg+3'(entry))];
+      assign stored_result =
+          u_dut.u_result.u_results.mem[3'(u_dut.u_result.u_results.rd_ptr_reg+3'(entry))];
 
       l_result_tag :
       assert property (@(posedge clk) rst || !started_reg || 32'(entry) >= 32'(u_dut.result_level) ||
