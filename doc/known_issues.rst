@@ -78,12 +78,6 @@ here. A release has none of the feature or corruption entries.
        ``c_alpha_abort`` does not show that rsl_alpha held an open slice when
        the flush came, and only the test's log gives the alpha beats read
        before the abort.
-   * - CONFIG register
-     - ``config_reg`` (test set ``lanes``) fails on this RTL, because
-       CONFIG at 0x030 is not implemented yet and reads zero. The test
-       expects the value that the interface document gives for the build
-       under test (section Register map, 0x00202002 on the default build).
-       It stays out of ``make test`` until the register is in.
    * - Read-once check of the testbench
      - The read beats of a frame are counted per luma plane address, so the
        count is not checked, and the log says so, when two descriptors of the

@@ -482,6 +482,41 @@ model, every burst (32-byte aligned, no 4 KB crossing, strobes only on the
 last beat, no byte outside a proxy line), the pass-through of both streams
 with the proxy bit clear, flushes at many points and reset in mid-frame.
 
+Three-lane register tests
+-------------------------
+
+``make test-csr`` builds the register testbench twice, at the default
+parameters and at NUM_LANES = 3 with RD_DATA_W = 512, and runs its whole
+test list on both. ``CSR_BUILDS=default`` or ``CSR_BUILDS=lanes3`` selects
+one build. The testbench takes the plane alignment of the build from the
+interface document (32 bytes on two lanes, 64 on three) and uses it in the
+descriptors that it builds and in its model of the descriptor check, so the
+tests of the default build run on the three-lane build with 64-byte planes.
+
+The plane alignment test first reads CONFIG, writes it and reads it again.
+It then submits descriptors that are valid except for one field 32 bytes
+off a 64-byte boundary: Y_STRIDE, C_STRIDE, Y_ADDR, CB_ADDR, CR_ADDR,
+ALPHA_STRIDE and ALPHA_ADDR with the alpha bit set, PROXY_Y_STRIDE,
+PROXY_C_STRIDE and PROXY_Y_ADDR with the proxy bit set, and
+PROXY_ALPHA_ADDR with both bits set. On the three-lane build each ends with
+code 5 and starts no frame, and on the default build each runs as a frame
+(both passes for a proxy descriptor). Five descriptors run as frames on
+both builds: OUT_ADDR and INDEX_ADDR 32 bytes off, PROXY_OUT_ADDR and
+PROXY_INDEX_ADDR 32 bytes off, the alpha fields off with the alpha bit
+clear, the proxy fields off with the proxy bit clear, and PROXY_ALPHA_ADDR
+off with the alpha bit clear.
+
+The bound checker of rsl_csr asserts at every frame start that the plane
+addresses and strides of the frame are multiples of the build's plane
+alignment, and so are the proxy planes at the start of a main pass with the
+proxy (``a_plane_align``). ``csr_check_alpha64`` repeats the alpha proof at
+the 64-byte alignment.
+
+At NUM_LANES = 2, rsl_csr was shown equal to the RTL before the three-lane
+check with a CONFIG read added to that RTL by hand, once with Yosys
+(``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on both designs
+flattened) and once with eqy. Neither run is part of ``make``.
+
 Formal proofs
 -------------
 
@@ -642,6 +677,12 @@ the assumptions leave the interesting cases reachable.
        every state that such a descriptor can give. The comparison needs
        three copies of the check, so the bound checker of rsl_csr asserts
        only the alpha rules of every alpha frame that starts
+   * - ``csr_check_alpha64``
+     - As ``csr_check_alpha``, with the 64-byte plane alignment of the
+       three-lane build.
+     - smtbmc bitwuzla, bmc depth 12
+     - 3 s
+     - Bounded, as ``csr_check_alpha``
    * - ``csr_check_fields``
      - With the interlaced bit clear the bottom-field-first bit changes no
        verdict or geometry. With it set, the rows of both fields, the first

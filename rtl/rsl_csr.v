@@ -2,7 +2,9 @@
 
 module rsl_csr #(
     parameter MAX_WIDTH    = 8192,
-    parameter MAX_SLICE_MB = 8
+    parameter MAX_SLICE_MB = 8,
+    parameter NUM_LANES    = 2,
+    parameter RD_DATA_W    = 256
 ) (
     input wire clk,
     input wire rst,
@@ -84,6 +86,19 @@ module rsl_csr #(
   // The shared constants are read by the bound checker and cover module only
   `include "rsl_defs.vh"
 
+  // Align planes to the 64-byte read beat on three lanes, and to 32 bytes otherwise
+  localparam PLANE_ALIGN = (NUM_LANES == 3) ? 64 : 32;
+
+  // Reject lane counts and read widths that no build has
+  generate
+    if (NUM_LANES != 2 && NUM_LANES != 3) begin : g_bad_lanes
+      $error("rsl_csr: NUM_LANES must be 2 or 3");
+    end
+    if (NUM_LANES == 3 && RD_DATA_W != 512) begin : g_bad_read_width
+      $error("rsl_csr: NUM_LANES = 3 needs RD_DATA_W = 512");
+    end
+  endgenerate
+
   // Register writes
   wire         write_go;
   wire [  9:0] write_word;
@@ -144,7 +159,11 @@ module rsl_csr #(
   wire [ 31:0] proxy_target;
 
   // Registers and AXI4-Lite slave
-  rsl_csr_regs u_regs (
+  rsl_csr_regs #(
+      .NUM_LANES  (NUM_LANES),
+      .RD_DATA_W  (RD_DATA_W),
+      .PLANE_ALIGN(PLANE_ALIGN)
+  ) u_regs (
       .clk             (clk),
       .rst             (rst),
       .s_axil_awvalid  (s_axil_awvalid),
@@ -266,7 +285,8 @@ module rsl_csr #(
   // Shadow, check and frame end
   rsl_csr_frame #(
       .MAX_WIDTH   (MAX_WIDTH),
-      .MAX_SLICE_MB(MAX_SLICE_MB)
+      .MAX_SLICE_MB(MAX_SLICE_MB),
+      .PLANE_ALIGN (PLANE_ALIGN)
   ) u_frame (
       .clk              (clk),
       .rst              (rst),

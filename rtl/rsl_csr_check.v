@@ -2,29 +2,31 @@
 
 module rsl_csr_check #(
     parameter MAX_WIDTH    = 8192,
-    parameter MAX_SLICE_MB = 8
+    parameter MAX_SLICE_MB = 8,
+    parameter LOW_W        = 35,
+    parameter ALPHA_LOW_W  = 10
 ) (
     input wire clk,
     input wire rst,
 
     // Descriptor fields
-    input wire [ 15:0] width,
-    input wire [ 15:0] height,
-    input wire [  1:0] chroma,
-    input wire [  3:0] depth,
-    input wire [  3:0] slice_mbs,
-    input wire         interlaced,
-    input wire         bottom_first,
-    input wire [ 34:0] low_bits,
-    input wire [ 23:0] y_stride,
-    input wire [ 23:0] c_stride,
-    input wire         alpha,
-    input wire [  9:0] alpha_low_bits,
-    input wire [ 23:0] alpha_stride,
-    input wire [ 31:0] out_size,
-    input wire [ 31:0] target,
-    input wire [511:0] matrix_y,
-    input wire [511:0] matrix_c,
+    input wire [           15:0] width,
+    input wire [           15:0] height,
+    input wire [            1:0] chroma,
+    input wire [            3:0] depth,
+    input wire [            3:0] slice_mbs,
+    input wire                   interlaced,
+    input wire                   bottom_first,
+    input wire [      LOW_W-1:0] low_bits,
+    input wire [           23:0] y_stride,
+    input wire [           23:0] c_stride,
+    input wire                   alpha,
+    input wire [ALPHA_LOW_W-1:0] alpha_low_bits,
+    input wire [           23:0] alpha_stride,
+    input wire [           31:0] out_size,
+    input wire [           31:0] target,
+    input wire [          511:0] matrix_y,
+    input wire [          511:0] matrix_c,
 
     // Derived values, settled CHECK_LATENCY cycles after the fields
     output wire [ 9:0] mb_cols,

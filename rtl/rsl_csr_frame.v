@@ -2,7 +2,8 @@
 
 module rsl_csr_frame #(
     parameter MAX_WIDTH    = 8192,
-    parameter MAX_SLICE_MB = 8
+    parameter MAX_SLICE_MB = 8,
+    parameter PLANE_ALIGN  = 32
 ) (
     input wire clk,
     input wire rst,
@@ -91,65 +92,72 @@ module rsl_csr_frame #(
   // Queue word 1 bit of the proxy request
   localparam SHADOW_PROXY_BIT = 189;
 
+  // Low address and stride bits that must be zero. Output buffers and index tables are
+  // only written, so they keep 32-byte alignment on every build.
+  localparam PLANE_ALIGN_W = $clog2(PLANE_ALIGN);
+  localparam BUFFER_ALIGN_W = 5;
+  localparam LOW_W = 5 * PLANE_ALIGN_W + 2 * BUFFER_ALIGN_W;
+  localparam ALPHA_LOW_W = 2 * PLANE_ALIGN_W;
+
   // Shadow registers
-  reg  [        39:0] shadow_y_addr_reg;
-  reg  [        39:0] shadow_cb_addr_reg;
-  reg  [        39:0] shadow_cr_addr_reg;
-  reg  [        23:0] shadow_y_stride_reg;
-  reg  [        23:0] shadow_c_stride_reg;
-  reg  [        39:0] shadow_out_addr_reg;
-  reg  [        31:0] shadow_out_size_reg;
-  reg  [        39:0] shadow_index_addr_reg;
-  reg  [        15:0] shadow_width_reg;
-  reg  [        15:0] shadow_height_reg;
-  reg  [         1:0] shadow_chroma_reg;
-  reg  [         3:0] shadow_depth_reg;
-  reg  [         3:0] shadow_slice_mbs_reg;
-  reg  [        31:0] shadow_target_reg;
-  reg  [        15:0] shadow_tag_reg;
-  reg                 shadow_alpha_reg;
-  reg  [        39:0] shadow_alpha_addr_reg;
-  reg  [        23:0] shadow_alpha_stride_reg;
-  reg                 shadow_interlaced_reg;
-  reg                 shadow_bottom_first_reg;
-  reg  [MATRIX_W-1:0] shadow_matrix_y_reg;
-  reg  [MATRIX_W-1:0] shadow_matrix_c_reg;
-  reg                 shadow_proxy_reg;
-  reg                 shadow_proxy_frame_reg;
+  reg  [           39:0] shadow_y_addr_reg;
+  reg  [           39:0] shadow_cb_addr_reg;
+  reg  [           39:0] shadow_cr_addr_reg;
+  reg  [           23:0] shadow_y_stride_reg;
+  reg  [           23:0] shadow_c_stride_reg;
+  reg  [           39:0] shadow_out_addr_reg;
+  reg  [           31:0] shadow_out_size_reg;
+  reg  [           39:0] shadow_index_addr_reg;
+  reg  [           15:0] shadow_width_reg;
+  reg  [           15:0] shadow_height_reg;
+  reg  [            1:0] shadow_chroma_reg;
+  reg  [            3:0] shadow_depth_reg;
+  reg  [            3:0] shadow_slice_mbs_reg;
+  reg  [           31:0] shadow_target_reg;
+  reg  [           15:0] shadow_tag_reg;
+  reg                    shadow_alpha_reg;
+  reg  [           39:0] shadow_alpha_addr_reg;
+  reg  [           23:0] shadow_alpha_stride_reg;
+  reg                    shadow_interlaced_reg;
+  reg                    shadow_bottom_first_reg;
+  reg  [   MATRIX_W-1:0] shadow_matrix_y_reg;
+  reg  [   MATRIX_W-1:0] shadow_matrix_c_reg;
+  reg                    shadow_proxy_reg;
+  reg                    shadow_proxy_frame_reg;
 
   // Check inputs
-  wire [        15:0] check_width;
-  wire [        15:0] check_height;
-  wire [        34:0] check_low_bits;
-  wire [        23:0] check_y_stride;
-  wire [        23:0] check_c_stride;
-  wire [         9:0] check_alpha_low_bits;
-  wire [        23:0] check_alpha_stride;
-  wire [        31:0] check_out_size;
-  wire [        31:0] check_target;
+  wire [           15:0] check_width;
+  wire [           15:0] check_height;
+  wire [      LOW_W-1:0] check_low_bits;
+  wire [           23:0] check_y_stride;
+  wire [           23:0] check_c_stride;
+  wire [ALPHA_LOW_W-1:0] check_alpha_low_bits;
+  wire [           23:0] check_alpha_stride;
+  wire [           31:0] check_out_size;
+  wire [           31:0] check_target;
 
   // Frame tracking
-  reg                 active_reg;
-  reg                 done_seen_reg;
-  reg  [        31:0] frame_bytes_reg;
-  reg                 flush_reg;
-  reg  [         3:0] flush_code_reg;
-  reg  [         1:0] flush_age_reg;
-  reg                 units_idle_reg;
-  reg  [        31:0] main_bytes_reg;
-  reg                 proxy_cancel_reg;
-  wire                proxy_cancel_event;
-  wire                proxy_cancel_now;
-  wire                main_end_cancel;
-  wire                flush_begin;
-  wire                frame_end;
-  wire [         3:0] flush_cause;
+  reg                    active_reg;
+  reg                    done_seen_reg;
+  reg  [           31:0] frame_bytes_reg;
+  reg                    flush_reg;
+  reg  [            3:0] flush_code_reg;
+  reg  [            1:0] flush_age_reg;
+  reg                    units_idle_reg;
+  reg  [           31:0] main_bytes_reg;
+  reg                    proxy_cancel_reg;
+  wire                   proxy_cancel_event;
+  wire                   proxy_cancel_now;
+  wire                   main_end_cancel;
+  wire                   flush_begin;
+  wire                   frame_end;
+  wire [            3:0] flush_cause;
 
   // Result word
-  wire                result_proxy;
-  wire                result_index_valid;
-  wire                result_proxy_valid;
-  wire                result_proxy_pass;
+  wire                   result_proxy;
+  wire                   result_index_valid;
+  wire                   result_proxy_valid;
+  wire                   result_proxy_pass;
 
   // Capture the head entry into the shadow
   always @(posedge clk) begin
@@ -236,26 +244,27 @@ module rsl_csr_frame #(
   assign check_width = check_proxy ? proxy_width : shadow_width_reg;
   assign check_height = check_proxy ? proxy_height : shadow_height_reg;
   assign check_low_bits = check_proxy ? {
-    proxy_y_addr[4:0],
-    proxy_cb_addr[4:0],
-    proxy_cr_addr[4:0],
-    proxy_out_addr[4:0],
-    proxy_index_addr[4:0],
-    proxy_y_stride[4:0],
-    proxy_c_stride[4:0]
+    proxy_y_addr[PLANE_ALIGN_W-1:0],
+    proxy_cb_addr[PLANE_ALIGN_W-1:0],
+    proxy_cr_addr[PLANE_ALIGN_W-1:0],
+    proxy_out_addr[BUFFER_ALIGN_W-1:0],
+    proxy_index_addr[BUFFER_ALIGN_W-1:0],
+    proxy_y_stride[PLANE_ALIGN_W-1:0],
+    proxy_c_stride[PLANE_ALIGN_W-1:0]
   } : {
-    shadow_y_addr_reg[4:0],
-    shadow_cb_addr_reg[4:0],
-    shadow_cr_addr_reg[4:0],
-    shadow_out_addr_reg[4:0],
-    shadow_index_addr_reg[4:0],
-    shadow_y_stride_reg[4:0],
-    shadow_c_stride_reg[4:0]
+    shadow_y_addr_reg[PLANE_ALIGN_W-1:0],
+    shadow_cb_addr_reg[PLANE_ALIGN_W-1:0],
+    shadow_cr_addr_reg[PLANE_ALIGN_W-1:0],
+    shadow_out_addr_reg[BUFFER_ALIGN_W-1:0],
+    shadow_index_addr_reg[BUFFER_ALIGN_W-1:0],
+    shadow_y_stride_reg[PLANE_ALIGN_W-1:0],
+    shadow_c_stride_reg[PLANE_ALIGN_W-1:0]
   };
   assign check_y_stride = check_proxy ? proxy_y_stride : shadow_y_stride_reg;
   assign check_c_stride = check_proxy ? proxy_c_stride : shadow_c_stride_reg;
-  assign check_alpha_low_bits = check_proxy ? {proxy_alpha_addr[4:0], proxy_y_stride[4:0]} :
-      {shadow_alpha_addr_reg[4:0], shadow_alpha_stride_reg[4:0]};
+  assign check_alpha_low_bits = check_proxy ?
+      {proxy_alpha_addr[PLANE_ALIGN_W-1:0], proxy_y_stride[PLANE_ALIGN_W-1:0]} :
+      {shadow_alpha_addr_reg[PLANE_ALIGN_W-1:0], shadow_alpha_stride_reg[PLANE_ALIGN_W-1:0]};
   assign check_alpha_stride = check_proxy ? proxy_y_stride : shadow_alpha_stride_reg;
   assign check_out_size = check_proxy ? proxy_out_size : shadow_out_size_reg;
   assign check_target = check_proxy ? proxy_target : shadow_target_reg;
@@ -263,7 +272,9 @@ module rsl_csr_frame #(
   // Derive geometry and check the shadow
   rsl_csr_check #(
       .MAX_WIDTH   (MAX_WIDTH),
-      .MAX_SLICE_MB(MAX_SLICE_MB)
+      .MAX_SLICE_MB(MAX_SLICE_MB),
+      .LOW_W       (LOW_W),
+      .ALPHA_LOW_W (ALPHA_LOW_W)
   ) u_check (
       .clk(clk),
       .rst(rst),

@@ -1,6 +1,10 @@
 // Register file and AXI4-Lite slave
 
-module rsl_csr_regs (
+module rsl_csr_regs #(
+    parameter NUM_LANES   = 2,
+    parameter RD_DATA_W   = 256,
+    parameter PLANE_ALIGN = 32
+) (
     input wire clk,
     input wire rst,
 
@@ -64,6 +68,14 @@ module rsl_csr_regs (
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [3:0] QUEUE_FULL_COUNT = QUEUE_DEPTH;
 
+  // Build configuration
+  localparam integer LANES_VALUE = NUM_LANES;
+  localparam integer READ_BEAT_VALUE = RD_DATA_W / 8;
+  localparam integer PLANE_ALIGN_VALUE = PLANE_ALIGN;
+  localparam [31:0] CONFIG_VALUE =
+      (LANES_VALUE << CONFIG_LANES_LSB) | (READ_BEAT_VALUE << CONFIG_READ_BEAT_LSB) |
+      (PLANE_ALIGN_VALUE << CONFIG_PLANE_ALIGN_LSB);
+
   // Register word addresses
   localparam [9:0] WORD_ID = REG_ID[11:2];
   localparam [9:0] WORD_STATUS = REG_STATUS[11:2];
@@ -75,6 +87,7 @@ module rsl_csr_regs (
   localparam [9:0] WORD_RESULT = REG_RESULT[11:2];
   localparam [9:0] WORD_RESULT_BYTES = REG_RESULT_BYTES[11:2];
   localparam [9:0] WORD_RESULT_PROXY_BYTES = REG_RESULT_PROXY_BYTES[11:2];
+  localparam [9:0] WORD_CONFIG = REG_CONFIG[11:2];
   localparam [9:0] WORD_Y_ADDR_LO = REG_Y_ADDR_LO[11:2];
   localparam [9:0] WORD_Y_ADDR_HI = REG_Y_ADDR_HI[11:2];
   localparam [9:0] WORD_CB_ADDR_LO = REG_CB_ADDR_LO[11:2];
@@ -391,6 +404,7 @@ module rsl_csr_regs (
       WORD_RESULT: read_value = result_valid ? result_head[31:0] : 32'd0;
       WORD_RESULT_BYTES: read_value = result_valid ? result_head[63:32] : 32'd0;
       WORD_RESULT_PROXY_BYTES: read_value = result_valid ? result_head[95:64] : 32'd0;
+      WORD_CONFIG: read_value = CONFIG_VALUE;
       WORD_Y_ADDR_LO: read_value = stage_y_addr_reg[31:0];
       WORD_Y_ADDR_HI: read_value[7:0] = stage_y_addr_reg[39:32];
       WORD_CB_ADDR_LO: read_value = stage_cb_addr_reg[31:0];

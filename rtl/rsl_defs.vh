@@ -203,6 +203,11 @@ localparam REG_MATRIX_C = 12'h240;
 localparam REG_ACTIVITY = 12'h400;
 localparam REG_ID_VALUE = 32'h52560001;
 
+// REG_CONFIG fields
+localparam CONFIG_LANES_LSB = 0;
+localparam CONFIG_READ_BEAT_LSB = 8;
+localparam CONFIG_PLANE_ALIGN_LSB = 16;
+
 // REG_STATUS fields
 localparam STATUS_IDLE = 0;
 localparam STATUS_BUSY = 1;

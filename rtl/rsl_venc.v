@@ -276,7 +276,9 @@ module rsl_venc #(
 
   rsl_csr #(
       .MAX_WIDTH(MAX_WIDTH),
-      .MAX_SLICE_MB(MAX_SLICE_MB)
+      .MAX_SLICE_MB(MAX_SLICE_MB),
+      .NUM_LANES(NUM_LANES),
+      .RD_DATA_W(RD_DATA_W)
   ) u_csr (
       .clk                 (clk),
       .rst                 (rst),

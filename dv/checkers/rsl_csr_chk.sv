@@ -1,6 +1,8 @@
 // Register block checker
 
-module rsl_csr_chk (
+module rsl_csr_chk #(
+    parameter int PLANE_ALIGN = 32
+) (
     input logic          clk,
     input logic          rst,
     input logic          s_axil_awvalid,
@@ -41,6 +43,11 @@ module rsl_csr_chk (
     input logic [   2:0] irq_status,
     input logic [   2:0] irq_enable,
     input logic [  13:0] cfg_width,
+    input logic [  39:0] cfg_y_addr,
+    input logic [  39:0] cfg_cb_addr,
+    input logic [  39:0] cfg_cr_addr,
+    input logic [  23:0] cfg_y_stride,
+    input logic [  23:0] cfg_c_stride,
     input logic          cfg_alpha,
     input logic [  39:0] cfg_alpha_addr,
     input logic [  23:0] cfg_alpha_stride,
@@ -254,6 +261,20 @@ module rsl_csr_chk (
       cfg_alpha_addr[4:0] == 5'd0 && cfg_alpha_stride[4:0] == 5'd0 &&
       cfg_alpha_stride >= {9'd0, cfg_width, 1'b0});
 
+  // Every plane that a frame reads starts on the plane alignment of the build, and so does
+  // every proxy plane of a main pass with the proxy
+  a_plane_align :
+  assert property (@(posedge clk) disable iff (rst) frame_start |->
+      ((cfg_y_addr | cfg_cb_addr | cfg_cr_addr) & 40'(PLANE_ALIGN - 1)) == 40'd0 &&
+      ((cfg_y_stride | cfg_c_stride) & 24'(PLANE_ALIGN - 1)) == 24'd0 &&
+      (!cfg_alpha || ((cfg_alpha_addr & 40'(PLANE_ALIGN - 1)) == 40'd0 &&
+                      (cfg_alpha_stride & 24'(PLANE_ALIGN - 1)) == 24'd0)) &&
+      (!cfg_proxy ||
+       (((cfg_proxy_y_addr | cfg_proxy_cb_addr | cfg_proxy_cr_addr) &
+         40'(PLANE_ALIGN - 1)) == 40'd0 &&
+        ((cfg_proxy_y_stride | cfg_proxy_c_stride) & 24'(PLANE_ALIGN - 1)) == 24'd0 &&
+        (!cfg_alpha || (cfg_proxy_alpha_addr & 40'(PLANE_ALIGN - 1)) == 40'd0))));
+
   // Field order only with interlace, and a progressive frame is one field of every slice
   a_bottom_first_interlaced :
   assert property (@(posedge clk) disable iff (rst) cfg_bottom_first |-> cfg_interlaced);
@@ -334,7 +355,9 @@ module rsl_csr_chk (
 
 endmodule
 
-bind rsl_csr rsl_csr_chk u_rsl_csr_chk (
+bind rsl_csr rsl_csr_chk #(
+    .PLANE_ALIGN(PLANE_ALIGN)
+) u_rsl_csr_chk (
     .clk(clk),
     .rst(rst),
     .s_axil_awvalid(s_axil_awvalid),
@@ -375,6 +398,11 @@ bind rsl_csr rsl_csr_chk u_rsl_csr_chk (
     .irq_status(irq_status),
     .irq_enable(irq_enable),
     .cfg_width(cfg_width),
+    .cfg_y_addr(cfg_y_addr),
+    .cfg_cb_addr(cfg_cb_addr),
+    .cfg_cr_addr(cfg_cr_addr),
+    .cfg_y_stride(cfg_y_stride),
+    .cfg_c_stride(cfg_c_stride),
     .cfg_alpha(cfg_alpha),
     .cfg_alpha_addr(cfg_alpha_addr),
     .cfg_alpha_stride(cfg_alpha_stride),

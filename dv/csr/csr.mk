@@ -6,13 +6,31 @@ CSR_RTL := rtl/rsl_fifo.v rtl/rsl_spram_tile.v rtl/rsl_spram.v rtl/rsl_csr_check
 CSR_CHECKERS := dv/checkers/rsl_fifo_chk.sv dv/checkers/rsl_csr_chk.sv dv/checkers/rsl_pwr_chk.sv
 CSR_TB := dv/csr/tb_rsl_csr.sv
 
+# Builds under test: the default, and the three-lane build with its 512-bit read master.
+# The default build keeps the folder it always had.
+CSR_BUILDS ?= default lanes3
+CSR_PARAMS_default :=
+CSR_PARAMS_lanes3 := NUM_LANES=3 RD_DATA_W=512
+csr_dir = $(CSR_DIR)$(if $(filter-out default,$(1)),/$(1))
+
 .PHONY: test-csr
 
-$(CSR_DIR)/Vtb_rsl_csr: $(CSR_RTL) $(MACRO_FILES) $(CSR_CHECKERS) $(CSR_TB) rtl/rsl_defs.vh
-	@echo "build tb_rsl_csr"
-	@mkdir -p $(CSR_DIR)
-	$(VERILATOR) $(SIM_FLAGS) -Mdir $(CSR_DIR) --top-module tb_rsl_csr \
-		$(CSR_RTL) $(MACRO_FILES) $(CSR_CHECKERS) $(CSR_TB) > $(CSR_DIR)/build.log
+define CSR_BUILD_RULE
+$(call csr_dir,$(1))/Vtb_rsl_csr: $(CSR_RTL) $(MACRO_FILES) $(CSR_CHECKERS) $(CSR_TB) rtl/rsl_defs.vh
+	@echo "build tb_rsl_csr $(1) ($(or $(CSR_PARAMS_$(1)),default parameters))"
+	@mkdir -p $(call csr_dir,$(1))
+	$(VERILATOR) $(SIM_FLAGS) -Mdir $(call csr_dir,$(1)) --top-module tb_rsl_csr \
+		$(addprefix -G,$(CSR_PARAMS_$(1))) $(CSR_RTL) $(MACRO_FILES) $(CSR_CHECKERS) $(CSR_TB) \
+		> $(call csr_dir,$(1))/build.log
+endef
 
-test-csr: $(CSR_DIR)/Vtb_rsl_csr
-	$(CSR_DIR)/Vtb_rsl_csr $(SIM_RUN_FLAGS) $(call coverage_file,$(CSR_DIR)/coverage.dat)
+$(foreach build,$(CSR_BUILDS),$(eval $(call CSR_BUILD_RULE,$(build))))
+
+test-csr: $(foreach build,$(CSR_BUILDS),$(call csr_dir,$(build))/Vtb_rsl_csr)
+	@status=0; \
+	for build in $(CSR_BUILDS); do \
+	  dir=$(CSR_DIR); [ $$build = default ] || dir=$(CSR_DIR)/$$build; \
+	  echo "run tb_rsl_csr $$build"; \
+	  $$dir/Vtb_rsl_csr $(SIM_RUN_FLAGS) $(call coverage_file,$$dir/coverage.dat) || status=1; \
+	done; \
+	exit $$status

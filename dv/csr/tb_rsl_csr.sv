@@ -1,6 +1,9 @@
 // Register block testbench
 
-module tb_rsl_csr;
+module tb_rsl_csr #(
+    parameter int NUM_LANES = 2,
+    parameter int RD_DATA_W = 256
+);
 
   localparam int MAX_WIDTH = 8192;
   localparam int MAX_SLICE_MB = 8;
@@ -8,6 +11,10 @@ module tb_rsl_csr;
   localparam int NUM_REGIONS_SMALL = 17;
   localparam int HOLD_CYCLES = 16;
   localparam int ACTIVITY_WORDS = 32;
+
+  // Plane alignment of the build, and the low bits that it clears
+  localparam int PLANE_ALIGN = (NUM_LANES == 3) ? 64 : 32;
+  localparam int ALIGN_BITS = $clog2(PLANE_ALIGN);
 
   // Register offsets and codes, from the interface document
   localparam logic [11:0] ID = 12'h000;
@@ -21,6 +28,7 @@ module tb_rsl_csr;
   localparam logic [11:0] RESULT_BYTES = 12'h024;
   localparam logic [11:0] RESULT_POP = 12'h028;
   localparam logic [11:0] RESULT_PROXY_BYTES = 12'h02C;
+  localparam logic [11:0] CONFIG = 12'h030;
   localparam logic [11:0] Y_ADDR = 12'h100;
   localparam logic [11:0] CB_ADDR = 12'h108;
   localparam logic [11:0] CR_ADDR = 12'h110;
@@ -49,6 +57,7 @@ module tb_rsl_csr;
   localparam logic [11:0] MATRIX_C = 12'h240;
   localparam logic [11:0] ACTIVITY = 12'h400;
   localparam logic [31:0] ID_VALUE = 32'h52560001;
+  localparam logic [31:0] CONFIG_VALUE = {8'd0, 8'(PLANE_ALIGN), 8'(RD_DATA_W / 8), 4'd0, 4'(NUM_LANES)};
   localparam int CODE_OK = 0;
   localparam int CODE_READ_ERROR = 1;
   localparam int CODE_WRITE_ERROR = 2;
@@ -199,7 +208,9 @@ module tb_rsl_csr;
 
   rsl_csr #(
       .MAX_WIDTH   (MAX_WIDTH),
-      .MAX_SLICE_MB(MAX_SLICE_MB)
+      .MAX_SLICE_MB(MAX_SLICE_MB),
+      .NUM_LANES   (NUM_LANES),
+      .RD_DATA_W   (RD_DATA_W)
   ) u_dut (
       .clk             (clk),
       .rst             (rst),
@@ -527,8 +538,8 @@ module tb_rsl_csr;
     d.depth = depth;
     d.slice_mbs = slice_mbs;
     d.tag = tag;
-    d.y_stride = ((2 * width + 31) / 32) * 32 + 64 * (tag % 3);
-    d.c_stride = ((2 * (chroma == 1 ? width : (width + 1) / 2) + 31) / 32) * 32;
+    d.y_stride = ceil_div(2 * width, PLANE_ALIGN) * PLANE_ALIGN + 64 * (tag % 3);
+    d.c_stride = ceil_div(2 * (chroma == 1 ? width : (width + 1) / 2), PLANE_ALIGN) * PLANE_ALIGN;
     d.y_addr = 64'h12_3400_0000 + 64'(tag) * 64'h100_0000;
     d.cb_addr = d.y_addr + 64'h40_0000;
     d.cr_addr = d.y_addr + 64'h80_0000;
@@ -611,11 +622,12 @@ module tb_rsl_csr;
     for (int i = 0; i < 64; i++) begin
       if (d.matrix_y[i*8+:8] == 0 || d.matrix_c[i*8+:8] == 0) return 0;
     end
-    if ((d.y_addr | d.cb_addr | d.cr_addr | d.out_addr | d.index_addr) % 32 != 0) return 0;
-    if (d.y_stride % 32 != 0 || d.c_stride % 32 != 0) return 0;
+    if ((d.y_addr | d.cb_addr | d.cr_addr) % PLANE_ALIGN != 0) return 0;
+    if ((d.out_addr | d.index_addr) % 32 != 0) return 0;
+    if (d.y_stride % PLANE_ALIGN != 0 || d.c_stride % PLANE_ALIGN != 0) return 0;
     if (d.y_stride < 2 * d.width || d.c_stride < 2 * chroma_width) return 0;
     if (d.target < expected_offset(d) || d.out_size < expected_offset(d)) return 0;
-    if (d.alpha && (d.alpha_addr % 32 != 0 || d.alpha_stride % 32 != 0 ||
+    if (d.alpha && (d.alpha_addr % PLANE_ALIGN != 0 || d.alpha_stride % PLANE_ALIGN != 0 ||
                     d.alpha_stride < 2 * d.width)) begin
       return 0;
     end
@@ -861,6 +873,7 @@ module tb_rsl_csr;
     expect_read(RESULT, 0, "empty result");
     expect_read(RESULT_BYTES, 0, "empty result bytes");
     expect_read(RESULT_PROXY_BYTES, 0, "empty result proxy bytes");
+    expect_read(CONFIG, CONFIG_VALUE, "config");
     for (int offset = 'h100; offset <= 'h18C; offset += 4) begin
       expect_read(12'(offset), 0, "staging after reset");
     end
@@ -1413,8 +1426,8 @@ module tb_rsl_csr;
     d = make_descriptor(width, height, chroma, 10, slice_mbs, tag);
     d.alpha = 1;
     d.write_alpha = 1;
-    d.alpha_addr = 64'hE1_0000_0000 + 64'(tag) * 64'h100_0000 + 64'h20;
-    d.alpha_stride = ceil_div(2 * width, 32) * 32 + 32 * (tag % 2);
+    d.alpha_addr = 64'hE1_0000_0000 + 64'(tag) * 64'h100_0000 + 64'(PLANE_ALIGN);
+    d.alpha_stride = ceil_div(2 * width, PLANE_ALIGN) * PLANE_ALIGN + PLANE_ALIGN * (tag % 2);
     return d;
   endfunction
 
@@ -1426,8 +1439,8 @@ module tb_rsl_csr;
     d = make_alpha_descriptor(1917, 1079, 1, 2, 21);
     test_frame(d, "alpha odd size frame, stride rounded up and one beat over");
     d = make_alpha_descriptor(8192, 4320, 0, 1, 22);
-    d.alpha_addr = 64'hFF_FFFF_FFE0;
-    d.alpha_stride = 24'hFF_FFE0;
+    d.alpha_addr = 64'hFF_FFFF_FFFF & ~64'(PLANE_ALIGN - 1);
+    d.alpha_stride = 24'hFF_FFFF & ~(PLANE_ALIGN - 1);
     test_frame(d, "alpha at the top of the address space, largest stride");
     d = make_alpha_descriptor(16, 16, 1, 1, 23);
     d.alpha_addr = 0;
@@ -1842,12 +1855,13 @@ module tb_rsl_csr;
           d.alpha = next_random() % 2;
           d.write_alpha = next_random() % 4 != 0;
           if (d.write_alpha) begin
-            d.alpha_addr   = {next_random(), next_random()} & 64'hFF_FFFF_FFE0;
-            d.alpha_stride = ceil_div(2 * d.width, 32) * 32 + 32 * (next_random() % 3);
+            d.alpha_addr   = {next_random(), next_random()} & 64'hFF_FFFF_FFFF & ~64'(PLANE_ALIGN - 1);
+            d.alpha_stride = ceil_div(2 * d.width, PLANE_ALIGN) * PLANE_ALIGN +
+                PLANE_ALIGN * (next_random() % 3);
             case (next_random() % 6)
-              0: d.alpha_addr = d.alpha_addr | 64'(1 << (next_random() % 5));
-              1: d.alpha_stride = d.alpha_stride | (1 << (next_random() % 5));
-              2: d.alpha_stride = 32 * (next_random() % 4);
+              0: d.alpha_addr = d.alpha_addr | 64'(1 << (next_random() % ALIGN_BITS));
+              1: d.alpha_stride = d.alpha_stride | (1 << (next_random() % ALIGN_BITS));
+              2: d.alpha_stride = PLANE_ALIGN * (next_random() % 4);
               default: begin
               end
             endcase
@@ -1883,9 +1897,9 @@ module tb_rsl_csr;
           d.proxy_target = p.proxy_target;
           case (next_random() % 8)
             0: d.proxy_target = expected_offset(proxy_frame(d)) + next_random() % 3 - 1;
-            1: d.proxy_y_stride = d.proxy_y_stride | (1 << (next_random() % 5));
-            2: d.proxy_c_stride = 32 * (next_random() % 3);
-            3: d.proxy_alpha_addr = d.proxy_alpha_addr | 64'(1 << (next_random() % 5));
+            1: d.proxy_y_stride = d.proxy_y_stride | (1 << (next_random() % ALIGN_BITS));
+            2: d.proxy_c_stride = PLANE_ALIGN * (next_random() % 3);
+            3: d.proxy_alpha_addr = d.proxy_alpha_addr | 64'(1 << (next_random() % ALIGN_BITS));
             default: begin
             end
           endcase
@@ -2016,7 +2030,7 @@ module tb_rsl_csr;
     d = make_field_descriptor(1917, 1079, 2, 1, 1070);
     d.chroma = 1;
     d.depth = 12;
-    d.c_stride = ceil_div(2 * 1917, 32) * 32;
+    d.c_stride = ceil_div(2 * 1917, PLANE_ALIGN) * PLANE_ALIGN;
     test_frame(d, "odd size 4:4:4 interlaced, bottom field first", 68, 34, 4080, 2040, 8320);
     d = make_field_descriptor(16, 16, 1, 0, 1071);
     test_frame(d, "smallest interlaced picture", 2, 1, 2, 1, 192);
@@ -2145,7 +2159,7 @@ module tb_rsl_csr;
       d.alpha = (i == 3);
       d.write_alpha = 1;
       d.alpha_addr = 64'h20_0000_0000 + 64'(i) * 64'h100;
-      d.alpha_stride = ceil_div(2 * d.width, 32) * 32;
+      d.alpha_stride = ceil_div(2 * d.width, PLANE_ALIGN) * PLANE_ALIGN;
       if (i == 5) begin
         d.target = expected_offset(d) - 1;
       end
@@ -2204,8 +2218,8 @@ module tb_rsl_csr;
     d.proxy_cb_addr = d.proxy_y_addr + 64'h20_0000;
     d.proxy_cr_addr = d.proxy_y_addr + 64'h30_0000;
     d.proxy_alpha_addr = d.proxy_y_addr + 64'h50_0000;
-    d.proxy_y_stride = ceil_div(2 * proxy_width, 32) * 32 + 32 * (tag % 2);
-    d.proxy_c_stride = ceil_div(2 * proxy_chroma, 32) * 32;
+    d.proxy_y_stride = ceil_div(2 * proxy_width, PLANE_ALIGN) * PLANE_ALIGN + PLANE_ALIGN * (tag % 2);
+    d.proxy_c_stride = ceil_div(2 * proxy_chroma, PLANE_ALIGN) * PLANE_ALIGN;
     d.proxy_out_addr = 64'h44_0000_0060 + 64'(tag) * 64'h10_0000;
     d.proxy_out_size = 32'h0040_0000 + tag;
     d.proxy_index_addr = 64'h55_0000_0020 + 64'(tag) * 64'h1_0000;
@@ -2411,7 +2425,7 @@ module tb_rsl_csr;
     d.alpha = 1;
     d.write_alpha = 1;
     d.alpha_addr = 64'hE1_0000_0000;
-    d.alpha_stride = ceil_div(2 * 1917, 32) * 32;
+    d.alpha_stride = ceil_div(2 * 1917, PLANE_ALIGN) * PLANE_ALIGN;
     d.proxy_alpha_addr = 64'hE2_0000_0040;
     test_proxy_frame(d, "proxy with alpha, odd size 4:4:4");
     d.proxy_target = expected_offset(proxy_frame(d));
@@ -2505,8 +2519,8 @@ module tb_rsl_csr;
     d.tag = 2130;
     d.width = 32;
     d.height = 32;
-    d.proxy_y_stride = 32;
-    d.proxy_c_stride = 32;
+    d.proxy_y_stride = PLANE_ALIGN;
+    d.proxy_c_stride = PLANE_ALIGN;
     d.proxy_target = 192;
     d.proxy_out_size = 192;
     d.proxy_alpha_addr = d.proxy_alpha_addr + 4;
@@ -2909,7 +2923,7 @@ module tb_rsl_csr;
       d.alpha = (i == 2) || (i == 5);
       d.write_alpha = 1;
       d.alpha_addr = 64'h20_0000_0000 + 64'(i) * 64'h100;
-      d.alpha_stride = ceil_div(2 * d.width, 32) * 32;
+      d.alpha_stride = ceil_div(2 * d.width, PLANE_ALIGN) * PLANE_ALIGN;
       if (i == 6) d.proxy_target = expected_offset(proxy_frame(d)) - 1;
       if (i == 7) d.proxy_y_stride = 32;
       queued[i] = d;
@@ -2967,6 +2981,160 @@ module tb_rsl_csr;
     axil_write(FORMAT, 32'h0);
     write_alpha_fields(0, 0);
     finish_test("queued descriptors switching the proxy");
+  endtask
+
+  // Planes 32 bytes off a 64-byte boundary: invalid on the three-lane build and valid on the
+  // two-lane builds. Output buffers and index tables keep the 32-byte rule on both.
+  task automatic test_plane_alignment();
+    descriptor_t base;
+    descriptor_t alpha_base;
+    descriptor_t proxy_base;
+    descriptor_t d;
+    string name;
+    int starts;
+    $display("test plane alignment, %0d bytes on this build", PLANE_ALIGN);
+    expect_read(CONFIG, CONFIG_VALUE, "config");
+    axil_write(CONFIG, ~CONFIG_VALUE);
+    expect_read(CONFIG, CONFIG_VALUE, "config after a write");
+    finish_test("config register");
+
+    base = make_descriptor(1920, 1080, 0, 10, 8, 3000);
+    alpha_base = make_alpha_descriptor(1920, 1080, 0, 8, 3000);
+    alpha_base.alpha_addr = 64'hE2_0000_0000;
+    alpha_base.alpha_stride = 2 * 1920;
+    proxy_base = make_proxy_descriptor(1920, 1080, 0, 8, 3000);
+    proxy_base.proxy_y_stride = 2 * 960;
+    for (int rule = 0; rule < 11; rule++) begin
+      case (rule)
+        0: begin
+          d = base;
+          d.y_stride = d.y_stride + 32;
+          name = "Y_STRIDE";
+        end
+        1: begin
+          d = base;
+          d.c_stride = d.c_stride + 32;
+          name = "C_STRIDE";
+        end
+        2: begin
+          d = base;
+          d.y_addr = d.y_addr + 32;
+          name = "Y_ADDR";
+        end
+        3: begin
+          d = base;
+          d.cb_addr = d.cb_addr + 32;
+          name = "CB_ADDR";
+        end
+        4: begin
+          d = base;
+          d.cr_addr = d.cr_addr + 32;
+          name = "CR_ADDR";
+        end
+        5: begin
+          d = alpha_base;
+          d.alpha_stride = d.alpha_stride + 32;
+          name = "ALPHA_STRIDE";
+        end
+        6: begin
+          d = alpha_base;
+          d.alpha_addr = d.alpha_addr + 32;
+          name = "ALPHA_ADDR";
+        end
+        7: begin
+          d = proxy_base;
+          d.proxy_y_stride = d.proxy_y_stride + 32;
+          name = "PROXY_Y_STRIDE";
+        end
+        8: begin
+          d = proxy_base;
+          d.proxy_c_stride = d.proxy_c_stride + 32;
+          name = "PROXY_C_STRIDE";
+        end
+        9: begin
+          d = proxy_base;
+          d.proxy_y_addr = d.proxy_y_addr + 32;
+          name = "PROXY_Y_ADDR";
+        end
+        default: begin
+          d = proxy_base;
+          d.alpha = 1;
+          d.alpha_addr = alpha_base.alpha_addr;
+          d.alpha_stride = alpha_base.alpha_stride;
+          d.write_alpha = 1;
+          d.proxy_alpha_addr = d.proxy_alpha_addr + 32;
+          name = "PROXY_ALPHA_ADDR with alpha";
+        end
+      endcase
+      d.tag = 3001 + rule;
+      name = {name, " 32 bytes off a 64-byte boundary"};
+      if (PLANE_ALIGN == 64) begin
+        if (expected_valid(d)) begin
+          $display("FAIL: %s left the descriptor valid", name);
+          errors++;
+        end
+        starts = frame_starts;
+        submit(d);
+        wait_cycles(40);
+        expect_proxy_result(d.tag, CODE_INVALID, 0, 0, 0, 0, 0, name);
+        if (frame_starts != starts) begin
+          $display("FAIL: %s started a frame", name);
+          errors++;
+        end
+        expect_read(IRQ_STATUS, 32'h3, "invalid sets done and error");
+        axil_write(IRQ_STATUS, 32'h7);
+        finish_test({name, " is invalid"});
+      end else if (d.proxy) begin
+        test_proxy_frame(d, {name, " is valid"});
+      end else begin
+        test_frame(d, {name, " is valid"});
+      end
+    end
+
+    // Fields that the rule does not cover, or that their enable bit leaves out
+    for (int rule = 0; rule < 5; rule++) begin
+      case (rule)
+        0: begin
+          d = base;
+          d.out_addr = 64'hAB_0000_0020;
+          d.index_addr = 64'hCD_0000_0060;
+          name = "OUT_ADDR and INDEX_ADDR 32 bytes off a 64-byte boundary";
+        end
+        1: begin
+          d = proxy_base;
+          d.proxy_out_addr = 64'h44_0000_0020;
+          d.proxy_index_addr = 64'h55_0000_0060;
+          name = "PROXY_OUT_ADDR and PROXY_INDEX_ADDR 32 bytes off a 64-byte boundary";
+        end
+        2: begin
+          d = alpha_base;
+          d.alpha = 0;
+          d.alpha_addr = d.alpha_addr + 32;
+          d.alpha_stride = d.alpha_stride + 32;
+          name = "alpha fields 32 bytes off with the alpha bit clear";
+        end
+        3: begin
+          d = proxy_base;
+          d.proxy = 0;
+          d.proxy_y_addr = d.proxy_y_addr + 32;
+          d.proxy_y_stride = d.proxy_y_stride + 32;
+          d.proxy_c_stride = d.proxy_c_stride + 32;
+          name = "proxy fields 32 bytes off with the proxy bit clear";
+        end
+        default: begin
+          d = proxy_base;
+          d.proxy_alpha_addr = d.proxy_alpha_addr + 32;
+          name = "PROXY_ALPHA_ADDR 32 bytes off with the alpha bit clear";
+        end
+      endcase
+      d.tag = 3020 + rule;
+      if (d.proxy) begin
+        test_proxy_frame(d, name);
+      end else begin
+        test_frame(d, name);
+      end
+    end
+    write_alpha_fields(0, 0);
   endtask
 
   initial begin
@@ -3061,6 +3229,7 @@ module tb_rsl_csr;
     test_proxy_busy();
     test_proxy_queue();
     test_proxy_reset();
+    test_plane_alignment();
     test_random(80, 1, 1, 1);
 
     $display("%0d passed, %0d failed", passed, failed);

@@ -1,6 +1,10 @@
 // Descriptor check alpha rules formal wrapper
 
-module rsl_csr_check_formal (
+module rsl_csr_check_formal #(
+    parameter  int PLANE_ALIGN = 32,
+    localparam int ALIGN_W     = $clog2(PLANE_ALIGN),
+    localparam int LOW_W       = 5 * ALIGN_W + 10
+) (
     input logic         clk,
     input logic         rst,
     input logic [ 15:0] width,
@@ -8,7 +12,7 @@ module rsl_csr_check_formal (
     input logic [  1:0] chroma,
     input logic [  3:0] depth,
     input logic [  3:0] slice_mbs,
-    input logic [ 34:0] low_bits,
+    input logic [LOW_W-1:0] low_bits,
     input logic [ 23:0] y_stride,
     input logic [ 23:0] c_stride,
     input logic [ 31:0] out_size,
@@ -20,7 +24,8 @@ module rsl_csr_check_formal (
 );
 
   localparam int SETTLE_CYCLES = 8;
-  localparam int FIELDS_W = 16 + 16 + 2 + 4 + 4 + 35 + 24 + 24 + 32 + 32 + 512 + 512 + 40 + 24;
+  localparam int ALPHA_LOW_W = 2 * ALIGN_W;
+  localparam int FIELDS_W = 16 + 16 + 2 + 4 + 4 + LOW_W + 24 + 24 + 32 + 32 + 512 + 512 + 40 + 24;
 
   logic                started_reg = 1'b0;
   logic [         3:0] settle_reg;
@@ -72,11 +77,15 @@ module rsl_csr_check_formal (
   end
 
   // Alpha rules as the interface document states them
-  assign alpha_rules = (alpha_addr % 40'd32 == 40'd0) && (alpha_stride % 24'd32 == 24'd0) &&
+  assign alpha_rules = (alpha_addr % 40'(PLANE_ALIGN) == 40'd0) &&
+      (alpha_stride % 24'(PLANE_ALIGN) == 24'd0) &&
       (32'(alpha_stride) >= 2 * 32'(width));
 
   // Check the descriptor as release 1.0 leaves it, with the alpha bit clear and with it set
-  rsl_csr_check u_zero (
+  rsl_csr_check #(
+      .LOW_W      (LOW_W),
+      .ALPHA_LOW_W(ALPHA_LOW_W)
+  ) u_zero (
       .clk           (clk),
       .rst           (rst),
       .width         (width),
@@ -90,7 +99,7 @@ module rsl_csr_check_formal (
       .y_stride      (y_stride),
       .c_stride      (c_stride),
       .alpha         (1'b0),
-      .alpha_low_bits(10'd0),
+      .alpha_low_bits('0),
       .alpha_stride  (24'd0),
       .out_size      (out_size),
       .target        (target),
@@ -106,7 +115,10 @@ module rsl_csr_check_formal (
       .descriptor_ok (ok_zero)
   );
 
-  rsl_csr_check u_off (
+  rsl_csr_check #(
+      .LOW_W      (LOW_W),
+      .ALPHA_LOW_W(ALPHA_LOW_W)
+  ) u_off (
       .clk           (clk),
       .rst           (rst),
       .width         (width),
@@ -120,7 +132,7 @@ module rsl_csr_check_formal (
       .y_stride      (y_stride),
       .c_stride      (c_stride),
       .alpha         (1'b0),
-      .alpha_low_bits({alpha_addr[4:0], alpha_stride[4:0]}),
+      .alpha_low_bits({alpha_addr[ALIGN_W-1:0], alpha_stride[ALIGN_W-1:0]}),
       .alpha_stride  (alpha_stride),
       .out_size      (out_size),
       .target        (target),
@@ -136,7 +148,10 @@ module rsl_csr_check_formal (
       .descriptor_ok (ok_off)
   );
 
-  rsl_csr_check u_on (
+  rsl_csr_check #(
+      .LOW_W      (LOW_W),
+      .ALPHA_LOW_W(ALPHA_LOW_W)
+  ) u_on (
       .clk           (clk),
       .rst           (rst),
       .width         (width),
@@ -150,7 +165,7 @@ module rsl_csr_check_formal (
       .y_stride      (y_stride),
       .c_stride      (c_stride),
       .alpha         (1'b1),
-      .alpha_low_bits({alpha_addr[4:0], alpha_stride[4:0]}),
+      .alpha_low_bits({alpha_addr[ALIGN_W-1:0], alpha_stride[ALIGN_W-1:0]}),
       .alpha_stride  (alpha_stride),
       .out_size      (out_size),
       .target        (target),

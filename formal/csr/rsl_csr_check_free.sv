@@ -4,7 +4,9 @@
 // the verdict are left undriven and become free values in the proof.
 module rsl_csr_check #(
     parameter int MAX_WIDTH    = 8192,
-    parameter int MAX_SLICE_MB = 8
+    parameter int MAX_SLICE_MB = 8,
+    parameter int LOW_W        = 35,
+    parameter int ALPHA_LOW_W  = 10
 ) (
     input  logic         clk,
     input  logic         rst,
@@ -15,11 +17,11 @@ module rsl_csr_check #(
     input  logic [  3:0] slice_mbs,
     input  logic         interlaced,
     input  logic         bottom_first,
-    input  logic [ 34:0] low_bits,
+    input  logic [LOW_W-1:0] low_bits,
     input  logic [ 23:0] y_stride,
     input  logic [ 23:0] c_stride,
     input  logic         alpha,
-    input  logic [  9:0] alpha_low_bits,
+    input  logic [ALPHA_LOW_W-1:0] alpha_low_bits,
     input  logic [ 23:0] alpha_stride,
     input  logic [ 31:0] out_size,
     input  logic [ 31:0] target,
