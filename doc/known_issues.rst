@@ -81,8 +81,11 @@ here. A release has none of the feature or corruption entries.
    * - Three-lane build
      - Not built yet. rsl_venc takes NUM_LANES and RD_DATA_W and sizes
        ``m_axi_rdata`` by RD_DATA_W, but stops elaboration with NUM_LANES =
-       3 because its three-lane top level is not assembled, and CONFIG and
-       the 64-byte alignment check are not in this tree. The testbench
+       3 because its three-lane top level is not assembled. CONFIG and the
+       64-byte alignment check are in rsl_csr, and the DCT, the token path,
+       the quantizer and the coder have their three-lane logic with unit
+       tests at both lane counts, but rsl_fetch, rsl_sbuf and rsl_proxy do
+       not yet have theirs on this tree. The testbench
        build ``lanes3`` therefore stops at that error. The runs that the
        verification guide plans for the build (section Three-lane build)
        do not exist yet: its short set in ``make test``, the unit
@@ -100,12 +103,6 @@ here. A release has none of the feature or corruption entries.
        lost. The fill of that slice takes 32 cycles, so the wait is not
        expected to cost frame time, but no three-lane top-level run has
        measured it.
-   * - CONFIG register
-     - ``config_reg`` (test set ``lanes``) fails on this RTL, because
-       CONFIG at 0x030 is not implemented yet and reads zero. The test
-       expects the value that the interface document gives for the build
-       under test (section Register map, 0x00202002 on the default build).
-       It stays out of ``make test`` until the register is in.
    * - Duty without the proxy
      - The proxy stream made the 4K60 duty without the proxy worse in
        enabled flops, although its percentage fell. ``duty_4k`` gives 24.99%
@@ -159,10 +156,6 @@ here. A release has none of the feature or corruption entries.
        identical logs) and by a miter of the two proved from reset to depth
        9. Its induction step did not finish in 15 minutes, and the miter is
        not committed.
-   * - Size of rsl_csr
-     - rsl_csr.v holds 1,159 lines after the proxy pass, beyond the house
-       limit of about 600 lines of logic, although the proxy staging, queue
-       words and shadow moved to rsl_csr_proxy.v.
    * - Submit of a proxy descriptor
      - A submit with the proxy bit copies eight queue words instead of six,
        so the next register write waits two cycles longer, and the proxy

@@ -1,6 +1,8 @@
 // Register block checker
 
-module rsl_csr_chk (
+module rsl_csr_chk #(
+    parameter int PLANE_ALIGN = 32
+) (
     input logic          clk,
     input logic          rst,
     input logic          s_axil_awvalid,
@@ -41,6 +43,11 @@ module rsl_csr_chk (
     input logic [   2:0] irq_status,
     input logic [   2:0] irq_enable,
     input logic [  13:0] cfg_width,
+    input logic [  39:0] cfg_y_addr,
+    input logic [  39:0] cfg_cb_addr,
+    input logic [  39:0] cfg_cr_addr,
+    input logic [  23:0] cfg_y_stride,
+    input logic [  23:0] cfg_c_stride,
     input logic          cfg_alpha,
     input logic [  39:0] cfg_alpha_addr,
     input logic [  23:0] cfg_alpha_stride,
@@ -254,6 +261,20 @@ module rsl_csr_chk (
       cfg_alpha_addr[4:0] == 5'd0 && cfg_alpha_stride[4:0] == 5'd0 &&
       cfg_alpha_stride >= {9'd0, cfg_width, 1'b0});
 
+  // Every plane that a frame reads starts on the plane alignment of the build, and so does
+  // every proxy plane of a main pass with the proxy
+  a_plane_align :
+  assert property (@(posedge clk) disable iff (rst) frame_start |->
+      ((cfg_y_addr | cfg_cb_addr | cfg_cr_addr) & 40'(PLANE_ALIGN - 1)) == 40'd0 &&
+      ((cfg_y_stride | cfg_c_stride) & 24'(PLANE_ALIGN - 1)) == 24'd0 &&
+      (!cfg_alpha || ((cfg_alpha_addr & 40'(PLANE_ALIGN - 1)) == 40'd0 &&
+                      (cfg_alpha_stride & 24'(PLANE_ALIGN - 1)) == 24'd0)) &&
+      (!cfg_proxy ||
+       (((cfg_proxy_y_addr | cfg_proxy_cb_addr | cfg_proxy_cr_addr) &
+         40'(PLANE_ALIGN - 1)) == 40'd0 &&
+        ((cfg_proxy_y_stride | cfg_proxy_c_stride) & 24'(PLANE_ALIGN - 1)) == 24'd0 &&
+        (!cfg_alpha || (cfg_proxy_alpha_addr & 40'(PLANE_ALIGN - 1)) == 40'd0))));
+
   // Field order only with interlace, and a progressive frame is one field of every slice
   a_bottom_first_interlaced :
   assert property (@(posedge clk) disable iff (rst) cfg_bottom_first |-> cfg_interlaced);
@@ -334,7 +355,9 @@ module rsl_csr_chk (
 
 endmodule
 
-bind rsl_csr rsl_csr_chk u_rsl_csr_chk (
+bind rsl_csr rsl_csr_chk #(
+    .PLANE_ALIGN(PLANE_ALIGN)
+) u_rsl_csr_chk (
     .clk(clk),
     .rst(rst),
     .s_axil_awvalid(s_axil_awvalid),
@@ -355,26 +378,31 @@ bind rsl_csr rsl_csr_chk u_rsl_csr_chk (
     .irq(irq),
     .frame_start(frame_start),
     .flush(flush),
-    .units_idle(units_idle_reg),
-    .count(count_reg),
-    .head(head_reg),
-    .tail(tail_reg),
-    .copy_active(copy_active_reg),
-    .load_issue(load_issue_reg),
-    .active(active_reg),
+    .units_idle(u_frame.units_idle_reg),
+    .count(queue_count),
+    .head(u_queue.head_reg),
+    .tail(u_queue.tail_reg),
+    .copy_active(copy_active),
+    .load_issue(u_queue.load_issue_reg),
+    .active(active),
     .descriptor_start(descriptor_start),
     .descriptor_reject(descriptor_reject),
-    .frame_end(frame_end),
+    .frame_end(u_frame.frame_end),
     .result_push(result_push),
-    .result_push_ready(result_push_ready),
-    .copy_begin(copy_begin),
-    .stage_tag(stage_tag_reg),
+    .result_push_ready(u_result.result_push_ready),
+    .copy_begin(u_queue.copy_begin),
+    .stage_tag(u_regs.stage_tag_reg),
     .result_tag(result_push_data[RESULT_TAG_LSB+:16]),
-    .result_pop(result_pop),
+    .result_pop(u_result.result_pop),
     .head_tag(result_head[RESULT_TAG_LSB+:16]),
-    .irq_status(irq_status_reg),
-    .irq_enable(irq_enable_reg),
+    .irq_status(irq_status),
+    .irq_enable(irq_enable),
     .cfg_width(cfg_width),
+    .cfg_y_addr(cfg_y_addr),
+    .cfg_cb_addr(cfg_cb_addr),
+    .cfg_cr_addr(cfg_cr_addr),
+    .cfg_y_stride(cfg_y_stride),
+    .cfg_c_stride(cfg_c_stride),
     .cfg_alpha(cfg_alpha),
     .cfg_alpha_addr(cfg_alpha_addr),
     .cfg_alpha_stride(cfg_alpha_stride),
@@ -390,10 +418,10 @@ bind rsl_csr rsl_csr_chk u_rsl_csr_chk (
     .cfg_bottom_first(cfg_bottom_first),
     .cfg_field_rows(cfg_field_rows),
     .cfg_first_slices(cfg_first_slices),
-    .stop(stop_reg),
-    .done_seen(done_seen_reg),
+    .stop(stop),
+    .done_seen(u_frame.done_seen_reg),
     .descriptor_ok(descriptor_ok),
-    .proxy_load(start_state_reg == START_PROXY_LOAD),
+    .proxy_load(proxy_loading),
     .proxy_load_begin(proxy_load_begin),
     .proxy_start(proxy_start),
     .result_data(result_push_data),
