@@ -24,13 +24,21 @@ for tool in yosys sta python3; do
 done
 
 # Modules synthesized on their own, at most three at a time, and linked under
-# every instance. Each has no parameters, so every instance is the same netlist.
+# every instance. Each has no parameters or only NUM_LANES and widths derived from
+# it, and takes the build's lane count, so every instance is the same netlist.
 # The repeated ones are synthesized once, and rsl_ent only to run beside the others.
 separate=(rsl_rcount_counter rsl_chain rsl_qpre rsl_ent rsl_dct_lane rsl_tokenize rsl_qmul rsl_code)
 jobs=${SYNTH_JOBS:-3}
+lanes=$(echo "$*" | grep -o -E 'NUM_LANES=[0-9]+' || true)
 for module in "${separate[@]}"; do
-  if ! grep -q -E "^module $module \($" "$repo_dir/rtl/$module.v"; then
-    echo "synth: FAIL, $module has parameters or is missing, so it cannot be synthesized once" >&2
+  header=$(awk -v name="$module" '$1 == "module" && $2 == name { on = 1 } on { print } on && /\) \($|^module [a-z_0-9]+ \($/ { exit }' \
+    "$repo_dir/rtl/$module.v" 2>/dev/null)
+  if [ -z "$header" ]; then
+    echo "synth: FAIL, $module is missing" >&2
+    exit 1
+  fi
+  if echo "$header" | grep -E '^\s*parameter' | grep -v -q -E 'parameter (NUM_LANES|[A-Z_]+_W) ='; then
+    echo "synth: FAIL, $module has a parameter other than NUM_LANES and its widths, so it cannot be synthesized once" >&2
     exit 1
   fi
 done
@@ -116,6 +124,8 @@ else
     part_params=""
     if [ "$name" = rsl_venc ]; then
       part_params=$params
+    elif grep -q -E '^\s*parameter NUM_LANES' "$repo_dir/rtl/$name.v"; then
+      part_params=$lanes
     fi
     synth_part "$name" "$part_params" &
     running[$!]=$name
