@@ -1,5 +1,7 @@
-// Quantizer weighting, one beat of 16 coefficients
-module rsl_qpre (
+// Quantizer weighting, one beat of 16 or 24 coefficients
+module rsl_qpre #(
+    parameter NUM_LANES = 2
+) (
     input wire         clk,
     input wire         rst,
     input wire         flush,
@@ -8,22 +10,24 @@ module rsl_qpre (
     input wire [511:0] cfg_matrix_c,
 
     // Coefficient pairs, lane l at bits [16*l +: 16], raster index 8v+u of pair i at [6*i +: 6]
-    input wire            s_valid,
-    input wire [8*32-1:0] s_data,
-    input wire [ 8*6-1:0] s_raster,
-    input wire            s_chroma,
+    input wire                      s_valid,
+    input wire [4*NUM_LANES*32-1:0] s_data,
+    input wire [ 4*NUM_LANES*6-1:0] s_raster,
+    input wire                      s_chroma,
 
     // Weighted magnitude p of lane l at bits [19*l +: 19], sign in m_neg[l]
-    output wire             m_valid,
-    output wire [16*19-1:0] m_mag,
-    output wire [     15:0] m_neg
+    output wire                      m_valid,
+    output wire [8*NUM_LANES*19-1:0] m_mag,
+    output wire [   8*NUM_LANES-1:0] m_neg
 );
 
   // Latency 3 cycles of ce
 
-  localparam LANE_N = 16;
-  localparam PAIR_N = 8;
-  localparam COEF_W = 16;
+  `include "rsl_defs.vh"
+  `include "rsl_lanes.vh"
+
+  localparam LANE_N = CORE_LANES;
+  localparam PAIR_N = CORE_PAIRS;
   localparam ABS_W = 15;
   localparam WEIGHT_W = 8;
   localparam RASTER_W = 6;

@@ -31,8 +31,13 @@ $(RCOUNT_DIR)/bank%/Vtb_rsl_rcount: $(RCOUNT_RTL) $(RCOUNT_HEADERS) $(RCOUNT_CHE
 
 test-rcount: $(RCOUNT_DIR)/code/Vtb_rsl_code $(RCOUNT_DIR)/bank8/Vtb_rsl_rcount \
 		$(RCOUNT_DIR)/bank4/Vtb_rsl_rcount $(RCOUNT_DIR)/token16/Vtb_rsl_token \
-		$(RCOUNT_DIR)/token24/Vtb_rsl_token
+		$(RCOUNT_DIR)/token24/Vtb_rsl_token $(RCOUNT_DIR)/qlane16/Vtb_rsl_qlane \
+		$(RCOUNT_DIR)/qlane24/Vtb_rsl_qlane
 	$(RCOUNT_DIR)/code/Vtb_rsl_code $(SIM_RUN_FLAGS) $(call coverage_file,$(RCOUNT_DIR)/code/coverage.dat)
+	$(RCOUNT_DIR)/qlane16/Vtb_rsl_qlane $(SIM_RUN_FLAGS) \
+		$(call coverage_file,$(RCOUNT_DIR)/qlane16/coverage.dat)
+	$(RCOUNT_DIR)/qlane24/Vtb_rsl_qlane $(SIM_RUN_FLAGS) \
+		$(call coverage_file,$(RCOUNT_DIR)/qlane24/coverage.dat)
 	$(RCOUNT_DIR)/token16/Vtb_rsl_token $(SIM_RUN_FLAGS) \
 		$(call coverage_file,$(RCOUNT_DIR)/token16/coverage.dat)
 	$(RCOUNT_DIR)/token24/Vtb_rsl_token $(SIM_RUN_FLAGS) \
@@ -56,3 +61,12 @@ $(RCOUNT_DIR)/token%/Vtb_rsl_token: $(TOKEN_RTL) $(TOKEN_HEADERS) $(TOKEN_CHECKE
 	$(VERILATOR) $(SIM_FLAGS) -Mdir $(@D) --top-module tb_rsl_token -GNUM_LANES=$(if $(filter 24,$*),3,2) \
 		$(RCOUNT_CFLAGS) $(TOKEN_RTL) $(TOKEN_CHECKERS) dv/rcount/tb_rsl_token.sv $(TOKEN_C) \
 		$(RCOUNT_MODEL_LIB) > $(@D)/build.log
+
+# Quantizer lanes at both lane counts
+QLANE_RTL := rtl/rsl_rw_rom.v rtl/rsl_qpre.v rtl/rsl_qmul.v
+
+$(RCOUNT_DIR)/qlane%/Vtb_rsl_qlane: $(QLANE_RTL) $(TOKEN_HEADERS) dv/rcount/tb_rsl_qlane.sv
+	@echo "build tb_rsl_qlane at $* lanes"
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SIM_FLAGS) -Mdir $(@D) --top-module tb_rsl_qlane -GNUM_LANES=$(if $(filter 24,$*),3,2) \
+		$(QLANE_RTL) dv/rcount/tb_rsl_qlane.sv > $(@D)/build.log
