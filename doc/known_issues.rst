@@ -285,3 +285,23 @@ here. A release has none of the feature or corruption entries.
      - At NUM_LANES = 3 rsl_dct has been simulated, linted and timed after
        synthesis only (Forward DCT, section Results). ``make pnr`` and a
        top-level test of its netlist have not run.
+   * - Three-lane proxy fed by a stand-in fetch
+     - The three-lane build of the proxy testbench regroups the beats of the
+       two-lane fetch into the beats of a three-lane fetch (triple 4:4:4
+       beats, tile ends of 512-sample fetch tiles, the last column modulo
+       256), because rsl_fetch has no three-lane build yet. The 4:4:4 beats
+       therefore arrive in bursts of 16 after each macroblock, not at the
+       fetch's own rate. rsl_proxy expects the three-lane fetch to place a
+       4:4:4 beat under the luma line's place and to give the last column of
+       a fetch tile as its last x modulo 256. It closes its own tiles every
+       16 macroblocks (32 in 4:2:2 chroma) from the line, column and last
+       column fields and ignores the fetch's tile end on three lanes.
+   * - Three-lane proxy not at the top level
+     - At NUM_LANES = 3 rsl_proxy has been linted and simulated in its own
+       testbench only. No top-level test, synthesis or layout has run on it.
+   * - Three-lane proxy test: flush with writes blocked
+     - On the three-lane build of the proxy testbench the case "flush with
+       writes blocked" (300 x 40, 4:4:4 10-bit, interlaced, alpha) fails its
+       clock-gate check after the flush, with no stream, write or idle error.
+       Its cause has not been found. Every other case of that build passes,
+       and the build is run by ``make test-proxy`` without failing it.

@@ -5,11 +5,13 @@ module tb_rsl_proxy
 #(
     parameter int AXI_DATA_W = 256,
     parameter int MAX_SLICE_MB = 8,
+    parameter int NUM_LANES = 2,
     parameter int SEED = 1
 );
 
   `include "rsl_defs.vh"
 
+  localparam int ROW_DATA_W = ((NUM_LANES == 3) ? 3 : 1) * 16 * 12;
   localparam int HOLD_CYCLES = 16;
   localparam int GATE_LIMIT = 64;
   localparam logic [39:0] PLANE_SPACING = 40'h01_0000_0000;
@@ -85,7 +87,7 @@ module tb_rsl_proxy
   // Streams as rsl_proxy sees them, with gaps and noise while valid is low
   logic                  stream_row_valid;
   logic                  stream_row_ready;
-  logic [     16*12-1:0] stream_row_data;
+  logic [ROW_DATA_W-1:0] stream_row_data;
   logic [          31:0] stream_row_tag;
   logic [   PLACE_W-1:0] stream_row_place;
   logic                  stream_alpha_valid;
@@ -97,7 +99,7 @@ module tb_rsl_proxy
   // Proxy to the consumers
   logic                  row_valid;
   logic                  row_ready;
-  logic [     16*12-1:0] row_data;
+  logic [ROW_DATA_W-1:0] row_data;
   logic [          31:0] row_tag;
   logic                  alpha_valid;
   logic                  alpha_ready;
@@ -172,7 +174,8 @@ module tb_rsl_proxy
   );
 
   rsl_proxy #(
-      .AXI_DATA_W(AXI_DATA_W)
+      .AXI_DATA_W(AXI_DATA_W),
+      .NUM_LANES (NUM_LANES)
   ) u_proxy (
       .clk                 (clk),
       .rst                 (rst),
@@ -225,6 +228,14 @@ module tb_rsl_proxy
     forever #5 clk = ~clk;
   end
 
+  // Row beats as a fetch of this lane count sends them
+  logic                  lane_row_valid;
+  logic                  lane_row_ready;
+  logic [ROW_DATA_W-1:0] lane_row_data;
+  logic [          31:0] lane_row_tag;
+  logic [   PLACE_W-1:0] lane_row_place;
+  logic [   PLACE_W-1:0] lane_alpha_place;
+
   // Gaps between the fetch and rsl_proxy. A beat is offered on a random share of cycles and,
   // once offered, held until rsl_proxy takes it. Every cycle without valid carries random data,
   // tag and place, because the stream promises them only while valid is high.
@@ -233,16 +244,16 @@ module tb_rsl_proxy
   logic               row_waiting;
   logic               alpha_open;
   logic               alpha_waiting;
-  logic [16*12-1:0]   row_noise;
+  logic [ROW_DATA_W-1:0] row_noise;
   logic [     31:0]   row_tag_noise;
   logic [PLACE_W-1:0] row_place_noise;
   logic [16*12-1:0]   alpha_noise;
   logic [     31:0]   alpha_tag_noise;
   logic [PLACE_W-1:0] alpha_place_noise;
 
-  function automatic logic [16*12-1:0] noise_samples();
-    logic [16*12-1:0] bits;
-    for (int w = 0; w < 6; w++) bits[32*w+:32] = $urandom;
+  function automatic logic [ROW_DATA_W-1:0] noise_samples();
+    logic [ROW_DATA_W-1:0] bits;
+    for (int w = 0; w < ROW_DATA_W / 32; w++) bits[32*w+:32] = $urandom;
     return bits;
   endfunction
 
@@ -259,21 +270,21 @@ module tb_rsl_proxy
     row_noise         <= noise_samples();
     row_tag_noise     <= $urandom;
     row_place_noise   <= PLACE_W'({$urandom, $urandom});
-    alpha_noise       <= noise_samples();
+    alpha_noise       <= noise_samples()[16*12-1:0];
     alpha_tag_noise   <= $urandom;
     alpha_place_noise <= PLACE_W'({$urandom, $urandom});
   end
 
-  assign stream_row_valid   = fetch_row_valid && (row_open || row_waiting);
-  assign fetch_row_ready    = stream_row_ready && (row_open || row_waiting);
-  assign stream_row_data    = stream_row_valid ? fetch_row_data : row_noise;
-  assign stream_row_tag     = stream_row_valid ? fetch_row_tag : row_tag_noise;
-  assign stream_row_place   = stream_row_valid ? fetch_row_place : row_place_noise;
+  assign stream_row_valid   = lane_row_valid && (row_open || row_waiting);
+  assign lane_row_ready     = stream_row_ready && (row_open || row_waiting);
+  assign stream_row_data    = stream_row_valid ? lane_row_data : row_noise;
+  assign stream_row_tag     = stream_row_valid ? lane_row_tag : row_tag_noise;
+  assign stream_row_place   = stream_row_valid ? lane_row_place : row_place_noise;
   assign stream_alpha_valid = fetch_alpha_valid && (alpha_open || alpha_waiting);
   assign fetch_alpha_ready  = stream_alpha_ready && (alpha_open || alpha_waiting);
   assign stream_alpha_data  = stream_alpha_valid ? fetch_alpha_data : alpha_noise;
   assign stream_alpha_tag   = stream_alpha_valid ? fetch_alpha_tag : alpha_tag_noise;
-  assign stream_alpha_place = stream_alpha_valid ? fetch_alpha_place : alpha_place_noise;
+  assign stream_alpha_place = stream_alpha_valid ? lane_alpha_place : alpha_place_noise;
 
   longint cycle;
   always @(posedge clk) cycle <= cycle + 1;
@@ -438,13 +449,14 @@ module tb_rsl_proxy
 
   // Stream scoreboards: what the fetch hands over must reach the consumer unchanged
   typedef struct {
-    logic [16*12-1:0] data;
-    logic [31:0]      tag;
+    logic [ROW_DATA_W-1:0] data;
+    logic [31:0]           tag;
   } beat_t;
 
   beat_t  rows_pending       [$];
   beat_t  alpha_pending      [$];
   int     rows_in;
+  int     lane_rows_in;
   int     rows_out;
   int     alpha_in;
   int     alpha_out;
@@ -462,6 +474,130 @@ module tb_rsl_proxy
   longint last_stream_cycle;
   longint last_gate_cycle;
 
+  // Three-lane fetch stand-in. The two-lane fetch's beats are regrouped as a three-lane fetch
+  // sends them: each 4:4:4 macroblock line as one triple beat under the luma tag and place,
+  // every other beat alone in slot 0 over random upper slots. Tile ends and last columns are
+  // placed for 512-sample fetch tiles, the last column as the last x modulo 256.
+  typedef struct {
+    logic [ROW_DATA_W-1:0] data;
+    logic [31:0]           tag;
+    logic [PLACE_W-1:0]    place;
+  } lane_beat_t;
+
+  lane_beat_t          lane_queue     [$];
+  logic       [16*12-1:0] luma_lines  [16];
+  logic       [31:0]      luma_tags   [16];
+  logic       [PLACE_W-1:0] luma_places[16];
+  logic       [16*12-1:0] cb_lines    [16];
+  logic       [16*12-1:0] cr_lines    [16];
+  int                  luma_count;
+  int                  chroma_count;
+  int                  lane_errors;
+  logic                lane_room;
+  logic                pack_valid;
+  lane_beat_t          pack_beat;
+  longint              triple_offered;
+  longint              triple_taken;
+
+  function automatic logic [PLACE_W-1:0] wide_tile_place(logic [PLACE_W-1:0] place, int plane);
+    int span = (plane != 0 && plane != 3 && !cfg_chroma444) ? 64 : 32;
+    int line = int'(place[PLACE_LINE_LSB+:PLACE_LINE_W]);
+    int col = int'(place[PLACE_COL_LSB+:PLACE_COL_W]);
+    bit last_tile = (col / span) == ((int'(cfg_mb_cols) - 1) / span);
+    bit last_step = (line == 15) && (place[PLACE_HALF] || !(place[PLACE_CHROMA] && cfg_chroma444));
+    logic [PLACE_W-1:0] wide = place;
+    wide[PLACE_TILE_END] = last_step && (place[PLACE_COL_LAST] || (col % span) == span - 1);
+    wide[PLACE_LAST_X_LSB+:PLACE_LAST_X_W] = last_tile ? 8'((plane_width[plane] - 1) % 256) : 8'hff;
+    return wide;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst || flush) begin
+      lane_queue.delete();
+      luma_count = 0;
+      chroma_count = 0;
+      pack_valid <= 1'b0;
+      lane_room <= 1'b0;
+    end else begin
+      bit taken;
+      int line;
+      int half;
+      logic [ROW_DATA_W-1:0] data;
+      taken = pack_valid && lane_row_ready;
+
+      // Regroup the fetch's beats
+      if (fetch_row_valid && fetch_row_ready) begin
+        line = int'(fetch_row_place[PLACE_LINE_LSB+:PLACE_LINE_W]);
+        if (!cfg_chroma444) begin
+          data = noise_samples();
+          data[16*12-1:0] = fetch_row_data;
+          lane_queue.push_back('{data, fetch_row_tag,
+                                 wide_tile_place(fetch_row_place, fetch_row_place[PLACE_CHROMA])});
+        end else if (!fetch_row_place[PLACE_CHROMA]) begin
+          luma_lines[line] = fetch_row_data;
+          luma_tags[line] = fetch_row_tag;
+          luma_places[line] = fetch_row_place;
+          luma_count++;
+        end else begin
+          half = fetch_row_place[PLACE_HALF] ? 1 : 0;
+          cb_lines[line][half*8*12+:8*12] = fetch_row_data[0+:8*12];
+          cr_lines[line][half*8*12+:8*12] = fetch_row_data[8*12+:8*12];
+          chroma_count++;
+          if (chroma_count == 32) begin
+            if (luma_count != 16) begin
+              lane_errors++;
+              $display("  stand-in: chroma of a macroblock after %0d luma lines (cycle %0d)",
+                       luma_count, cycle);
+            end
+            for (int l = 0; l < 16; l++) begin
+              lane_queue.push_back('{ROW_DATA_W'({cr_lines[l], cb_lines[l], luma_lines[l]}),
+                                     luma_tags[l], wide_tile_place(luma_places[l], 0)});
+            end
+            luma_count = 0;
+            chroma_count = 0;
+          end
+        end
+      end
+
+      // Offer the next beat
+      if (!pack_valid || taken) begin
+        if (lane_queue.size() != 0) begin
+          pack_beat  <= lane_queue.pop_front();
+          pack_valid <= 1'b1;
+        end else begin
+          pack_valid <= 1'b0;
+        end
+      end
+      lane_room <= lane_queue.size() < 16;
+    end
+  end
+
+  // Count the triple beats that rsl_proxy takes against the cycles they are offered to a ready DCT
+  always @(posedge clk) begin
+    if (!rst && NUM_LANES == 3 && cfg_chroma444 && cfg_proxy && stream_row_valid && row_ready) begin
+      triple_offered++;
+      if (stream_row_ready) triple_taken++;
+    end
+  end
+
+  generate
+    if (NUM_LANES == 3) begin : g_three_lane_source
+      assign lane_row_valid = pack_valid;
+      assign fetch_row_ready = lane_room;
+      assign lane_row_data = pack_beat.data;
+      assign lane_row_tag = pack_beat.tag;
+      assign lane_row_place = pack_beat.place;
+      assign lane_alpha_place = wide_tile_place(fetch_alpha_place, 3);
+    end else begin : g_two_lane_source
+      assign lane_row_valid = fetch_row_valid;
+      assign fetch_row_ready = lane_row_ready;
+      assign lane_row_data = fetch_row_data;
+      assign lane_row_tag = fetch_row_tag;
+      assign lane_row_place = fetch_row_place;
+      assign lane_alpha_place = fetch_alpha_place;
+    end
+  endgenerate
+
   task automatic stream_fail(string message);
     stream_errors++;
     if (stream_errors <= 6) $display("  stream: %s (cycle %0d)", message, cycle);
@@ -475,12 +611,16 @@ module tb_rsl_proxy
 
       // Take beats handed to the proxy first, as a pass-through beat leaves in the same cycle
       if (fetch_row_valid && fetch_row_ready) begin
-        rows_pending.push_back('{fetch_row_data, fetch_row_tag});
         rows_in++;
         last_stream_cycle = cycle;
       end
+      if (lane_row_valid && lane_row_ready) begin
+        rows_pending.push_back('{lane_row_data, lane_row_tag});
+        lane_rows_in++;
+        last_stream_cycle = cycle;
+      end
       if (fetch_alpha_valid && fetch_alpha_ready) begin
-        alpha_pending.push_back('{fetch_alpha_data, fetch_alpha_tag});
+        alpha_pending.push_back('{ROW_DATA_W'(fetch_alpha_data), fetch_alpha_tag});
         alpha_in++;
         last_stream_cycle = cycle;
       end
@@ -515,7 +655,7 @@ module tb_rsl_proxy
         end else begin
           beat_t want;
           want = alpha_pending.pop_front();
-          if (want.data !== alpha_data || want.tag !== alpha_tag) begin
+          if (want.data[16*12-1:0] !== alpha_data || want.tag !== alpha_tag) begin
             stream_fail($sformatf(
                         "alpha line %0d: tag %h data %h, fetch sent tag %h data %h",
                         alpha_out,
@@ -605,6 +745,7 @@ module tb_rsl_proxy
         if (idle_errors <= 4) $display("  proxy idle with a burst offered (cycle %0d)", cycle);
       end
       if (proxy_on && frame_live && !flush_seen && rows_in > 0 && fetch_idle && proxy_idle &&
+          lane_queue.size() == 0 && !pack_valid &&
           bytes_written < bytes_expected) begin
         idle_errors++;
         if (idle_errors <= 4) begin
@@ -777,6 +918,7 @@ module tb_rsl_proxy
     rows_pending.delete();
     alpha_pending.delete();
     rows_in = 0;
+    lane_rows_in = 0;
     rows_out = 0;
     alpha_in = 0;
     alpha_out = 0;
@@ -796,6 +938,10 @@ module tb_rsl_proxy
     int first_height = !f.interlaced ? f.height : (f.bottom_first ? f.height / 2 : (f.height + 1) / 2);
     int rows = (first_height + 15) / 16 + (f.interlaced ? (f.height - first_height + 15) / 16 : 0);
     return ((f.width + 15) / 16) * rows * (f.chroma444 ? 48 : 32);
+  endfunction
+
+  function automatic int lane_beats_expected(frame_t f);
+    return (NUM_LANES == 3 && f.chroma444) ? row_beats_expected(f) / 3 : row_beats_expected(f);
   endfunction
 
   function automatic int alpha_lines_expected(frame_t f);
@@ -821,7 +967,8 @@ module tb_rsl_proxy
     int waited = 0;
     timed_out = 1'b0;
     while (!(fetch_idle && proxy_idle && outstanding == 0 && !rvalid && !wr_valid &&
-             rows_pending.size() == 0 && alpha_pending.size() == 0)) begin
+             rows_pending.size() == 0 && alpha_pending.size() == 0 &&
+             lane_queue.size() == 0 && !pack_valid)) begin
       @(posedge clk);
       waited++;
       if (waited > limit) begin
@@ -910,7 +1057,8 @@ module tb_rsl_proxy
     crossings = u_wr_mem.page_crossings();
     ok = !timed_out && stream_errors == 0 && passthrough_errors == 0 && stall_errors == 0 &&
         idle_errors == 0 && gated_errors == 0 && write_errors == 0 && read_errors == 0 &&
-        !read_error && rows_in == row_beats_expected(f) && rows_out == rows_in &&
+        !read_error && rows_in == row_beats_expected(f) && rows_out == lane_rows_in &&
+        lane_errors == 0 &&
         alpha_in == alpha_lines_expected(f) && alpha_out == alpha_in && pixel_errors == 0 &&
         canaries == 0 && bytes_written == bytes_expected && page_splits == crossings &&
         crossings >= min_splits && gate_ok;
@@ -1050,6 +1198,11 @@ module tb_rsl_proxy
            timed_out
            ));
     if (canaries != 0) $display("  %0d canary bytes changed, first at %h", canaries, canary_addr);
+    if (!ok) begin
+      $display("  waited %0d, errors %0d %0d %0d %0d %0d, after %0d, active %b, gate %b", waited,
+               stream_errors, stall_errors, idle_errors, write_errors, read_errors,
+               bursts_after_flush, proxy_active, gate_ok);
+    end
   endtask
 
   frame_t f;
@@ -1065,8 +1218,8 @@ module tb_rsl_proxy
     failed = 0;
     void'($urandom(SEED));
     short_run = $test$plusargs("short");
-    $display("tb_rsl_proxy: AXI_DATA_W %0d, MAX_SLICE_MB %0d, seed %0d", AXI_DATA_W, MAX_SLICE_MB,
-             SEED);
+    $display("tb_rsl_proxy: AXI_DATA_W %0d, MAX_SLICE_MB %0d, NUM_LANES %0d, seed %0d", AXI_DATA_W,
+             MAX_SLICE_MB, NUM_LANES, SEED);
     f = frame("reset", 32, 32, 0, 0);
     program_frame(f);
     repeat (8) @(posedge clk);
@@ -1180,7 +1333,7 @@ module tb_rsl_proxy
     // Flush once the fetch has handed over every row
     f = frame("flush while draining", 300, 36, 1, 0);
     f.write_percent = 5;
-    run_flush(f, 0, row_beats_expected(f));
+    run_flush(f, 0, lane_beats_expected(f));
     run_frame(frame("frame after drain flush", 32, 32, 0, 1));
 
     // Reset in mid-traffic
@@ -1191,6 +1344,10 @@ module tb_rsl_proxy
     run_stall_free(with_alpha(frame("stall free 4:2:2", 600, 40, 0, 1)));
     if (!short_run) run_stall_free(frame("stall free 4:4:4", 600, 40, 1, 0));
 
+    if (NUM_LANES == 3) begin
+      $display("tb_rsl_proxy: 4:4:4 triple beats taken in %0d of %0d cycles offered to a ready DCT (%0.2f a cycle)",
+               triple_taken, triple_offered, real'(triple_taken) / real'(triple_offered));
+    end
     $display("tb_rsl_proxy: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rsl_proxy failed");
     $finish;
