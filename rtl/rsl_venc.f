@@ -13,6 +13,8 @@ rtl/rsl_code.v
 rtl/rsl_scan_pos.v
 rtl/rsl_scan_raster.v
 rtl/rsl_scan_rot.v
+rtl/rsl_scan_odd_bank.v
+rtl/rsl_scan_odd_row.v
 rtl/rsl_scan.v
 rtl/rsl_csr_check.v
 rtl/rsl_csr_proxy.v

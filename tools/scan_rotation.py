@@ -28,6 +28,7 @@ ZIGZAG_R4 = [0, 2, 6, 0, 7, 4, 7, 7, 2, 6, 1, 1, 5, 6, 4, 4,
 SCANS = ("zigzag", "field")
 BUILDS = (1, 2, 4, 8)
 MACROS = 12
+ODD_PAIRS = (1, 3, 5, 7)
 
 
 def inverse(order):
@@ -88,12 +89,59 @@ def column_banks_distinct(order, table, span, step):
     return True
 
 
+# Bank of every pair of a half buffer of the three-lane build whose pairs per
+# position are odd, where no rotation exists. Pair h = p * pairs + j sits in row
+# h // 8, and the eight pairs of every row and of every column (u, j) take eight
+# different banks. The rows and the columns form a bipartite graph of degree 8,
+# so eight perfect matchings, found one after another, give the banks.
+def solve_odd(order, pairs):
+    rows = 8 * pairs
+    column_of = [order[p] % 8 for p in range(64)]
+    edges = [(h // 8, column_of[h // pairs] * pairs + h % pairs) for h in range(64 * pairs)]
+    remaining = set(range(len(edges)))
+    banks = [None] * len(edges)
+    sys.setrecursionlimit(10000)
+    for bank in range(8):
+        links = [[] for _ in range(rows)]
+        for edge in sorted(remaining):
+            links[edges[edge][0]].append(edge)
+        owner = {}
+
+        def augment(row, seen):
+            for edge in links[row]:
+                column = edges[edge][1]
+                if column in seen:
+                    continue
+                seen.add(column)
+                if column not in owner or augment(edges[owner[column]][0], seen):
+                    owner[column] = edge
+                    return True
+            return False
+
+        for row in range(rows):
+            if not augment(row, set()):
+                return None
+        for edge in owner.values():
+            banks[edge] = bank
+            remaining.discard(edge)
+    return banks
+
+
 class Tables:
-    def __init__(self, field_r2, field_r4):
+    def __init__(self, field_r2, field_r4, odd):
         self.order = {"zigzag": ZIGZAG, "field": FIELD}
         self.position = {"zigzag": inverse(ZIGZAG), "field": inverse(FIELD)}
         self.r2 = {"zigzag": ZIGZAG_R2, "field": field_r2}
         self.r4 = {"zigzag": ZIGZAG_R4, "field": field_r4}
+        self.odd = odd
+
+    # Bank of pair j of position p in a half of the three-lane build, as
+    # rsl_sbuf_lane computes it
+    def half_bank(self, scan, position, pairs, index):
+        entry = position * pairs + index
+        if pairs % 2:
+            return self.odd[scan][pairs][entry]
+        return (entry + self.rotation(scan, position, pairs)) % 8
 
     # Bank rotation of a scan position, as rsl_scan_rot computes it
     def rotation(self, scan, position, pairs):
@@ -202,6 +250,80 @@ def check_group(tables, scan, max_mb, chroma444, slice_log2, group_mbs):
     return None
 
 
+# Walk one group through the three-lane fill and one reader. Pair j of a slice
+# goes to half j % 2 of the sixteen RAMs, as pair j // 2 of a component with half
+# the pairs per position, and a reader takes a row of sixteen pairs (eight from
+# each half, one address) per read. Fail on any column write that leaves its
+# half or uses one RAM twice, any word written twice, any row read that uses a
+# RAM twice, and any pair read from the wrong word.
+def check_group_three(tables, scan, max_mb, chroma444, slice_log2, group_mbs):
+    depth = 24 * max_mb
+    chroma_base = 8 * max_mb
+    width = 1 << slice_log2
+    stored = {}
+    writes = 0
+    reads = 0
+
+    def geometry(mb_first, comp):
+        mbs = min(group_mbs - mb_first, width)
+        wide = comp == 1 and chroma444
+        per_mb = 4 if wide else 2
+        base = (chroma_base if comp else 0) + (16 if wide else 8) * mb_first
+        return mbs, per_mb, per_mb * mbs, base
+
+    for mb in range(group_mbs):
+        mb_first = mb - mb % width
+        for comp in (0, 1):
+            mbs, per_mb, pairs, base = geometry(mb_first, comp)
+            for pair in range(per_mb):
+                index = per_mb * (mb - mb_first) + pair
+                half = index % 2
+                for u in range(8):
+                    used = set()
+                    for v in range(8):
+                        position = tables.position[scan][8 * v + u]
+                        bank = tables.half_bank(scan, position, pairs // 2, index // 2)
+                        entry = position * (pairs // 2) + index // 2
+                        macro, address = 8 * half + bank, base + entry // 8
+                        if macro in used:
+                            return f"write of mb {mb} comp {comp} pair {pair} column {u} " \
+                                f"hits macro {macro} twice"
+                        used.add(macro)
+                        if not 0 <= address < depth:
+                            return f"write address {address} outside the {depth}-word RAM"
+                        if (macro, address) in stored:
+                            return f"macro {macro} word {address} written twice"
+                        stored[(macro, address)] = (comp, mb, pair, 8 * v + u)
+                    writes += 1
+
+    for mb_first in range(0, group_mbs, width):
+        for comp in (0, 1):
+            mbs, per_mb, pairs, base = geometry(mb_first, comp)
+            half_pairs = pairs // 2
+            for row in range(8 * half_pairs):
+                position = (16 * row) // pairs
+                if half_pairs % 2:
+                    selects = [tables.odd[scan][half_pairs][8 * row + n] for n in range(8)]
+                else:
+                    rotation = tables.rotation(scan, position, half_pairs)
+                    selects = [(n + rotation) % 8 for n in range(8)]
+                if sorted(selects) != list(range(8)):
+                    return f"row {row} of comp {comp} at mb {mb_first} reads a bank twice"
+                for n in range(16):
+                    q = 16 * row + n
+                    position, index = q // pairs, q % pairs
+                    expected = (comp, mb_first + index // per_mb, index % per_mb,
+                                tables.order[scan][position])
+                    macro = 8 * (n % 2) + selects[n // 2]
+                    if stored.get((macro, base + row)) != expected:
+                        return f"row {row} pair {n} of comp {comp} at mb {mb_first} " \
+                            f"finds {stored.get((macro, base + row))}, expected {expected}"
+                reads += 1
+    if 2 * reads != writes:
+        return f"{writes} column writes against {reads} row reads"
+    return None
+
+
 def check_geometries(tables):
     failures = 0
     for max_mb in BUILDS:
@@ -218,6 +340,22 @@ def check_geometries(tables):
                                   f"{'4:4:4' if chroma444 else '4:2:2'}, slice width "
                                   f"{1 << slice_log2}, {group_mbs} mb: {fault}")
         print(f"MAX_SLICE_MB {max_mb}: {groups} group geometries checked, both scans")
+    for max_mb in BUILDS:
+        groups = 0
+        for scan in SCANS:
+            for chroma444 in (False, True):
+                for slice_log2 in range(max_mb.bit_length()):
+                    for group_mbs in range(1, max_mb + 1):
+                        fault = check_group_three(tables, scan, max_mb, chroma444, slice_log2,
+                                                  group_mbs)
+                        groups += 1
+                        if fault:
+                            failures += 1
+                            print(f"FAIL three lanes, MAX_SLICE_MB {max_mb}, {scan}, "
+                                  f"{'4:4:4' if chroma444 else '4:2:2'}, slice width "
+                                  f"{1 << slice_log2}, {group_mbs} mb: {fault}")
+        print(f"three lanes, MAX_SLICE_MB {max_mb}: {groups} group geometries checked, "
+              f"both scans")
     return failures
 
 
@@ -357,6 +495,93 @@ def rotation_module(tables):
     return "\n".join(lines)
 
 
+# Odd tables of both lookups, entry h of the table for `pairs` at slot offset + h
+ODD_OFFSET = {1: 0, 3: 64, 5: 256, 7: 576}
+ODD_SLOTS = 1024
+
+
+def odd_table(tables, scan):
+    slots = [0] * ODD_SLOTS
+    for pairs in ODD_PAIRS:
+        for entry, bank in enumerate(tables.odd[scan][pairs]):
+            slots[ODD_OFFSET[pairs] + entry] = bank
+    return slots
+
+
+def odd_tables_block(tables):
+    return tables_block([
+        packed("ZIGZAG_BANK", odd_table(tables, "zigzag"), 3,
+               "Zigzag bank of every pair, tables for 1, 3, 5 and 7 pairs from slot 0, 64, 256, 576"),
+        packed("FIELD_BANK", odd_table(tables, "field"), 3, "Field scan bank of every pair"),
+    ])
+
+
+def odd_bank_module(tables):
+    lines = ["// Half-buffer bank of a pair at odd pairs per position"] + HEADER + [
+        "module rsl_scan_odd_bank (",
+        "    input  wire       field,",
+        "    input  wire [1:0] pairs_odd,",
+        "    input  wire [8:0] entry,",
+        "    output wire [2:0] bank",
+        ");",
+        "",
+    ]
+    lines += odd_tables_block(tables)
+    lines += [
+        "",
+        "  reg [9:0] slot;",
+        "",
+        "  // Find the slot of the entry in the table of its pairs per position",
+        "  always @(*) begin",
+        "    case (pairs_odd)",
+        "      2'd0: slot = {1'b0, entry};",
+        "      2'd1: slot = 10'd64 + {1'b0, entry};",
+        "      2'd2: slot = 10'd256 + {1'b0, entry};",
+        "      default: slot = 10'd576 + {1'b0, entry};",
+        "    endcase",
+        "  end",
+        "",
+        "  assign bank = field ? FIELD_BANK[3*slot+:3] : ZIGZAG_BANK[3*slot+:3];",
+        "",
+        "endmodule",
+        "",
+    ]
+    return "\n".join(lines)
+
+
+def odd_row_module(tables):
+    lines = ["// Half-buffer banks of a row at odd pairs per position"] + HEADER + [
+        "module rsl_scan_odd_row (",
+        "    input  wire        field,",
+        "    input  wire [ 1:0] pairs_odd,",
+        "    input  wire [ 5:0] row,",
+        "    output wire [23:0] banks",
+        ");",
+        "",
+    ]
+    lines += odd_tables_block(tables)
+    lines += [
+        "",
+        "  reg [6:0] slot;",
+        "",
+        "  // Find the first slot of the row in the table of its pairs per position",
+        "  always @(*) begin",
+        "    case (pairs_odd)",
+        "      2'd0: slot = {1'b0, row};",
+        "      2'd1: slot = 7'd8 + {1'b0, row};",
+        "      2'd2: slot = 7'd32 + {1'b0, row};",
+        "      default: slot = 7'd72 + {1'b0, row};",
+        "    endcase",
+        "  end",
+        "",
+        "  assign banks = field ? FIELD_BANK[24*slot+:24] : ZIGZAG_BANK[24*slot+:24];",
+        "",
+        "endmodule",
+        "",
+    ]
+    return "\n".join(lines)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--rtl", default="rtl", help="folder of the generated RTL tables")
@@ -376,7 +601,16 @@ def main():
         sys.exit("no rotation table exists for the field scan")
     print("field R2: " + " ".join(map(str, field_r2)))
     print("field R4: " + " ".join(map(str, field_r4)))
-    tables = Tables(field_r2, field_r4)
+    odd = {}
+    for scan in SCANS:
+        odd[scan] = {}
+        for pairs in ODD_PAIRS:
+            odd[scan][pairs] = solve_odd(ZIGZAG if scan == "zigzag" else FIELD, pairs)
+            if odd[scan][pairs] is None:
+                sys.exit(f"no bank table exists for {pairs} {scan} pairs per position")
+    print("odd pairs per position: bank tables found for " +
+          ", ".join(str(pairs) for pairs in ODD_PAIRS) + " pairs in both scans")
+    tables = Tables(field_r2, field_r4, odd)
 
     failures = check_geometries(tables)
     if failures:
@@ -386,7 +620,9 @@ def main():
     status = 0
     for name, text in (("rsl_scan_pos", position_module(tables)),
                        ("rsl_scan_raster", raster_module()),
-                       ("rsl_scan_rot", rotation_module(tables))):
+                       ("rsl_scan_rot", rotation_module(tables)),
+                       ("rsl_scan_odd_bank", odd_bank_module(tables)),
+                       ("rsl_scan_odd_row", odd_row_module(tables))):
         path = f"{args.rtl}/{name}.v"
         if args.write:
             with open(path, "w") as handle:
