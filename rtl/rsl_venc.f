@@ -16,6 +16,7 @@ rtl/rsl_scan_rot.v
 rtl/rsl_scan_odd_bank.v
 rtl/rsl_scan_odd_row.v
 rtl/rsl_scan.v
+rtl/rsl_scan_word.v
 rtl/rsl_csr_check.v
 rtl/rsl_csr_proxy.v
 rtl/rsl_csr.v
@@ -35,8 +36,12 @@ rtl/rsl_dct_col.v
 rtl/rsl_dct_lane.v
 rtl/rsl_dct.v
 rtl/rsl_sbuf_bank.v
+rtl/rsl_sbuf_bank3.v
 rtl/rsl_sbuf_wr.v
+rtl/rsl_sbuf_lane.v
+rtl/rsl_sbuf_wr3.v
 rtl/rsl_sbuf_rd.v
+rtl/rsl_sbuf_rd3.v
 rtl/rsl_sbuf_ahead.v
 rtl/rsl_sbuf.v
 rtl/rsl_rcount_counter.v
