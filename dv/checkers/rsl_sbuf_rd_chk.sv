@@ -7,6 +7,8 @@ module rsl_sbuf_rd_chk #(
     input logic               clk,
     input logic               rst,
     input logic               flush,
+    input logic               restart,
+    input logic [        1:0] read_buf,
     input logic               take_load,
     input logic               take_granted,
     input logic               record_ready,
@@ -26,6 +28,10 @@ module rsl_sbuf_rd_chk #(
 
   logic clear;
   assign clear = rst || flush;
+
+  // A frame start puts the reader back at buffer 0
+  a_start_buffer :
+  assert property (@(posedge clk) disable iff (clear) restart |=> read_buf == 2'd0);
 
   // A buffer is taken only when granted, with room for its record
   a_take :
@@ -75,6 +81,8 @@ bind rsl_sbuf_rd rsl_sbuf_rd_chk #(
     .clk         (clk),
     .rst         (rst),
     .flush       (flush),
+    .restart     (restart),
+    .read_buf    (read_buf_reg),
     .take_load   (take_load),
     .take_granted(take_granted),
     .record_ready(record_ready),

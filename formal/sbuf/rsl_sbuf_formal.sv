@@ -31,6 +31,7 @@ module rsl_sbuf_formal #(
   logic                            active;
   logic                            idle;
   logic                            s_coef_ready;
+  logic                            s_luma_ready;
   logic                            m_coarse_valid;
   logic [   8*32-1:0]              m_coarse_data;
   logic [       79:0]              m_coarse_tag;
@@ -98,6 +99,11 @@ module rsl_sbuf_formal #(
       .s_coef_data   (s_coef_data),
       .s_coef_col    (s_coef_col),
       .s_coef_tag    (s_coef_tag),
+      .s_luma_valid  (1'b0),
+      .s_luma_ready  (s_luma_ready),
+      .s_luma_data   ('0),
+      .s_luma_col    (3'd0),
+      .s_luma_tag    (32'd0),
       .m_coarse_valid(m_coarse_valid),
       .m_coarse_ready(m_coarse_ready),
       .m_coarse_data (m_coarse_data),
@@ -215,8 +221,8 @@ module rsl_sbuf_formal #(
   assert property (@(posedge clk) !started_reg || !frame_start || !s_coef_ready);
   a_start_buffer :
   assert property (@(posedge clk) clear || !started_reg || !restarted_reg ||
-      (u_dut.u_wr.fill_buf_reg == 2'd0 && u_dut.g_reader[0].u_rd.read_buf_reg == 2'd0 &&
-       u_dut.g_reader[1].u_rd.read_buf_reg == 2'd0 && u_dut.g_reader[2].u_rd.read_buf_reg == 2'd0));
+      (u_dut.g_two.u_wr.fill_buf_reg == 2'd0 && u_dut.g_two.g_reader[0].u_rd.read_buf_reg == 2'd0 &&
+       u_dut.g_two.g_reader[1].u_rd.read_buf_reg == 2'd0 && u_dut.g_two.g_reader[2].u_rd.read_buf_reg == 2'd0));
 
   // Only the owner writes, reads or releases a buffer
   a_write_owner :
@@ -241,24 +247,24 @@ module rsl_sbuf_formal #(
           owner[rd_release_buf[reader]] == 2'(reader + 1));
       l_read_pointer :
       assert property (@(posedge clk) clear || !started_reg ||
-          ((u_dut.g_reader[reader].u_rd.req_valid_reg && u_dut.g_reader[reader].u_rd.req_last_reg) ?
-           (read_count_reg[reader] == u_dut.g_reader[reader].u_rd.req_buf_reg &&
-            u_dut.g_reader[reader].u_rd.read_buf_reg == u_dut.g_reader[reader].u_rd.req_buf_reg + 2'd1) :
-           read_count_reg[reader] == u_dut.g_reader[reader].u_rd.read_buf_reg));
+          ((u_dut.g_two.g_reader[reader].u_rd.req_valid_reg && u_dut.g_two.g_reader[reader].u_rd.req_last_reg) ?
+           (read_count_reg[reader] == u_dut.g_two.g_reader[reader].u_rd.req_buf_reg &&
+            u_dut.g_two.g_reader[reader].u_rd.read_buf_reg == u_dut.g_two.g_reader[reader].u_rd.req_buf_reg + 2'd1) :
+           read_count_reg[reader] == u_dut.g_two.g_reader[reader].u_rd.read_buf_reg));
       l_scan_owner :
-      assert property (@(posedge clk) clear || !started_reg || !u_dut.g_reader[reader].u_rd.scan_valid ||
-          owner[u_dut.g_reader[reader].u_rd.read_buf_reg] == 2'(reader + 1));
+      assert property (@(posedge clk) clear || !started_reg || !u_dut.g_two.g_reader[reader].u_rd.scan_valid ||
+          owner[u_dut.g_two.g_reader[reader].u_rd.read_buf_reg] == 2'(reader + 1));
       l_request_owner :
       assert property (@(posedge clk) clear || !started_reg ||
-          !u_dut.g_reader[reader].u_rd.req_valid_reg ||
-          owner[u_dut.g_reader[reader].u_rd.req_buf_reg] == 2'(reader + 1));
+          !u_dut.g_two.g_reader[reader].u_rd.req_valid_reg ||
+          owner[u_dut.g_two.g_reader[reader].u_rd.req_buf_reg] == 2'(reader + 1));
       a_read_order :
       assert property (@(posedge clk) clear || !started_reg || !rd_release[reader] ||
           rd_release_buf[reader] == read_count_reg[reader]);
       a_scan_record :
-      assert property (@(posedge clk) clear || !started_reg || !u_dut.g_reader[reader].u_rd.scan_valid ||
-          u_dut.g_reader[reader].u_rd.u_address_scan.field_reg ==
-          field[u_dut.g_reader[reader].u_rd.read_buf_reg]);
+      assert property (@(posedge clk) clear || !started_reg || !u_dut.g_two.g_reader[reader].u_rd.scan_valid ||
+          u_dut.g_two.g_reader[reader].u_rd.u_address_scan.field_reg ==
+          field[u_dut.g_two.g_reader[reader].u_rd.read_buf_reg]);
     end
 
     // Owners step fill, coarse, fine, coding and back
@@ -286,13 +292,13 @@ module rsl_sbuf_formal #(
 
   // Lemmas on the fill pipeline so that induction closes
   assign stage_valid = {
-    u_dut.u_wr.d_valid_reg, u_dut.u_wr.c_valid_reg, u_dut.u_wr.b_valid_reg, u_dut.u_wr.a_valid_reg
+    u_dut.g_two.u_wr.d_valid_reg, u_dut.g_two.u_wr.c_valid_reg, u_dut.g_two.u_wr.b_valid_reg, u_dut.g_two.u_wr.a_valid_reg
   };
   assign stage_last = {
-    u_dut.u_wr.d_last_reg, u_dut.u_wr.c_last_reg, u_dut.u_wr.b_last_reg, u_dut.u_wr.a_last_reg
+    u_dut.g_two.u_wr.d_last_reg, u_dut.g_two.u_wr.c_last_reg, u_dut.g_two.u_wr.b_last_reg, u_dut.g_two.u_wr.a_last_reg
   };
   assign stage_buf = {
-    u_dut.u_wr.d_buf_reg, u_dut.u_wr.c_buf_reg, u_dut.u_wr.b_buf_reg, u_dut.u_wr.a_buf_reg
+    u_dut.g_two.u_wr.d_buf_reg, u_dut.g_two.u_wr.c_buf_reg, u_dut.g_two.u_wr.b_buf_reg, u_dut.g_two.u_wr.a_buf_reg
   };
 
   always_ff @(posedge clk) begin
@@ -318,10 +324,10 @@ module rsl_sbuf_formal #(
 
   l_fill_count :
   assert property (@(posedge clk) clear || !started_reg ||
-      fill_count_reg + stage_lasts[3] == u_dut.u_wr.fill_buf_reg);
+      fill_count_reg + stage_lasts[3] == u_dut.g_two.u_wr.fill_buf_reg);
   l_fill_started :
-  assert property (@(posedge clk) clear || !started_reg || !u_dut.u_wr.started_reg ||
-      owner[u_dut.u_wr.fill_buf_reg] == FILL);
+  assert property (@(posedge clk) clear || !started_reg || !u_dut.g_two.u_wr.started_reg ||
+      owner[u_dut.g_two.u_wr.fill_buf_reg] == FILL);
 
   generate
     for (genvar stage = 0; stage < 4; stage = stage + 1) begin : g_stage
@@ -332,10 +338,10 @@ module rsl_sbuf_formal #(
           owner[stage_buf[stage]] == FILL);
       l_stage_buf :
       assert property (@(posedge clk) clear || !started_reg || !stage_valid[stage] ||
-          u_dut.u_wr.fill_buf_reg == stage_buf[stage] + stage_lasts[stage]);
+          u_dut.g_two.u_wr.fill_buf_reg == stage_buf[stage] + stage_lasts[stage]);
       l_stage_started :
       assert property (@(posedge clk) clear || !started_reg || !stage_valid[stage] ||
-          stage_lasts[stage] != 2'd0 || u_dut.u_wr.started_reg);
+          stage_lasts[stage] != 2'd0 || u_dut.g_two.u_wr.started_reg);
       l_stage_last_col :
       assert property (@(posedge clk) clear || !started_reg || !stage_valid[stage] ||
           !stage_last[stage] || stage_col_reg[stage] == 3'd7);

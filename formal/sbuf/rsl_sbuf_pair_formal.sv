@@ -114,8 +114,8 @@ module rsl_sbuf_pair_formal #(
       assign alpha_owner[buffer] = u_alpha.u_dut.state_reg[buffer];
     end
     for (reader = 0; reader < READERS; reader = reader + 1) begin : g_take
-      assign take_load[reader] = u_sbuf.u_dut.g_reader[reader].u_rd.take_load;
-      assign take_buf[reader]  = u_sbuf.u_dut.g_reader[reader].u_rd.take_buf;
+      assign take_load[reader] = u_sbuf.u_dut.g_two.g_reader[reader].u_rd.take_load;
+      assign take_buf[reader]  = u_sbuf.u_dut.g_two.g_reader[reader].u_rd.take_buf;
     end
   endgenerate
 
@@ -230,8 +230,8 @@ module rsl_sbuf_pair_formal #(
   // alpha harness's own, or zero in a frame without alpha
   always_comb begin
     for (int index = 0; index < BUFFERS; index++) begin
-      fill_busy[index] = u_sbuf.u_dut.u_wr.started_reg &&
-          u_sbuf.u_dut.u_wr.fill_buf_reg == 2'(index);
+      fill_busy[index] = u_sbuf.u_dut.g_two.u_wr.started_reg &&
+          u_sbuf.u_dut.g_two.u_wr.fill_buf_reg == 2'(index);
       for (int stage = 0; stage < 4; stage++) begin
         if (u_sbuf.stage_valid[stage] && u_sbuf.stage_buf[stage] == 2'(index)) begin
           fill_busy[index] = 1'b1;
@@ -242,13 +242,13 @@ module rsl_sbuf_pair_formal #(
 
   l_fill_groups :
   assert property (@(posedge clk) clear || !started_reg ||
-      fill_groups_reg[1:0] == u_sbuf.u_dut.u_wr.fill_buf_reg + 2'(u_sbuf.u_dut.u_wr.started_reg));
+      fill_groups_reg[1:0] == u_sbuf.u_dut.g_two.u_wr.fill_buf_reg + 2'(u_sbuf.u_dut.g_two.u_wr.started_reg));
   generate
     for (reader = 0; reader < READERS; reader = reader + 1) begin : g_lemma
       l_read_groups :
       assert property (@(posedge clk) clear || !started_reg ||
-          read_groups_reg[reader][1:0] == u_sbuf.u_dut.g_reader[reader].u_rd.read_buf_reg +
-          2'(u_sbuf.u_dut.g_reader[reader].u_rd.scan_valid));
+          read_groups_reg[reader][1:0] == u_sbuf.u_dut.g_two.g_reader[reader].u_rd.read_buf_reg +
+          2'(u_sbuf.u_dut.g_two.g_reader[reader].u_rd.scan_valid));
     end
   endgenerate
   l_alpha_counts :
