@@ -219,15 +219,12 @@ module rsl_venc #(
   wire [                2:0] coef_col;
   wire [               31:0] coef_tag;
 
-  // Luma pairs of the three-lane DCT, always idle on two lanes, where the slice
-  // buffer takes every pair from the coefficient stream
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Luma pairs of the three-lane DCT
   wire                       luma_valid;
+  wire                       luma_ready;
   wire [           8*32-1:0] luma_data;
   wire [                2:0] luma_col;
   wire [               31:0] luma_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                       luma_ready = 1'b1;
 
   // sbuf readers
   wire                       coarse_valid;
@@ -557,6 +554,11 @@ module rsl_venc #(
       .s_coef_data   (coef_data),
       .s_coef_col    (coef_col),
       .s_coef_tag    (coef_tag),
+      .s_luma_valid  (luma_valid),
+      .s_luma_ready  (luma_ready),
+      .s_luma_data   (luma_data),
+      .s_luma_col    (luma_col),
+      .s_luma_tag    (luma_tag),
       .m_coarse_valid(coarse_valid),
       .m_coarse_ready(coarse_ready),
       .m_coarse_data (coarse_data),
