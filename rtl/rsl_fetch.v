@@ -2,7 +2,10 @@
 module rsl_fetch #(
     parameter MAX_WIDTH = 8192,
     parameter MAX_SLICE_MB = 8,
-    parameter AXI_DATA_W = 256
+    parameter AXI_DATA_W = 256,
+    parameter NUM_LANES = 2,
+    // Read master width, 512 bits on three lanes
+    parameter RD_DATA_W = (NUM_LANES == 3) ? 512 : AXI_DATA_W
 ) (
     input  wire clk,
     input  wire rst,
@@ -34,31 +37,31 @@ module rsl_fetch #(
     output wire        read_error,
 
     // AXI4 read master
-    output wire                  m_axi_arvalid,
-    input  wire                  m_axi_arready,
-    output wire [          39:0] m_axi_araddr,
-    output wire [           7:0] m_axi_arlen,
-    output wire [           2:0] m_axi_arsize,
-    output wire [           1:0] m_axi_arburst,
-    output wire [           3:0] m_axi_arid,
-    output wire [           3:0] m_axi_arcache,
-    output wire [           2:0] m_axi_arprot,
-    input  wire                  m_axi_rvalid,
-    output wire                  m_axi_rready,
-    input  wire [AXI_DATA_W-1:0] m_axi_rdata,
-    input  wire [           1:0] m_axi_rresp,
+    output wire                 m_axi_arvalid,
+    input  wire                 m_axi_arready,
+    output wire [         39:0] m_axi_araddr,
+    output wire [          7:0] m_axi_arlen,
+    output wire [          2:0] m_axi_arsize,
+    output wire [          1:0] m_axi_arburst,
+    output wire [          3:0] m_axi_arid,
+    output wire [          3:0] m_axi_arcache,
+    output wire [          2:0] m_axi_arprot,
+    input  wire                 m_axi_rvalid,
+    output wire                 m_axi_rready,
+    input  wire [RD_DATA_W-1:0] m_axi_rdata,
+    input  wire [          1:0] m_axi_rresp,
     /* verilator lint_off UNUSEDSIGNAL */
     // One ID and a fixed burst length per entry, so the beat count ends each burst
-    input  wire                  m_axi_rlast,
-    input  wire [           3:0] m_axi_rid,
+    input  wire                 m_axi_rlast,
+    input  wire [          3:0] m_axi_rid,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Rows to the DCT
-    output wire             m_row_valid,
-    input  wire             m_row_ready,
-    output wire [16*12-1:0] m_row_data,
-    output wire [     31:0] m_row_tag,
-    output wire [     39:0] m_row_place,
+    output wire                                      m_row_valid,
+    input  wire                                      m_row_ready,
+    output wire [((NUM_LANES == 3) ? 3 : 1)*192-1:0] m_row_data,
+    output wire [                              31:0] m_row_tag,
+    output wire [                              39:0] m_row_place,
 
     // Alpha lines to the alpha coder
     output wire             m_alpha_valid,
@@ -68,14 +71,20 @@ module rsl_fetch #(
     output wire [     39:0] m_alpha_place
 );
 
-  localparam SAMPLE_SHIFT = (AXI_DATA_W == 256) ? 4 : 3;
+  `include "rsl_defs.vh"
+  `include "rsl_lanes.vh"
+
+  localparam SAMPLE_SHIFT = (RD_DATA_W == 512) ? 5 : ((RD_DATA_W == 256) ? 4 : 3);
+  localparam READ_SHIFT = (SAMPLE_SHIFT > 4) ? 4 : SAMPLE_SHIFT;
+  localparam RING_W = 16 << READ_SHIFT;
+  localparam RING_ADDR_W = 8 + SAMPLE_SHIFT - READ_SHIFT;
   localparam TILE_SAMPLES = 16 << SAMPLE_SHIFT;
-  localparam [5:0] TILE_MBS = TILE_SAMPLES / 16;
-  localparam [5:0] TILE_MBS_422 = TILE_SAMPLES / 8;
+  localparam [6:0] TILE_MBS = TILE_SAMPLES / 16;
+  localparam [6:0] TILE_MBS_422 = TILE_SAMPLES / 8;
   localparam OUT_DEPTH = 4;
   localparam OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
   localparam [OUT_LEVEL_W-1:0] OUT_ROOM = OUT_DEPTH;
-  localparam OUT_W = 16 * 12 + 32 + 40;
+  localparam OUT_W = ROW_W + TAG_W + PLACE_W;
 
   localparam [2:0] ARSIZE_BEAT = SAMPLE_SHIFT + 1;
   localparam [1:0] ARBURST_INCR = 2'b01;
@@ -86,6 +95,15 @@ module rsl_fetch #(
     if (AXI_DATA_W != 256 && AXI_DATA_W != 128) begin : g_bad_bus
       $error("rsl_fetch: AXI_DATA_W must be 128 or 256");
     end
+    if (NUM_LANES != 2 && NUM_LANES != 3) begin : g_bad_lanes
+      $error("rsl_fetch: NUM_LANES must be 2 or 3");
+    end
+    if (NUM_LANES == 3 && AXI_DATA_W != 256) begin : g_bad_lane_bus
+      $error("rsl_fetch: NUM_LANES = 3 needs AXI_DATA_W = 256");
+    end
+    if (RD_DATA_W != ((NUM_LANES == 3) ? 512 : AXI_DATA_W)) begin : g_bad_read_bus
+      $error("rsl_fetch: RD_DATA_W follows NUM_LANES and AXI_DATA_W and cannot be set alone");
+    end
     if (MAX_WIDTH < 16 || MAX_WIDTH > 8192) begin : g_bad_width
       $error("rsl_fetch: MAX_WIDTH must be 16 to 8192");
     end
@@ -95,89 +113,89 @@ module rsl_fetch #(
     end
   endgenerate
 
-  reg                     busy_reg;
-  reg                     error_reg;
-  reg                     clear_hold_reg;
+  reg                    busy_reg;
+  reg                    error_reg;
+  reg                    clear_hold_reg;
 
-  wire                    gclk;
-  wire                    start;
-  wire                    alpha_start;
-  wire                    clear;
-  wire [            13:0] c_width;
-  wire [             5:0] c_tile_mbs;
-  wire [            12:0] top_height;
-  wire [            12:0] bottom_height;
-  wire [            12:0] first_height;
-  wire [            12:0] second_height;
+  wire                   gclk;
+  wire                   start;
+  wire                   alpha_start;
+  wire                   clear;
+  wire [           13:0] c_width;
+  wire [            6:0] c_tile_mbs;
+  wire [           12:0] top_height;
+  wire [           12:0] bottom_height;
+  wire [           12:0] first_height;
+  wire [           12:0] second_height;
 
-  wire [             3:0] walk_running;
-  wire [             3:0] slot_free;
-  wire [             3:0] tile_alloc;
-  wire [             3:0] tile_ready;
-  wire [             3:0] tile_filled;
-  wire [             3:0] req_valid;
-  wire [             3:0] req_ready;
-  wire [        4*40-1:0] req_addr;
-  wire [         4*4-1:0] req_len;
-  wire [         4*2-1:0] req_slot;
-  wire [         4*4-1:0] req_line;
-  wire [         4*4-1:0] req_beat;
-  wire [             3:0] req_tile_last;
-  wire [         4*9-1:0] req_row;
-  wire [        4*10-1:0] req_mb;
+  wire [            3:0] walk_running;
+  wire [            3:0] slot_free;
+  wire [            3:0] tile_alloc;
+  wire [            3:0] tile_ready;
+  wire [            3:0] tile_filled;
+  wire [            3:0] req_valid;
+  wire [            3:0] req_ready;
+  wire [       4*40-1:0] req_addr;
+  wire [        4*4-1:0] req_len;
+  wire [        4*2-1:0] req_slot;
+  wire [        4*4-1:0] req_line;
+  wire [        4*4-1:0] req_beat;
+  wire [            3:0] req_tile_last;
+  wire [        4*9-1:0] req_row;
+  wire [       4*10-1:0] req_mb;
 
-  wire                    issue_en;
-  wire [             3:0] wr_en;
-  wire [             1:0] wr_slot;
-  wire [             7:0] wr_addr;
-  wire [  AXI_DATA_W-1:0] wr_data;
-  wire [             3:0] filled;
-  wire                    error_beat;
-  wire                    rd_busy;
+  wire                   issue_en;
+  wire [            3:0] wr_en;
+  wire [            1:0] wr_slot;
+  wire [            7:0] wr_addr;
+  wire [  RD_DATA_W-1:0] wr_data;
+  wire [            3:0] filled;
+  wire                   error_beat;
+  wire                   rd_busy;
 
-  wire                    issue_ok;
-  wire                    seq_running;
-  wire                    frame_done;
-  wire                    y_done;
-  wire                    c_done;
-  wire                    y_rd_en;
-  wire [             7:0] y_rd_addr;
-  wire                    c_rd_en;
-  wire [             7:0] c_rd_addr;
-  wire [  AXI_DATA_W-1:0] y_data;
-  wire [  AXI_DATA_W-1:0] cb_data;
-  wire [  AXI_DATA_W-1:0] cr_data;
-  wire                    alpha_running;
-  wire                    alpha_frame_done;
-  wire                    alpha_busy;
-  wire                    alpha_done;
-  wire                    alpha_rd_en;
-  wire [             7:0] alpha_rd_addr;
-  wire [  AXI_DATA_W-1:0] alpha_data;
-  wire                    frame_end;
+  wire                   issue_ok;
+  wire                   seq_running;
+  wire                   frame_done;
+  wire                   y_done;
+  wire                   c_done;
+  wire                   y_rd_en;
+  wire [RING_ADDR_W-1:0] y_rd_addr;
+  wire                   c_rd_en;
+  wire [RING_ADDR_W-1:0] c_rd_addr;
+  wire [     RING_W-1:0] y_data;
+  wire [     RING_W-1:0] cb_data;
+  wire [     RING_W-1:0] cr_data;
+  wire                   alpha_running;
+  wire                   alpha_frame_done;
+  wire                   alpha_busy;
+  wire                   alpha_done;
+  wire                   alpha_rd_en;
+  wire [RING_ADDR_W-1:0] alpha_rd_addr;
+  wire [     RING_W-1:0] alpha_data;
+  wire                   frame_end;
 
-  wire                    op_valid;
-  wire                    op_luma;
-  wire [             1:0] op_half;
-  wire [            15:0] op_mask;
-  wire [SAMPLE_SHIFT-1:0] op_rep;
-  wire                    op_left;
-  wire                    op_push;
-  wire [            31:0] op_tag;
-  wire [            39:0] op_place;
-  wire [             1:0] fmt_pending;
-  wire                    fmt_busy;
-  wire                    fmt_push;
-  wire [           191:0] fmt_data;
-  wire [            31:0] fmt_tag;
-  wire [            39:0] fmt_place;
+  wire                   op_valid;
+  wire                   op_luma;
+  wire [            1:0] op_half;
+  wire [           15:0] op_mask;
+  wire [ READ_SHIFT-1:0] op_rep;
+  wire                   op_left;
+  wire                   op_push;
+  wire [           31:0] op_tag;
+  wire [           39:0] op_place;
+  wire [            1:0] fmt_pending;
+  wire                   fmt_busy;
+  wire                   fmt_push;
+  wire [      ROW_W-1:0] fmt_data;
+  wire [           31:0] fmt_tag;
+  wire [           39:0] fmt_place;
 
-  wire                    out_valid;
-  wire [       OUT_W-1:0] out_data;
-  wire [ OUT_LEVEL_W-1:0] out_level;
+  wire                   out_valid;
+  wire [      OUT_W-1:0] out_data;
+  wire [OUT_LEVEL_W-1:0] out_level;
   /* verilator lint_off UNUSEDSIGNAL */
   // Credit at issue keeps room for every beat in flight
-  wire                    out_ready;
+  wire                   out_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   rsl_clkgate u_gate (
@@ -239,7 +257,7 @@ module rsl_fetch #(
 
   // Walk the four planes
   rsl_fetch_walk #(
-      .AXI_DATA_W(AXI_DATA_W)
+      .RD_DATA_W(RD_DATA_W)
   ) u_walk_y (
       .clk              (clk),
       .gclk             (gclk),
@@ -273,7 +291,7 @@ module rsl_fetch #(
   );
 
   rsl_fetch_walk #(
-      .AXI_DATA_W(AXI_DATA_W)
+      .RD_DATA_W(RD_DATA_W)
   ) u_walk_cb (
       .clk              (clk),
       .gclk             (gclk),
@@ -307,7 +325,7 @@ module rsl_fetch #(
   );
 
   rsl_fetch_walk #(
-      .AXI_DATA_W(AXI_DATA_W)
+      .RD_DATA_W(RD_DATA_W)
   ) u_walk_cr (
       .clk              (clk),
       .gclk             (gclk),
@@ -341,7 +359,7 @@ module rsl_fetch #(
   );
 
   rsl_fetch_walk #(
-      .AXI_DATA_W(AXI_DATA_W)
+      .RD_DATA_W(RD_DATA_W)
   ) u_walk_alpha (
       .clk              (clk),
       .gclk             (gclk),
@@ -378,7 +396,7 @@ module rsl_fetch #(
   assign issue_en = busy_reg && !error_reg && !error_beat && !flush;
 
   rsl_fetch_rd #(
-      .AXI_DATA_W(AXI_DATA_W)
+      .RD_DATA_W(RD_DATA_W)
   ) u_rd (
       .clk            (clk),
       .gclk           (gclk),
@@ -422,7 +440,7 @@ module rsl_fetch #(
 
   // Store tiles in the rings
   rsl_fetch_ring #(
-      .AXI_DATA_W(AXI_DATA_W)
+      .RD_DATA_W(RD_DATA_W)
   ) u_ring_y (
       .clk        (clk),
       .gclk       (gclk),
@@ -443,7 +461,7 @@ module rsl_fetch #(
   );
 
   rsl_fetch_ring #(
-      .AXI_DATA_W(AXI_DATA_W)
+      .RD_DATA_W(RD_DATA_W)
   ) u_ring_cb (
       .clk        (clk),
       .gclk       (gclk),
@@ -464,7 +482,7 @@ module rsl_fetch #(
   );
 
   rsl_fetch_ring #(
-      .AXI_DATA_W(AXI_DATA_W)
+      .RD_DATA_W(RD_DATA_W)
   ) u_ring_cr (
       .clk        (clk),
       .gclk       (gclk),
@@ -485,7 +503,7 @@ module rsl_fetch #(
   );
 
   rsl_fetch_ring #(
-      .AXI_DATA_W(AXI_DATA_W)
+      .RD_DATA_W(RD_DATA_W)
   ) u_ring_alpha (
       .clk        (clk),
       .gclk       (gclk),
@@ -510,8 +528,9 @@ module rsl_fetch #(
       ((out_level + {{(OUT_LEVEL_W - 2) {1'b0}}, fmt_pending}) < OUT_ROOM);
 
   rsl_fetch_seq #(
-      .AXI_DATA_W  (AXI_DATA_W),
-      .MAX_SLICE_MB(MAX_SLICE_MB)
+      .RD_DATA_W   (RD_DATA_W),
+      .MAX_SLICE_MB(MAX_SLICE_MB),
+      .NUM_LANES   (NUM_LANES)
   ) u_seq (
       .clk              (clk),
       .rst              (rst),
@@ -551,31 +570,33 @@ module rsl_fetch #(
   );
 
   rsl_fetch_fmt #(
-      .AXI_DATA_W(AXI_DATA_W)
+      .RD_DATA_W(RD_DATA_W),
+      .NUM_LANES(NUM_LANES)
   ) u_fmt (
-      .clk        (clk),
-      .gclk       (gclk),
-      .rst        (rst),
-      .clear      (clear),
-      .cfg_depth12(cfg_depth12),
-      .s_op_valid (op_valid),
-      .s_op_luma  (op_luma),
-      .s_op_half  (op_half),
-      .s_op_mask  (op_mask),
-      .s_op_rep   (op_rep),
-      .s_op_left  (op_left),
-      .s_op_push  (op_push),
-      .s_op_tag   (op_tag),
-      .s_op_place (op_place),
-      .y_data     (y_data),
-      .cb_data    (cb_data),
-      .cr_data    (cr_data),
-      .pending    (fmt_pending),
-      .busy       (fmt_busy),
-      .m_push     (fmt_push),
-      .m_data     (fmt_data),
-      .m_tag      (fmt_tag),
-      .m_place    (fmt_place)
+      .clk          (clk),
+      .gclk         (gclk),
+      .rst          (rst),
+      .clear        (clear),
+      .cfg_depth12  (cfg_depth12),
+      .cfg_chroma444(cfg_chroma444),
+      .s_op_valid   (op_valid),
+      .s_op_luma    (op_luma),
+      .s_op_half    (op_half),
+      .s_op_mask    (op_mask),
+      .s_op_rep     (op_rep),
+      .s_op_left    (op_left),
+      .s_op_push    (op_push),
+      .s_op_tag     (op_tag),
+      .s_op_place   (op_place),
+      .y_data       (y_data),
+      .cb_data      (cb_data),
+      .cr_data      (cr_data),
+      .pending      (fmt_pending),
+      .busy         (fmt_busy),
+      .m_push       (fmt_push),
+      .m_data       (fmt_data),
+      .m_tag        (fmt_tag),
+      .m_place      (fmt_place)
   );
 
   // Queue beats for the DCT
@@ -595,13 +616,13 @@ module rsl_fetch #(
   );
 
   assign m_row_valid = out_valid && !clear && !rst;
-  assign m_row_data  = out_data[0+:16*12];
-  assign m_row_tag   = out_data[16*12+:32];
-  assign m_row_place = out_data[16*12+32+:40];
+  assign m_row_data  = out_data[0+:ROW_W];
+  assign m_row_tag   = out_data[ROW_W+:TAG_W];
+  assign m_row_place = out_data[ROW_W+TAG_W+:PLACE_W];
 
   // Read the alpha ring in macroblock order, on its own stream
   rsl_fetch_alpha #(
-      .AXI_DATA_W  (AXI_DATA_W),
+      .RD_DATA_W   (RD_DATA_W),
       .MAX_SLICE_MB(MAX_SLICE_MB)
   ) u_alpha (
       .clk              (clk),

@@ -1,7 +1,7 @@
 // Alpha line sequencer of the tile ring
 
 module rsl_fetch_alpha #(
-    parameter AXI_DATA_W   = 256,
+    parameter RD_DATA_W    = 256,
     parameter MAX_SLICE_MB = 8
 ) (
     input  wire        clk,
@@ -26,11 +26,11 @@ module rsl_fetch_alpha #(
     output wire        busy,
 
     // Tile ring
-    input  wire                  tile_ready,
-    output wire                  tile_done,
-    output wire                  rd_en,
-    output wire [           7:0] rd_addr,
-    input  wire [AXI_DATA_W-1:0] rd_data,
+    input  wire                                              tile_ready,
+    output wire                                              tile_done,
+    output wire                                              rd_en,
+    output wire [          ((RD_DATA_W == 512) ? 9 : 8)-1:0] rd_addr,
+    input  wire [((RD_DATA_W == 512) ? 256 : RD_DATA_W)-1:0] rd_data,
 
     // Alpha lines
     output wire             m_valid,
@@ -42,16 +42,20 @@ module rsl_fetch_alpha #(
 
   `include "rsl_defs.vh"
 
-  localparam SAMPLE_SHIFT = (AXI_DATA_W == 256) ? 4 : 3;
-  localparam BEAT_SAMPLES = 1 << SAMPLE_SHIFT;
+  localparam SAMPLE_SHIFT = (RD_DATA_W == 512) ? 5 : ((RD_DATA_W == 256) ? 4 : 3);
+  localparam READ_SHIFT = (SAMPLE_SHIFT > 4) ? 4 : SAMPLE_SHIFT;
+  localparam READ_SAMPLES = 1 << READ_SHIFT;
   localparam LX_W = SAMPLE_SHIFT + 4;
+  localparam WORD_W = LX_W - READ_SHIFT;
+  localparam MB_COUNT_W = (SAMPLE_SHIFT > 4) ? 5 : 4;
   localparam TILE_SAMPLES = 1 << LX_W;
   localparam [13:0] TILE_SAMPLES_W = TILE_SAMPLES;
   localparam [LX_W-1:0] LX_FULL = TILE_SAMPLES - 1;
-  localparam [3:0] MB_LAST = (AXI_DATA_W == 256) ? 4'd15 : 4'd7;
+  localparam TILE_MB_LAST = TILE_SAMPLES / 16 - 1;
+  localparam [MB_COUNT_W-1:0] MB_LAST = TILE_MB_LAST[MB_COUNT_W-1:0];
   localparam [9:0] GROUP_MBS_MAX = MAX_SLICE_MB[9:0];
-  localparam SAMPLE_OUT_W = BEAT_SAMPLES * 12;
-  localparam OP_W = BEAT_SAMPLES + SAMPLE_SHIFT + ALPHA_TAG_W + PLACE_W;
+  localparam SAMPLE_OUT_W = READ_SAMPLES * 12;
+  localparam OP_W = READ_SAMPLES + READ_SHIFT + ALPHA_TAG_W + PLACE_W;
   localparam OUT_DEPTH = 4;
   localparam OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
   localparam [OUT_LEVEL_W-1:0] OUT_ROOM = OUT_DEPTH;
@@ -63,8 +67,8 @@ module rsl_fetch_alpha #(
   reg                     lane_next;
   reg  [             3:0] line_reg;
   reg  [             3:0] line_next;
-  reg  [             3:0] mb_reg;
-  reg  [             3:0] mb_next;
+  reg  [  MB_COUNT_W-1:0] mb_reg;
+  reg  [  MB_COUNT_W-1:0] mb_next;
   reg  [             8:0] row_reg;
   reg  [             8:0] row_next;
   reg  [             9:0] col_reg;
@@ -101,10 +105,10 @@ module rsl_fetch_alpha #(
   wire [             3:0] last_line;
   wire [             3:0] line_eff;
   wire [        LX_W-1:0] lx;
-  wire [             3:0] word;
-  wire [             3:0] last_word;
-  wire [             3:0] word_eff;
-  wire [BEAT_SAMPLES-1:0] mask;
+  wire [      WORD_W-1:0] word;
+  wire [      WORD_W-1:0] last_word;
+  wire [      WORD_W-1:0] word_eff;
+  wire [READ_SAMPLES-1:0] mask;
   wire [             3:0] group_mbs;
   wire [             2:0] slice_round;
   wire [             3:0] group_slices;
@@ -114,10 +118,12 @@ module rsl_fetch_alpha #(
   wire [            31:0] tag;
   wire [     PLACE_W-1:0] place;
   wire                    parity;
+  wire                    proxy_last;
+  wire [             7:0] proxy_lx;
 
   wire [        OP_W-1:0] op_in;
-  wire [BEAT_SAMPLES-1:0] op_mask;
-  wire [SAMPLE_SHIFT-1:0] op_rep;
+  wire [READ_SAMPLES-1:0] op_mask;
+  wire [  READ_SHIFT-1:0] op_rep;
   wire [            31:0] op_tag;
   wire [     PLACE_W-1:0] op_place;
   wire [            11:0] edge_sample;
@@ -133,7 +139,7 @@ module rsl_fetch_alpha #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Check the position
-  assign lane_last = (AXI_DATA_W == 256) || lane_reg;
+  assign lane_last = (SAMPLE_SHIFT >= 4) || lane_reg;
   assign mb_last = (mb_reg == MB_LAST);
   assign col_last = (col_reg == cfg_mb_cols - 10'd1);
   assign row_last = (row_reg == cfg_mb_rows - 9'd1);
@@ -152,10 +158,10 @@ module rsl_fetch_alpha #(
 
   // Replicate the last column beyond the right edge
   assign lx = (left_reg > TILE_SAMPLES_W) ? LX_FULL : left_reg[LX_W-1:0] - 1'b1;
-  assign last_word = lx[LX_W-1:SAMPLE_SHIFT];
+  assign last_word = lx[LX_W-1:READ_SHIFT];
 
   generate
-    if (AXI_DATA_W == 256) begin : g_word_256
+    if (SAMPLE_SHIFT >= 4) begin : g_word_256
       assign word = mb_reg;
     end else begin : g_word_128
       assign word = {mb_reg[2:0], lane_reg};
@@ -166,8 +172,8 @@ module rsl_fetch_alpha #(
 
   genvar sample;
   generate
-    for (sample = 0; sample < BEAT_SAMPLES; sample = sample + 1) begin : g_mask
-      localparam [SAMPLE_SHIFT-1:0] SAMPLE_INDEX = sample;
+    for (sample = 0; sample < READ_SAMPLES; sample = sample + 1) begin : g_mask
+      localparam [READ_SHIFT-1:0] SAMPLE_INDEX = sample;
       assign mask[sample] = ({word, SAMPLE_INDEX} > lx);
     end
   endgenerate
@@ -196,26 +202,32 @@ module rsl_fetch_alpha #(
   assign tag[ALPHA_TAG_W-1:ALPHA_TAG_SLICE_LSB+SLICE_W] = {(ALPHA_TAG_W - ALPHA_TAG_SLICE_LSB -
       SLICE_W) {1'b0}};
 
-  // Place the line for the proxy
+  // Place the line for the proxy, whose tiles are at most 256 samples wide
   assign parity = cfg_interlaced && (cfg_bottom_first ^ second_reg);
+
+  generate
+    if (LX_W > 8) begin : g_proxy_half
+      assign proxy_last = (mb_reg[3:0] == 4'd15);
+      assign proxy_lx   = (lx[8] && !mb_reg[4]) ? 8'd255 : lx[7:0];
+    end else if (LX_W == 8) begin : g_proxy_whole
+      assign proxy_last = mb_last;
+      assign proxy_lx   = lx;
+    end else begin : g_proxy_narrow
+      assign proxy_last = mb_last;
+      assign proxy_lx   = {{(8 - LX_W) {1'b0}}, lx};
+    end
+  endgenerate
 
   assign place[PLACE_CHROMA] = 1'b0;
   assign place[PLACE_HALF] = 1'b0;
   assign place[PLACE_LINE_LSB+:PLACE_LINE_W] = line_reg;
   assign place[PLACE_COL_LSB+:PLACE_COL_W] = col_reg;
   assign place[PLACE_COL_LAST] = col_last;
-  assign place[PLACE_TILE_END] = (line_reg == 4'd15) && (mb_last || col_last);
+  assign place[PLACE_TILE_END] = (line_reg == 4'd15) && (proxy_last || col_last);
   assign place[PLACE_ROW_LSB+:PLACE_ROW_W] = field_row_reg;
   assign place[PLACE_FIELD] = parity;
   assign place[PLACE_LAST_LINE_LSB+:PLACE_LAST_LINE_W] = last_line;
-
-  generate
-    if (LX_W < PLACE_LAST_X_W) begin : g_last_x_narrow
-      assign place[PLACE_LAST_X_LSB+:PLACE_LAST_X_W] = {{(PLACE_LAST_X_W - LX_W) {1'b0}}, lx};
-    end else begin : g_last_x_wide
-      assign place[PLACE_LAST_X_LSB+:PLACE_LAST_X_W] = lx;
-    end
-  endgenerate
+  assign place[PLACE_LAST_X_LSB+:PLACE_LAST_X_W] = proxy_lx;
 
   assign running = running_reg;
   assign frame_done = mb_end && col_last && row_last;
@@ -240,7 +252,7 @@ module rsl_fetch_alpha #(
       running_next     = 1'b1;
       lane_next        = 1'b0;
       line_next        = 4'd0;
-      mb_next          = 4'd0;
+      mb_next          = {MB_COUNT_W{1'b0}};
       row_next         = 9'd0;
       col_next         = 10'd0;
       left_next        = cfg_width;
@@ -271,7 +283,7 @@ module rsl_fetch_alpha #(
           running_next    = !row_last;
           row_next        = row_reg + 9'd1;
           col_next        = 10'd0;
-          mb_next         = 4'd0;
+          mb_next         = {MB_COUNT_W{1'b0}};
           left_next       = cfg_width;
           h_left_next     = field_last ? cfg_second_height : h_left_reg - 13'd16;
           group_left_next = cfg_mb_cols;
@@ -280,10 +292,10 @@ module rsl_fetch_alpha #(
         end else begin
           col_next = col_reg + 10'd1;
           if (mb_last) begin
-            mb_next   = 4'd0;
+            mb_next   = {MB_COUNT_W{1'b0}};
             left_next = left_reg - TILE_SAMPLES_W;
           end else begin
-            mb_next = mb_reg + 4'd1;
+            mb_next = mb_reg + 1'b1;
           end
         end
       end
@@ -295,7 +307,7 @@ module rsl_fetch_alpha #(
       running_reg     <= 1'b0;
       lane_reg        <= 1'b0;
       line_reg        <= 4'd0;
-      mb_reg          <= 4'd0;
+      mb_reg          <= {MB_COUNT_W{1'b0}};
       row_reg         <= 9'd0;
       col_reg         <= 10'd0;
       left_reg        <= 14'd0;
@@ -323,7 +335,7 @@ module rsl_fetch_alpha #(
   end
 
   // Follow each read across the ring latency
-  assign op_in = {mask, lx[SAMPLE_SHIFT-1:0], tag, place};
+  assign op_in = {mask, lx[READ_SHIFT-1:0], tag, place};
   assign {op_mask, op_rep, op_tag, op_place} = op_late_reg;
 
   always @(posedge clk) begin
@@ -349,7 +361,7 @@ module rsl_fetch_alpha #(
   assign edge_sample = rd_data[op_rep*16+:12];
 
   generate
-    for (sample = 0; sample < BEAT_SAMPLES; sample = sample + 1) begin : g_sample
+    for (sample = 0; sample < READ_SAMPLES; sample = sample + 1) begin : g_sample
       wire [11:0] container;
 
       assign container = op_mask[sample] ? edge_sample : rd_data[sample*16+:12];
@@ -359,7 +371,7 @@ module rsl_fetch_alpha #(
 
   // Join the two halves of a line on the narrow bus
   generate
-    if (AXI_DATA_W == 256) begin : g_line_256
+    if (SAMPLE_SHIFT >= 4) begin : g_line_256
       assign line_out = beat_out;
     end else begin : g_line_128
       reg [SAMPLE_OUT_W-1:0] left_half_reg;

@@ -1,7 +1,7 @@
 // Read bursts and beat routing
 
 module rsl_fetch_rd #(
-    parameter AXI_DATA_W = 256
+    parameter RD_DATA_W = 256
 ) (
     input wire clk,
     input wire gclk,
@@ -21,23 +21,23 @@ module rsl_fetch_rd #(
     input  wire [4*10-1:0] s_req_mb,
 
     // AXI4 read master
-    output wire                  m_axi_arvalid,
-    input  wire                  m_axi_arready,
-    output wire [          39:0] m_axi_araddr,
-    output wire [           7:0] m_axi_arlen,
-    input  wire                  m_axi_rvalid,
-    output wire                  m_axi_rready,
-    input  wire [AXI_DATA_W-1:0] m_axi_rdata,
-    input  wire [           1:0] m_axi_rresp,
+    output wire                 m_axi_arvalid,
+    input  wire                 m_axi_arready,
+    output wire [         39:0] m_axi_araddr,
+    output wire [          7:0] m_axi_arlen,
+    input  wire                 m_axi_rvalid,
+    output wire                 m_axi_rready,
+    input  wire [RD_DATA_W-1:0] m_axi_rdata,
+    input  wire [          1:0] m_axi_rresp,
 
     // Ring writes
-    output wire [           3:0] wr_en,
-    output wire [           1:0] wr_slot,
-    output wire [           7:0] wr_addr,
-    output wire [AXI_DATA_W-1:0] wr_data,
-    output wire [           3:0] filled,
-    output wire                  error_beat,
-    output wire                  busy
+    output wire [          3:0] wr_en,
+    output wire [          1:0] wr_slot,
+    output wire [          7:0] wr_addr,
+    output wire [RD_DATA_W-1:0] wr_data,
+    output wire [          3:0] filled,
+    output wire                 error_beat,
+    output wire                 busy
 );
 
   localparam PLANES = 4;
@@ -52,7 +52,7 @@ module rsl_fetch_rd #(
   reg                         rready_reg;
   reg                         beat_valid_reg;
   reg                         beat_error_reg;
-  reg  [      AXI_DATA_W-1:0] beat_data_reg;
+  reg  [       RD_DATA_W-1:0] beat_data_reg;
   reg  [                 3:0] beat_count_reg;
   reg  [                 3:0] beat_count_next;
 

@@ -1,8 +1,9 @@
 // Macroblock sequencer of the tile rings
 
 module rsl_fetch_seq #(
-    parameter AXI_DATA_W   = 256,
-    parameter MAX_SLICE_MB = 8
+    parameter RD_DATA_W    = 256,
+    parameter MAX_SLICE_MB = 8,
+    parameter NUM_LANES    = 2
 ) (
     input  wire        clk,
     input  wire        rst,
@@ -24,111 +25,118 @@ module rsl_fetch_seq #(
     output wire        frame_done,
 
     // Tile rings
-    input  wire       y_ready,
-    input  wire       c_ready,
-    output wire       y_done,
-    output wire       c_done,
-    output wire       y_rd_en,
-    output wire [7:0] y_rd_addr,
-    output wire       c_rd_en,
-    output wire [7:0] c_rd_addr,
+    input  wire                                    y_ready,
+    input  wire                                    c_ready,
+    output wire                                    y_done,
+    output wire                                    c_done,
+    output wire                                    y_rd_en,
+    output wire [((RD_DATA_W == 512) ? 9 : 8)-1:0] y_rd_addr,
+    output wire                                    c_rd_en,
+    output wire [((RD_DATA_W == 512) ? 9 : 8)-1:0] c_rd_addr,
 
     // Beat operation, two cycles ahead of the ring data
-    output wire                                     m_op_valid,
-    output wire                                     m_op_luma,
-    output wire [                              1:0] m_op_half,
-    output wire [                             15:0] m_op_mask,
-    output wire [((AXI_DATA_W == 256) ? 4 : 3)-1:0] m_op_rep,
-    output wire                                     m_op_left,
-    output wire                                     m_op_push,
-    output wire [                             31:0] m_op_tag,
-    output wire [                             39:0] m_op_place
+    output wire                                    m_op_valid,
+    output wire                                    m_op_luma,
+    output wire [                             1:0] m_op_half,
+    output wire [                            15:0] m_op_mask,
+    output wire [((RD_DATA_W >= 256) ? 4 : 3)-1:0] m_op_rep,
+    output wire                                    m_op_left,
+    output wire                                    m_op_push,
+    output wire [                            31:0] m_op_tag,
+    output wire [                            39:0] m_op_place
 );
 
   `include "rsl_defs.vh"
 
-  localparam SAMPLE_SHIFT = (AXI_DATA_W == 256) ? 4 : 3;
-  localparam GROUP_SHIFT = SAMPLE_SHIFT - 3;
+  localparam SAMPLE_SHIFT = (RD_DATA_W == 512) ? 5 : ((RD_DATA_W == 256) ? 4 : 3);
+  localparam READ_SHIFT = (SAMPLE_SHIFT > 4) ? 4 : SAMPLE_SHIFT;
+  localparam GROUP_SHIFT = READ_SHIFT - 3;
   localparam LX_W = SAMPLE_SHIFT + 4;
   localparam GROUP_W = LX_W - 3;
   localparam MB_W = LX_W - 4;
+  localparam WORD_W = LX_W - READ_SHIFT;
+  localparam MB_COUNT_W = (SAMPLE_SHIFT > 4) ? 6 : 5;
   localparam TILE_SAMPLES = 1 << LX_W;
   localparam Y_TILE_MBS = TILE_SAMPLES / 16;
   localparam [13:0] TILE_SAMPLES_W = TILE_SAMPLES;
   localparam [LX_W-1:0] LX_FULL = TILE_SAMPLES - 1;
-  localparam [4:0] Y_MB_LAST = Y_TILE_MBS - 1;
-  localparam [4:0] C422_MB_LAST = 2 * Y_TILE_MBS - 1;
-  localparam [4:0] LUMA_STEP_LAST = (AXI_DATA_W == 256) ? 5'd15 : 5'd31;
+  localparam [MB_COUNT_W-1:0] Y_MB_LAST = Y_TILE_MBS - 1;
+  localparam [MB_COUNT_W-1:0] C422_MB_LAST = 2 * Y_TILE_MBS - 1;
+  localparam [4:0] LUMA_STEP_LAST = (SAMPLE_SHIFT >= 4) ? 5'd15 : 5'd31;
   localparam [9:0] GROUP_MBS_MAX = MAX_SLICE_MB[9:0];
 
-  reg                running_reg;
-  reg                running_next;
-  reg                chroma_reg;
-  reg                chroma_next;
-  reg  [        4:0] step_reg;
-  reg  [        4:0] step_next;
-  reg  [        8:0] row_reg;
-  reg  [        8:0] row_next;
-  reg  [        9:0] col_reg;
-  reg  [        9:0] col_next;
-  reg  [        4:0] y_mb_reg;
-  reg  [        4:0] y_mb_next;
-  reg  [        4:0] c_mb_reg;
-  reg  [        4:0] c_mb_next;
-  reg  [       13:0] y_left_reg;
-  reg  [       13:0] y_left_next;
-  reg  [       13:0] c_left_reg;
-  reg  [       13:0] c_left_next;
-  reg  [       12:0] h_left_reg;
-  reg  [       12:0] h_left_next;
-  reg  [        2:0] group_mb_reg;
-  reg  [        2:0] group_mb_next;
-  reg  [        9:0] group_left_reg;
-  reg  [        9:0] group_left_next;
-  reg  [       17:0] first_slice_reg;
-  reg  [       17:0] first_slice_next;
-  reg  [        8:0] field_row_reg;
-  reg  [        8:0] field_row_next;
-  reg                second_reg;
-  reg                second_next;
+  reg                   running_reg;
+  reg                   running_next;
+  reg                   chroma_reg;
+  reg                   chroma_next;
+  reg  [           4:0] step_reg;
+  reg  [           4:0] step_next;
+  reg  [           8:0] row_reg;
+  reg  [           8:0] row_next;
+  reg  [           9:0] col_reg;
+  reg  [           9:0] col_next;
+  reg  [MB_COUNT_W-1:0] y_mb_reg;
+  reg  [MB_COUNT_W-1:0] y_mb_next;
+  reg  [MB_COUNT_W-1:0] c_mb_reg;
+  reg  [MB_COUNT_W-1:0] c_mb_next;
+  reg  [          13:0] y_left_reg;
+  reg  [          13:0] y_left_next;
+  reg  [          13:0] c_left_reg;
+  reg  [          13:0] c_left_next;
+  reg  [          12:0] h_left_reg;
+  reg  [          12:0] h_left_next;
+  reg  [           2:0] group_mb_reg;
+  reg  [           2:0] group_mb_next;
+  reg  [           9:0] group_left_reg;
+  reg  [           9:0] group_left_next;
+  reg  [          17:0] first_slice_reg;
+  reg  [          17:0] first_slice_next;
+  reg  [           8:0] field_row_reg;
+  reg  [           8:0] field_row_next;
+  reg                   second_reg;
+  reg                   second_next;
 
-  wire               issue;
-  wire               step_last;
-  wire               mb_end;
-  wire               col_last;
-  wire               row_last;
-  wire               field_last;
-  wire               y_mb_last;
-  wire               c_mb_last;
-  wire [        3:0] line;
-  wire [        3:0] last_line;
-  wire [        3:0] line_eff;
-  wire               half;
-  wire               lane_sel;
-  wire [        1:0] pair;
-  wire               pair_last;
-  wire [   LX_W-1:0] y_lx;
-  wire [   LX_W-1:0] c_lx;
-  wire [   LX_W-1:0] lx;
-  wire [GROUP_W-1:0] y_group0;
-  wire [GROUP_W-1:0] y_group1;
-  wire [GROUP_W-1:0] c_group;
-  wire [GROUP_W-1:0] group0;
-  wire [GROUP_W-1:0] group1;
-  wire [        3:0] y_word;
-  wire [        3:0] c_word;
-  wire [        3:0] y_last_word;
-  wire [        3:0] c_last_word;
-  wire [        3:0] y_word_eff;
-  wire [        3:0] c_word_eff;
-  wire [        3:0] group_mbs;
-  wire [        3:0] slice_round;
-  wire [        3:0] group_slices;
-  wire               group_end;
-  wire               frame_last_group;
-  wire [        9:0] group_left_rest;
-  wire               tile_end;
-  wire               parity;
+  wire                  triple;
+  wire                  issue;
+  wire                  step_last;
+  wire                  mb_end;
+  wire                  col_last;
+  wire                  row_last;
+  wire                  field_last;
+  wire                  y_mb_last;
+  wire                  c_mb_last;
+  wire [           3:0] line;
+  wire [           3:0] last_line;
+  wire [           3:0] line_eff;
+  wire                  half;
+  wire                  lane_sel;
+  wire [           1:0] pair;
+  wire                  pair_last;
+  wire [      LX_W-1:0] y_lx;
+  wire [      LX_W-1:0] c_lx;
+  wire [      LX_W-1:0] lx;
+  wire [   GROUP_W-1:0] y_group0;
+  wire [   GROUP_W-1:0] y_group1;
+  wire [   GROUP_W-1:0] c_group;
+  wire [   GROUP_W-1:0] group0;
+  wire [   GROUP_W-1:0] group1;
+  wire [    WORD_W-1:0] y_word;
+  wire [    WORD_W-1:0] c_word;
+  wire [    WORD_W-1:0] y_last_word;
+  wire [    WORD_W-1:0] c_last_word;
+  wire [    WORD_W-1:0] y_word_eff;
+  wire [    WORD_W-1:0] c_word_eff;
+  wire [           3:0] group_mbs;
+  wire [           3:0] slice_round;
+  wire [           3:0] group_slices;
+  wire                  group_end;
+  wire                  frame_last_group;
+  wire [           9:0] group_left_rest;
+  wire                  tile_end;
+  wire                  y_proxy_last;
+  wire                  c_proxy_last;
+  wire [           7:0] proxy_lx;
+  wire                  parity;
 
   // Mark lane samples beyond the plane's last column
   function [7:0] tail_mask;
@@ -154,12 +162,15 @@ module rsl_fetch_seq #(
   assign y_mb_last = (y_mb_reg == Y_MB_LAST);
   assign c_mb_last = (c_mb_reg == (cfg_chroma444 ? Y_MB_LAST : C422_MB_LAST));
 
-  assign issue = running_reg && issue_ok && (chroma_reg ? c_ready : y_ready);
-  assign mb_end = issue && chroma_reg && step_last;
+  // Read luma, Cb and Cr lines together in 4:4:4 on three lanes
+  assign triple = (NUM_LANES == 3) && cfg_chroma444;
+
+  assign issue = running_reg && issue_ok && (chroma_reg ? c_ready : (y_ready && (!triple || c_ready)));
+  assign mb_end = issue && (chroma_reg || triple) && step_last;
 
   // Find the line, half and pair of this beat
   generate
-    if (AXI_DATA_W == 256) begin : g_line_256
+    if (SAMPLE_SHIFT >= 4) begin : g_line_256
       assign line = (chroma_reg && cfg_chroma444) ? {step_reg[4], step_reg[2:0]} : step_reg[3:0];
       assign lane_sel = 1'b0;
     end else begin : g_line_128
@@ -188,7 +199,7 @@ module rsl_fetch_seq #(
   assign group1 = chroma_reg ? c_group : y_group1;
 
   generate
-    if (AXI_DATA_W == 256) begin : g_word_256
+    if (SAMPLE_SHIFT >= 4) begin : g_word_256
       assign y_word = y_group0[GROUP_W-1:GROUP_SHIFT];
       assign c_word = c_group[GROUP_W-1:GROUP_SHIFT];
     end else begin : g_word_128
@@ -197,15 +208,15 @@ module rsl_fetch_seq #(
     end
   endgenerate
 
-  assign y_last_word = y_lx[LX_W-1:SAMPLE_SHIFT];
-  assign c_last_word = c_lx[LX_W-1:SAMPLE_SHIFT];
+  assign y_last_word = y_lx[LX_W-1:READ_SHIFT];
+  assign c_last_word = c_lx[LX_W-1:READ_SHIFT];
   assign y_word_eff = (y_word > y_last_word) ? y_last_word : y_word;
   assign c_word_eff = (c_word > c_last_word) ? c_last_word : c_word;
 
   // Read and release the rings
   assign y_rd_en = issue && !chroma_reg;
   assign y_rd_addr = {line_eff, y_word_eff};
-  assign c_rd_en = issue && chroma_reg;
+  assign c_rd_en = issue && (chroma_reg || triple);
   assign c_rd_addr = {line_eff, c_word_eff};
   assign y_done = issue && !chroma_reg && step_last && (y_mb_last || col_last);
   assign c_done = mb_end && (c_mb_last || col_last);
@@ -221,11 +232,11 @@ module rsl_fetch_seq #(
   // Describe the beat operation
   assign m_op_valid = issue;
   assign m_op_luma = !chroma_reg;
-  assign m_op_half = (AXI_DATA_W == 256) ? {group1[0], group0[0]} : 2'b00;
+  assign m_op_half = (SAMPLE_SHIFT >= 4) ? {group1[0], group0[0]} : 2'b00;
   assign m_op_mask = {tail_mask(group1, lx), tail_mask(group0, lx)};
-  assign m_op_rep = lx[SAMPLE_SHIFT-1:0];
-  assign m_op_left = (AXI_DATA_W == 256) || chroma_reg || !lane_sel;
-  assign m_op_push = (AXI_DATA_W == 256) || chroma_reg || lane_sel;
+  assign m_op_rep = lx[READ_SHIFT-1:0];
+  assign m_op_left = (SAMPLE_SHIFT >= 4) || chroma_reg || !lane_sel;
+  assign m_op_push = (SAMPLE_SHIFT >= 4) || chroma_reg || lane_sel;
 
   assign m_op_tag[TAG_COMP] = chroma_reg;
   assign m_op_tag[TAG_PAIR_LSB+:TAG_PAIR_W] = pair;
@@ -237,8 +248,25 @@ module rsl_fetch_seq #(
   assign m_op_tag[TAG_FIRST_SLICE_LSB+:SLICE_W] = first_slice_reg;
   assign m_op_tag[TAG_W-1] = 1'b0;
 
-  // Place the beat for the proxy
-  assign tile_end = step_last && (chroma_reg ? (c_mb_last || col_last) : (y_mb_last || col_last));
+  // Place the beat for the proxy, whose tiles are at most 256 samples wide
+  generate
+    if (LX_W > 8) begin : g_proxy_half
+      assign y_proxy_last = (y_mb_reg[3:0] == 4'd15);
+      assign c_proxy_last = cfg_chroma444 ? (c_mb_reg[3:0] == 4'd15) : (c_mb_reg[4:0] == 5'd31);
+      assign proxy_lx = (lx[8] && !group0[GROUP_W-1]) ? 8'd255 : lx[7:0];
+    end else if (LX_W == 8) begin : g_proxy_whole
+      assign y_proxy_last = y_mb_last;
+      assign c_proxy_last = c_mb_last;
+      assign proxy_lx = lx;
+    end else begin : g_proxy_narrow
+      assign y_proxy_last = y_mb_last;
+      assign c_proxy_last = c_mb_last;
+      assign proxy_lx = {{(8 - LX_W) {1'b0}}, lx};
+    end
+  endgenerate
+
+  assign tile_end = step_last && (chroma_reg ? (c_proxy_last || col_last) :
+      (y_proxy_last || col_last));
   assign parity = cfg_interlaced && (cfg_bottom_first ^ second_reg);
 
   assign m_op_place[PLACE_CHROMA] = chroma_reg;
@@ -250,14 +278,7 @@ module rsl_fetch_seq #(
   assign m_op_place[PLACE_ROW_LSB+:PLACE_ROW_W] = field_row_reg;
   assign m_op_place[PLACE_FIELD] = parity;
   assign m_op_place[PLACE_LAST_LINE_LSB+:PLACE_LAST_LINE_W] = last_line;
-
-  generate
-    if (LX_W < PLACE_LAST_X_W) begin : g_last_x_narrow
-      assign m_op_place[PLACE_LAST_X_LSB+:PLACE_LAST_X_W] = {{(PLACE_LAST_X_W - LX_W) {1'b0}}, lx};
-    end else begin : g_last_x_wide
-      assign m_op_place[PLACE_LAST_X_LSB+:PLACE_LAST_X_W] = lx;
-    end
-  endgenerate
+  assign m_op_place[PLACE_LAST_X_LSB+:PLACE_LAST_X_W] = proxy_lx;
 
   assign running = running_reg;
   assign frame_done = mb_end && col_last && row_last;
@@ -286,8 +307,8 @@ module rsl_fetch_seq #(
       step_next        = 5'd0;
       row_next         = 9'd0;
       col_next         = 10'd0;
-      y_mb_next        = 5'd0;
-      c_mb_next        = 5'd0;
+      y_mb_next        = {MB_COUNT_W{1'b0}};
+      c_mb_next        = {MB_COUNT_W{1'b0}};
       y_left_next      = cfg_y_width;
       c_left_next      = cfg_c_width;
       h_left_next      = cfg_first_height;
@@ -302,7 +323,7 @@ module rsl_fetch_seq #(
       step_next = step_reg + 5'd1;
       if (step_last) begin
         step_next   = 5'd0;
-        chroma_next = !chroma_reg;
+        chroma_next = !chroma_reg && !triple;
       end
 
       if (mb_end) begin
@@ -318,8 +339,8 @@ module rsl_fetch_seq #(
           running_next    = !row_last;
           row_next        = row_reg + 9'd1;
           col_next        = 10'd0;
-          y_mb_next       = 5'd0;
-          c_mb_next       = 5'd0;
+          y_mb_next       = {MB_COUNT_W{1'b0}};
+          c_mb_next       = {MB_COUNT_W{1'b0}};
           y_left_next     = cfg_y_width;
           c_left_next     = cfg_c_width;
           h_left_next     = field_last ? cfg_second_height : h_left_reg - 13'd16;
@@ -329,16 +350,16 @@ module rsl_fetch_seq #(
         end else begin
           col_next = col_reg + 10'd1;
           if (y_mb_last) begin
-            y_mb_next   = 5'd0;
+            y_mb_next   = {MB_COUNT_W{1'b0}};
             y_left_next = y_left_reg - TILE_SAMPLES_W;
           end else begin
-            y_mb_next = y_mb_reg + 5'd1;
+            y_mb_next = y_mb_reg + 1'b1;
           end
           if (c_mb_last) begin
-            c_mb_next   = 5'd0;
+            c_mb_next   = {MB_COUNT_W{1'b0}};
             c_left_next = c_left_reg - TILE_SAMPLES_W;
           end else begin
-            c_mb_next = c_mb_reg + 5'd1;
+            c_mb_next = c_mb_reg + 1'b1;
           end
         end
       end
@@ -352,8 +373,8 @@ module rsl_fetch_seq #(
       step_reg        <= 5'd0;
       row_reg         <= 9'd0;
       col_reg         <= 10'd0;
-      y_mb_reg        <= 5'd0;
-      c_mb_reg        <= 5'd0;
+      y_mb_reg        <= {MB_COUNT_W{1'b0}};
+      c_mb_reg        <= {MB_COUNT_W{1'b0}};
       y_left_reg      <= 14'd0;
       c_left_reg      <= 14'd0;
       h_left_reg      <= 13'd0;

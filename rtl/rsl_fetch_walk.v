@@ -5,7 +5,7 @@
 // that finds the gate closed waits in load_reg, and a burst is offered only with the gate open.
 
 module rsl_fetch_walk #(
-    parameter AXI_DATA_W = 256
+    parameter RD_DATA_W = 256
 ) (
     input  wire        clk,
     input  wire        gclk,
@@ -22,7 +22,7 @@ module rsl_fetch_walk #(
     input  wire [12:0] cfg_second_height,
     input  wire [ 8:0] cfg_mb_rows,
     input  wire [ 8:0] cfg_field_rows,
-    input  wire [ 5:0] cfg_tile_mbs,
+    input  wire [ 6:0] cfg_tile_mbs,
     input  wire        slot_free,
     output wire        tile_alloc,
     output wire        running,
@@ -39,7 +39,7 @@ module rsl_fetch_walk #(
     output wire [ 9:0] m_req_mb
 );
 
-  localparam SAMPLE_SHIFT = (AXI_DATA_W == 256) ? 4 : 3;
+  localparam SAMPLE_SHIFT = (RD_DATA_W == 512) ? 5 : ((RD_DATA_W == 256) ? 4 : 3);
   localparam BEAT_SHIFT = SAMPLE_SHIFT + 1;
   localparam BEAT_SAMPLES = 1 << SAMPLE_SHIFT;
   localparam TILE_SAMPLES = 16 * BEAT_SAMPLES;
@@ -205,7 +205,7 @@ module rsl_fetch_walk #(
           line_next = 4'd0;
           slot_next = (slot_reg == SLOT_LAST) ? 2'd0 : slot_reg + 2'd1;
           if (!row_last_tile) begin
-            tile_mb_next    = tile_mb_reg + {4'd0, cfg_tile_mbs};
+            tile_mb_next    = tile_mb_reg + {3'd0, cfg_tile_mbs};
             tile_addr_next  = tile_addr_step;
             line_addr_next  = tile_addr_step;
             width_left_next = width_left_reg - TILE_SAMPLES_W;

@@ -1,7 +1,7 @@
 // AXI4 read master checker
 
 module rsl_axi_rd_chk #(
-    parameter int AXI_DATA_W = 256
+    parameter int RD_DATA_W = 256
 ) (
     input logic        clk,
     input logic        rst,
@@ -19,7 +19,7 @@ module rsl_axi_rd_chk #(
     input logic        m_axi_rlast
 );
 
-  localparam int BYTES = AXI_DATA_W / 8;
+  localparam int BYTES = RD_DATA_W / 8;
   localparam int OFFSET_W = $clog2(BYTES);
   localparam logic [2:0] BEAT_SIZE = 3'(OFFSET_W);
   localparam int MAX_BEATS = 16;
@@ -87,7 +87,7 @@ module rsl_axi_rd_chk #(
 endmodule
 
 bind rsl_venc rsl_axi_rd_chk #(
-    .AXI_DATA_W(AXI_DATA_W)
+    .RD_DATA_W(RD_DATA_W)
 ) u_rsl_axi_rd_chk (
     .clk          (clk),
     .rst          (rst),

@@ -1,7 +1,8 @@
 // Tile fetch checkers
 
 module rsl_fetch_chk #(
-    parameter int AXI_DATA_W = 256
+    parameter int RD_DATA_W = 256,
+    parameter int NUM_LANES = 2
 ) (
     input logic             clk,
     input logic             rst,
@@ -12,6 +13,7 @@ module rsl_fetch_chk #(
     input logic             read_error,
     input logic             busy_reg,
     input logic             cfg_alpha,
+    input logic             cfg_chroma444,
     input logic             m_axi_arvalid,
     input logic             m_axi_arready,
     input logic [     39:0] m_axi_araddr,
@@ -22,7 +24,7 @@ module rsl_fetch_chk #(
     input logic [      3:0] m_axi_rid,
     input logic             m_row_valid,
     input logic             m_row_ready,
-    input logic [16*12-1:0] m_row_data,
+    input logic [((NUM_LANES == 3) ? 3 : 1)*192-1:0] m_row_data,
     input logic [     31:0] m_row_tag,
     input logic [     39:0] m_row_place,
     input logic             m_alpha_valid,
@@ -37,8 +39,12 @@ module rsl_fetch_chk #(
     input logic             alpha_rd_en
 );
 
-  localparam int BEAT_BYTES = AXI_DATA_W / 8;
+  `include "rsl_defs.vh"
+
+  localparam int BEAT_BYTES = RD_DATA_W / 8;
   localparam int MAX_BURSTS = 16;
+  localparam int LINE_W = 16 * SAMPLE_W;
+  localparam int PROXY_MBS = (RD_DATA_W >= 256) ? 16 : 8;
 
   logic r_take;
   logic ar_take;
@@ -139,6 +145,37 @@ module rsl_fetch_chk #(
   a_gate_alpha :
   assert property (@(posedge clk) disable iff (rst) m_alpha_valid && m_alpha_ready |-> gate_en);
 
+  // Proxy tiles end every 16 macroblocks of a plane (8 on the 128-bit bus), twice as many
+  // in 4:2:2 chroma, whatever the fetch tile, and at the end of the row
+  logic [PLACE_COL_W-1:0] row_col;
+  logic [PLACE_COL_W-1:0] alpha_col;
+  int                     row_tile_mbs;
+
+  assign row_col = m_row_place[PLACE_COL_LSB+:PLACE_COL_W];
+  assign alpha_col = m_alpha_place[PLACE_COL_LSB+:PLACE_COL_W];
+  assign row_tile_mbs = (m_row_place[PLACE_CHROMA] && !cfg_chroma444) ? 2 * PROXY_MBS : PROXY_MBS;
+
+  a_row_tile_end :
+  assert property (@(posedge clk) disable iff (rst) m_row_valid && m_row_place[PLACE_TILE_END] |->
+      m_row_place[PLACE_LINE_LSB+:PLACE_LINE_W] == 4'd15 && (m_row_place[PLACE_COL_LAST] ||
+      (int'(row_col) + 1) % row_tile_mbs == 0));
+  a_alpha_tile_end :
+  assert property (@(posedge clk) disable iff (rst) m_alpha_valid && m_alpha_place[PLACE_TILE_END]
+      |-> m_alpha_place[PLACE_LINE_LSB+:PLACE_LINE_W] == 4'd15 && (m_alpha_place[PLACE_COL_LAST] ||
+      (int'(alpha_col) + 1) % PROXY_MBS == 0));
+
+  // On three lanes a 4:4:4 beat carries the luma, Cb and Cr lines under the luma line's tag
+  // and place, and every other beat leaves slots 1 and 2 clear
+  if (NUM_LANES == 3) begin : g_triple
+    a_triple_luma :
+    assert property (@(posedge clk) disable iff (rst) m_row_valid && cfg_chroma444 |->
+        !m_row_tag[TAG_COMP] && !m_row_place[PLACE_CHROMA] && !m_row_place[PLACE_HALF] &&
+        !m_row_tag[TAG_MB_LAST_PAIR]);
+    a_single_slot :
+    assert property (@(posedge clk) disable iff (rst) m_row_valid && !cfg_chroma444 |->
+        m_row_data[LINE_W+:2*LINE_W] == '0);
+  end
+
   // Alpha stream holds its offer except through a flush
   a_alpha_hold :
   assert property (@(posedge clk) disable iff (rst || flush) m_alpha_valid && !m_alpha_ready |=>
@@ -229,7 +266,7 @@ module rsl_fetch_ring_chk (
 endmodule
 
 module rsl_fetch_rd_chk #(
-    parameter int AXI_DATA_W = 256
+    parameter int RD_DATA_W = 256
 ) (
     input logic                  clk,
     input logic                  rst,
@@ -241,11 +278,11 @@ module rsl_fetch_rd_chk #(
     input logic [           3:0] s_req_tile_last,
     input logic                  m_axi_rvalid,
     input logic                  m_axi_rready,
-    input logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input logic [ RD_DATA_W-1:0] m_axi_rdata,
     input logic [           3:0] wr_en,
     input logic [           1:0] wr_slot,
     input logic [           7:0] wr_addr,
-    input logic [AXI_DATA_W-1:0] wr_data,
+    input logic [ RD_DATA_W-1:0] wr_data,
     input logic [           3:0] filled
 );
 
@@ -362,7 +399,8 @@ module rsl_fetch_walk_chk (
 endmodule
 
 bind rsl_fetch rsl_fetch_chk #(
-    .AXI_DATA_W(AXI_DATA_W)
+    .RD_DATA_W(RD_DATA_W),
+    .NUM_LANES(NUM_LANES)
 ) u_rsl_fetch_chk (
     .clk          (clk),
     .rst          (rst),
@@ -373,6 +411,7 @@ bind rsl_fetch rsl_fetch_chk #(
     .read_error   (read_error),
     .busy_reg     (busy_reg),
     .cfg_alpha    (cfg_alpha),
+    .cfg_chroma444(cfg_chroma444),
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
     .m_axi_araddr (m_axi_araddr),
@@ -414,7 +453,7 @@ bind rsl_fetch_ring rsl_fetch_ring_chk u_rsl_fetch_ring_chk (
 );
 
 bind rsl_fetch_rd rsl_fetch_rd_chk #(
-    .AXI_DATA_W(AXI_DATA_W)
+    .RD_DATA_W(RD_DATA_W)
 ) u_rsl_fetch_rd_chk (
     .clk            (clk),
     .rst            (rst),

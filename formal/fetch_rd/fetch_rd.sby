@@ -1,6 +1,8 @@
 [tasks]
-outstanding4 proof
-outstanding4_cover reach
+outstanding4 proof bus8
+outstanding4_cover reach bus8
+lanes3_outstanding4 proof bus512
+lanes3_outstanding4_cover reach bus512
 
 [options]
 proof: mode prove
@@ -12,7 +14,8 @@ reach: depth 40
 smtbmc bitwuzla
 
 [script]
-read_slang -G AXI_DATA_W=8 -G OUTSTANDING=4 rsl_fifo.v rsl_fetch_rd.v rsl_fifo_lemma.sv rsl_fetch_rd_formal.sv --top rsl_fetch_rd_formal
+bus8: read_slang -G RD_DATA_W=8 -G OUTSTANDING=4 rsl_fifo.v rsl_fetch_rd.v rsl_fifo_lemma.sv rsl_fetch_rd_formal.sv --top rsl_fetch_rd_formal
+bus512: read_slang -G RD_DATA_W=512 -G OUTSTANDING=4 rsl_fifo.v rsl_fetch_rd.v rsl_fifo_lemma.sv rsl_fetch_rd_formal.sv --top rsl_fetch_rd_formal
 prep -flatten -top rsl_fetch_rd_formal
 memory_map
 opt_clean

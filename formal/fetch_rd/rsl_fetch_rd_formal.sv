@@ -1,7 +1,7 @@
 // Fetch burst tracking formal wrapper
 
 module rsl_fetch_rd_formal #(
-    parameter int AXI_DATA_W  = 8,
+    parameter int RD_DATA_W   = 8,
     parameter int OUTSTANDING = 4
 ) (
     input logic                  clk,
@@ -18,7 +18,7 @@ module rsl_fetch_rd_formal #(
     input logic [      4*10-1:0] s_req_mb,
     input logic                  m_axi_arready,
     input logic                  m_axi_rvalid,
-    input logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input logic [ RD_DATA_W-1:0] m_axi_rdata,
     input logic [           1:0] m_axi_rresp,
     input logic                  pick
 );
@@ -35,7 +35,7 @@ module rsl_fetch_rd_formal #(
   logic [           3:0] wr_en;
   logic [           1:0] wr_slot;
   logic [           7:0] wr_addr;
-  logic [AXI_DATA_W-1:0] wr_data;
+  logic [ RD_DATA_W-1:0] wr_data;
   logic [           3:0] filled;
   logic                  error_beat;
   logic                  busy;
@@ -49,7 +49,7 @@ module rsl_fetch_rd_formal #(
   logic                  beat_write;
   logic [   COUNT_W-1:0] owed_reg;
   logic [   COUNT_W-1:0] slave_owed_reg;
-  logic [AXI_DATA_W-1:0] r_data_reg;
+  logic [ RD_DATA_W-1:0] r_data_reg;
   logic                  tracking_reg;
   logic [   ENTRY_W-1:0] tracked_reg;
   logic [   COUNT_W-1:0] ahead_reg;
@@ -67,7 +67,7 @@ module rsl_fetch_rd_formal #(
   logic [           7:0] ar_len_reg;
 
   rsl_fetch_rd #(
-      .AXI_DATA_W(AXI_DATA_W)
+      .RD_DATA_W(RD_DATA_W)
   ) u_dut (
       .clk            (clk),
       .gclk           (clk),
