@@ -4,13 +4,15 @@ FETCH_DIR := $(BUILD)/fetch
 FETCH_RTL := rtl/rsl_fetch_walk.v rtl/rsl_fetch_ring.v rtl/rsl_fetch_seq.v rtl/rsl_fetch_fmt.v \
 	rtl/rsl_fetch_alpha.v rtl/rsl_fetch_rd.v rtl/rsl_fetch.v
 FETCH_CHECKERS := dv/checkers/rsl_fetch_chk.sv dv/checkers/rsl_fifo_chk.sv
-FETCH_TB := dv/fetch/tb_fetch_pkg.sv dv/fetch/tb_fetch_mem.sv dv/fetch/tb_fetch.sv
+FETCH_TB := dv/fetch/tb_fetch_pkg.sv dv/fetch/tb_fetch_mem.sv dv/fetch/tb_fetch_cover.sv \
+	dv/fetch/tb_fetch.sv
 
-# Builds under test
-FETCH_BUILDS := default slice1 axi128
+# Builds under test, the last with three lanes and the 512-bit read master
+FETCH_BUILDS := default slice1 axi128 lanes3
 FETCH_PARAMS_default := AXI_DATA_W=256 MAX_SLICE_MB=8
 FETCH_PARAMS_slice1 := AXI_DATA_W=256 MAX_SLICE_MB=1
 FETCH_PARAMS_axi128 := AXI_DATA_W=128 MAX_SLICE_MB=8
+FETCH_PARAMS_lanes3 := AXI_DATA_W=256 MAX_SLICE_MB=8 NUM_LANES=3
 
 # The proxy picture writer behind the fetch
 PROXY_RTL := rtl/rsl_proxy_mean.v rtl/rsl_proxy_plane.v rtl/rsl_proxy_drain.v rtl/rsl_proxy.v
@@ -20,7 +22,8 @@ PROXY_BUILDS := default axi128
 
 .PHONY: test-fetch test-fetch-proxy
 
-$(FETCH_DIR)/%/Vtb_fetch: $(LIB_FILES) $(MACRO_FILES) $(FETCH_RTL) $(FETCH_CHECKERS) $(FETCH_TB)
+$(FETCH_DIR)/%/Vtb_fetch: $(LIB_FILES) $(MACRO_FILES) $(FETCH_RTL) $(FETCH_CHECKERS) $(FETCH_TB) \
+		rtl/rsl_defs.vh rtl/rsl_lanes.vh
 	@echo "build tb_fetch $* ($(FETCH_PARAMS_$*))"
 	@mkdir -p $(FETCH_DIR)/$*
 	$(VERILATOR) $(SIM_FLAGS) -Mdir $(FETCH_DIR)/$* --top-module tb_fetch \

@@ -5,11 +5,19 @@ module tb_fetch
 #(
     parameter int AXI_DATA_W = 256,
     parameter int MAX_SLICE_MB = 8,
+    parameter int NUM_LANES = 2,
     parameter int SEED = 1
 );
 
-  localparam int BEAT_SAMPLES = AXI_DATA_W / 16;
-  localparam int BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int RD_DATA_W = (NUM_LANES == 3) ? 512 : AXI_DATA_W;
+  localparam int BEAT_SAMPLES = RD_DATA_W / 16;
+  localparam int BEAT_BYTES = RD_DATA_W / 8;
+  localparam int ROW_LINES = (NUM_LANES == 3) ? 3 : 1;
+  localparam int LINE_W = 16 * 12;
+  localparam int ROW_W = ROW_LINES * LINE_W;
+
+  // Plane addresses and strides keep the alignment that the register block checks
+  localparam int PLANE_ALIGN = (RD_DATA_W == 512) ? 64 : 32;
   localparam int GATE_HOLD = 8;
   localparam logic [39:0] PLANE_SPACING = 40'h01_0000_0000;
 
@@ -52,14 +60,14 @@ module tb_fetch
   logic [           2:0] arprot;
   logic                  rvalid;
   logic                  rready;
-  logic [AXI_DATA_W-1:0] rdata;
+  logic [ RD_DATA_W-1:0] rdata;
   logic [           1:0] rresp;
   logic                  rlast;
   logic [           3:0] rid;
 
   logic                  row_valid;
   logic                  row_ready;
-  logic [     16*12-1:0] row_data;
+  logic [     ROW_W-1:0] row_data;
   logic [          31:0] row_tag;
   logic [          39:0] row_place;
 
@@ -72,7 +80,8 @@ module tb_fetch
   rsl_fetch #(
       .MAX_WIDTH   (8192),
       .MAX_SLICE_MB(MAX_SLICE_MB),
-      .AXI_DATA_W  (AXI_DATA_W)
+      .AXI_DATA_W  (AXI_DATA_W),
+      .NUM_LANES   (NUM_LANES)
   ) dut (
       .clk             (clk),
       .rst             (rst),
@@ -182,7 +191,7 @@ module tb_fetch
   int          outstanding;
 
   tb_fetch_mem #(
-      .AXI_DATA_W(AXI_DATA_W),
+      .AXI_DATA_W(RD_DATA_W),
       .SEED      (SEED)
   ) u_mem (
       .clk             (clk),
@@ -223,9 +232,11 @@ module tb_fetch
       .rid             (rid)
   );
 
-  // Expected beats, written from the format's sample and block order
+  // Expected beats, written from the format's sample and block order. On three lanes a 4:4:4
+  // beat holds the luma, Cb and Cr lines of one macroblock line, and every other beat one line
+  // in slot 0 with slots 1 and 2 clear.
   typedef struct {
-    logic [16*12-1:0] data;
+    logic [ROW_W-1:0] data;
     logic [31:0]      tag;
     logic [39:0]      place;
   } row_beat_t;
@@ -264,14 +275,16 @@ module tb_fetch
   endfunction
 
   // Place of a beat for the proxy: plane, line, macroblock, tile end, field and the picture's
-  // last line and column inside the macroblock row and tile
-  localparam int TILE_SAMPLES = 16 * BEAT_SAMPLES;
+  // last line and column inside the macroblock row and proxy tile. A proxy tile is the fetch
+  // tile, but at most 256 samples wide.
+  localparam int PROXY_TILE_SAMPLES = (RD_DATA_W >= 256) ? 256 : 16 * BEAT_SAMPLES;
+  localparam int PROXY_MBS = PROXY_TILE_SAMPLES / 16;
 
   function automatic logic [39:0] place_of(int plane, bit chroma444, bit half, int line, int col,
                                            int field, int field_row);
     int mb_cols = (pic_width + 15) / 16;
-    int tile_mbs = (plane == 1 && !chroma444) ? 2 * BEAT_SAMPLES : BEAT_SAMPLES;
-    int tile_start = (col / tile_mbs) * TILE_SAMPLES;
+    int tile_mbs = (plane == 1 && !chroma444) ? 2 * PROXY_MBS : PROXY_MBS;
+    int tile_start = (col / tile_mbs) * PROXY_TILE_SAMPLES;
     int lines_left = field_height[field] - 16 * field_row;
     int columns_left = plane_width[plane] - tile_start;
     bit tile_end = (line == 15) && (plane != 1 || !chroma444 || half) &&
@@ -286,7 +299,7 @@ module tb_fetch
     place[26:18] = 9'(field_row);
     place[27] = 1'(field_parity[field]);
     place[31:28] = 4'(lines_left > 16 ? 15 : lines_left - 1);
-    place[39:32] = 8'(columns_left > TILE_SAMPLES ? TILE_SAMPLES - 1 : columns_left - 1);
+    place[39:32] = 8'(columns_left > PROXY_TILE_SAMPLES ? PROXY_TILE_SAMPLES - 1 : columns_left - 1);
     return place;
   endfunction
 
@@ -325,6 +338,7 @@ module tb_fetch
       for (int field_row = 0; field_row < field_rows[field]; field_row++) begin
         for (int col = 0; col < mb_cols; col++) begin
           for (int y = 0; y < 16; y++) begin
+            line.data = '0;
             for (int i = 0; i < 16; i++) begin
               line.data[i*12+:12] = alpha_at(field, 16 * col + i, 16 * field_row + y, depth12);
             end
@@ -342,6 +356,7 @@ module tb_fetch
     int mb_cols = (pic_width + 15) / 16;
     int mb_rows = field_rows[0] + field_rows[1];
     int row = 0;
+    bit triple = (NUM_LANES == 3) && chroma444;
     row_beat_t beat;
     expected.delete();
     for (int field = 0; field < fields; field++) begin
@@ -349,15 +364,23 @@ module tb_fetch
         int top = 16 * field_row;
         for (int col = 0; col < mb_cols; col++) begin
           for (int y = 0; y < 16; y++) begin
+            beat.data = '0;
             for (int i = 0; i < 16; i++) begin
               beat.data[i*12+:12] = sample_at(0, field, 16 * col + i, top + y, depth12);
+              if (triple) begin
+                beat.data[LINE_W+i*12+:12] = sample_at(1, field, 16 * col + i, top + y, depth12);
+                beat.data[2*LINE_W+i*12+:12] = sample_at(2, field, 16 * col + i, top + y, depth12);
+              end
             end
             beat.tag = tag_of(0, y / 8, 0, col, row, mb_cols, mb_rows, slice_mbs);
             beat.place = place_of(0, chroma444, 1'b0, y, col, field, field_row);
             expected.push_back(beat);
           end
-          if (!chroma444) begin
+          if (triple) begin
+            continue;
+          end else if (!chroma444) begin
             for (int y = 0; y < 16; y++) begin
+              beat.data = '0;
               for (int i = 0; i < 8; i++) begin
                 beat.data[i*12+:12] = sample_at(1, field, 8 * col + i, top + y, depth12);
                 beat.data[(8+i)*12+:12] = sample_at(2, field, 8 * col + i, top + y, depth12);
@@ -371,6 +394,7 @@ module tb_fetch
               for (int l = 0; l < 8; l++) begin
                 int y = (pair / 2) * 8 + l;
                 int x = 16 * col + (pair % 2) * 8;
+                beat.data = '0;
                 for (int i = 0; i < 8; i++) begin
                   beat.data[i*12+:12] = sample_at(1, field, x + i, top + y, depth12);
                   beat.data[(8+i)*12+:12] = sample_at(2, field, x + i, top + y, depth12);
@@ -492,8 +516,9 @@ module tb_fetch
     end
   end
 
-  // Output check with random backpressure
+  // Output check with random backpressure, or paced to one beat every other cycle
   int     ready_percent;
+  bit     row_pace;
   int     beats_checked;
   int     beat_errors;
   int     beats_unexpected;
@@ -510,7 +535,11 @@ module tb_fetch
     if (rst) begin
       row_ready <= 1'b0;
     end else begin
-      row_ready <= ($urandom_range(99) < ready_percent);
+      if (row_pace) begin
+        row_ready <= !(row_valid && row_ready);
+      end else begin
+        row_ready <= ($urandom_range(99) < ready_percent);
+      end
       if (row_valid && row_ready) begin
         if (beats_checked == 0) first_beat_cycle = cycle;
         if (beats_checked == mark_beat) mark_cycle = cycle;
@@ -602,6 +631,8 @@ module tb_fetch
     int    alpha_percent;
     bit    interlaced;
     bit    bottom_first;
+    int    stride_bytes;
+    bit    pace;
   } frame_t;
 
   function automatic frame_t frame(string name, int width, int height, bit chroma444, bit depth12,
@@ -623,6 +654,8 @@ module tb_fetch
     f.alpha_percent = 90;
     f.interlaced = 1'b0;
     f.bottom_first = 1'b0;
+    f.stride_bytes = 0;
+    f.pace = 1'b0;
     return f;
   endfunction
 
@@ -664,8 +697,10 @@ module tb_fetch
     plane_width[2] = c_width;
     plane_width[3] = f.width;
     for (int p = 0; p < 4; p++) begin
-      plane_base[p]   = f.base + PLANE_SPACING * p + 40'(32 * p * f.stride_pad);
-      plane_stride[p] = ((2 * plane_width[p] + 31) / 32 + f.stride_pad) * 32;
+      plane_base[p] = (f.base & ~40'(PLANE_ALIGN - 1)) + PLANE_SPACING * p +
+          40'(PLANE_ALIGN * p * f.stride_pad);
+      plane_stride[p] = (f.stride_bytes != 0) ? f.stride_bytes :
+          ((2 * plane_width[p] + PLANE_ALIGN - 1) / PLANE_ALIGN + f.stride_pad) * PLANE_ALIGN;
     end
     alpha_on = f.alpha;
     alpha_hold = 1'b0;
@@ -674,6 +709,7 @@ module tb_fetch
     ar_ready_percent = f.ar_percent;
     r_valid_percent = f.r_percent;
     ready_percent = f.ready_percent;
+    row_pace = f.pace;
     cfg_width <= 14'(f.width);
     cfg_height <= 13'(f.height);
     cfg_chroma444 <= f.chroma444;
@@ -766,6 +802,22 @@ module tb_fetch
   // the middle of the frame or at the field boundary
   longint frame_cycles;
   real    window_rate;
+  real    row_rate;
+
+  function automatic bit triple_of(frame_t f);
+    return (NUM_LANES == 3) && f.chroma444;
+  endfunction
+
+  // Row beats per 8x8 colour block
+  function automatic real beats_per_block(frame_t f);
+    if (triple_of(f)) return 16.0 / 12.0;
+    return f.chroma444 ? 48.0 / 12.0 : 32.0 / 8.0;
+  endfunction
+
+  // A 128-bit bus carries half a line a beat
+  function automatic real bus_scale();
+    return (RD_DATA_W >= 256) ? 1.0 : real'(RD_DATA_W) / 256.0;
+  endfunction
 
   // Run one frame to the end and check every beat
   task automatic run_frame(frame_t f, bit print_rate = 0);
@@ -819,11 +871,14 @@ module tb_fetch
            ));
     if (print_rate && ok) begin
       real frame_rate = real'(beats_checked) / real'(last_beat_cycle - start_cycle);
-      real row_rate = real'(beats_checked - mark_beat) / real'(last_beat_cycle - mark_cycle + 1);
-      $display("  beats per clock %0.3f over the frame, %0.3f after the first macroblock row",
-               frame_rate, row_rate);
+      real bus_use = real'(beats_delivered) / real'(last_beat_cycle - start_cycle);
+      row_rate = real'(beats_checked - mark_beat) / real'(last_beat_cycle - mark_cycle + 1);
+      $display("  beats per clock %0.3f over the frame, %0.3f after the first macroblock row%0s",
+               frame_rate, row_rate, triple_of(f) ? " (luma, Cb and Cr lines in each)" : "");
       $display("  first beat after %0d cycles, %0d cycles in all", first_beat_cycle - start_cycle,
                last_beat_cycle - start_cycle);
+      $display("  read bus busy %0.1f%% of the cycles to the last beat, %0d-bit beats",
+               100.0 * bus_use, RD_DATA_W);
       frame_cycles = last_beat_cycle - start_cycle;
       window_rate  = 0.0;
       if (window_first >= 0) begin
@@ -834,10 +889,12 @@ module tb_fetch
       end
     end
 
-    // Hold the rate that 4.4 cycles per block leaves, scaled to the bus width
+    // Hold the rate that the cycles per block of the target leave, scaled to a narrow bus: 4.4
+    // with one line a beat, 3.6 with the three lines of a 4:4:4 beat on three lanes
     if (print_rate && ok && !f.alpha) begin
       real steady_rate = real'(beats_checked) / real'(last_beat_cycle - first_beat_cycle + 1);
-      real rate_floor = (4.0 / 4.4) * real'(AXI_DATA_W) / 256.0;
+      real block_target = triple_of(f) ? 3.6 : 4.4;
+      real rate_floor = beats_per_block(f) / block_target * bus_scale();
       report({f.name, " rate"}, steady_rate >= rate_floor, $sformatf(
              "(%0.3f beats per clock from the first beat, at least %0.3f)", steady_rate, rate_floor
              ));
@@ -846,17 +903,23 @@ module tb_fetch
     // With alpha, hold the rate that the alpha figure of cycles per colour block leaves
     if (print_rate && ok && f.alpha) begin
       real steady_rate = real'(beats_checked) / real'(last_beat_cycle - first_beat_cycle + 1);
-      real block_target = f.chroma444 ? 5.87 : 6.6;
-      real rate_floor = (f.chroma444 ? 48.0 / 12.0 : 32.0 / 8.0) / block_target *
-          real'(AXI_DATA_W) / 256.0;
+      real block_target = triple_of(f) ? 4.8 : (f.chroma444 ? 5.87 : 6.6);
+      real rate_floor = beats_per_block(f) / block_target * bus_scale();
       real block_cycles = real'(last_beat_cycle - first_beat_cycle + 1) /
-          real'(beats_checked) * (f.chroma444 ? 48.0 / 12.0 : 32.0 / 8.0);
+          real'(beats_checked) * beats_per_block(f);
       report({f.name, " rate"}, steady_rate >= rate_floor, $sformatf(
              "(%0.3f beats per clock from the first beat, at least %0.3f, %0.2f cycles per block)",
              steady_rate,
              rate_floor,
              block_cycles
              ));
+    end
+
+    // With a sink that takes a beat every other cycle, as the three DCT lanes take 4:4:4, the
+    // fetch must offer one in every such cycle once the first macroblock row is out
+    if (print_rate && ok && f.pace) begin
+      report({f.name, " pace"}, row_rate >= 0.5, $sformatf(
+             "(%0.3f beats per clock after the first macroblock row, at least 0.500)", row_rate));
     end
   endtask
 
@@ -901,6 +964,7 @@ module tb_fetch
     bit ok;
     int beats_before;
     int flush_delay;
+    int waited;
     program_frame(f);
     if (second_field) at_burst += on_alpha ? first_field_alpha_bursts : first_field_bursts;
     inject_burst = at_burst;
@@ -909,7 +973,13 @@ module tb_fetch
     inject_resp  = resp;
     @(posedge clk);
     pulse_start();
-    while (!read_error) @(posedge clk);
+
+    // Wait for the error, and fail the case if it never comes
+    waited = 0;
+    while (!read_error && waited < 20000 + expected.size() * 40) begin
+      @(posedge clk);
+      waited++;
+    end
     flush_delay = 10 + $urandom_range(300);
     repeat (flush_delay) begin
       @(posedge clk);
@@ -951,13 +1021,23 @@ module tb_fetch
     bit held_at_flush;
     int held_line;
     int p;
+    int waited;
     program_frame(f);
     @(posedge clk);
     pulse_start();
     repeat (after_cycles) @(posedge clk);
-    while (second_field && !first_field_issued()) @(posedge clk);
+
+    // Hold the next address, and fail the case if none comes
+    waited = 0;
+    while (second_field && !first_field_issued() && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
     ar_block = 1'b1;
-    while (!arvalid) @(posedge clk);
+    while (!arvalid && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
     repeat (3) @(posedge clk);
     held_at_flush = arvalid && !arready;
     p = plane_at(araddr);
@@ -1065,6 +1145,7 @@ module tb_fetch
     inject_beat = 0;
     inject_resp = 2'b10;
     ready_percent = 100;
+    row_pace = 1'b0;
     ar_ready_percent = 100;
     r_valid_percent = 100;
     slave_latency = 200;
@@ -1096,8 +1177,8 @@ module tb_fetch
     alpha_checked = 0;
     alpha_errors = 0;
     alpha_unexpected = 0;
-    $display("tb_fetch: AXI_DATA_W %0d, MAX_SLICE_MB %0d, seed %0d", AXI_DATA_W, MAX_SLICE_MB,
-             seed);
+    $display("tb_fetch: AXI_DATA_W %0d, NUM_LANES %0d, read bus %0d bits, MAX_SLICE_MB %0d, seed %0d",
+             AXI_DATA_W, NUM_LANES, RD_DATA_W, MAX_SLICE_MB, seed);
     repeat (4) @(posedge clk);
     rst <= 1'b0;
     @(posedge clk);
@@ -1385,7 +1466,8 @@ module tb_fetch
     f.alpha = 1'b1;
     run_read_error(f, 2, 2'b10, 1, 1);
     run_frame(field_frame("fields after alpha read error", 48, 48, 0, 1, 0, 0));
-    f = field_frame("fields abort in second field", 256, 64, 0, 0, 0, 1);
+    f = field_frame("fields abort in second field", 256 * (BEAT_SAMPLES > 16 ? BEAT_SAMPLES / 16 : 1),
+                    64, 0, 0, 0, 1);
     f.latency = 20;
     f.ready_percent = 100;
     run_abort(f, 1500, 1);
@@ -1399,6 +1481,60 @@ module tb_fetch
     run_field_rate(frame("rate 4:2:2", 1024, 64, 0, 0, MAX_SLICE_MB >= 8 ? 3 : 0));
     run_field_rate(frame("rate 4:4:4", 512, 64, 1, 1, 0));
     run_field_rate(alpha_frame("rate alpha 4:2:2", 1024, 64, 0, 0, 0));
+
+    // Split points at every beat of a tile line: a stride one beat over 4 KB moves each line's
+    // start one beat further into its page
+    f = frame("4 KB split at every beat 4:2:2", 16 * BEAT_SAMPLES, 40, 0, 0, 0);
+    f.stride_pad = 0;
+    f.stride_bytes = 4096 + BEAT_BYTES;
+    f.base = 40'h30_0000_1000 - 40'(16 * BEAT_BYTES);
+    run_frame(f);
+    f.name = "4 KB split at every beat 4:4:4";
+    f.chroma444 = 1'b1;
+    f.depth12 = 1'b1;
+    run_frame(f);
+    f.name = "4 KB split at every beat with alpha";
+    f.alpha = 1'b1;
+    f.latency = 1 + $urandom_range(300);
+    f.r_percent = 50;
+    run_frame(f);
+    f.name = "4 KB split at every beat in fields";
+    f.alpha = 1'b0;
+    f.interlaced = 1'b1;
+    f.bottom_first = 1'b1;
+    run_frame(f);
+
+    // The three lanes take a 4:4:4 beat every other cycle
+    if (NUM_LANES == 3) begin
+      f = frame("paced 4:4:4", 1024, 64, 1, 1, MAX_SLICE_MB >= 8 ? 3 : 0);
+      f.stride_pad = 0;
+      f.base = 40'h20_0000_0000;
+      f.ar_percent = 100;
+      f.r_percent = 100;
+      f.ready_percent = 100;
+      f.pace = 1'b1;
+      run_frame(f, 1);
+      f.name = "paced 4:4:4 fields";
+      f.interlaced = 1'b1;
+      run_frame(f, 1);
+      f = alpha_frame("paced 4:4:4 with alpha", 1024, 64, 1, 0, 0);
+      f.stride_pad = 0;
+      f.base = 40'h20_0000_0000;
+      f.ar_percent = 100;
+      f.r_percent = 100;
+      f.alpha_percent = 100;
+      f.pace = 1'b1;
+      run_frame(f, 1);
+
+      // Full width with every fourth tile line split at 4 KB
+      f = frame("paced 4:4:4 full width with 4 KB splits", 8192, 48, 1, 1, 0);
+      f.stride_pad = 0;
+      f.base = 40'h20_0000_0040;
+      f.ar_percent = 100;
+      f.r_percent = 100;
+      f.pace = 1'b1;
+      run_frame(f, 1);
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_fetch: FAIL");
