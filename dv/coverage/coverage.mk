@@ -9,7 +9,7 @@
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_UNITS := alpha common csr dct ent fetch front pack proxy qsearch rcount sbuf
 COVERAGE_COVER_FILES := dv/checkers/rsl_cover.sv dv/alpha/tb_alpha_cover.sv dv/tb/tb_alpha_cover.sv \
-	dv/tb/tb_interlaced_cover.sv dv/tb/tb_proxy_cover.sv
+	dv/tb/tb_interlaced_cover.sv dv/tb/tb_proxy_cover.sv dv/fetch/tb_fetch_cover.sv
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_TARGET := 90
 
