@@ -280,7 +280,7 @@ placement come from synthesis only.
 | Branch coverage of rtl/, same tests | at least 90% | 99.71% (1,748 of 1,753) on this tree | `make coverage` after `make test` |
 | Test-plan cover points hit | all | 155 of 156 on this tree. `c_proxy_burst_split_4k` is never hit and is listed in the known issues and in dv/coverage/known_missed.txt | `make coverage` after `make test` |
 | Mutants killed or proved equivalent | every row, at most two waived | 60 rows on this tree (30 of release 1.0, 12 on the alpha plane, 8 on the interlaced frames, 10 on the lines of the proxy stream): 53 killed, 5 proved equivalent (m58 by dv/mutants/rsl_proxy_mean_miter.sv), 2 waived (m32 and m56, reasons in the table) | `make mutants` |
-| Formal proofs | every task decided | 38 of 38 tasks pass on this tree: 14 unbounded proofs, 5 bounded (depth 40, 12, 12, and 10 for both widths of `pack_wr_order`), 19 cover tasks | `make formal` |
+| Formal proofs | every task decided | 40 of 40 tasks pass on this tree: 14 unbounded proofs, 6 bounded (depth 40, 12, 12, 12, and 10 for both widths of `pack_wr_order`), 20 cover tasks | `make formal` |
 | Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models, rsl_alpha included | at least 0 | +1207 ps (the DCT's read bank select to the column pass of lane 0) on this RTL | `make synth` |
 | Worst setup slack, whole netlist in one OpenSTA run, counters included, RTL before the proxy stream | at least 0 | +1207 ps, 2,855,816 cells, 206,209 flops, 69 macros (9.1 GB peak, 11.4 minutes) | `make synth SYNTH_FLAT=1` |
 | Worst setup slack of one counter on its own, ports at the constraint budgets | at least 0 | +528 ps | `make synth` |
