@@ -488,12 +488,12 @@ Three-lane register tests
 ``make test-csr`` builds the register testbench twice, at the default
 parameters and at NUM_LANES = 3 with RD_DATA_W = 512, and runs its whole
 test list on both. ``CSR_BUILDS=default`` or ``CSR_BUILDS=lanes3`` selects
-one build. The mutant rows of rsl_csr and m30 run against
-``make test-csr``, so each copy builds and runs both. The testbench takes
-the plane alignment of the build from the
-interface document (32 bytes on two lanes, 64 on three) and uses it in the
-descriptors that it builds and in its model of the descriptor check, so the
-tests of the default build run on the three-lane build with 64-byte planes.
+one build. The mutant rows of rsl_csr and m30 run against ``make test-csr``,
+so each copy builds and runs both. The testbench takes the plane alignment
+of the build from the interface document (32 bytes on two lanes, 64 on
+three) and uses it in the descriptors that it builds and in its model of the
+descriptor check, so the tests of the default build run on the three-lane
+build with 64-byte planes.
 
 The plane alignment test first reads CONFIG, writes it and reads it again.
 It then submits descriptors that are valid except for one field 32 bytes
