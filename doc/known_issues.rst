@@ -79,22 +79,21 @@ here. A release has none of the feature or corruption entries.
        the flush came, and only the test's log gives the alpha beats read
        before the abort.
    * - Three-lane build
-     - Not built yet. rsl_venc takes NUM_LANES and RD_DATA_W and sizes
+     - Not assembled yet. rsl_venc takes NUM_LANES and RD_DATA_W and sizes
        ``m_axi_rdata`` by RD_DATA_W, but stops elaboration with NUM_LANES =
-       3 because its three-lane top level is not assembled. CONFIG and the
-       64-byte alignment check are in rsl_csr, and the DCT, the token path,
-       the quantizer and the coder have their three-lane logic with unit
-       tests at both lane counts, but rsl_fetch, rsl_sbuf and rsl_proxy do
-       not yet have theirs on this tree. The testbench
-       build ``lanes3`` therefore stops at that error. The runs that the
-       verification guide plans for the build (section Three-lane build)
-       do not exist yet: its short set in ``make test``, the unit
-       testbenches other than the DCT's, the proofs at the three-lane
-       widths other than rsl_pwr's, the slice buffer testbench at 12 pairs per clock, the front
-       test at 24 samples per clock, the proxy testbench behind a 512-bit
-       fetch, and the long runs ``perf_8k_444_sw8``, ``perf_8k_444_sw1``,
-       ``perf_8k_444_high``, ``perf_8k_proxy_444_sw8``,
-       ``perf_8k_proxy_444_sw1`` and ``duty_4k_444``.
+       3 because the three-lane units are not yet wired together at the top
+       level. CONFIG and the 64-byte alignment check are in rsl_csr, and
+       rsl_fetch, rsl_dct, rsl_proxy, rsl_sbuf, the token path, the counter's
+       quantizer stages, rsl_quant, rsl_ent and rsl_pwr have their
+       three-lane logic, each run in its own testbench at both lane counts
+       (the list in the verification guide, section Three-lane build). The
+       testbench build ``lanes3`` stops at the elaboration error. Not run
+       yet: the build's short set in ``make test``, the front test at 24
+       samples per clock, the long runs ``perf_8k_444_sw8``,
+       ``perf_8k_444_sw1``, ``perf_8k_444_high``, ``perf_8k_proxy_444_sw8``,
+       ``perf_8k_proxy_444_sw1`` and ``duty_4k_444``, the synthesis of the
+       build, its netlist tests and layouts, and mutant rows on the
+       three-lane lines.
    * - Scale search at the three-lane slice rate
      - With eight counters rsl_qsearch sustains one slice every 24 cycles
        in its unit testbench (counter latency 16). A 4:2:2 slice of width 1
