@@ -123,17 +123,26 @@ here. A release has none of the feature or corruption entries.
        end.
    * - Quarter-resolution proxy sign-off
      - The proxy codes at the top level, and its tests run in ``make test``
-       on every build, bit-exact against the reference model. Not run on
-       this RTL: the 8K throughput with the proxy (``perf_8k_proxy_sw8`` and
-       ``perf_8k_proxy_sw1``, limit 4.4 cycles per 8x8 block over both
-       frames), the 4K60 duty with the proxy (``duty_4k_proxy``), and the
-       ``perf_8k`` set and ``duty_4k`` without it; ``make synth``,
-       ``make synth SYNTH_FLAT=1`` and ``make netlist-test`` with a proxy
-       frame; ``make pnr`` of rsl_proxy and of rsl_fetch, rsl_csr, rsl_pack
-       and rsl_pwr on their changed RTL. Every other figure of these blocks
-       comes from the RTL before the proxy stream. ``make synth-unit`` gives
-       rsl_proxy +938 ps (6,578 flops, eight 64 x 256 macros) and rsl_csr
-       +1435 ps (30,682 cells).
+       on every build, bit-exact against the reference model. On the proxy
+       RTL (commit e9d6e44) ``make synth`` and ``make synth SYNTH_FLAT=1``
+       pass, the 8K throughput with the proxy meets 4.4 cycles per block,
+       the 4K60 duty with the proxy is 29.3%, and the ``perf_8k`` set and
+       ``duty_4k`` give the cycle counts of the RTL before the proxy
+       stream. The six 8K runs shared the machine with layouts, testbench
+       builds and proofs at a load average of about 24 and took 100 to 117
+       minutes each, past the 90-minute wall-clock limit of
+       ``make test-top-long``, so that limit was lifted by hand for them;
+       each ended by itself within its cycle limit. Still open:
+       ``make pnr`` of rsl_fetch (a miss after two attempts, see Layout),
+       rsl_proxy (one attempt), rsl_csr (not run on its split RTL) and
+       rsl_pack (not run on the proxy RTL); and ``make netlist-test`` with
+       the proxy frame, of which only two netlist-top groups ran (rsl_ent,
+       rsl_csr and rsl_pwr, and rsl_quant and rsl_dct, both passing all
+       five frames, the proxy frame included). The group of rsl_sbuf,
+       rsl_pack, rsl_qsearch and rsl_fetch was stopped in its Verilator
+       build after 104 minutes to free the machine, and the group of
+       rsl_alpha and rsl_proxy, the reset groups and the counter targets
+       did not run.
    * - CI time
      - One clean ``.ci/run`` of this tree on 8 cores took 32.6 minutes, over
        the 30-minute aim, because the proxy stream added 28 top-level tests,
@@ -162,12 +171,24 @@ here. A release has none of the feature or corruption entries.
        geometry settles. A descriptor without the bit is unchanged.
    * - Layout (``make pnr``)
      - Every block passes on the RTL before the proxy stream, as the
-       README's Layout section lists. rsl_fetch (37,571 cells) passed on its
-       second attempt with all twelve ring macros placed. The first was
-       ended by the out-of-memory killer in detailed routing at 19.4 GB, and
-       the second peaked at 19.7 GB, so it needs the machine nearly alone.
-       rsl_proxy has not been laid out, and rsl_fetch, rsl_csr, rsl_pack and
-       rsl_pwr have not been laid out again on their proxy RTL.
+       README's Layout section lists, and rsl_pwr passes on the proxy RTL.
+       rsl_fetch on the proxy RTL (39,961 cells) is a miss after two
+       attempts. Its gated tree now has 4,775 sinks (4,102 before) at a
+       depth of six to seven buffers, so hold repair at the clock tree needs
+       more than 10,600 buffers on the input paths, most on the R data
+       register. The first attempt stopped at the repair's buffer limit
+       (hold WNS -123 ps). The second allowed 35% of the instances, closed
+       hold with 10,909 buffers, and then global routing ended with
+       overflow on 961 gcell edges at the die edge where ``m_axi_rdata``
+       enters. The fix is in the design: a clock tree that does not reach
+       about 800 ps, so that the input paths need no hold chains, or input
+       pins and their first flops spread over a longer edge. rsl_proxy
+       (44,365 cells) ended its first attempt in global routing with
+       overflow on 29 gcell edges, between the read data pins of the alpha
+       plane's two buffer macros, which the macro placer put face to face.
+       A placement of its eight macros is the next step. rsl_csr has not
+       been laid out on its split RTL and rsl_pack not on the proxy RTL;
+       rsl_pack needs the machine alone for about an hour.
    * - Gated clock trees
      - The gates of rsl_dct_lane (3,614 and 1,075 sinks, 317 and 298 ps of
        insertion delay at WC) and rsl_pack (11,535 sinks, 330 ps and 24 ps of

@@ -162,8 +162,12 @@ Its rating is the main target counted over the blocks of both frames: at
 most 4.4 cycles per 8x8 block for an 8K 4:2:2 10-bit descriptor with the
 proxy, which keeps 8K60 (7680 wide) with a proxy. 4:4:4 12-bit and 4:2:2
 with alpha are rated with a proxy to about 39 frames per second at 8192 x
-4320 and 42 at 7680 wide. These ratings have not been measured yet (see
-the known issues).
+4320 and 42 at 7680 wide. `make test-top-long` measured the 4:2:2 rating
+on the proxy RTL (commit e9d6e44): 4.31 cycles per 8x8 block over both
+frames at slice width 8 (perf_8k_proxy_sw8) and 4.33 at slice width 1
+(perf_8k_proxy_sw1), with the 200-cycle read latency and 10% write
+backpressure. The 4:4:4 and alpha ratings with a proxy have not been
+measured.
 
 `make test` runs 29 proxy tests on the default build (clips from testsrc2,
 mandelbrot and noise in 4:2:2 10-bit and 4:4:4 12-bit at every slice
@@ -267,6 +271,7 @@ placement come from synthesis only.
 | Cycles per 8x8 block, 8192 x 4320 4:2:2 10-bit frame, slice width 8, 200-cycle read latency, 10% write backpressure | at most 4.4 | 4.29 on the proxy RTL (commit e9d6e44), 4,744,873 cycles, the same as on the alpha RTL and in release 1.0 | `make test-top-long TB_LONG_SET=perf_8k` (perf_8k_sw8) |
 | Cycles per 8x8 block, the same frame at slice width 1 | at most 4.4 | 4.33 on the proxy RTL, as before it | `make test-top-long TB_LONG_SET=perf_8k` (perf_8k_sw1) |
 | Cycles per 8x8 block, 8192 x 4320 4:2:2 10-bit interlaced frame woven from two testsrc2 frames, top field first, slice widths 8 and 1, same latency and backpressure | at most 4.4 | 4.18 at slice width 8, 4.29 at slice width 1, on the proxy RTL as before it | `make test-top-long TB_LONG_SET=perf_8k` (perf_8k_il_sw8, perf_8k_il_sw1) |
+| Cycles per 8x8 block over the blocks of both frames, 8192 x 4320 4:2:2 10-bit descriptor with the proxy, slice widths 8 and 1, 200-cycle read latency, 10% write backpressure, proxy RTL (commit e9d6e44) | at most 4.4 | 4.31 at slice width 8 (5,964,651 cycles for 1,382,400 blocks), 4.33 at slice width 1 | `make test-top-long TB_LONG_SET=proxy_long` (perf_8k_proxy_sw8, perf_8k_proxy_sw1) |
 | Cycles per 8x8 block, 3840 x 2160 4:2:2 10-bit frames, slice width 8, 200-cycle read latency, 10% write backpressure, proxy RTL | at most 4.4 (stated for 8K 4:2:2) | 4.17 over two frames (4.19 and 4.16), as before the proxy stream. With the proxy, 4.19 over the blocks of both frames of two descriptors (4.20 and 4.19) | `make test-duty-4k` (duty_4k, duty_4k_proxy) |
 | Cycles per 8x8 block, 1920 x 1080, 4:2:2 at slice widths 8 and 1, 4:4:4 at width 8 | at most 4.4 (stated for 8K 4:2:2) | 4.29 each | `make test-top-long` (perf_1080_*) |
 | Cycles per 8x8 block of each build, one 512 x 128 4:2:2 frame, start-up included | at most 4.4 for the default build only | default 4.97, NUM_COUNTERS = 4 9.05, MAX_SLICE_MB = 1 4.89, 2 4.79, 4 4.80, AXI_DATA_W = 128 8.83, MAX_WIDTH = 512 4.97 | `make test` (build_speed) |
