@@ -516,11 +516,11 @@ the tile lines that cross a page.
 Three-lane build
 ----------------
 
-The three-lane build (NUM_LANES = 3) is being built, and none of the runs
-below has taken place on it. rsl_venc takes NUM_LANES and RD_DATA_W, but
-stops elaboration with NUM_LANES = 3 because its three-lane top level is not
-assembled yet, and CONFIG and the 64-byte alignment check are not in this
-tree. The top-level testbench has its side of the build in place. Its read
+The three-lane build (NUM_LANES = 3) is being built. rsl_venc takes
+NUM_LANES and RD_DATA_W, but stops elaboration with NUM_LANES = 3 because
+the three-lane units are not wired together at its top level yet, so none
+of the top-level runs below has taken place on that build. CONFIG and the
+64-byte alignment check are in rsl_csr. The top-level testbench has its side of the build in place. Its read
 memory returns 64-byte beats placed by address, the testbench places every
 plane address and stride at a multiple of 64 and counts read units of 64
 bytes, and the read memory fails any burst whose ARSIZE is not that of the
@@ -553,11 +553,9 @@ the CI time limit:
 * the ``builds`` set
 * the ``lanes`` set
 
-The ``lanes`` set also runs on the default build, outside ``make test``,
-where the descriptors of finding 25 of the design review must be coded as
-before. On this tree ``align_stride``, ``align_addr`` and
-``align_proxy_stride`` pass on the default build, and ``config_reg`` fails
-because CONFIG is not implemented yet (see the known issues).
+The ``lanes`` set also runs in the default build's ``ci`` set, where the
+descriptors of finding 25 of the design review must be coded as before and
+``config_reg`` reads the default build's CONFIG.
 
 .. list-table::
    :header-rows: 1
@@ -587,17 +585,57 @@ because CONFIG is not implemented yet (see the known issues).
 Unit testbenches
 ~~~~~~~~~~~~~~~~
 
-The DCT testbench already runs on two lanes and on three (``make
-test-dct``, see the Forward DCT document). The counter, coder, slice buffer
-and fetch testbenches will run at both widths, 16 and 24 coefficients per
-clock, and the fetch at both 256 and 512 bits. The slice buffer testbench
-takes 12 pairs per clock with every scan and group geometry, and the proxy
-testbench runs behind a 512-bit fetch. The front test (``make test-front``)
-measures 24 samples per clock into the DCT in 4:4:4 on three lanes. The
-proofs whose sizes follow the lane count or the read width
-(``chain_lanes16``, ``fetch_rd_outstanding4``, ``sbuf_mb1`` and
-``sbuf_pair_mb1``) run at both. Apart from the DCT testbench, none of these
-runs exists yet at the three-lane widths.
+These unit testbenches run at both lane counts in ``make test``: the DCT
+(``make test-dct``, 24 samples per clock into the lanes in 4:4:4), the
+register block (``make test-csr``, CONFIG and the alignment rule), the
+token path and the counter's quantizer stages (dv/rcount), the quantizer
+and the coder (``make test-ent``), the slice buffers at 12 pairs per clock
+(``make test-sbuf``), the fetch at 256 and 512 bits (``make test-fetch``)
+and rsl_proxy with triple 4:4:4 beats (``make test-proxy``, fed by a
+stand-in for the three-lane fetch). The front test at 24 samples per clock
+is not built yet. These proofs have a task at the three-lane size:
+``chain_lanes24``, ``fetch_rd_lanes3_outstanding4``, ``csr_check_alpha64``
+and ``pwr_regions27``, with their cover tasks.
+
+At NUM_LANES = 2 each unit must be the logic signed off before the lane
+count. These runs compared a unit with its RTL before the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Unit
+     - Run
+     - Result
+   * - rsl_dct
+     - ``make equiv-dct``, eqy against commit 1069bbd
+     - equal, 629 partitions
+   * - rsl_ent (with its rsl_tokenize, rsl_chain and rsl_code) and
+       rsl_quant
+     - ``make equiv-ent``, eqy against commit 1069bbd
+     - equal, 2,284 and 583 partitions
+   * - rsl_csr
+     - Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct`` of the
+       flattened split against the unsplit module, then eqy of the CONFIG
+       change against the split
+     - equal, 14,298 bits, then 551 partitions
+   * - rsl_pwr
+     - eqy against commit 1069bbd (script not committed)
+     - equal, 105 partitions
+   * - rsl_proxy
+     - ``make equiv-proxy``, eqy against commit 1069bbd
+     - undecided: stopped after 1,070 of about 6,992 partitions, none
+       failed
+   * - rsl_sbuf
+     - formal/sbuf/sbuf_equiv.sh
+     - not recorded here
+   * - rsl_fetch, and the counters' rsl_rcount_counter, rsl_tokenize,
+       rsl_chain, rsl_qpre and rsl_qmul
+     - none committed
+     - not shown
+
+A unit that is not shown equal is laid out again on the default build
+before the three-lane build is signed off.
 
 rsl_qsearch has no lane parameter, and its testbench (``make
 test-qsearch``) measures the slice rate that its decision loop sustains. The

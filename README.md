@@ -195,26 +195,36 @@ The sign-off runs stand as follows. On the RTL before the proxy stream,
 `make synth` and `make synth SYNTH_FLAT=1` time the whole design at 360 MHz
 with no negative setup slack at the slow corner, `make netlist-test` passes
 with the units as netlists in groups and each counter bank represented by
-one counter, and `make pnr` passes on every block as the Layout section takes it,
-rsl_fetch included, which passed on that RTL with all twelve of its ring
-macros placed. The proxy stream then changed rsl_fetch (the place fields
-of its two output streams), rsl_csr, rsl_pack, rsl_pwr (one more region)
-and rsl_venc, and added rsl_proxy. On this tree the lint, elaboration,
-unit and top-level tests, formal proofs, mutants and coverage of `make ci`
-pass, and `make synth-unit` passes for rsl_proxy and rsl_csr.
+one counter, and `make pnr` passes on every block as the Layout section
+takes it, rsl_fetch included, which passed on that RTL with all twelve of
+its ring macros placed. The proxy stream then changed rsl_fetch (the place
+fields of its two output streams), rsl_csr, rsl_pack, rsl_pwr (one more
+region) and rsl_venc, and added rsl_proxy.
 
-These were not run on this tree, and are listed in the known issues
-(quarter-resolution proxy sign-off):
+On the proxy RTL (commit e9d6e44) these passed: `make synth` and `make
+synth SYNTH_FLAT=1` (+1200 and +1207 ps), the `perf_8k` set and `duty_4k`
+with their earlier cycle counts, the 8K proxy rating and `duty_4k_proxy`,
+the netlist-top groups of rsl_ent, rsl_csr and rsl_pwr and of rsl_quant
+and rsl_dct with the new proxy frame, and `make pnr` of rsl_pwr. These did
+not pass or did not run, and are listed in the known issues
+(quarter-resolution proxy sign-off, Layout):
 
-- `make synth` and `make synth SYNTH_FLAT=1` of the whole design, and
-  `make netlist-test` with a proxy frame.
-- `make pnr` of rsl_proxy, and again of rsl_fetch, rsl_csr, rsl_pack and
-  rsl_pwr on their changed RTL.
-- The 8K throughput with the proxy (perf_8k_proxy_sw8, perf_8k_proxy_sw1),
-  the 4K60 duty with the proxy (duty_4k_proxy), and the perf_8k set and
-  duty_4k without it.
+- `make pnr` of rsl_fetch, a miss after two attempts, in hold repair at
+  the clock tree and then in global routing.
+- `make pnr` of rsl_proxy, which ended its first attempt in global
+  routing, and of rsl_csr and rsl_pack, which have not run on their new
+  RTL.
+- The other netlist-top groups, `make netlist-reset` and the counter
+  netlist targets with the proxy RTL.
 - The whole netlist in one simulation, and either counter bank whole as a
   netlist (it fits in neither simulator here).
+
+Later changes on this tree (the split of rsl_csr into its register file,
+queue, frame and result modules, the CONFIG register and the three-lane
+logic of the units) keep the default build's logic. Where it was checked,
+the units at NUM_LANES = 2 are equivalent to their RTL before the change
+(Verification runs, section Three-lane build, says which unit was proved
+by which run).
 
 ## Build and test
 
