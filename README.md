@@ -183,6 +183,21 @@ byte model of the proxy picture, with bursts split at 4 KB, partial last
 beats, gaps and random data between valid beats, backpressure, flushes and
 reset.
 
+## Three-lane build
+
+A build with NUM_LANES = 3 is planned for 4:4:4 12-bit at 8K60: a 512-bit
+read master, three DCT lanes and a coding core at 24 coefficients per
+clock, with the write master at 256 bits and the bitstream unchanged. The
+interface document gives its parameter, the CONFIG register at 0x030 that
+tells the builds apart (0x00202002 on the default build), the 64-byte
+alignment of every plane address and stride that it needs, and the ratings
+of both builds (section Three-lane build). CONFIG and the alignment check
+are in every build. The units have their three-lane logic, each tested in
+its own testbench at both lane counts, but rsl_venc refuses NUM_LANES = 3
+at elaboration until they are wired together, so nothing of this build
+runs at the top level yet and none of its ratings has been measured (known
+issues, three-lane build).
+
 ## Release 1.0
 
 This is version 1.0. It has every feature listed above except the alpha
