@@ -391,6 +391,7 @@ that step.
 | rsl_dct_lane | part of rsl_dct, whole | 37,092 | +276 | +18 | 1.900 | pass on this RTL: its router violations fell from 7,836 after the first detailed-routing iteration through 736, 383 and 7 to none | 39 min with a peak of 12.2 GB: 16 min to global routing on 3 threads beside the 8K simulations, then 21 min of detailed routing on 6 threads beside the rsl_sbuf_rd route, load average about 8 on 8 cores |
 | rsl_fetch | unit, whole, with all twelve ring macros placed by syn/pnr/fetch_macros.tcl | 37,571 (48,683 after layout) | +155 | +10 (+83 at WC) | 11.854 | pass on the RTL before the proxy stream: no router DRC violation, every net routed, 9,612 hold buffers placed at the clock tree. Its router violations fell from 14,384 after the first detailed-routing iteration through 2,475 and 2,080 to none. The first attempt was ended by the out-of-memory killer in detailed routing at 19.4 GB | 109 min of flow time, 77 min of it detailed routing on 6 threads with a peak of 19.7 GB, beside testbench builds at a load average of 5 to 22 on 8 cores |
 | rsl_fetch | unit, whole, proxy RTL (commit e9d6e44) | 39,961 | | | | miss after two attempts. The first stopped in hold repair at the clock tree when it reached its buffer limit (10,607 hold buffers, hold WNS -123 ps at the R data register, 2,374 failing endpoints). The second repaired with a budget of 35% of the instances and closed hold at the clock tree with 10,909 buffers, but global routing ended with overflow on 961 gcell edges, every one at the die edge where `m_axi_rdata` enters (x 300 to 306 um, y 200 to 260 um), crowded by the hold buffer chains of the R data register | 11 min to the clock tree in the first, 48 min to the end of global routing in the second, on 6 threads at a load average of 12 to 25 on 8 cores |
+| rsl_proxy | unit, whole, proxy RTL (commit e9d6e44) | 44,365 | | | | not finished: the first attempt closed hold at the clock tree with 4,548 hold buffers and ended in global routing with overflow on 29 gcell edges, between the read data pins of the alpha plane's two buffer macros, which the macro placer put face to face | 104 min to the end of global routing on 3 threads, beside the 8K simulations, netlist builds and unit tests at a load average of about 24 on 8 cores |
 | rsl_chain | part of rsl_ent and of every counter, whole | 42,608 | +1147 | +28 | 3.020 | pass on the third attempt of this pass: its router violations fell from 12,737 after the first iteration through 1,805, 1,288, 28, 3 and 3 to none. The first two routes were ended by the out-of-memory killer at about 12.2 GB, while rsl_ent_word and later rsl_alpha_buf routed beside them and testbenches were compiled | 57 min of detailed routing on 3 threads with a peak of 12.2 GB, beside placement and global routing of smaller blocks and unit tests, load average 7 to 11 on 8 cores |
 | rsl_qpre | part of rsl_quant and rsl_rcount, whole | 44,776 (46,983 before the interlaced frames) | +1030 | +30 | 1.254 | pass on this RTL | 33 min with a peak of 13.0 GB on 6 threads, its detailed route beside unit tests, a testbench build and `make synth`, load average about 7 on 8 cores |
 | rsl_pack_wr | part of rsl_pack | 56,816 | | | | laid out only within rsl_pack | |
