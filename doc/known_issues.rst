@@ -258,3 +258,15 @@ here. A release has none of the feature or corruption entries.
        minutes. The AXI4-Lite write progress check is bounded at depth 40,
        because pdr gave no answer. The slice buffer cover reaches only the
        first handover from fill to the coarse pass.
+   * - Synthesis of the lane-count modules
+     - rsl_qpre, rsl_qmul, rsl_tokenize, rsl_chain and rsl_rcount_counter
+       now take ``NUM_LANES``. ``make synth`` synthesizes each of them once
+       and refuses a module with parameters, so it stops on them until its
+       script takes the lane count. The 24-lane modules have not been
+       synthesized, so the timing of the chain's second stage, which holds
+       three levels of the prefix on three lanes against two on two lanes,
+       has not been measured.
+   * - Padding at the coder and the counter bank
+     - rsl_ent and rsl_rcount give their tokenizer and counters
+       ``s_pad = 0``, which is right on two lanes. On three lanes they must
+       pass the padding count of each beat's tag beside its last-beat flag.

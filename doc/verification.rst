@@ -482,6 +482,136 @@ model, every burst (32-byte aligned, no 4 KB crossing, strobes only on the
 last beat, no byte outside a proxy line), the pass-through of both streams
 with the proxy bit clear, flushes at many points and reset in mid-frame.
 
+Token path at 24 lanes
+---------------------
+
+The quantizer lanes (rsl_qpre, rsl_qmul), the tokenizer (rsl_tokenize), the
+adaptation chains (rsl_chain) and the counter (rsl_rcount_counter) take
+``NUM_LANES``, 2 by default, and handle 16 or 24 coefficients a clock.
+rsl_code codes one token and has no lane count. On three lanes rsl_qpre
+takes 12 pairs and their raster indices, and the counter sums 24 code
+lengths in the same stage as 16 before. The chain's prefix has five levels.
+Levels 0 and 1 are resolved in its first stage and levels 2 to 4 in the
+second, because each level is one 8:1 select of 3 bits, so every latency
+stays as it was (3 cycles of ce for rsl_qpre, 2 for rsl_qmul and
+rsl_tokenize, 3 for rsl_chain and 11 for the counter).
+
+The last word of a component on three lanes can end in 8 or 16 padded
+lanes. The tokenizer and the counter take their count of padded 8-lane
+groups on ``s_pad`` (0, 1 or 2), beside ``s_last``. A padded lane gives no
+token and neither extends nor ends a run, and the component's end run is
+placed on the last lane that holds a coefficient (lane 23, 15 or 7). On two
+lanes ``s_pad`` must be 0, and no logic reads it. The bound checker of the
+tokenizer asserts both rules and that no token lands in a padded lane.
+
+``make test-rcount`` runs two testbenches at 16 and at 24 lanes besides the
+counter bank and code tests. tb_rsl_qlane drives rsl_qpre and rsl_qmul and
+checks every weighted magnitude and level against the quantizer rule of the
+bitstream format (section Quantizer). tb_rsl_token drives rsl_tokenize,
+rsl_chain, one rsl_code per lane and one rsl_rcount_counter with the same
+levels. It checks every lane's token and states at the chain's output,
+every lane's code length and code bits, and the counter's luma and chroma
+bytes of every slice, all against its own model of the code families and
+the adaptation rule (sections Code families and Adaptation of the bitstream
+format). The model's bit count of every component is checked against the
+reference model's coder as well. The counter takes each level L as a
+weighted magnitude of 16 |L| with RS(s) = 65536, which the quantizer rule
+maps back to L. In both testbenches ce is low in about one cycle of eight,
+and beats come with random gaps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Content
+   * - Checkerboards
+     - Every block a full-range 12-bit checkerboard of 1, 2, 4 or 8 sample
+       squares in either phase, transformed and quantized at scale 1 with
+       unit weights, slices of 1 to 8 macroblocks in 4:2:2 and 4:4:4
+   * - Runs across words
+     - Nonzero levels on both sides of every word boundary, levels 3 words
+       and 5 lanes apart, one nonzero level per word, and a component
+       with only its first and its last but one AC level set
+   * - Padding
+     - Every component size of 4:2:2 and 4:4:4 slices of 1 to 8
+       macroblocks, random levels in every padded lane
+   * - All-zero words
+     - All-zero components, and components whose AC levels are all zero
+   * - Random
+     - 400 slices of random size, density and magnitude, levels of 16383
+       included
+   * - Flush
+     - A flush after 5 words of a component, then a whole slice
+   * - Quantizer
+     - 4 beats at every scale with each of four matrix kinds, the range
+       edges -16384 and 16383 at scales 1 and 64, and 4,000 random beats
+
+.. list-table:: Results of ``make test-rcount``
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - 16 lanes
+     - 24 lanes
+   * - Beats, components, slices checked
+     - 85,141, 962, 481
+     - 61,417, 962, 481
+   * - DC, AC and end-run tokens
+     - 21,300, 617,366, 476
+     - 22,916, 656,103, 505
+   * - DC, token and end-run escapes
+     - 213, 6,351, 52
+     - 219, 7,743, 49
+   * - Last words with 0, 8 and 16 padded lanes
+     - 962, 0, 0
+     - 266, 356, 340
+   * - Quantizer beats checked, levels clamped
+     - 5,088, 43
+     - 5,088, 72
+   * - Failures
+     - 0
+     - 0
+
+Each unit at ``NUM_LANES = 2`` is the logic that was signed off before the
+lane count came in. ``formal/equiv/lanes.sh`` proves it with eqy against
+the RTL of commit 1069bbd, the last commit before any unit took the lane
+count. Where a module has gained ``s_pad``, the script adds the same port,
+unused, to its copy of the old RTL, so the proof holds for every value of
+it. Every partition was proved by temporal induction of depth 5 (the eqy
+``sat`` strategy), and SymbiYosys, the fallback, was not needed. The run is
+not part of ``make ci``.
+
+.. list-table:: Two-lane equivalence (``formal/equiv/lanes.sh``, two jobs)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Unit
+     - Partitions
+     - Time
+     - Result
+   * - rsl_tokenize
+     - 792
+     - 52 s
+     - equivalent
+   * - rsl_chain
+     - 2,171
+     - 378 s
+     - equivalent
+   * - rsl_qpre (with rsl_rw_rom)
+     - 762
+     - 127 s
+     - equivalent
+   * - rsl_qmul
+     - 360
+     - 40 s
+     - equivalent
+   * - rsl_rcount_counter (with rsl_qmul, rsl_tokenize, rsl_chain and
+       rsl_code)
+     - 9,366
+     - 910 s
+     - equivalent
+
 Formal proofs
 -------------
 
@@ -558,12 +688,12 @@ the assumptions leave the interesting cases reachable.
      - abc pdr, unbounded
      - 39 s
      - 25 regions, the default build
-   * - ``chain_lanes16``
-     - The adaptation chain of 16 lanes gives every token the state of the
-       rule applied in order, and restarts at each component.
+   * - ``chain_lanes16``, ``chain_lanes24``
+     - The adaptation chain of 16 or 24 lanes gives every token the state of
+       the rule applied in order, and restarts at each component.
      - smtbmc bitwuzla, k-induction depth 2
-     - 641 s
-     - Its limit is four times FORMAL_TIMEOUT
+     - 641 s, 809 s
+     - Their limit is four times FORMAL_TIMEOUT
    * - ``fetch_rd_outstanding4``
      - The fetch read path of the four planes (luma, Cb, Cr and alpha)
        writes every R beat into the tile ring exactly once, one cycle after
@@ -658,9 +788,11 @@ the assumptions leave the interesting cases reachable.
 Each time is one task's wall-clock time on a shared 8-core machine, most of
 them with two tasks at a time under a load average of 20 to 30. The chain
 proof's 641 s comes from a run alone on that machine while a CI run of the
-tests shared it. The induction step of ``chain_lanes16`` takes far longer
-than any other task, so ``formal/run.sh`` gives that task four times
-``FORMAL_TIMEOUT``. yices and boolector were tried on it as well and had not
+tests shared it. The induction steps of ``chain_lanes16`` and ``chain_lanes24`` take far
+longer than any other task, so ``formal/run.sh`` gives those tasks four
+times ``FORMAL_TIMEOUT``. ``chain_lanes24`` took 809 s and its cover task
+44 s, one task at a time under a load average of 12 to 25
+(``FORMAL_JOBS=1 formal/run.sh build chain_lanes24 chain_lanes24_cover``). yices and boolector were tried on it as well and had not
 finished after six minutes. In a CI run pinned to two cores of the same
 machine, while other work ran on the remaining cores, the whole
 ``make formal`` took 293 s with two jobs, and ``chain_lanes16`` alone 292 s.
@@ -778,8 +910,10 @@ CI run time
 wall-clock limit. Lint, elaboration, the tests and the mutants then share
 one job server, so their builds fill every core, and ``make coverage``
 merges the data files last. On 8 cores the proofs take about as long as
-``chain_lanes16`` alone, and every later step is limited by the CPU time of
-the work, most of which is Verilator builds.
+``chain_lanes24``, the longest task, and every later step is limited by the
+CPU time of the work, most of which is Verilator builds. The CPU-seconds
+below were measured before ``chain_lanes24`` and the token and quantizer
+lane testbenches came in, and do not include them.
 
 The table gives the pieces of one CI run in CPU-seconds (user and system
 time from ``/usr/bin/time -v``). Each piece was measured with two jobs on
