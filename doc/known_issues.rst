@@ -262,10 +262,13 @@ here. A release has none of the feature or corruption entries.
      - rsl_qpre, rsl_qmul, rsl_tokenize, rsl_chain and rsl_rcount_counter
        now take ``NUM_LANES``. ``make synth`` synthesizes each of them once
        and refuses a module with parameters, so it stops on them until its
-       script takes the lane count. The 24-lane modules have not been
-       synthesized, so the timing of the chain's second stage, which holds
-       three levels of the prefix on three lanes against two on two lanes,
-       has not been measured.
+       script takes the lane count. ``make synth-unit`` took three of them
+       at ``NUM_LANES = 3`` before placement, at the slow corner, with
+       positive slack on every path kind: rsl_chain 66,901 cells with the
+       worst register-to-register slack 1,967 ps (three prefix levels in
+       its second stage), rsl_tokenize 9,132 cells and 2,041 ps, rsl_qmul
+       51,777 cells and 1,361 ps. rsl_qpre and rsl_rcount_counter have not
+       been synthesized at 24 lanes.
    * - Padding at the coder and the counter bank
      - rsl_ent and rsl_rcount give their tokenizer and counters
        ``s_pad = 0``, which is right on two lanes. On three lanes they must
