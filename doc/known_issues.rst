@@ -345,3 +345,18 @@ here. A release has none of the feature or corruption entries.
        clock-gate check after the flush, with no stream, write or idle error.
        Its cause has not been found. Every other case of that build passes,
        and the build is run by ``make test-proxy`` without failing it.
+   * - Synthesis of the lane-count modules
+     - rsl_qpre, rsl_qmul, rsl_tokenize, rsl_chain and rsl_rcount_counter
+       now take ``NUM_LANES``. ``make synth`` synthesizes each of them once
+       at the build's lane count. It has not run since they changed.
+       ``make synth-unit`` took three of them
+       at ``NUM_LANES = 3`` before placement, at the slow corner, with
+       positive slack on every path kind: rsl_chain 66,901 cells with the
+       worst register-to-register slack 1,967 ps (three prefix levels in
+       its second stage), rsl_tokenize 9,132 cells and 2,041 ps, rsl_qmul
+       51,777 cells and 1,361 ps. rsl_qpre and rsl_rcount_counter have not
+       been synthesized at 24 lanes.
+   * - Padding at the coder and the counter bank
+     - rsl_ent and rsl_rcount give their tokenizer and counters
+       ``s_pad = 0``, which is right on two lanes. On three lanes they must
+       pass the padding count of each beat's tag beside its last-beat flag.
