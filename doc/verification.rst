@@ -629,8 +629,11 @@ count. These runs compared a unit with its RTL before the change.
    * - rsl_sbuf
      - formal/sbuf/sbuf_equiv.sh
      - not recorded here
-   * - rsl_fetch, and the counters' rsl_rcount_counter, rsl_tokenize,
-       rsl_chain, rsl_qpre and rsl_qmul
+   * - rsl_tokenize, rsl_chain, rsl_qpre, rsl_qmul and
+       rsl_rcount_counter
+     - formal/equiv/lanes.sh, eqy against commit 1069bbd
+     - equal, 792, 2,171, 762, 360 and 9,366 partitions
+   * - rsl_fetch
      - none committed
      - not shown
 
