@@ -144,11 +144,21 @@ here. A release has none of the feature or corruption entries.
        rsl_alpha and rsl_proxy, the reset groups and the counter targets
        did not run.
    * - CI time
-     - One clean ``.ci/run`` of this tree on 8 cores took 32.6 minutes, over
-       the 30-minute aim, because the proxy stream added 28 top-level tests,
-       two unit testbenches and ten mutant rows. The 2-core time has not
-       been measured on this tree; the last figure, 83.3 minutes, is from the
-       tree before the fetch walkers moved behind the fetch gate.
+     - Not measured on this tree. The three-lane work added unit testbench
+       builds at a second lane count (rsl_dct, rsl_csr, rsl_fetch, rsl_sbuf,
+       the token path, rsl_quant, rsl_ent and rsl_proxy), the proof tasks
+       ``chain_lanes24``, ``fetch_rd_lanes3_outstanding4``,
+       ``csr_check_alpha64`` and ``pwr_regions19``/``pwr_regions27``, and each
+       rsl_csr mutant copy now builds two testbenches. A 6-core run
+       (``CI_NPROC=6``) and a 2-core run (``CI_NPROC=2``) of an earlier tree
+       of this session were started side by side, pinned apart, while other
+       work shared the six cores. Formal took 1,130 s on the six cores and
+       457 s on the two (48 tasks; ``chain_lanes24`` alone 415 s on two
+       cores). The 2-core run was stopped about an hour in, because it could
+       not end within the session, so the 2-core time on this tree is
+       unknown and may be near the 120-minute limit. The last measured
+       figures are 32.6 minutes on 8 cores and 83.3 minutes on 2 cores, both
+       on earlier trees.
    * - Write master proof depth
      - ``pack_wr_order`` proves, with the proxy source, that every accepted
        address gets exactly its beats in order, that no address is issued
