@@ -7,11 +7,12 @@ CSR_CHECKERS := dv/checkers/rsl_fifo_chk.sv dv/checkers/rsl_csr_chk.sv dv/checke
 CSR_TB := dv/csr/tb_rsl_csr.sv
 
 # Builds under test: the default, and the three-lane build with its 512-bit read master.
-# The default build keeps the folder it always had.
+# Each has a folder of its own beside the other, because a Verilator build nested in
+# another's folder lost its precompiled header when both built at once.
 CSR_BUILDS ?= default lanes3
 CSR_PARAMS_default :=
 CSR_PARAMS_lanes3 := NUM_LANES=3 RD_DATA_W=512
-csr_dir = $(CSR_DIR)$(if $(filter-out default,$(1)),/$(1))
+csr_dir = $(CSR_DIR)/$(1)
 
 .PHONY: test-csr
 
@@ -29,7 +30,7 @@ $(foreach build,$(CSR_BUILDS),$(eval $(call CSR_BUILD_RULE,$(build))))
 test-csr: $(foreach build,$(CSR_BUILDS),$(call csr_dir,$(build))/Vtb_rsl_csr)
 	@status=0; \
 	for build in $(CSR_BUILDS); do \
-	  dir=$(CSR_DIR); [ $$build = default ] || dir=$(CSR_DIR)/$$build; \
+	  dir=$(CSR_DIR)/$$build; \
 	  echo "run tb_rsl_csr $$build"; \
 	  $$dir/Vtb_rsl_csr $(SIM_RUN_FLAGS) $(call coverage_file,$$dir/coverage.dat) || status=1; \
 	done; \
