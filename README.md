@@ -312,7 +312,7 @@ placement come from synthesis only.
 | Line coverage of rtl/, unit and top-level tests merged, the alpha coder's and the proxy unit tests included | at least 90% | 100% (4,259 of 4,259) on the tree before the three-lane work (commit 4d955a3); not measured on this tree | `make coverage` after `make test` |
 | Branch coverage of rtl/, same tests | at least 90% | 99.71% (1,748 of 1,753) on commit 4d955a3; not measured on this tree | `make coverage` after `make test` |
 | Test-plan cover points hit | all | 155 of 156 on commit 4d955a3, before the `proxy_pages` test, which hits `c_proxy_burst_split_4k`, the one point missed there. Not measured on this tree, which also adds the three-lane cover points of the unit testbenches | `make coverage` after `make test` |
-| Mutants killed or proved equivalent | every row, at most two waived | 60 rows (30 of release 1.0, 12 on the alpha plane, 8 on the interlaced frames, 10 on the lines of the proxy stream): 54 killed, 5 proved equivalent (m58 by dv/mutants/rsl_proxy_mean_miter.sv), 1 waived (m32, reason in the table). On this tree 57 rows ran as their table says in a 6-core CI run of commit 0c2170f, and m48, m49 and m53, whose lines the three-lane work rewrote, were carried to the new lines with the same fault and run again with `make mutants MUTANT_IDS=...` (see the known issues for any not yet killed). No rows have been drawn on the three-lane lines yet | `make mutants` |
+| Mutants killed or proved equivalent | every row, at most two waived | 60 rows (30 of release 1.0, 12 on the alpha plane, 8 on the interlaced frames, 10 on the lines of the proxy stream): 54 killed, 5 proved equivalent (m58 by dv/mutants/rsl_proxy_mean_miter.sv), 1 waived (m32, reason in the table). On this tree 57 rows ran as their table says in a 6-core CI run of commit 0c2170f, and m48, m49 and m53, whose lines the three-lane work rewrote, were carried to the new lines with the same fault and killed again by `make mutants MUTANT_IDS="m48 m49 m53"`. No rows have been drawn on the three-lane lines yet | `make mutants` |
 | Formal proofs | every task decided | 48 of 48 tasks pass on commit 0c2170f (later commits change documents and mutant rows only), in a 2-core and a 6-core CI run, among them `chain_lanes24`, `fetch_rd_lanes3_outstanding4`, `csr_check_alpha64` and `pwr_regions19` and `pwr_regions27` at the three-lane sizes. Bounded tasks: depth 40, 12, 12, and 10 for both widths of `pack_wr_order` | `make formal` |
 | Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models, rsl_alpha and rsl_proxy included, proxy RTL (commit e9d6e44) | at least 0 | +1200 ps (rsl_csr's flush register to an ACTIVITY counter of rsl_pwr). Synthesis took 15.5 minutes at a load average of about 12 on 8 cores | `make synth` |
 | Worst setup slack, whole netlist in one OpenSTA run, counters included, proxy RTL (commit e9d6e44) | at least 0 | +1207 ps (the DCT's read bank select to the column pass of lane 0), 2,956,633 cells, 223,144 flops, 77 macros (9.5 GB peak, 7.1 minutes of timing). +1207 ps on the RTL before the proxy stream | `make synth SYNTH_FLAT=1` |
