@@ -94,6 +94,14 @@ here. A release has none of the feature or corruption entries.
        ``perf_8k_proxy_444_sw1`` and ``duty_4k_444``, the synthesis of the
        build, its netlist tests and layouts, and mutant rows on the
        three-lane lines.
+   * - Three-lane slice buffer group overwrite
+     - In the three-lane slice buffers a stream that has finished writing a
+       group can come round the ring and write that group's buffer again
+       while the other stream is still writing it, which corrupts the
+       group. It was found by a bounded proof of the three-lane ownership
+       rules, and a fix with a test that fails without it exists but is not
+       on this tree. It is reached only at NUM_LANES = 3, which rsl_venc
+       refuses at elaboration.
    * - Scale search at the three-lane slice rate
      - With eight counters rsl_qsearch sustains one slice every 24 cycles
        in its unit testbench (counter latency 16). A 4:2:2 slice of width 1

@@ -627,8 +627,10 @@ count. These runs compared a unit with its RTL before the change.
      - undecided: stopped after 1,070 of about 6,992 partitions, none
        failed
    * - rsl_sbuf
-     - formal/sbuf/sbuf_equiv.sh
-     - not recorded here
+     - formal/sbuf/sbuf_equiv.sh: its sub-modules are unchanged and take
+       the same parameters, and a miter of the two top modules is proved
+       with abc pdr (eqy itself did not decide)
+     - equal
    * - rsl_tokenize, rsl_chain, rsl_qpre, rsl_qmul and
        rsl_rcount_counter
      - formal/equiv/lanes.sh, eqy against commit 1069bbd
