@@ -59,3 +59,28 @@ test-fetch-proxy: $(foreach build,$(PROXY_BUILDS),$(FETCH_DIR)/proxy-$(build)/Vt
 	  grep -q "^PASS tb_proxy" $(FETCH_DIR)/proxy-$$build/run.log || status=1; \
 	done; \
 	exit $$status
+
+# Equivalence of the default build with the two-lane RTL before NUM_LANES, taken from git
+# (not in CI, 10 to 20 minutes with two jobs)
+FETCH_EQUIV_REV ?= 1069bbd
+FETCH_EQUIV_DIR := $(FETCH_DIR)/equiv
+FETCH_EQUIV_GOLD := rsl_fifo.v rsl_spram.v rsl_spram_tile.v rsl_fetch_walk.v rsl_fetch_ring.v \
+	rsl_fetch_seq.v rsl_fetch_fmt.v rsl_fetch_alpha.v rsl_fetch_rd.v rsl_fetch.v rsl_defs.vh
+
+.PHONY: equiv-fetch
+
+equiv-fetch:
+	@command -v eqy >/dev/null || { echo "equiv-fetch: FAIL, eqy is not on PATH"; exit 1; }
+	@echo "equiv-fetch: rsl_fetch against revision $(FETCH_EQUIV_REV)"
+	@rm -rf $(FETCH_EQUIV_DIR) && mkdir -p $(FETCH_EQUIV_DIR)/gold
+	@for file in $(FETCH_EQUIV_GOLD); do \
+	  git show $(FETCH_EQUIV_REV):rtl/$$file > $(FETCH_EQUIV_DIR)/gold/$$file || exit 1; \
+	done
+	@sed -e "s|{gold}|$(abspath $(FETCH_EQUIV_DIR))/gold|g" -e "s|{rtl}|$(CURDIR)/rtl|g" \
+	  -e "s|{macros}|$(CURDIR)/rtl/macros|g" -e "s|{root}|$(CURDIR)|g" \
+	  dv/fetch/rsl_fetch_equiv.eqy > $(FETCH_EQUIV_DIR)/rsl_fetch_equiv.eqy
+	@echo "equiv-fetch: partitioning and proving, log in $(FETCH_EQUIV_DIR)/eqy.log"
+	@cd $(FETCH_EQUIV_DIR) && eqy -f -j $(or $(JOBS),2) -d work rsl_fetch_equiv.eqy > eqy.log 2>&1 || true
+	@grep -v "Warning: Wire" $(FETCH_EQUIV_DIR)/eqy.log | grep -E "Could not prove|DONE" | tail -n 20
+	@grep -q "DONE (PASS" $(FETCH_EQUIV_DIR)/eqy.log || { echo "equiv-fetch: FAIL"; exit 1; }
+	@echo "equiv-fetch: PASS, $$(grep -c 'Proved equivalence' $(FETCH_EQUIV_DIR)/eqy.log) partitions proved"
