@@ -258,3 +258,20 @@ here. A release has none of the feature or corruption entries.
        minutes. The AXI4-Lite write progress check is bounded at depth 40,
        because pdr gave no answer. The slice buffer cover reaches only the
        first handover from fill to the coarse pass.
+   * - Three-lane fetch sign-off
+     - rsl_fetch at NUM_LANES = 3 has run in its unit testbench and in the
+       read tracker proof only, because the three-lane top level is not
+       assembled yet. It has not been synthesized, timed or laid out, and
+       syn/pnr/fetch_macros.tcl places only the twelve ring macros of the
+       default build, not the 24 of the three-lane ring. ``make lint`` and
+       ``make elab`` reach the three-lane fetch only through a three-lane
+       top level. Verilator -Wall, slang and the elaboration checks were run
+       by hand on rsl_fetch with NUM_LANES = 3 and are clean.
+   * - Read bus margin of three-lane 4:4:4 with alpha
+     - At one 4:4:4 beat every other cycle a macroblock needs 32 read beats
+       of 512 bits in 32 cycles when alpha is on, so the read bus has no
+       spare cycle. The unit test held that rate at a 200-cycle latency
+       without 4 KB splits. Splits or a longer latency will slow the fetch
+       below it, which the alpha limit of 4.8 cycles per block allows (it
+       needs 0.375 beats per clock), but no 8K 4:4:4 frame with alpha has
+       been run on the three-lane build.

@@ -482,6 +482,109 @@ model, every burst (32-byte aligned, no 4 KB crossing, strobes only on the
 last beat, no byte outside a proxy line), the pass-through of both streams
 with the proxy bit clear, flushes at many points and reset in mid-frame.
 
+Fetch tests
+-----------
+
+``make test-fetch`` runs the fetch testbench on four builds: the default
+build, MAX_SLICE_MB = 1, AXI_DATA_W = 128 and NUM_LANES = 3, whose read
+master is 512 bits wide. The testbench models the three planes and the alpha
+plane in memory and builds every row beat, alpha line, tag, place and burst
+it expects from the bitstream format's sample order, never from the design.
+It checks each beat sample for sample, each burst's address and length, and
+that every beat holding picture samples is read exactly once. The memory
+gives random latency and random R and AR gaps, and the sink random
+backpressure.
+
+On the three-lane build every plane address and stride in the tests is a
+multiple of 64 bytes, which rsl_csr checks. A 4:4:4 row beat holds the luma,
+Cb and Cr lines of one macroblock line in slots 0, 1 and 2, under the tag and
+place of the luma line. Every other beat holds one line in slot 0, with slots
+1 and 2 zero. The place fields describe proxy tiles of at most 256 samples
+(16 macroblocks of a plane, 32 in 4:2:2 chroma), half a fetch tile at 512
+bits, so rsl_proxy sees the same places on both read widths.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Case
+     - Builds
+   * - Shapes from 17 x 16 to 8192 wide, odd widths and heights that
+       replicate the edge of every plane, both formats and depths, every
+       slice width the build allows
+     - all four
+   * - Tile lines across 4 KB pages, and a stride one beat over 4 KB that
+       puts the split at every beat of a tile line, in both formats, with
+       alpha and in fields
+     - all four
+   * - SLVERR and DECERR on luma and alpha bursts, in the first and in the
+       second field, flush with an address held, reset with bursts in flight
+       and a frame started in the first cycle after reset
+     - all four
+   * - Interlaced frames in both field orders, alpha in fields, rate across
+       the field boundary against the same picture progressive
+     - all four
+   * - Random shapes, strides, addresses, latency and throttling
+     - all four
+   * - 4:4:4 with a sink that takes a beat every other cycle, as the three DCT
+       lanes do, progressive, in fields, with alpha, and 8192 wide with every
+       fourth tile line split at 4 KB
+     - NUM_LANES = 3
+
+The three-lane build must give one 4:4:4 beat every other cycle once the
+first macroblock row is out, with a 200-cycle read latency. The figures
+below come from ``make test-fetch`` on the NUM_LANES = 3 build, with no
+throttling but that of the sink. Bus use counts the 512-bit beats over the
+cycles from frame start to the last row beat, start-up included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 20 18
+
+   * - Case
+     - Row beats per clock after the first macroblock row
+     - Target
+     - Read bus busy
+   * - paced 4:4:4, 1024 x 64
+     - 0.500
+     - 0.5
+     - 67.0%
+   * - paced 4:4:4 with alpha, 1024 x 64
+     - 0.500
+     - 0.5
+     - 89.4%
+   * - paced 4:4:4, 8192 x 48, one tile line in four split at 4 KB
+     - 0.500
+     - 0.5
+     - 73.5%
+   * - unthrottled 4:4:4, 512 x 64
+     - 0.750
+     - none
+     - 81.0%
+   * - unthrottled 4:2:2, 1024 x 64
+     - 1.000
+     - none
+     - 44.8%
+
+A 4:4:4 beat needs 1.5 bus beats, so the read bus limits an unthrottled
+4:4:4 frame to 0.667 beats per clock. The 0.750 of the small frame comes
+from tiles already in the ring when the last row starts. The cover point
+``c_read_4k_split_512`` of dv/fetch/tb_fetch_cover.sv counts a tile line
+split at a 4 KB page on the 512-bit bus.
+
+At its default parameters rsl_fetch must stay the two-lane logic that it was
+before NUM_LANES. ``make equiv-fetch`` takes that RTL from git (revision
+1069bbd, which you can change with ``FETCH_EQUIV_REV``) and proves the two
+equivalent with eqy, with the configuration dv/fetch/rsl_fetch_equiv.eqy.
+Both copies are flattened with the open clock gate of the proofs, every ring
+macro is cut out, so that its read data is a free input of both copies and
+its address and enables are compared, and the ports and every register are
+paired by name. The macros' write data is the beat register in both copies,
+which is compared in its place. On this tree all 901 partitions were proved by the ``sat``
+strategy (temporal induction to at most 5 steps), in 8 minutes with two jobs
+under a load average of about 17 and in 20 minutes under one of about 20. The clock gate itself is not in the proof, but it and its enable are
+the same in both copies.
+
 Formal proofs
 -------------
 
@@ -577,6 +680,13 @@ the assumptions leave the interesting cases reachable.
      - 52 s
      - The walker issues at most 4 bursts at a time (the tracker holds 16),
        8-bit beats, and the slave returns beats of accepted bursts only
+   * - ``fetch_rd_lanes3_outstanding4``
+     - The same properties on the read path of the three-lane build, with
+       512-bit beats.
+     - smtbmc bitwuzla, k-induction depth 2
+     - 19 s
+     - The walker issues at most 4 bursts at a time, and the slave returns
+       beats of accepted bursts only
    * - ``sbuf_mb1``
      - Only a buffer's owner writes, reads or releases it. Owners step fill,
        coarse, fine, coding and back. Every stage releases the buffers in
