@@ -450,8 +450,8 @@ module tb_rsl_csr #(
     #1;
   endtask
 
-  task automatic axil_write(input logic [11:0] address, input logic [31:0] value,
-                            input logic [3:0] strobe = 4'hF);
+  task automatic axil_write_body(input logic [11:0] address, input logic [31:0] value,
+                                 input logic [3:0] strobe);
     int order;
     bit aw_done;
     bit w_done;
@@ -490,7 +490,7 @@ module tb_rsl_csr #(
     end
   endtask
 
-  task automatic axil_read(input logic [11:0] address, output logic [31:0] value);
+  task automatic axil_read_body(input logic [11:0] address, output logic [31:0] value);
     araddr  = address;
     arvalid = 1'b1;
     forever begin
@@ -515,6 +515,51 @@ module tb_rsl_csr #(
       #1;
       rready = (next_random() % 4 != 0);
     end
+  endtask
+
+  // The tests call axil_write and axil_read over two hundred times, from tasks that are
+  // called many times again, and Verilator copies a task's body into each call. So these
+  // two only hand their arguments to the one process below that runs each handshake, and
+  // wait for it, with the same cycles and the same draws of next_random as before. A caller
+  // that a disable fork ends while its access runs leaves the access to finish.
+  bit          bus_write_pending = 1'b0;
+  bit          bus_read_pending = 1'b0;
+  logic [11:0] bus_write_address;
+  logic [31:0] bus_write_value;
+  logic [ 3:0] bus_write_strobe;
+  logic [11:0] bus_read_address;
+  logic [31:0] bus_read_value;
+
+  initial
+    forever begin
+      wait (bus_write_pending);
+      axil_write_body(bus_write_address, bus_write_value, bus_write_strobe);
+      bus_write_pending = 1'b0;
+    end
+
+  initial
+    forever begin
+      wait (bus_read_pending);
+      axil_read_body(bus_read_address, bus_read_value);
+      bus_read_pending = 1'b0;
+    end
+
+  task automatic axil_write(input logic [11:0] address, input logic [31:0] value,
+                            input logic [3:0] strobe = 4'hF);
+    wait (!bus_write_pending);
+    bus_write_address = address;
+    bus_write_value   = value;
+    bus_write_strobe  = strobe;
+    bus_write_pending = 1'b1;
+    wait (!bus_write_pending);
+  endtask
+
+  task automatic axil_read(input logic [11:0] address, output logic [31:0] value);
+    wait (!bus_read_pending);
+    bus_read_address = address;
+    bus_read_pending = 1'b1;
+    wait (!bus_read_pending);
+    value = bus_read_value;
   endtask
 
   task automatic expect_read(input logic [11:0] address, input logic [31:0] expected,

@@ -820,7 +820,7 @@ module tb_fetch
   endfunction
 
   // Run one frame to the end and check every beat
-  task automatic run_frame(frame_t f, bit print_rate = 0);
+  task automatic run_frame_body(frame_t f, bit print_rate = 0);
     int total;
     int limit;
     int rows;
@@ -924,7 +924,7 @@ module tb_fetch
   endtask
 
   // Alpha held back until every row beat is out, then let go
-  task automatic run_alpha_stall(frame_t f);
+  task automatic run_alpha_stall_body(frame_t f);
     int total;
     int waited;
     bit rows_done;
@@ -958,8 +958,8 @@ module tb_fetch
 
   // Read error mid-frame: drain, hold the error until flush, then a clean frame
   // With second_field set, at_burst counts from the second field's first burst
-  task automatic run_read_error(frame_t f, int at_burst, logic [1:0] resp, bit on_alpha = 0,
-                                bit second_field = 0);
+  task automatic run_read_error_body(frame_t f, int at_burst, logic [1:0] resp,
+                                     bit on_alpha = 0, bit second_field = 0);
     bit timed_out;
     bit ok;
     int beats_before;
@@ -1015,7 +1015,7 @@ module tb_fetch
 
   // Flush with an address held by the slave, then a clean frame
   // With second_field set, the flush also waits until every plane is into the second field
-  task automatic run_abort(frame_t f, int after_cycles, bit second_field = 0);
+  task automatic run_abort_body(frame_t f, int after_cycles, bit second_field = 0);
     bit timed_out;
     bit ok;
     bit held_at_flush;
@@ -1064,7 +1064,7 @@ module tb_fetch
   endtask
 
   // Reset in mid-traffic, then a frame started in the first cycle after reset
-  task automatic run_reset(frame_t first, frame_t second, int after_cycles);
+  task automatic run_reset_body(frame_t first, frame_t second, int after_cycles);
     int total;
     bit timed_out;
     bit ok;
@@ -1097,7 +1097,7 @@ module tb_fetch
   endtask
 
   // Run a picture progressive and then as fields, unthrottled, and compare their rates
-  task automatic run_field_rate(frame_t f);
+  task automatic run_field_rate_body(frame_t f);
     string name = f.name;
     longint progressive_cycles;
     real progressive_window;
@@ -1110,12 +1110,12 @@ module tb_fetch
     f.alpha_percent = 100;
     f.interlaced = 1'b0;
     f.name = {name, " progressive"};
-    run_frame(f, 1);
+    run_frame_body(f, 1);
     progressive_cycles = frame_cycles;
     progressive_window = window_rate;
     f.interlaced = 1'b1;
     f.name = {name, " fields"};
-    run_frame(f, 1);
+    run_frame_body(f, 1);
 
     // Allow one cycle per macroblock row of difference in all, and none at the boundary
     ok = frame_cycles <= progressive_cycles + longint'(field_rows[0] + field_rows[1]) &&
@@ -1127,6 +1127,85 @@ module tb_fetch
            window_rate,
            progressive_window
            ));
+  endtask
+
+  // The test list below calls the run tasks over a hundred times, and Verilator copies a
+  // task's body, with every task that it calls, into each call. So each run task only hands
+  // its arguments to the one process below, which runs the body, and waits for it to end.
+  // The bodies run one at a time as before, with the same cycles and the same random draws.
+  localparam int RUN_FRAME = 0;
+  localparam int RUN_ALPHA_STALL = 1;
+  localparam int RUN_READ_ERROR = 2;
+  localparam int RUN_ABORT = 3;
+  localparam int RUN_RESET = 4;
+  localparam int RUN_FIELD_RATE = 5;
+  int          run_kind;
+  bit          run_pending = 1'b0;
+  frame_t      run_first;
+  frame_t      run_second;
+  int          run_count;
+  logic  [1:0] run_resp;
+  bit          run_flag_a;
+  bit          run_flag_b;
+
+  initial
+    forever begin
+      wait (run_pending);
+      case (run_kind)
+        RUN_FRAME: run_frame_body(run_first, run_flag_a);
+        RUN_ALPHA_STALL: run_alpha_stall_body(run_first);
+        RUN_READ_ERROR: run_read_error_body(run_first, run_count, run_resp, run_flag_a, run_flag_b);
+        RUN_ABORT: run_abort_body(run_first, run_count, run_flag_a);
+        RUN_RESET: run_reset_body(run_first, run_second, run_count);
+        default: run_field_rate_body(run_first);
+      endcase
+      run_pending = 1'b0;
+    end
+
+  task automatic run_request(int kind);
+    run_kind = kind;
+    run_pending = 1'b1;
+    wait (!run_pending);
+  endtask
+
+  task automatic run_frame(frame_t f, bit print_rate = 0);
+    run_first  = f;
+    run_flag_a = print_rate;
+    run_request(RUN_FRAME);
+  endtask
+
+  task automatic run_alpha_stall(frame_t f);
+    run_first = f;
+    run_request(RUN_ALPHA_STALL);
+  endtask
+
+  task automatic run_read_error(frame_t f, int at_burst, logic [1:0] resp, bit on_alpha = 0,
+                                bit second_field = 0);
+    run_first  = f;
+    run_count  = at_burst;
+    run_resp   = resp;
+    run_flag_a = on_alpha;
+    run_flag_b = second_field;
+    run_request(RUN_READ_ERROR);
+  endtask
+
+  task automatic run_abort(frame_t f, int after_cycles, bit second_field = 0);
+    run_first  = f;
+    run_count  = after_cycles;
+    run_flag_a = second_field;
+    run_request(RUN_ABORT);
+  endtask
+
+  task automatic run_reset(frame_t first, frame_t second, int after_cycles);
+    run_first  = first;
+    run_second = second;
+    run_count  = after_cycles;
+    run_request(RUN_RESET);
+  endtask
+
+  task automatic run_field_rate(frame_t f);
+    run_first = f;
+    run_request(RUN_FIELD_RATE);
   endtask
 
   initial begin
