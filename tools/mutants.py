@@ -13,7 +13,9 @@ FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"
 TABLE_HEADER = """\
 # Deliberate test bugs. Each row is a one-line fault that tools/mutants.py
 # applies to a copy of rtl/ under build/mutants/<id>/, never to rtl/ itself.
-# The copy is run against the row's test target, and the test must fail.
+# The copy is run against the row's test target, and the test must fail. Where a
+# target has several builds, the row names the one build that its run makes, so that a
+# copy builds one testbench; make test runs every build of every target.
 # Results: killed (the test fails), equivalent (proved at the ports, see the note)
 # or waived (with the reason in the note). Rows are only ever added, and a row
 # leaves only if it does not build or its line is gone.

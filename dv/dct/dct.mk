@@ -35,14 +35,22 @@ endef
 $(eval $(call dct_build,$(DCT2_DIR),2))
 $(eval $(call dct_build,$(DCT3_DIR),3))
 
-test-dct: $(DCT2_DIR)/Vtb_rsl_dct $(DCT3_DIR)/Vtb_rsl_dct $(DCT_DIR)/blocks.hex
+# Builds under test. A mutant row names the one build that its run needs.
+DCT_BUILDS ?= lanes2 lanes3
+DCT_COVERAGE_lanes2 := coverage.dat
+DCT_COVERAGE_lanes3 := coverage_lanes3.dat
+
+define dct_run
+@echo "test-dct: $(1)"
+$(DCT_DIR)/$(1)/Vtb_rsl_dct $(SIM_RUN_FLAGS) $(call coverage_file,$(DCT_DIR)/$(DCT_COVERAGE_$(1))) \
+	+blocks=$(DCT_DIR)/blocks.hex +coefs=$(DCT_DIR)/$(1)/coefs.txt
+$(DCT_PYTHON) $(DCT_SCRIPT) score --blocks $(DCT_DIR)/blocks.hex --coefs $(DCT_DIR)/$(1)/coefs.txt
+
+endef
+
+test-dct: $(foreach build,$(DCT_BUILDS),$(DCT_DIR)/$(build)/Vtb_rsl_dct) $(DCT_DIR)/blocks.hex
 	@test -n "$(DCT_PYTHON)" || { echo "test-dct: no python3 with SciPy"; exit 1; }
-	@echo "test-dct: two lanes"
-	$(DCT2_DIR)/Vtb_rsl_dct $(SIM_RUN_FLAGS) $(call coverage_file,$(DCT_DIR)/coverage.dat) +blocks=$(DCT_DIR)/blocks.hex +coefs=$(DCT2_DIR)/coefs.txt
-	$(DCT_PYTHON) $(DCT_SCRIPT) score --blocks $(DCT_DIR)/blocks.hex --coefs $(DCT2_DIR)/coefs.txt
-	@echo "test-dct: three lanes"
-	$(DCT3_DIR)/Vtb_rsl_dct $(SIM_RUN_FLAGS) $(call coverage_file,$(DCT_DIR)/coverage_lanes3.dat) +blocks=$(DCT_DIR)/blocks.hex +coefs=$(DCT3_DIR)/coefs.txt
-	$(DCT_PYTHON) $(DCT_SCRIPT) score --blocks $(DCT_DIR)/blocks.hex --coefs $(DCT3_DIR)/coefs.txt
+	$(foreach build,$(DCT_BUILDS),$(call dct_run,$(build)))
 
 # Equivalence of the unit at default parameters with its RTL before the three-lane
 # build, by eqy (not in CI, needs the git history)

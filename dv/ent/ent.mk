@@ -29,16 +29,26 @@ $(eval $(call ent_build,ent,$(ENT_DIR)/ent_lanes3,3,$(ENT_RTL),$(ENT_CHECKERS)))
 $(eval $(call ent_build,quant,$(ENT_DIR)/quant,2,$(QUANT_RTL),$(QUANT_CHECKERS)))
 $(eval $(call ent_build,quant,$(ENT_DIR)/quant_lanes3,3,$(QUANT_RTL),$(QUANT_CHECKERS)))
 
-test-ent: $(ENT_DIR)/quant/Vtb_rsl_quant $(ENT_DIR)/quant_lanes3/Vtb_rsl_quant \
-		$(ENT_DIR)/ent/Vtb_rsl_ent $(ENT_DIR)/ent_lanes3/Vtb_rsl_ent
-	@echo "test-ent: quantizer, two lanes"
-	$(ENT_DIR)/quant/Vtb_rsl_quant $(SIM_RUN_FLAGS) $(call coverage_file,$(ENT_DIR)/quant/coverage.dat)
-	@echo "test-ent: quantizer, three lanes"
-	$(ENT_DIR)/quant_lanes3/Vtb_rsl_quant $(SIM_RUN_FLAGS) $(call coverage_file,$(ENT_DIR)/quant/coverage_lanes3.dat)
-	@echo "test-ent: coder, two lanes"
-	$(ENT_DIR)/ent/Vtb_rsl_ent $(SIM_RUN_FLAGS) $(call coverage_file,$(ENT_DIR)/ent/coverage.dat)
-	@echo "test-ent: coder, three lanes"
-	$(ENT_DIR)/ent_lanes3/Vtb_rsl_ent $(SIM_RUN_FLAGS) $(call coverage_file,$(ENT_DIR)/ent/coverage_lanes3.dat)
+# Builds under test: the quantizer and the coder at two lanes and at three. A mutant row
+# names the one build that its run needs.
+ENT_BUILDS ?= quant quant_lanes3 ent ent_lanes3
+ENT_BINARY_quant := $(ENT_DIR)/quant/Vtb_rsl_quant
+ENT_BINARY_quant_lanes3 := $(ENT_DIR)/quant_lanes3/Vtb_rsl_quant
+ENT_BINARY_ent := $(ENT_DIR)/ent/Vtb_rsl_ent
+ENT_BINARY_ent_lanes3 := $(ENT_DIR)/ent_lanes3/Vtb_rsl_ent
+ENT_COVERAGE_quant := $(ENT_DIR)/quant/coverage.dat
+ENT_COVERAGE_quant_lanes3 := $(ENT_DIR)/quant/coverage_lanes3.dat
+ENT_COVERAGE_ent := $(ENT_DIR)/ent/coverage.dat
+ENT_COVERAGE_ent_lanes3 := $(ENT_DIR)/ent/coverage_lanes3.dat
+
+define ent_run
+@echo "test-ent: $(1)"
+$(ENT_BINARY_$(1)) $(SIM_RUN_FLAGS) $(call coverage_file,$(ENT_COVERAGE_$(1)))
+
+endef
+
+test-ent: $(foreach build,$(ENT_BUILDS),$(ENT_BINARY_$(build)))
+	$(foreach build,$(ENT_BUILDS),$(call ent_run,$(build)))
 
 # Equivalence of both units at default parameters with their RTL before the three-lane
 # build, by eqy (not in CI, needs the git history)

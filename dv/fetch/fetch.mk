@@ -8,7 +8,7 @@ FETCH_TB := dv/fetch/tb_fetch_pkg.sv dv/fetch/tb_fetch_mem.sv dv/fetch/tb_fetch_
 	dv/fetch/tb_fetch.sv
 
 # Builds under test, the last with three lanes and the 512-bit read master
-FETCH_BUILDS := default slice1 axi128 lanes3
+FETCH_BUILDS ?= default slice1 axi128 lanes3
 FETCH_PARAMS_default := AXI_DATA_W=256 MAX_SLICE_MB=8
 FETCH_PARAMS_slice1 := AXI_DATA_W=256 MAX_SLICE_MB=1
 FETCH_PARAMS_axi128 := AXI_DATA_W=128 MAX_SLICE_MB=8
@@ -18,7 +18,7 @@ FETCH_PARAMS_lanes3 := AXI_DATA_W=256 MAX_SLICE_MB=8 NUM_LANES=3
 PROXY_RTL := rtl/rsl_proxy_mean.v rtl/rsl_proxy_plane.v rtl/rsl_proxy_drain.v rtl/rsl_proxy.v
 PROXY_CHECKERS := $(FETCH_CHECKERS) dv/checkers/rsl_proxy_chk.sv
 PROXY_TB := dv/fetch/tb_fetch_pkg.sv dv/fetch/tb_fetch_mem.sv dv/fetch/tb_proxy.sv
-PROXY_BUILDS := default axi128
+PROXY_BUILDS ?= default axi128
 
 .PHONY: test-fetch test-fetch-proxy
 

@@ -18,12 +18,13 @@ $(PACK_DIR)/w128/Vtb_pack: $(PACK_RTL) $(PACK_TB) rtl/rsl_defs.vh
 	$(VERILATOR) $(SIM_FLAGS) -GAXI_DATA_W=128 -Mdir $(PACK_DIR)/w128 --top-module tb_pack \
 		$(PACK_RTL) $(PACK_TB) > $(PACK_DIR)/w128/build.log
 
-test-pack: $(PACK_DIR)/w256/Vtb_pack $(PACK_DIR)/w128/Vtb_pack
-	$(PACK_DIR)/w256/Vtb_pack $(SIM_RUN_FLAGS) +seed=1 \
-		$(call coverage_file,$(PACK_DIR)/w256/coverage-1.dat)
-	$(PACK_DIR)/w256/Vtb_pack $(SIM_RUN_FLAGS) +seed=2 \
-		$(call coverage_file,$(PACK_DIR)/w256/coverage-2.dat)
-	$(PACK_DIR)/w128/Vtb_pack $(SIM_RUN_FLAGS) +seed=1 \
-		$(call coverage_file,$(PACK_DIR)/w128/coverage-1.dat)
-	$(PACK_DIR)/w128/Vtb_pack $(SIM_RUN_FLAGS) +seed=2 \
-		$(call coverage_file,$(PACK_DIR)/w128/coverage-2.dat)
+# Builds under test, two seeds each. A mutant row names the one build that its run needs.
+PACK_BUILDS ?= w256 w128
+
+define pack_run
+$(PACK_DIR)/$(1)/Vtb_pack $(SIM_RUN_FLAGS) +seed=$(2) $(call coverage_file,$(PACK_DIR)/$(1)/coverage-$(2).dat)
+
+endef
+
+test-pack: $(foreach build,$(PACK_BUILDS),$(PACK_DIR)/$(build)/Vtb_pack)
+	$(foreach build,$(PACK_BUILDS),$(foreach seed,1 2,$(call pack_run,$(build),$(seed))))

@@ -9,7 +9,7 @@ PROXY_UNIT_TB := dv/fetch/tb_fetch_pkg.sv dv/fetch/tb_fetch_mem.sv dv/proxy/tb_p
 	dv/proxy/tb_rsl_proxy.sv
 
 # Builds under test; the 128-bit read bus runs a shorter list
-PROXY_UNIT_BUILDS := default axi128 lanes3
+PROXY_UNIT_BUILDS ?= default axi128 lanes3
 PROXY_UNIT_PARAMS_default := AXI_DATA_W=256 MAX_SLICE_MB=8
 PROXY_UNIT_PARAMS_axi128 := AXI_DATA_W=128 MAX_SLICE_MB=8
 PROXY_UNIT_ARGS_axi128 := +short

@@ -17,8 +17,13 @@ $(QSEARCH_DIR)/search%/Vtb_rsl_qsearch: $(QSEARCH_RTL) rtl/rsl_defs.vh $(QSEARCH
 		$(QSEARCH_CFLAGS) $(QSEARCH_RTL) $(QSEARCH_CHECKERS) dv/qsearch/tb_rsl_qsearch.sv \
 		$(QSEARCH_C) $(QSEARCH_MODEL_LIB) > $(@D)/build.log
 
-test-qsearch: $(QSEARCH_DIR)/search8/Vtb_rsl_qsearch $(QSEARCH_DIR)/search4/Vtb_rsl_qsearch
-	$(QSEARCH_DIR)/search8/Vtb_rsl_qsearch $(SIM_RUN_FLAGS) \
-		$(call coverage_file,$(QSEARCH_DIR)/search8/coverage.dat)
-	$(QSEARCH_DIR)/search4/Vtb_rsl_qsearch $(SIM_RUN_FLAGS) \
-		$(call coverage_file,$(QSEARCH_DIR)/search4/coverage.dat)
+# Builds under test. A mutant row names the one build that its run needs.
+QSEARCH_BUILDS ?= search8 search4
+
+define qsearch_run
+$(QSEARCH_DIR)/$(1)/Vtb_rsl_qsearch $(SIM_RUN_FLAGS) $(call coverage_file,$(QSEARCH_DIR)/$(1)/coverage.dat)
+
+endef
+
+test-qsearch: $(foreach build,$(QSEARCH_BUILDS),$(QSEARCH_DIR)/$(build)/Vtb_rsl_qsearch)
+	$(foreach build,$(QSEARCH_BUILDS),$(call qsearch_run,$(build)))

@@ -29,23 +29,18 @@ $(RCOUNT_DIR)/bank%/Vtb_rsl_rcount: $(RCOUNT_RTL) $(RCOUNT_HEADERS) $(RCOUNT_CHE
 		$(RCOUNT_CFLAGS) $(RCOUNT_RTL) $(RCOUNT_CHECKERS) dv/rcount/tb_rsl_rcount.sv $(RCOUNT_C) \
 		$(RCOUNT_MODEL_LIB) > $(@D)/build.log
 
-test-rcount: $(RCOUNT_DIR)/code/Vtb_rsl_code $(RCOUNT_DIR)/bank8/Vtb_rsl_rcount \
-		$(RCOUNT_DIR)/bank4/Vtb_rsl_rcount $(RCOUNT_DIR)/token16/Vtb_rsl_token \
-		$(RCOUNT_DIR)/token24/Vtb_rsl_token $(RCOUNT_DIR)/qlane16/Vtb_rsl_qlane \
-		$(RCOUNT_DIR)/qlane24/Vtb_rsl_qlane
-	$(RCOUNT_DIR)/code/Vtb_rsl_code $(SIM_RUN_FLAGS) $(call coverage_file,$(RCOUNT_DIR)/code/coverage.dat)
-	$(RCOUNT_DIR)/qlane16/Vtb_rsl_qlane $(SIM_RUN_FLAGS) \
-		$(call coverage_file,$(RCOUNT_DIR)/qlane16/coverage.dat)
-	$(RCOUNT_DIR)/qlane24/Vtb_rsl_qlane $(SIM_RUN_FLAGS) \
-		$(call coverage_file,$(RCOUNT_DIR)/qlane24/coverage.dat)
-	$(RCOUNT_DIR)/token16/Vtb_rsl_token $(SIM_RUN_FLAGS) \
-		$(call coverage_file,$(RCOUNT_DIR)/token16/coverage.dat)
-	$(RCOUNT_DIR)/token24/Vtb_rsl_token $(SIM_RUN_FLAGS) \
-		$(call coverage_file,$(RCOUNT_DIR)/token24/coverage.dat)
-	$(RCOUNT_DIR)/bank8/Vtb_rsl_rcount $(SIM_RUN_FLAGS) \
-		$(call coverage_file,$(RCOUNT_DIR)/bank8/coverage.dat)
-	$(RCOUNT_DIR)/bank4/Vtb_rsl_rcount $(SIM_RUN_FLAGS) \
-		$(call coverage_file,$(RCOUNT_DIR)/bank4/coverage.dat)
+# Builds under test, run in this order. A mutant row names the one build that its run needs.
+RCOUNT_BUILDS ?= code qlane16 qlane24 token16 token24 bank8 bank4
+rcount_tb = $(if $(filter code,$(1)),code,$(if $(filter qlane%,$(1)),qlane,$(if $(filter token%,$(1)),token,rcount)))
+rcount_binary = $(RCOUNT_DIR)/$(1)/Vtb_rsl_$(call rcount_tb,$(1))
+
+define rcount_run
+$(call rcount_binary,$(1)) $(SIM_RUN_FLAGS) $(call coverage_file,$(RCOUNT_DIR)/$(1)/coverage.dat)
+
+endef
+
+test-rcount: $(foreach build,$(RCOUNT_BUILDS),$(call rcount_binary,$(build)))
+	$(foreach build,$(RCOUNT_BUILDS),$(call rcount_run,$(build)))
 
 # Token path and one counter at both lane counts
 TOKEN_RTL := rtl/rsl_qmul.v rtl/rsl_tokenize.v rtl/rsl_chain.v rtl/rsl_code.v \

@@ -8,7 +8,7 @@ MACRO_LIST ?= rtl/macros.f
 CHECKER_FILES ?= $(wildcard dv/checkers/*.sv)
 SIM_OPT ?= -O1
 TB_OPT ?= -O1
-TB_VARIANT_OPT ?= -O0
+TB_VARIANT_OPT ?= -O1
 SIM_FLAGS ?= --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style -Irtl \
 	-MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(SIM_OPT)"
@@ -123,8 +123,9 @@ $(TB_DPI_OBJ): dv/tb/tb_dpi.c dv/model/rsl_model.h sw/rsl_venc_regs.h
 # One Verilator build per shipped build. SIM_FLAGS make every warning non-fatal, so an
 # elaboration $error of the RTL (USERERROR) is made fatal again here, or a build of
 # parameters that the RTL rejects would still compile. The default build runs the whole
-# set, so its C++ is optimized (TB_OPT). The other builds run only the short set, which
-# takes less CPU than optimizing would, so they compile without (TB_VARIANT_OPT).
+# set, so its C++ is optimized (TB_OPT). The other builds run the short set, whose frames
+# ran four times slower without optimization (build_frames, 204 s against 50 s in one CI
+# run), more than the optimization costs, so they are optimized too (TB_VARIANT_OPT).
 # make coverage merges the default build's runs only, so the other builds leave
 # out the coverage instrumentation (TB_VARIANT_COVERAGE).
 TB_VARIANT_COVERAGE ?=
