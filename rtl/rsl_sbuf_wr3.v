@@ -108,7 +108,10 @@ module rsl_sbuf_wr3 #(
   reg     [BUFFERS-1:0] luma_hit;
 
   // Accept a Cb/Cr beat while this stream owns its fill buffer
-  assign s_coef_ready = !rst && !flush && !restart && gate_en && granted[coef_buf_reg];
+  // A stream that has finished its part of a group stays out of that buffer until the other
+  // stream finishes too, or it could come round the ring and overwrite the group.
+  assign s_coef_ready = !rst && !flush && !restart && gate_en && granted[coef_buf_reg] &&
+      !coef_done_reg[coef_buf_reg];
   assign coef_accept = s_coef_valid && s_coef_ready;
   assign coef_group_last = s_coef_tag[TAG_MB_LAST_PAIR] && s_coef_tag[TAG_GROUP_LAST_MB] &&
       (s_coef_col == LAST_COL);
@@ -179,6 +182,7 @@ module rsl_sbuf_wr3 #(
   assign luma_clash = coef_accept && (s_coef_tag[TAG_PAIR_LSB] == skid_pair) &&
       (coef_buf_reg == luma_buf_reg);
   assign luma_issue = skid_valid && !rst && !flush && gate_en && granted[luma_buf_reg] &&
+      !luma_done_reg[luma_buf_reg] &&
       !luma_clash;
 
   rsl_sbuf_lane #(

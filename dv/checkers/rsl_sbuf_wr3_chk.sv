@@ -32,12 +32,17 @@ module rsl_sbuf_wr3_chk (
       luma_buf == 2'd0);
 
   // A luma column enters its pipeline only into a fill buffer and never beside a Cb/Cr column
-  // bound for the same half of the same buffer
+  // bound for the same half of the same buffer. Neither stream enters a buffer whose group it
+  // has finished while the other stream is still writing it.
   a_luma_granted :
   assert property (@(posedge clk) disable iff (clear) luma_issue |-> granted[luma_buf]);
   a_luma_apart :
   assert property (@(posedge clk) disable iff (clear) luma_issue && coef_accept &&
       coef_buf == luma_buf |-> coef_half != skid_pair);
+  a_coef_lap :
+  assert property (@(posedge clk) disable iff (clear) coef_accept |-> !coef_done[coef_buf]);
+  a_luma_lap :
+  assert property (@(posedge clk) disable iff (clear) luma_issue |-> !luma_done[luma_buf]);
   a_luma_only_444 :
   assert property (@(posedge clk) disable iff (clear) skid_valid |-> cfg_chroma444);
 

@@ -41,6 +41,7 @@ module tb_rsl_sbuf;
     int mb_cols;
     int mb_rows;
     int input_rate;
+    int luma_rate;
     int ready_rate;
     int schedule;
     int phase;
@@ -562,7 +563,7 @@ module tb_rsl_sbuf;
     cfg_slice_log2 = 2'(frame.slice_log2);
     cfg_interlaced = frame.field;
     input_rate = frame.input_rate;
-    luma_rate = frame.input_rate;
+    luma_rate = frame.luma_rate;
     ready_rate = frame.ready_rate;
     schedule = frame.schedule;
     coef_delay = (frame.phase < 0) ? -frame.phase : 0;
@@ -701,7 +702,7 @@ module tb_rsl_sbuf;
     first_ready = s_coef_valid && s_coef_ready && (!s_luma_valid || s_luma_ready);
     if (!first_ready) $display("  first beat after the interruption was not taken");
     input_rate = next.input_rate;
-    luma_rate  = next.input_rate;
+    luma_rate  = next.luma_rate;
     finish_frame(next, 40 * (input_queue.size() + luma_queue.size()) + 20000, ok);
     report($sformatf("%s then %s", use_reset ? "reset" : "flush", next.name), ok && first_ready);
   endtask
@@ -745,6 +746,7 @@ module tb_rsl_sbuf;
     frame.mb_cols = mb_cols;
     frame.mb_rows = mb_rows;
     frame.input_rate = input_rate;
+    frame.luma_rate = input_rate;
     frame.ready_rate = ready_rate;
     frame.schedule = SCHEDULE_RANDOM;
     frame.phase = 0;
@@ -905,6 +907,16 @@ module tb_rsl_sbuf;
                                       log2[0], 3 * log2 - 4));
       end
       run_frame(make_schedule_frame(SCHEDULE_DCT, max_log2, 5 * MAX_SLICE_MB + 1, 2, 60, 1'b0, 1));
+
+      // One stream far behind the other, so that the leading one comes round the ring to a
+      // buffer whose group the other has not finished
+      for (int lagging = 0; lagging < 2; lagging++) begin
+        automatic frame_t frame = make_frame(1, 0, 7 * MAX_SLICE_MB, 1, 100, 100, lagging[0]);
+        frame.luma_rate = lagging ? 100 : 3;
+        frame.input_rate = lagging ? 3 : 100;
+        frame.name = {frame.name, lagging ? ", Cb/Cr at 3%" : ", luma at 3%"};
+        run_frame(frame);
+      end
     end
 
     // Beats per clock with every reader always ready. A group takes as many cycles as its
