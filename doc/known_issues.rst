@@ -258,3 +258,29 @@ here. A release has none of the feature or corruption entries.
        minutes. The AXI4-Lite write progress check is bounded at depth 40,
        because pdr gave no answer. The slice buffer cover reaches only the
        first handover from fill to the coarse pass.
+   * - Luma stream of the slice buffers at the top level
+     - rsl_sbuf has the ``s_luma_*`` ports at both lane counts, and rsl_venc
+       does not connect them until the three-lane top level is assembled.
+       Until then ``make lint`` fails on every build with the missing pins of
+       ``u_sbuf`` (Verilator PINMISSING, slang unconnected ports). ``make
+       elab`` and the tests pass, because two lanes ignore the stream.
+   * - Three-lane slice buffers sign-off
+     - The three-lane slice buffers run in their unit testbench and in the
+       ownership proof only. They have not been synthesized, timed or laid
+       out, no top-level test runs them, and the front test does not yet
+       measure 24 samples per clock through them.
+   * - Three-lane slice buffer cover points
+     - The cover points of the three-lane fill and readers
+       (dv/checkers/rsl_sbuf_wr3_chk.sv, dv/checkers/rsl_sbuf_rd3_chk.sv)
+       are hit by ``make test-sbuf``, but they are not in the test-plan cover
+       files that ``make coverage`` reports.
+   * - Three-lane slice buffer proof is bounded
+     - ``sbuf_lanes3_mb1`` is a bounded check at depth 26, because neither
+       abc pdr nor k-induction closed within the time of a CI task. abc pdr
+       ran for 30 minutes and proved 123 of the 131 properties and lemmas,
+       leaving the release order of the fine and coding readers and the
+       lemma that the buffers a stream has finished follow the oldest
+       unreleased one. k-induction at depth 4 failed on the lemma that
+       orders the columns in the luma skid. Depth 26
+       does not reach one stream lapping the other round the four buffers,
+       which the unit testbench covers with one stream at 3%.

@@ -15,6 +15,12 @@ in bits 15:0. The DCT writes one column of a block pair per clock (pair i at
 vertical frequency v = i), and each reader reads eight consecutive pairs of
 the scan per clock.
 
+The three-lane build (NUM_LANES = 3) keeps this structure and widens it to
+24 coefficients per clock. Its fill takes a second stream of luma columns
+beside the Cb/Cr columns of 4:4:4, and each reader gives 12 pairs per clock
+(see Three lanes). Everything else on this page holds for both builds
+unless it says otherwise.
+
 A group is scanned in the zigzag order of a progressive frame or in the
 field scan of an interlaced frame. The scan is part of the group, like its
 chroma format and slice width, so groups of two frames in different scans
@@ -31,10 +37,16 @@ Ports
      - Description
    * - ``s_coef_*``
      - in
-     - Block-pair columns from rsl_dct, with the block-pair tag of rtl/rsl_defs.vh (TAG_*)
+     - Block-pair columns from rsl_dct, with the block-pair tag of rtl/rsl_defs.vh (TAG_*).
+       On three lanes in 4:4:4 only the Cb/Cr pairs.
+   * - ``s_luma_*``
+     - in
+     - Luma block-pair columns of 4:4:4 on three lanes, as ``s_coef_*``. Unused on two
+       lanes, where ``s_luma_ready`` is low.
    * - ``m_coarse_*``
      - out
-     - Coarse pass beats, each slice twice when NUM_COUNTERS is 4
+     - Coarse pass beats, each slice twice when NUM_COUNTERS is 4. A beat is CORE_PAIRS
+       pairs with a CORE_SCAN_TAG_W tag (rtl/rsl_lanes.vh).
    * - ``m_fine_*``
      - out
      - Fine pass beats, each slice twice when NUM_COUNTERS is 4
@@ -243,6 +255,126 @@ which the RAM wrapper builds from flops. The read-ahead FIFOs keep their size
 in every build. The field scan adds no storage, because its tables are
 constants in logic.
 
+Three lanes
+-----------
+
+On three lanes the DCT gives 8 Cb/Cr pairs every cycle and 8 luma pairs every
+other cycle in 4:4:4, 12 pairs per clock on average and 16 at the peak, with
+no idle cycle to catch up. In 4:2:2 only ``s_coef_*`` carries pairs, luma
+then chroma as on two lanes. Each reader gives a word of 12 pairs per clock.
+
+Buffers and halves
+^^^^^^^^^^^^^^^^^^
+
+Each buffer has 16 single-port RAMs of 32 bits and 24 x MAX_SLICE_MB words
+(fakeram7_256x32 at MAX_SLICE_MB = 8), in two halves of eight. Pair j of a
+slice (j = 2 x macroblock + pair for luma and 4:2:2 chroma, 4 x macroblock +
+pair for 4:4:4 chroma) goes to half j mod 2. A column write therefore fills
+all eight RAMs of one half, and a half holds a component with P/2 pairs per
+position as pair floor(j / 2). The 12-bank mapping of the design review was
+not taken.
+
+Within a half, pair h = p x P/2 + floor(j / 2) sits in row floor(h / 8) of
+its component. Its bank follows the rotations of the two-lane mapping (see
+Bank mapping) when P/2 is even. When P/2 is odd (1, 3, 5 or 7 macroblocks of
+luma or 4:2:2 chroma) no rotation keeps both the rows and the columns apart,
+and the bank comes from a table that tools/scan_rotation.py solves as eight
+perfect matchings between the rows and the columns, written into
+rtl/rsl_scan_odd_bank.v (fill) and rtl/rsl_scan_odd_row.v (readers).
+
+.. list-table:: Rows of a half, three lanes
+   :header-rows: 1
+
+   * - Component
+     - Rows per macroblock
+     - First row of the slice
+   * - Luma
+     - 8
+     - 8 m0
+   * - 4:2:2 chroma
+     - 8
+     - 8 MAX_SLICE_MB + 8 m0
+   * - 4:4:4 chroma
+     - 16
+     - 8 MAX_SLICE_MB + 16 m0
+
+A read takes one row of both halves at one address, 16 consecutive pairs of
+the scan, even pairs from the low half. tools/scan_rotation.py walks every
+group geometry of every build through this mapping and fails if a column
+write leaves its half or uses a RAM twice, if a word is written twice, or if
+a row read finds any pair other than the one the scan rule puts there.
+
+Fill
+^^^^
+
+Each stream has its own group pointer and its own write pipeline of four
+stages, so a column leaves the fill four cycles after it is taken, as on two
+lanes. The Cb/Cr stream writes the group record. A Cb/Cr column is taken
+whenever its buffer is in fill. A luma column passes through a skid of eight
+columns and enters its pipeline in a cycle where the Cb/Cr column taken in
+the same cycle does not write the same half of the same buffer. A buffer is
+released when both streams have written their last column of its group
+(luma pair 1 at column 7 of the group's last macroblock on ``s_luma_*``,
+TAG_MB_LAST_PAIR at column 7 on ``s_coef_*``). A stream that has finished its
+part of a group does not enter that buffer again before the release, so it
+cannot come round the ring onto the group that the other stream still writes.
+
+At the DCT's rate the Cb/Cr half changes every 8 columns and the luma half
+every 8 luma columns, and a luma column waits at most until the Cb/Cr stream
+moves to the other half. A model of that schedule over every phase between
+the streams, and the testbench at phases from -13 to +16 cycles, never held
+more than 7 columns in the skid and never stalled either stream while its
+buffer was in fill. Both streams every cycle write 16 pairs in every cycle
+whose halves differ.
+
+Words
+^^^^^
+
+A reader takes words of three groups of 4 pairs (quads) from rows of four
+quads. It holds the last row read, and word w of a component reads a new row
+only when it needs more quads than the held row has left (w mod 4 of them),
+so three rows give four words. A component of P pairs per position holds
+16 P quads. Its last word takes the 1, 2 or 3 quads left, and the quads above
+them are padding. CORE_SCAN_PAD of the tag gives the number of padding quads
+(0, 1 or 2). Padding pairs are zero and carry raster index 0. A slice of
+width 1 in 4:4:4 takes 11 luma and 22 chroma words, 33 clocks for 384 pairs.
+
+.. list-table:: Word tag on three lanes (CORE_SCAN_* in rtl/rsl_lanes.vh)
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - Raster index, six bits per pair
+     - As SCAN_RASTER, 12 pairs
+   * - CORE_SCAN_SLICE_LSB to CORE_SCAN_FIELD
+     - As SCAN_SLICE to SCAN_FIELD, per word
+   * - CORE_SCAN_PAD
+     - Padding quads at the top of the word, on the last word of a component only
+
+.. list-table:: Storage of the three-lane build
+   :header-rows: 1
+
+   * - Storage
+     - Three-lane build
+     - Bits
+   * - Group buffers
+     - 4 x 16 fakeram7_256x32 (64 macros), 192 of 256 words used
+     - 524,288
+   * - Fine and coding read-ahead FIFOs
+     - 2 x 2 RAMs of 64 words of 384 bits, each 2 fakeram7_64x256
+     - 131,072 in 8 macros
+   * - Coarse output FIFO
+     - 6 x 384 flops
+     - 2,304
+   * - Luma skid
+     - 8 x 268 flops
+     - 2,144
+
+A group of eight 4:4:4 macroblocks is 393,216 bits. The other 131,072 bits of
+the group buffers are the spare quarter of every RAM, because each half holds
+192 words of a 256-word macro. The read-ahead FIFOs keep their 128 words, now
+of 24 coefficients.
+
 Ownership
 ---------
 
@@ -318,7 +450,9 @@ Verification
 ------------
 
 ``make test-sbuf`` runs tools/scan_rotation.py (see Bank mapping), then
-builds the testbench in dv/sbuf for five parameter sets and runs each one.
+builds the testbench in dv/sbuf for eight parameter sets and runs each one:
+five on two lanes and three on three lanes (MAX_SLICE_MB 8 with 8 and 4
+counters, MAX_SLICE_MB 2 with 4 counters).
 The testbench sends groups as the DCT would, with random coefficients and
 gaps, drains the three ports with random backpressure, and compares every
 beat and tag with a stream it computes from the scan rule of the bitstream
@@ -339,6 +473,17 @@ It runs these cases:
   including a run that switches scan at every start at slice width 1.
 - The beats per clock with every reader always ready, in both scans.
 
+On three lanes the same cases run with both streams in 4:4:4, and it adds:
+
+- Four groups into free buffers at the DCT's rate at every slice width, both
+  scans and phases of luma against Cb/Cr from -13 to +16 cycles. Neither
+  stream may stall while the clock gate is open.
+- Both streams every cycle, 16 pairs in every cycle whose halves differ.
+- One stream at 3% and the other at 100%, so the leading stream reaches a
+  buffer that the other has not finished.
+
+Expected words come from the same scan rule, 12 pairs each, with the
+padding of the last word of each component.
 In every frame it checks that the fill and each reader take group g from
 buffer g mod 4, and over the whole run it counts every column write and
 beat read and fails on any RAM that two lanes or two ports use in one cycle.
@@ -351,10 +496,46 @@ in a cycle, eight RAMs per write, that the eight pair selects of every read
 name exactly its eight enabled RAMs, the FIFO limits, and that each reader's
 pair selects name one of the twelve buffer words from reset on.
 
+On three lanes the checkers also assert that each fill stream writes the
+eight RAMs of one half, that the two streams never share a RAM, that a luma
+column never enters beside a Cb/Cr column bound for the same half of the same
+buffer, that neither stream enters a buffer whose group it has finished
+before the release, that a word reads a row exactly when the held row runs
+out, that a row read takes each bank of a half once, and that padding sits
+only at the top of the last word of a component and reads as zero. Their
+cover points include 16 pairs written in one cycle (``c_write_peak``), a
+luma column held back by a Cb/Cr column (``c_luma_wait``) and padded words of
+one and two quads (``c_padded_word``, ``c_pad_one``, ``c_pad_two``).
+
 The ownership proof (``sbuf_mb1``) has the scan bit as a free input, so the
 scan may change from group to group. It also proves that a group keeps its
 scan in its record until its coding ends, and that each reader's scan
 generator holds the scan of the buffer it reads.
+
+The three-lane check (``sbuf_lanes3_mb1``) runs the same ownership, order and
+record properties at MAX_SLICE_MB = 1 with both streams free, their offers
+held until taken and their columns in order, with RAMs that keep no words,
+and with lemmas on both fill pipelines and the luma skid. It takes the head
+of the skid to be the entry at its read pointer, which the FIFO proof
+(formal/fifo) shows. It is bounded at depth 26. That depth does not reach a
+stream that comes round the ring onto a group the other stream still writes
+(the fault that abc pdr found at step 47 before the fill kept such a stream
+out), so that case rests on the testbench. Its cover task
+(``sbuf_lanes3_mb1_cover``) reaches a release and a cycle with 16 pairs
+written within 20 steps.
+
+Equivalence
+^^^^^^^^^^^
+
+formal/sbuf/sbuf_equiv.sh shows the two-lane build at default parameters
+equal to the RTL before the lane count (commit 1069bbd by default). Every
+sub-module of rsl_sbuf is the same text in both, so the script checks that,
+compares the sub-module parameters, cuts every sub-module connection into
+ports of both tops and proves the miter of the two tops with abc pdr from one
+zero state. It runs outside ``make formal``. eqy was tried first and did not
+decide: on the flattened unit its partition step ran for over 20 minutes and
+wrote a log of 2.9 GB before it was stopped, and on the tops with black-box
+sub-modules the partition step crashed.
 
 .. list-table:: Beats per clock at every port, every reader ready, 192 macroblocks
    :header-rows: 1
@@ -377,6 +558,30 @@ generator holds the scan of the buffer it reads.
 
 With NUM_COUNTERS = 4 the coarse and fine ports run at 1.0000 beats per clock
 and the input at half that rate, because every slice is read twice.
+
+On three lanes the testbench offers both streams every cycle and measures
+words per clock. A group takes as many clocks as its words or, in 4:2:2
+where one stream carries 8 pairs per clock, its input beats, and the bound
+allows 8 cycles of handover per group. Padding makes the 4:4:4 slice of width
+1 take 264 words per group of 8 macroblocks against 256 without it.
+
+.. list-table:: Words per clock at every port on three lanes, every reader ready, 192 macroblocks
+   :header-rows: 1
+
+   * - Slice width
+     - 4:2:2 words (pairs per clock)
+     - 4:4:4 words (pairs per clock)
+     - Bound 4:2:2 and 4:4:4
+   * - 1
+     - 0.6966 (8.11)
+     - 0.9984 (11.62)
+     - 0.6667 and 0.9706
+   * - 8
+     - 0.6812 (8.11)
+     - 0.9928 (11.87)
+     - 0.6515 and 0.9698
+
+Both scans give the same figures.
 
 ``make synth-unit UNIT=rsl_sbuf`` synthesizes the default build for ASAP7 and
 times it at the slow corner. Before the field scan it gave 66,304 cells with
