@@ -48,3 +48,18 @@ test-sbuf: test-sbuf-tables $(SBUF_BINARIES)
 	done; \
 	echo "sbuf builds: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+# Lint the three-lane slice buffers on their own, because the top level does not build them yet
+SBUF_LINT_SIZES := 1 2 4 8
+
+.PHONY: lint-sbuf3
+lint: lint-sbuf3
+
+lint-sbuf3:
+	@for size in $(SBUF_LINT_SIZES); do \
+	  echo "lint rsl_sbuf NUM_LANES=3 MAX_SLICE_MB=$$size"; \
+	  $(VERILATOR) --lint-only --quiet -Wall $(INCLUDES) $(LINT_WAIVERS) $(SBUF_RTL) $(MACRO_FILES) \
+	    --top-module rsl_sbuf -GNUM_LANES=3 -GMAX_SLICE_MB=$$size || exit 1; \
+	  $(SLANG) -q -Wextra -Werror $(INCLUDES) $(SBUF_RTL) $(MACRO_FILES) $(SBUF_CHECKERS) \
+	    --top rsl_sbuf -G NUM_LANES=3 -G MAX_SLICE_MB=$$size || exit 1; \
+	done
