@@ -94,14 +94,6 @@ here. A release has none of the feature or corruption entries.
        ``perf_8k_proxy_444_sw1`` and ``duty_4k_444``, the synthesis of the
        build, its netlist tests and layouts, and mutant rows on the
        three-lane lines.
-   * - Three-lane slice buffer group overwrite
-     - In the three-lane slice buffers a stream that has finished writing a
-       group can come round the ring and write that group's buffer again
-       while the other stream is still writing it, which corrupts the
-       group. It was found by a bounded proof of the three-lane ownership
-       rules, and a fix with a test that fails without it exists but is not
-       on this tree. It is reached only at NUM_LANES = 3, which rsl_venc
-       refuses at elaboration.
    * - Scale search at the three-lane slice rate
      - With eight counters rsl_qsearch sustains one slice every 24 cycles
        in its unit testbench (counter latency 16). A 4:2:2 slice of width 1
@@ -395,3 +387,23 @@ here. A release has none of the feature or corruption entries.
        below it, which the alpha limit of 4.8 cycles per block allows (it
        needs 0.375 beats per clock), but no 8K 4:4:4 frame with alpha has
        been run on the three-lane build.
+   * - Three-lane slice buffers sign-off
+     - The three-lane slice buffers run in their unit testbench and in the
+       ownership proof only. They have not been synthesized, timed or laid
+       out, no top-level test runs them, and the front test does not yet
+       measure 24 samples per clock through them.
+   * - Three-lane slice buffer cover points
+     - The cover points of the three-lane fill and readers
+       (dv/checkers/rsl_sbuf_wr3_chk.sv, dv/checkers/rsl_sbuf_rd3_chk.sv)
+       are hit by ``make test-sbuf``, but they are not in the test-plan cover
+       files that ``make coverage`` reports.
+   * - Three-lane slice buffer proof is bounded
+     - ``sbuf_lanes3_mb1`` is a bounded check at depth 26, because neither
+       abc pdr nor k-induction closed within the time of a CI task. abc pdr
+       ran for 30 minutes and proved 123 of the 131 properties and lemmas,
+       leaving the release order of the fine and coding readers and the
+       lemma that the buffers a stream has finished follow the oldest
+       unreleased one. k-induction at depth 4 failed on the lemma that
+       orders the columns in the luma skid. Depth 26
+       does not reach one stream lapping the other round the four buffers,
+       which the unit testbench covers with one stream at 3%.
