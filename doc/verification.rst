@@ -512,6 +512,10 @@ inputs, because the stream rule promises them only while valid is high.
 Both consumers take beats under random backpressure. In every frame the
 tile lines split at a 4 KB page, counted as at the top level, must equal
 the tile lines that cross a page.
+After every frame and every flush the proxy's clock gate must close within
+64 cycles of its last activity. That is the last beat or burst taken, or
+the flush if it comes later, because a proxy whose buffers are full behind
+blocked writes holds its data and its burst until the flush drops them.
 
 Three-lane build
 ----------------

@@ -473,6 +473,7 @@ module tb_rsl_proxy
   bit     flush_seen;
   longint last_stream_cycle;
   longint last_gate_cycle;
+  longint flush_cycle;
 
   // Three-lane fetch stand-in. The two-lane fetch's beats are regrouped as a three-lane fetch
   // sends them: each 4:4:4 macroblock line as one triple beat under the luma tag and place,
@@ -958,6 +959,7 @@ module tb_rsl_proxy
   task automatic pulse_flush();
     flush <= 1'b1;
     flush_seen = 1'b1;
+    flush_cycle = cycle;
     @(posedge clk);
     flush <= 1'b0;
   endtask
@@ -1024,11 +1026,16 @@ module tb_rsl_proxy
     end
   endtask
 
-  // Check the gate after the frame: it must close within 64 cycles of the last write
-  task automatic settle_gate(output bit gate_ok, output longint gate_after);
+  // Take the last cycle of traffic on either side of the proxy
+  function automatic longint last_traffic_cycle();
+    return (last_write_cycle > last_stream_cycle) ? last_write_cycle : last_stream_cycle;
+  endfunction
+
+  // Check that the gate closes within 64 cycles of the proxy's last activity
+  task automatic settle_gate(input longint activity_end, output bit gate_ok,
+                             output longint gate_after);
     repeat (GATE_LIMIT + 8) @(posedge clk);
-    gate_after = last_gate_cycle - ((last_write_cycle > last_stream_cycle) ? last_write_cycle :
-                                    last_stream_cycle);
+    gate_after = last_gate_cycle - activity_end;
     gate_ok = !proxy_active && !proxy_gate_en && gate_after <= GATE_LIMIT;
   endtask
 
@@ -1051,7 +1058,7 @@ module tb_rsl_proxy
     wait_done(20000 + row_beats_expected(f) * 40, timed_out);
     for (int waited = 0; waited < 2000 && bytes_written < bytes_expected; waited++) @(posedge clk);
     stream_cycles = last_stream_cycle - start_cycle;
-    settle_gate(gate_ok, gate_after);
+    settle_gate(last_traffic_cycle(), gate_ok, gate_after);
     pixel_errors = picture_errors(f, first);
     canaries = u_wr_mem.canaries_hit(canary_addr);
     crossings = u_wr_mem.page_crossings();
@@ -1158,6 +1165,7 @@ module tb_rsl_proxy
     bit ok;
     bit gate_ok;
     longint gate_after;
+    longint stalled;
     int waited = 0;
     int canaries;
     int rows_before;
@@ -1174,27 +1182,34 @@ module tb_rsl_proxy
     end
     rows_before = rows_out;
     offered = wr_valid;
+    stalled = cycle - last_traffic_cycle();
     pulse_flush();
     write_percent = 70;
     write_hold = 0;
     @(posedge clk);
     wait_done(30000, timed_out);
-    settle_gate(gate_ok, gate_after);
+
+    // Time the gate from the flush as well. A proxy whose buffers are full behind blocked writes
+    // holds data and a burst until the flush drops them, so it stays active through a stall.
+    settle_gate((flush_cycle > last_traffic_cycle()) ? flush_cycle : last_traffic_cycle(),
+                gate_ok, gate_after);
     canaries = u_wr_mem.canaries_hit(canary_addr);
     ok = waited < 50000 && !timed_out && stream_errors == 0 && stall_errors == 0 &&
         idle_errors == 0 && write_errors == 0 && read_errors == 0 && canaries == 0 &&
         bursts_after_flush == 0 && !proxy_active && gate_ok && (!blocked || (offered &&
         bursts_taken == 0));
     report(f.name, ok, $sformatf(
-           "%0s, flush after %0d bursts and %0d rows, burst offered %0b, %0d bursts in all, %0d started after the flush, timeout %0d",
+           "%0s, flush after %0d bursts and %0d rows, %0d cycles after the last beat, burst offered %0b, %0d bursts in all, %0d started after the flush, gate closed %0d after, timeout %0d",
            describe(
                f
            ),
            after_bursts,
            rows_before,
+           stalled,
            offered,
            bursts_taken,
            bursts_after_flush,
+           gate_after,
            timed_out
            ));
     if (canaries != 0) $display("  %0d canary bytes changed, first at %h", canaries, canary_addr);
