@@ -349,12 +349,6 @@ here. A release has none of the feature or corruption entries.
    * - Three-lane proxy not at the top level
      - At NUM_LANES = 3 rsl_proxy has been linted and simulated in its own
        testbench only. No top-level test, synthesis or layout has run on it.
-   * - Three-lane proxy test: flush with writes blocked
-     - On the three-lane build of the proxy testbench the case "flush with
-       writes blocked" (300 x 40, 4:4:4 10-bit, interlaced, alpha) fails its
-       clock-gate check after the flush, with no stream, write or idle error.
-       Its cause has not been found. Every other case of that build passes,
-       and the build is run by ``make test-proxy`` without failing it.
    * - Synthesis of the lane-count modules
      - rsl_qpre, rsl_qmul, rsl_tokenize, rsl_chain and rsl_rcount_counter
        now take ``NUM_LANES``. ``make synth`` synthesizes each of them once

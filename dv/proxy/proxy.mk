@@ -16,7 +16,7 @@ PROXY_UNIT_ARGS_axi128 := +short
 PROXY_UNIT_PARAMS_lanes3 := AXI_DATA_W=256 MAX_SLICE_MB=8 NUM_LANES=3
 
 # Builds whose failures are listed in Known issues and do not fail the target
-PROXY_UNIT_KNOWN := lanes3
+PROXY_UNIT_KNOWN :=
 
 .PHONY: test-proxy
 
