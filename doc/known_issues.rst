@@ -339,13 +339,20 @@ here. A release has none of the feature or corruption entries.
      - The three-lane build of the proxy testbench regroups the beats of the
        two-lane fetch into the beats of a three-lane fetch (triple 4:4:4
        beats, tile ends of 512-sample fetch tiles, the last column modulo
-       256), because rsl_fetch has no three-lane build yet. The 4:4:4 beats
-       therefore arrive in bursts of 16 after each macroblock, not at the
+       256). rsl_fetch has a three-lane build of its own, but the proxy
+       testbench has not been moved onto it. The 4:4:4 beats therefore arrive in bursts of 16 after each macroblock, not at the
        fetch's own rate. rsl_proxy expects the three-lane fetch to place a
        4:4:4 beat under the luma line's place and to give the last column of
        a fetch tile as its last x modulo 256. It closes its own tiles every
        16 macroblocks (32 in 4:2:2 chroma) from the line, column and last
        column fields and ignores the fetch's tile end on three lanes.
+   * - Proxy flush with writes blocked on two lanes
+     - The proxy unit case "flush with writes blocked" flushes after 900 row
+       beats or after 2,000 cycles without one. On the two-lane builds its
+       picture (300 x 40 4:4:4) has 912 beats per macroblock row, so the
+       flush comes first and the case never holds full tile buffers behind
+       blocked writes through a long stall. Only the three-lane build, whose
+       triple beats stall at 304, reaches that state. No two-lane case does.
    * - Three-lane proxy not at the top level
      - At NUM_LANES = 3 rsl_proxy has been linted and simulated in its own
        testbench only. No top-level test, synthesis or layout has run on it.
