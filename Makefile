@@ -103,10 +103,10 @@ CI_TARGETS := test mutants lint elab
 ci:
 	@status=0; \
 	echo "ci: formal"; $(MAKE) --no-print-directory formal || status=1; \
-	echo "ci: $(CI_TARGETS)"; $(MAKE) --no-print-directory -k $(CI_TARGETS) || status=1; \
-	echo "ci: coverage"; $(MAKE) --no-print-directory coverage || status=1; \
-	if [ $$status -ne 0 ]; then echo "ci: FAIL"; exit 1; fi; \
-	echo "ci: formal $(CI_TARGETS) coverage passed"
+	echo "ci: $(CI_TARGETS) ($$SECONDS s)"; $(MAKE) --no-print-directory -k $(CI_TARGETS) || status=1; \
+	echo "ci: coverage ($$SECONDS s)"; $(MAKE) --no-print-directory coverage || status=1; \
+	if [ $$status -ne 0 ]; then echo "ci: FAIL ($$SECONDS s)"; exit 1; fi; \
+	echo "ci: formal $(CI_TARGETS) coverage passed ($$SECONDS s)"
 
 # Lint
 

@@ -730,12 +730,20 @@ Three-lane register tests
 ``make test-csr`` builds the register testbench twice, at the default
 parameters and at NUM_LANES = 3 with RD_DATA_W = 512, and runs its whole
 test list on both. ``CSR_BUILDS=default`` or ``CSR_BUILDS=lanes3`` selects
-one build. The mutant rows of rsl_csr and m30 run against ``make test-csr``,
-so each copy builds and runs both. The testbench takes the plane alignment
+one build. The mutant rows of rsl_csr and m30 run against the default build
+(``test-csr CSR_BUILDS=default``). The testbench takes the plane alignment
 of the build from the interface document (32 bytes on two lanes, 64 on
 three) and uses it in the descriptors that it builds and in its model of the
 descriptor check, so the tests of the default build run on the three-lane
 build with 64-byte planes.
+
+The tests call ``axil_write`` and ``axil_read`` over two hundred times,
+from tasks that are called many times again. These two tasks only hand the
+access to one process per channel, which runs the handshake and its random
+delays and signals the end, for the same reason as in the fetch testbench:
+with the whole handshake copied into every call, one build held 105 MB of
+C++. A caller that ``disable fork`` ends while its access runs leaves the
+access to finish, and the next access waits for it.
 
 The plane alignment test first reads CONFIG, writes it and reads it again.
 It then submits descriptors that are valid except for one field 32 bytes
@@ -911,6 +919,16 @@ place of the luma line. Every other beat holds one line in slot 0, with slots
 1 and 2 zero. The place fields describe proxy tiles of at most 256 samples
 (16 macroblocks of a plane, 32 in 4:2:2 chroma), half a fetch tile at 512
 bits, so rsl_proxy sees the same places on both read widths.
+
+The test list calls the run tasks (``run_frame``, ``run_read_error``,
+``run_abort``, ``run_reset``, ``run_field_rate`` and ``run_alpha_stall``)
+over a hundred times. Each of them only hands its arguments to one process
+of the testbench, which runs the task's body and signals its end, so the
+frames run one at a time with the same cycles and random draws as when the
+list called the bodies directly. The run is the same either way, line for
+line. The reason is the build: Verilator copies a task's body, with every
+task it calls, into each call, and the direct calls made 210 MB of C++ and
+about 390 s of Verilator conversion per build.
 
 .. list-table::
    :header-rows: 1
@@ -1229,6 +1247,17 @@ Mutant builds leave out Verilator's precompiled header for this reason:
 GCC does not write the same header twice, and ccache hashes the header into
 every file that includes it, so with it a copy missed the cache on every
 file that the baseline had compiled.
+
+Each test target's builds are a make variable (``CSR_BUILDS``,
+``DCT_BUILDS``, ``ENT_BUILDS``, ``FETCH_BUILDS`` with ``PROXY_BUILDS``,
+``PACK_BUILDS``, ``PROXY_UNIT_BUILDS``, ``QSEARCH_BUILDS``,
+``RCOUNT_BUILDS``, ``SBUF_BUILDS`` and ``ALPHA_MAX_MBS``), and ``make test``
+runs every build of every target. A row names the one build that its run
+makes, for example ``test-csr CSR_BUILDS=default`` or ``test-ent
+ENT_BUILDS=quant``, so a copy verilates and compiles one testbench. Its
+baseline runs the same build. Where a target has both lane counts the row names
+the two-lane build, since every row was drawn before the three-lane logic
+came in.
 
 ``make mutants MUTANT_IDS="m05 m12"`` runs a few rows and the baselines of
 their tests, and ``tools/mutants.py draw --list`` shows every line that the

@@ -33,11 +33,13 @@ run_task() {
   engine=$(awk '/^\[engines\]/ { getline; print; exit }' <<<"$config")
   echo "formal: $name ($mode, $engine) running"
 
-  # Give the chain proofs four times the limit, because their induction steps alone take
-  # about ten and fourteen minutes while every other task ends within two
+  # Give the chain proofs four and eight times the limit, because their induction steps take
+  # far longer than any other task (chain_lanes24 ran past 20 minutes on a shared 2-core machine)
   local task_limit=$limit
-  if [ "$name" = chain_lanes16 ] || [ "$name" = chain_lanes24 ]; then
+  if [ "$name" = chain_lanes16 ]; then
     task_limit=$((limit * 4))
+  elif [ "$name" = chain_lanes24 ]; then
+    task_limit=$((limit * 8))
   fi
 
   start=$SECONDS
