@@ -1,6 +1,9 @@
 // Rossland-VENC pack write master
 module rsl_pack_wr #(
-    parameter AXI_DATA_W = 256
+    parameter AXI_DATA_W   = 256,
+    parameter BURST_LEN    = 16,
+    parameter HALF_DEPTH   = 16,
+    parameter PROXY_BURSTS = 4
 ) (
     input wire clk,
     input wire rst,
@@ -62,13 +65,11 @@ module rsl_pack_wr #(
   localparam STRB_W = 32;
   localparam RATIO = BEAT_W / AXI_DATA_W;
   localparam AXI_STRB_W = AXI_DATA_W / 8;
-  localparam MAX_BEATS = 16 / RATIO;
-  localparam HALF_DEPTH = 16;
+  localparam MAX_BEATS = BURST_LEN / RATIO;
   localparam COUNT_W = 6;
   localparam LEN_W = 5;
   localparam ORDER_W = 2 + STRB_W + LEN_W;
   localparam SINGLE_W = 40 + BEAT_W + STRB_W;
-  localparam PROXY_BURSTS = 4;
   localparam PROXY_BURST_W = 40 + LEN_W + STRB_W;
   localparam integer SPLIT_OFFSET = MAX_BEATS * 32;
   localparam [11:0] SPLIT_BYTES = SPLIT_OFFSET[11:0];
