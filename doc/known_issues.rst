@@ -78,6 +78,42 @@ here. A release has none of the feature or corruption entries.
        ``c_alpha_abort`` does not show that rsl_alpha held an open slice when
        the flush came, and only the test's log gives the alpha beats read
        before the abort.
+   * - Three-lane build
+     - Not assembled yet. rsl_venc takes NUM_LANES and RD_DATA_W and sizes
+       ``m_axi_rdata`` by RD_DATA_W, but stops elaboration with NUM_LANES =
+       3 because the three-lane units are not yet wired together at the top
+       level. CONFIG and the 64-byte alignment check are in rsl_csr, and
+       rsl_fetch, rsl_dct, rsl_proxy, rsl_sbuf, the token path, the counter's
+       quantizer stages, rsl_quant, rsl_ent and rsl_pwr have their
+       three-lane logic, each run in its own testbench at both lane counts
+       (the list in the verification guide, section Three-lane build). The
+       testbench build ``lanes3`` stops at the elaboration error. Not run
+       yet: the build's short set in ``make test``, the front test at 24
+       samples per clock, the long runs ``perf_8k_444_sw8``,
+       ``perf_8k_444_sw1``, ``perf_8k_444_high``, ``perf_8k_proxy_444_sw8``,
+       ``perf_8k_proxy_444_sw1`` and ``duty_4k_444``, the synthesis of the
+       build, its netlist tests and layouts, and mutant rows on the
+       three-lane lines.
+   * - Scale search at the three-lane slice rate
+     - With eight counters rsl_qsearch sustains one slice every 24 cycles
+       in its unit testbench (counter latency 16). A 4:2:2 slice of width 1
+       at 24 coefficients per clock takes about 21 cycles a pass, so the
+       fine bank waits about 1.5 cycles per slice there and no decision is
+       lost. The fill of that slice takes 32 cycles, so the wait is not
+       expected to cost frame time, but no three-lane top-level run has
+       measured it.
+   * - Duty without the proxy
+     - The proxy stream made the 4K60 duty without the proxy worse in
+       enabled flops, although its percentage fell. ``duty_4k`` gives 24.99%
+       and 24.90% of 210,317 flops on the proxy RTL against 25.93% and
+       25.84% of 191,492 before, so about 52,560 flops are enabled on
+       average against 49,650, 5.8% more. Most of the rise is the write
+       master: the pack region grew from 12,656 to 22,086 flops with the
+       beat banks that hold whole bursts of both sources, and the region is
+       enabled whenever the pack runs, proxy or not. rsl_csr gained 872
+       flops on the free-running clock. A clock gate of its own for the
+       proxy banks, enabled only in a proxy pass, is the fix, and it has
+       not been built.
    * - Read-once check of the testbench
      - The read beats of a frame are counted per luma plane address, so the
        count is not checked, and the log says so, when two descriptors of the
@@ -87,32 +123,42 @@ here. A release has none of the feature or corruption entries.
        end.
    * - Quarter-resolution proxy sign-off
      - The proxy codes at the top level, and its tests run in ``make test``
-       on every build, bit-exact against the reference model. Not run on
-       this RTL: the 8K throughput with the proxy (``perf_8k_proxy_sw8`` and
-       ``perf_8k_proxy_sw1``, limit 4.4 cycles per 8x8 block over both
-       frames), the 4K60 duty with the proxy (``duty_4k_proxy``), and the
-       ``perf_8k`` set and ``duty_4k`` without it; ``make synth``,
-       ``make synth SYNTH_FLAT=1`` and ``make netlist-test`` with a proxy
-       frame; ``make pnr`` of rsl_proxy and of rsl_fetch, rsl_csr, rsl_pack
-       and rsl_pwr on their changed RTL. Every other figure of these blocks
-       comes from the RTL before the proxy stream. ``make synth-unit`` gives
-       rsl_proxy +938 ps (6,578 flops, eight 64 x 256 macros) and rsl_csr
-       +1435 ps (30,682 cells).
-   * - Top-level cover point of a 4 KB proxy split
-     - ``c_proxy_burst_split_4k`` of dv/tb/tb_proxy_cover.sv is never hit.
-       The write memory counts a proxy burst that ends on a 4 KB page inside
-       a proxy line, and no top-level test has counted one, although
-       ``proxy_read_error`` writes 600-wide proxy lines across pages. Whether
-       the count or the test is at fault has not been found. ``make
-       test-proxy`` checks bursts split at 4 KB at the unit level.
-       dv/coverage/known_missed.txt lists the point, so ``make coverage``
-       reports it instead of failing.
+       on every build, bit-exact against the reference model. On the proxy
+       RTL (commit e9d6e44) ``make synth`` and ``make synth SYNTH_FLAT=1``
+       pass, the 8K throughput with the proxy meets 4.4 cycles per block,
+       the 4K60 duty with the proxy is 29.3%, and the ``perf_8k`` set and
+       ``duty_4k`` give the cycle counts of the RTL before the proxy
+       stream. The six 8K runs shared the machine with layouts, testbench
+       builds and proofs at a load average of about 24 and took 100 to 117
+       minutes each, past the 90-minute wall-clock limit of
+       ``make test-top-long``, so that limit was lifted by hand for them;
+       each ended by itself within its cycle limit. Still open:
+       ``make pnr`` of rsl_fetch (a miss after two attempts, see Layout),
+       rsl_proxy (one attempt), rsl_csr (not run on its split RTL) and
+       rsl_pack (not run on the proxy RTL); and ``make netlist-test`` with
+       the proxy frame, of which only two netlist-top groups ran (rsl_ent,
+       rsl_csr and rsl_pwr, and rsl_quant and rsl_dct, both passing all
+       five frames, the proxy frame included). The group of rsl_sbuf,
+       rsl_pack, rsl_qsearch and rsl_fetch was stopped in its Verilator
+       build after 104 minutes to free the machine, and the group of
+       rsl_alpha and rsl_proxy, the reset groups and the counter targets
+       did not run.
    * - CI time
-     - One clean ``.ci/run`` of this tree on 8 cores took 32.6 minutes, over
-       the 30-minute aim, because the proxy stream added 28 top-level tests,
-       two unit testbenches and ten mutant rows. The 2-core time has not
-       been measured on this tree; the last figure, 83.3 minutes, is from the
-       tree before the fetch walkers moved behind the fetch gate.
+     - Not measured on this tree. The three-lane work added unit testbench
+       builds at a second lane count (rsl_dct, rsl_csr, rsl_fetch, rsl_sbuf,
+       the token path, rsl_quant, rsl_ent and rsl_proxy), the proof tasks
+       ``chain_lanes24``, ``fetch_rd_lanes3_outstanding4``,
+       ``csr_check_alpha64`` and ``pwr_regions19``/``pwr_regions27``, and each
+       rsl_csr mutant copy now builds two testbenches. A 6-core run
+       (``CI_NPROC=6``) and a 2-core run (``CI_NPROC=2``) of an earlier tree
+       of this session were started side by side, pinned apart, while other
+       work shared the six cores. Formal took 1,130 s on the six cores and
+       457 s on the two (48 tasks; ``chain_lanes24`` alone 415 s on two
+       cores). The 2-core run was stopped about an hour in, because it could
+       not end within the session, so the 2-core time on this tree is
+       unknown and may be near the 120-minute limit. The last measured
+       figures are 32.6 minutes on 8 cores and 83.3 minutes on 2 cores, both
+       on earlier trees.
    * - Write master proof depth
      - ``pack_wr_order`` proves, with the proxy source, that every accepted
        address gets exactly its beats in order, that no address is issued
@@ -128,17 +174,6 @@ here. A release has none of the feature or corruption entries.
        identical logs) and by a miter of the two proved from reset to depth
        9. Its induction step did not finish in 15 minutes, and the miter is
        not committed.
-   * - Mutant m56
-     - The row on the even-line load of rsl_proxy_mean survives and is
-       waived. The copy differs only if the row stream offers an even-line
-       beat that is not taken between the two taken lines of a pair, which
-       no test produced. It is not proved equivalent, because at the ports
-       of rsl_proxy_mean the copies differ, and a proof would need the fetch
-       as its environment.
-   * - Size of rsl_csr
-     - rsl_csr.v holds 1,159 lines after the proxy pass, beyond the house
-       limit of about 600 lines of logic, although the proxy staging, queue
-       words and shadow moved to rsl_csr_proxy.v.
    * - Submit of a proxy descriptor
      - A submit with the proxy bit copies eight queue words instead of six,
        so the next register write waits two cycles longer, and the proxy
@@ -146,12 +181,24 @@ here. A release has none of the feature or corruption entries.
        geometry settles. A descriptor without the bit is unchanged.
    * - Layout (``make pnr``)
      - Every block passes on the RTL before the proxy stream, as the
-       README's Layout section lists. rsl_fetch (37,571 cells) passed on its
-       second attempt with all twelve ring macros placed. The first was
-       ended by the out-of-memory killer in detailed routing at 19.4 GB, and
-       the second peaked at 19.7 GB, so it needs the machine nearly alone.
-       rsl_proxy has not been laid out, and rsl_fetch, rsl_csr, rsl_pack and
-       rsl_pwr have not been laid out again on their proxy RTL.
+       README's Layout section lists, and rsl_pwr passes on the proxy RTL.
+       rsl_fetch on the proxy RTL (39,961 cells) is a miss after two
+       attempts. Its gated tree now has 4,775 sinks (4,102 before) at a
+       depth of six to seven buffers, so hold repair at the clock tree needs
+       more than 10,600 buffers on the input paths, most on the R data
+       register. The first attempt stopped at the repair's buffer limit
+       (hold WNS -123 ps). The second allowed 35% of the instances, closed
+       hold with 10,909 buffers, and then global routing ended with
+       overflow on 961 gcell edges at the die edge where ``m_axi_rdata``
+       enters. The fix is in the design: a clock tree that does not reach
+       about 800 ps, so that the input paths need no hold chains, or input
+       pins and their first flops spread over a longer edge. rsl_proxy
+       (44,365 cells) ended its first attempt in global routing with
+       overflow on 29 gcell edges, between the read data pins of the alpha
+       plane's two buffer macros, which the macro placer put face to face.
+       A placement of its eight macros is the next step. rsl_csr has not
+       been laid out on its split RTL and rsl_pack not on the proxy RTL;
+       rsl_pack needs the machine alone for about an hour.
    * - Gated clock trees
      - The gates of rsl_dct_lane (3,614 and 1,075 sinks, 317 and 298 ps of
        insertion delay at WC) and rsl_pack (11,535 sinks, 330 ps and 24 ps of
@@ -258,3 +305,105 @@ here. A release has none of the feature or corruption entries.
        minutes. The AXI4-Lite write progress check is bounded at depth 40,
        because pdr gave no answer. The slice buffer cover reaches only the
        first handover from fill to the coarse pass.
+   * - Luma pairs of the three-lane DCT in bursts
+     - In 4:4:4 on three lanes the luma pairs leave ``m_luma_*`` in bursts of
+       eight beats, one every cycle, followed by eight idle cycles, instead
+       of one beat every other cycle. A lane that took the left and right
+       rows of a line on alternate cycles would fill both banks of its
+       transpose buffer at once and could read neither until both were
+       full, which halves its rate, so each lane takes a whole block and
+       lane 0's first block is held for eight columns (Forward DCT, section Three lanes). The
+       peak into rsl_sbuf is still 16 pairs in a cycle, but the slice
+       buffers must take eight such cycles in a row.
+   * - Three-lane DCT not laid out
+     - At NUM_LANES = 3 rsl_dct has been simulated, linted and timed after
+       synthesis only (Forward DCT, section Results). ``make pnr`` and a
+       top-level test of its netlist have not run.
+   * - Three-lane coder at its widest chunk
+     - On three lanes rsl_ent_word is built for chunks of up to 768 bits,
+       but the longest chunk in ``make test-ent`` is 614 bits, because no
+       phase gives 24 codes of 32 bits in one beat. Words from a chunk of
+       more than 512 bits are checked against the reference model. The
+       limit itself is checked only by the bound checker.
+   * - Three-lane weighting in two rsl_qpre instances
+     - On three lanes rsl_quant weights pairs 8 to 11 in a second 8-pair
+       rsl_qpre with its top four pairs tied to zero, because no 12-pair
+       rsl_qpre exists yet. The unused lanes are left for synthesis to
+       remove, which has not been checked.
+   * - Three-lane quantizer and coder not synthesized
+     - At NUM_LANES = 3 rsl_quant and rsl_ent have been simulated and
+       linted only. The third stage of rsl_ent_pack ORs two shifted 256-bit
+       nodes into a 768-bit chunk where the two-lane tree has one, and its
+       timing at 360 MHz is not measured.
+   * - Three-lane proxy fed by a stand-in fetch
+     - The three-lane build of the proxy testbench regroups the beats of the
+       two-lane fetch into the beats of a three-lane fetch (triple 4:4:4
+       beats, tile ends of 512-sample fetch tiles, the last column modulo
+       256), because rsl_fetch has no three-lane build yet. The 4:4:4 beats
+       therefore arrive in bursts of 16 after each macroblock, not at the
+       fetch's own rate. rsl_proxy expects the three-lane fetch to place a
+       4:4:4 beat under the luma line's place and to give the last column of
+       a fetch tile as its last x modulo 256. It closes its own tiles every
+       16 macroblocks (32 in 4:2:2 chroma) from the line, column and last
+       column fields and ignores the fetch's tile end on three lanes.
+   * - Three-lane proxy not at the top level
+     - At NUM_LANES = 3 rsl_proxy has been linted and simulated in its own
+       testbench only. No top-level test, synthesis or layout has run on it.
+   * - Three-lane proxy test: flush with writes blocked
+     - On the three-lane build of the proxy testbench the case "flush with
+       writes blocked" (300 x 40, 4:4:4 10-bit, interlaced, alpha) fails its
+       clock-gate check after the flush, with no stream, write or idle error.
+       Its cause has not been found. Every other case of that build passes,
+       and the build is run by ``make test-proxy`` without failing it.
+   * - Synthesis of the lane-count modules
+     - rsl_qpre, rsl_qmul, rsl_tokenize, rsl_chain and rsl_rcount_counter
+       now take ``NUM_LANES``. ``make synth`` synthesizes each of them once
+       at the build's lane count. It has not run since they changed.
+       ``make synth-unit`` took three of them
+       at ``NUM_LANES = 3`` before placement, at the slow corner, with
+       positive slack on every path kind: rsl_chain 66,901 cells with the
+       worst register-to-register slack 1,967 ps (three prefix levels in
+       its second stage), rsl_tokenize 9,132 cells and 2,041 ps, rsl_qmul
+       51,777 cells and 1,361 ps. rsl_qpre and rsl_rcount_counter have not
+       been synthesized at 24 lanes.
+   * - Padding at the coder and the counter bank
+     - rsl_ent and rsl_rcount give their tokenizer and counters
+       ``s_pad = 0``, which is right on two lanes. On three lanes they must
+       pass the padding count of each beat's tag beside its last-beat flag.
+   * - Three-lane fetch sign-off
+     - rsl_fetch at NUM_LANES = 3 has run in its unit testbench and in the
+       read tracker proof only, because the three-lane top level is not
+       assembled yet. It has not been synthesized, timed or laid out, and
+       syn/pnr/fetch_macros.tcl places only the twelve ring macros of the
+       default build, not the 24 of the three-lane ring. ``make lint`` and
+       ``make elab`` reach the three-lane fetch only through a three-lane
+       top level. Verilator -Wall, slang and the elaboration checks were run
+       by hand on rsl_fetch with NUM_LANES = 3 and are clean.
+   * - Read bus margin of three-lane 4:4:4 with alpha
+     - At one 4:4:4 beat every other cycle a macroblock needs 32 read beats
+       of 512 bits in 32 cycles when alpha is on, so the read bus has no
+       spare cycle. The unit test held that rate at a 200-cycle latency
+       without 4 KB splits. Splits or a longer latency will slow the fetch
+       below it, which the alpha limit of 4.8 cycles per block allows (it
+       needs 0.375 beats per clock), but no 8K 4:4:4 frame with alpha has
+       been run on the three-lane build.
+   * - Three-lane slice buffers sign-off
+     - The three-lane slice buffers run in their unit testbench and in the
+       ownership proof only. They have not been synthesized, timed or laid
+       out, no top-level test runs them, and the front test does not yet
+       measure 24 samples per clock through them.
+   * - Three-lane slice buffer cover points
+     - The cover points of the three-lane fill and readers
+       (dv/checkers/rsl_sbuf_wr3_chk.sv, dv/checkers/rsl_sbuf_rd3_chk.sv)
+       are hit by ``make test-sbuf``, but they are not in the test-plan cover
+       files that ``make coverage`` reports.
+   * - Three-lane slice buffer proof is bounded
+     - ``sbuf_lanes3_mb1`` is a bounded check at depth 26, because neither
+       abc pdr nor k-induction closed within the time of a CI task. abc pdr
+       ran for 30 minutes and proved 123 of the 131 properties and lemmas,
+       leaving the release order of the fine and coding readers and the
+       lemma that the buffers a stream has finished follow the oldest
+       unreleased one. k-induction at depth 4 failed on the lemma that
+       orders the columns in the luma skid. Depth 26
+       does not reach one stream lapping the other round the four buffers,
+       which the unit testbench covers with one stream at 3%.

@@ -401,6 +401,22 @@ must be left alone. The read memory checks that the proxy pass reads the
 proxy picture back exactly once. The points below are in
 dv/tb/tb_proxy_cover.sv.
 
+rsl_proxy writes the proxy picture by tile lines. A tile line is proxy
+columns 128k to 128k + 127 of one line of a plane (at most 256 bytes). The
+write memory counts a tile line as split when it crosses a 4 KB page and
+the burst that ends at the page and the burst that starts there both lie
+within the tile line, in either order. A tile line that merely ends on a
+page is not a split. At AXI_DATA_W = 256 a split tile line arrives as
+exactly two bursts, from its start to the page and from the page to its
+end. At AXI_DATA_W = 128 the block writes the tile lines in bursts of at
+most 128 bytes (8 beats), so the parts on either side of the page can be
+shorter. The interface document does not fix how the proxy picture is
+grouped into bursts, so the per-plane counts of ``proxy_pages`` follow the
+block's tile lines. The count of earlier trees never saw a split, although
+``proxy_read_error`` wrote proxy lines across pages, because it kept its
+addresses in block variables of a clocked process, which SystemVerilog
+initializes once at time zero.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 28 32
@@ -429,8 +445,14 @@ dv/tb/tb_proxy_cover.sv.
    * - Read error in the proxy pass, and in the main pass of a proxy
        descriptor after a frame whose proxy lines cross 4 KB pages
      - ``proxy_read_error``
-     - ``c_proxy_pass_read_error``, ``c_proxy_main_read_error``,
-       ``c_proxy_burst_split_4k`` (not hit, see the known issues)
+     - ``c_proxy_pass_read_error``, ``c_proxy_main_read_error``
+   * - Proxy planes placed so that tile lines of every plane, alpha
+       included, cross 4 KB pages: 4:2:2 600 x 48, interlaced 4:4:4
+       456 x 66, and 4:2:2 512 x 32 under 60% AWREADY and WREADY, each with
+       alpha. The tile lines split at a page are counted per plane and
+       must equal the tile lines that cross one
+     - ``proxy_pages``, and one 456 x 32 descriptor in ``build_proxy``
+     - ``c_proxy_burst_split_4k``
    * - Write error on a proxy picture write, and on a proxy frame write
      - ``proxy_write_error``
      - ``c_proxy_main_write_error``, ``c_proxy_pass_write_error``
@@ -468,7 +490,8 @@ dv/tb/tb_proxy_cover.sv.
    * - Proxy region of the clock-enable duty
      - ``duty_proxy``
      - none
-   * - Proxy frames on every other build
+   * - Proxy frames on every other build, with the page splits of one
+       descriptor counted at the build's bus width
      - ``build_proxy``
      - none, the other builds are not instrumented
    * - 8192 x 4320 4:2:2 10-bit testsrc2 with the proxy at slice widths 8
@@ -481,6 +504,491 @@ its own, at both bus widths, and checks the proxy picture against a byte
 model, every burst (32-byte aligned, no 4 KB crossing, strobes only on the
 last beat, no byte outside a proxy line), the pass-through of both streams
 with the proxy bit clear, flushes at many points and reset in mid-frame.
+Between the fetch and rsl_proxy the testbench offers the row and alpha
+beats on a random 75% of cycles (all of them in the throughput and
+unthrottled cases) and holds an offered beat until rsl_proxy takes it. On
+every cycle without valid it drives random data, tag and place on both
+inputs, because the stream rule promises them only while valid is high.
+Both consumers take beats under random backpressure. In every frame the
+tile lines split at a 4 KB page, counted as at the top level, must equal
+the tile lines that cross a page.
+
+Three-lane build
+----------------
+
+The three-lane build (NUM_LANES = 3) is being built. rsl_venc takes
+NUM_LANES and RD_DATA_W, but stops elaboration with NUM_LANES = 3 because
+the three-lane units are not wired together at its top level yet, so none
+of the top-level runs below has taken place on that build. CONFIG and the
+64-byte alignment check are in rsl_csr. The top-level testbench has its side of the build in place. Its read
+memory returns 64-byte beats placed by address, the testbench places every
+plane address and stride at a multiple of 64 and counts read units of 64
+bytes, and the read memory fails any burst whose ARSIZE is not that of the
+read beat or whose address is not a multiple of it. The memory also leaves
+no sample to read in a descriptor whose planes break the build's plane
+alignment, so a read of such a descriptor fails as a read outside the
+planes.
+
+The bound read checker (dv/checkers/rsl_axi_rd_chk.sv) is bound with
+RD_DATA_W, so it checks ARSIZE, alignment and the 4 KB rule at the width of
+the read master on both builds.
+
+The testbench build ``lanes3`` in dv/tb/tb.mk is left out of ``make test``.
+You build and run it with ``make test-top TB_VARIANT=lanes3 TB_SET=lanes``,
+and until the three-lane top level is assembled the build stops at the
+RTL's elaboration error. The
+testbench builds turn an elaboration ``$error`` (Verilator's USERERROR)
+into a build failure, because their other warnings are not fatal.
+
+Short set
+~~~~~~~~~
+
+Once the RTL is in, ``make test`` runs these on the three-lane build, within
+the CI time limit:
+
+* every 4:4:4 test of the default build's ``ci`` set, among them
+  ``alpha_clips_444_sw*``, ``il_clips_444_sw*`` and ``proxy_clips_444_sw*``
+* ``clips_sw8``, which holds 4:2:2 and 4:4:4 clips, and one 4:2:2 test each
+  of interlaced frames, alpha and the proxy
+* the ``builds`` set
+* the ``lanes`` set
+
+The ``lanes`` set also runs in the default build's ``ci`` set, where the
+descriptors of finding 25 of the design review must be coded as before and
+``config_reg`` reads the default build's CONFIG.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Test
+     - Case
+     - Outcome on the three-lane build
+   * - ``config_reg``
+     - CONFIG after reset, after a write, in the first cycle after reset
+       and while a frame runs
+     - 0x00404003, and the value of the interface document on every other
+       build
+   * - ``align_stride``
+     - Y_STRIDE and C_STRIDE of 32 on a 16 x 16 4:2:2 frame, C_STRIDE of
+       160, ALPHA_STRIDE of 288
+     - Code 5, no memory traffic, then a valid frame
+   * - ``align_addr``
+     - Y_ADDR, CR_ADDR (4:4:4) and ALPHA_ADDR 32 bytes past a 64-byte
+       boundary
+     - Code 5, no memory traffic, then a valid frame
+   * - ``align_proxy_stride``
+     - PROXY_Y_STRIDE of 160, PROXY_C_STRIDE of 96, PROXY_CR_ADDR 32 bytes
+       past a 64-byte boundary
+     - Code 5, no memory traffic, then a valid proxy frame
+
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+These unit testbenches run at both lane counts in ``make test``: the DCT
+(``make test-dct``, 24 samples per clock into the lanes in 4:4:4), the
+register block (``make test-csr``, CONFIG and the alignment rule), the
+token path and the counter's quantizer stages (dv/rcount), the quantizer
+and the coder (``make test-ent``), the slice buffers at 12 pairs per clock
+(``make test-sbuf``), the fetch at 256 and 512 bits (``make test-fetch``)
+and rsl_proxy with triple 4:4:4 beats (``make test-proxy``, fed by a
+stand-in for the three-lane fetch). The front test at 24 samples per clock
+is not built yet. These proofs have a task at the three-lane size:
+``chain_lanes24``, ``fetch_rd_lanes3_outstanding4``, ``csr_check_alpha64``
+and ``pwr_regions27``, with their cover tasks.
+
+At NUM_LANES = 2 each unit must be the logic signed off before the lane
+count. These runs compared a unit with its RTL before the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Unit
+     - Run
+     - Result
+   * - rsl_dct
+     - ``make equiv-dct``, eqy against commit 1069bbd
+     - equal, 629 partitions
+   * - rsl_ent (with its rsl_tokenize, rsl_chain and rsl_code) and
+       rsl_quant
+     - ``make equiv-ent``, eqy against commit 1069bbd
+     - equal, 2,284 and 583 partitions
+   * - rsl_csr
+     - Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct`` of the
+       flattened split against the unsplit module, then eqy of the CONFIG
+       change against the split
+     - equal, 14,298 bits, then 551 partitions
+   * - rsl_pwr
+     - eqy against commit 1069bbd (script not committed)
+     - equal, 105 partitions
+   * - rsl_proxy
+     - ``make equiv-proxy``, eqy against commit 1069bbd
+     - undecided: stopped after 1,070 of about 6,992 partitions, none
+       failed
+   * - rsl_sbuf
+     - formal/sbuf/sbuf_equiv.sh: its sub-modules are unchanged and take
+       the same parameters, and a miter of the two top modules is proved
+       with abc pdr (eqy itself did not decide)
+     - equal
+   * - rsl_tokenize, rsl_chain, rsl_qpre, rsl_qmul and
+       rsl_rcount_counter
+     - formal/equiv/lanes.sh, eqy against commit 1069bbd
+     - equal, 792, 2,171, 762, 360 and 9,366 partitions
+   * - rsl_fetch
+     - ``make equiv-fetch``, eqy against commit 1069bbd, ring macros cut
+       out and the fetch clock gate taken as open
+     - equal, 901 partitions
+
+A unit that is not shown equal is laid out again on the default build
+before the three-lane build is signed off.
+
+rsl_qsearch has no lane parameter, and its testbench (``make
+test-qsearch``) measures the slice rate that its decision loop sustains. The
+testbench shortens the counter pass from 32 cycles to 8 with size records
+back to back, and each frame must still give every scale and slice record
+of the model. The results below assume the testbench's counter latency of
+16 cycles.
+
+.. list-table:: Scale search slice rate
+   :header-rows: 1
+
+   * - Counters
+     - Shortest pass without a wait
+     - Wait at a 21-cycle pass
+   * - 8
+     - 24 cycles
+     - 1.5 cycles per slice
+   * - 4
+     - 12 cycles per round (24 per slice)
+     - none
+
+Below the shortest pass the fine bank waits for its scales, and no decision
+is lost. With eight counters every cycle taken off the pass below 24 adds
+half a cycle of wait per slice, because the scales of slice j follow the
+fine sizes of slice j-2.
+
+Long runs
+~~~~~~~~~
+
+``make test-top-long`` will run the rows below, the first seven on the
+three-lane build. None of them has run there. A test marked not built yet
+does not exist, and its name is the planned one. Each 8K frame is
+8192 x 4320, with a read latency of 200 cycles and 10% random write
+backpressure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 26 30
+
+   * - Frame
+     - Limit
+     - Test
+   * - testsrc2 4:4:4 12-bit at the middle rate, slice widths 8 and 1
+     - at most 3.6 cycles per 8 x 8 block
+     - ``perf_8k_444_sw8``, ``perf_8k_444_sw1`` (not built yet)
+   * - The same frame at the high rate
+     - reported, no limit
+     - ``perf_8k_444_high`` (not built yet)
+   * - testsrc2 4:2:2 10-bit, slice widths 8 and 1
+     - at most 4.4 cycles per 8 x 8 block
+     - ``perf_8k_sw8``, ``perf_8k_sw1`` on the three-lane build
+   * - 4:4:4 12-bit with alpha, slice widths 8 and 1
+     - at most 4.8 cycles per 8 x 8 colour block
+     - ``perf_8k_alpha_444_sw8``, ``perf_8k_alpha_444_sw1`` on the
+       three-lane build
+   * - 4:4:4 12-bit with the proxy, slice widths 8 and 1
+     - at most 3.6 cycles per 8 x 8 block over both frames
+     - ``perf_8k_proxy_444_sw8``, ``perf_8k_proxy_444_sw1`` (not built
+       yet)
+   * - 3840 x 2160 4:2:2 10-bit at 60 frames per second
+     - clock-enable duty at most 35%
+     - ``duty_4k`` on the three-lane build
+   * - 3840 x 2160 4:4:4 12-bit at 60 frames per second
+     - clock-enable duty at most 35%
+     - ``duty_4k_444`` (not built yet)
+   * - The ``perf_8k`` set on the default build, with the three-lane RTL
+     - no frame takes more cycles than on the RTL before it (README,
+       Measured results)
+     - ``perf_8k_sw8``, ``perf_8k_sw1``, ``perf_8k_il_sw8``,
+       ``perf_8k_il_sw1``
+
+The high-rate 4:4:4 frame has no limit of its own because rsl_ent packs at
+most one 256-bit word per clock. Clocks whose 24 tokens average more than
+10.7 bits stall it, so its figure is reported rather than judged. The 4.8
+limit with alpha is 3.6 scaled by 16/12, the rule of the alpha limits. The
+duty of the three-lane build needs the flop count of the third lane's clock
+region, so ``make region-flops`` must also run for that build.
+
+Three-lane register tests
+-------------------------
+
+``make test-csr`` builds the register testbench twice, at the default
+parameters and at NUM_LANES = 3 with RD_DATA_W = 512, and runs its whole
+test list on both. ``CSR_BUILDS=default`` or ``CSR_BUILDS=lanes3`` selects
+one build. The mutant rows of rsl_csr and m30 run against ``make test-csr``,
+so each copy builds and runs both. The testbench takes the plane alignment
+of the build from the interface document (32 bytes on two lanes, 64 on
+three) and uses it in the descriptors that it builds and in its model of the
+descriptor check, so the tests of the default build run on the three-lane
+build with 64-byte planes.
+
+The plane alignment test first reads CONFIG, writes it and reads it again.
+It then submits descriptors that are valid except for one field 32 bytes
+off a 64-byte boundary: Y_STRIDE, C_STRIDE, Y_ADDR, CB_ADDR, CR_ADDR,
+ALPHA_STRIDE and ALPHA_ADDR with the alpha bit set, PROXY_Y_STRIDE,
+PROXY_C_STRIDE and PROXY_Y_ADDR with the proxy bit set, and
+PROXY_ALPHA_ADDR with both bits set. On the three-lane build each ends with
+code 5 and starts no frame, and on the default build each runs as a frame
+(both passes for a proxy descriptor). Five descriptors run as frames on
+both builds: OUT_ADDR and INDEX_ADDR 32 bytes off, PROXY_OUT_ADDR and
+PROXY_INDEX_ADDR 32 bytes off, the alpha fields off with the alpha bit
+clear, the proxy fields off with the proxy bit clear, and PROXY_ALPHA_ADDR
+off with the alpha bit clear.
+
+The bound checker of rsl_csr asserts at every frame start that the plane
+addresses and strides of the frame are multiples of the build's plane
+alignment, and so are the proxy planes at the start of a main pass with the
+proxy (``a_plane_align``). ``csr_check_alpha64`` repeats the alpha proof at
+the 64-byte alignment.
+
+At NUM_LANES = 2, rsl_csr was shown equal to the RTL before the three-lane
+check with a CONFIG read added to that RTL by hand, once with Yosys
+(``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on both designs
+flattened) and once with eqy. Neither run is part of ``make``.
+
+Token path at 24 lanes
+---------------------
+
+The quantizer lanes (rsl_qpre, rsl_qmul), the tokenizer (rsl_tokenize), the
+adaptation chains (rsl_chain) and the counter (rsl_rcount_counter) take
+``NUM_LANES``, 2 by default, and handle 16 or 24 coefficients a clock.
+rsl_code codes one token and has no lane count. On three lanes rsl_qpre
+takes 12 pairs and their raster indices, and the counter sums 24 code
+lengths in the same stage as 16 before. The chain's prefix has five levels.
+Levels 0 and 1 are resolved in its first stage and levels 2 to 4 in the
+second, because each level is one 8:1 select of 3 bits, so every latency
+stays as it was (3 cycles of ce for rsl_qpre, 2 for rsl_qmul and
+rsl_tokenize, 3 for rsl_chain and 11 for the counter).
+
+The last word of a component on three lanes can end in 8 or 16 padded
+lanes. The tokenizer and the counter take their count of padded 8-lane
+groups on ``s_pad`` (0, 1 or 2), beside ``s_last``. A padded lane gives no
+token and neither extends nor ends a run, and the component's end run is
+placed on the last lane that holds a coefficient (lane 23, 15 or 7). On two
+lanes ``s_pad`` must be 0, and no logic reads it. The bound checker of the
+tokenizer asserts both rules and that no token lands in a padded lane.
+
+``make test-rcount`` runs two testbenches at 16 and at 24 lanes besides the
+counter bank and code tests. tb_rsl_qlane drives rsl_qpre and rsl_qmul and
+checks every weighted magnitude and level against the quantizer rule of the
+bitstream format (section Quantizer). tb_rsl_token drives rsl_tokenize,
+rsl_chain, one rsl_code per lane and one rsl_rcount_counter with the same
+levels. It checks every lane's token and states at the chain's output,
+every lane's code length and code bits, and the counter's luma and chroma
+bytes of every slice, all against its own model of the code families and
+the adaptation rule (sections Code families and Adaptation of the bitstream
+format). The model's bit count of every component is checked against the
+reference model's coder as well. The counter takes each level L as a
+weighted magnitude of 16 |L| with RS(s) = 65536, which the quantizer rule
+maps back to L. In both testbenches ce is low in about one cycle of eight,
+and beats come with random gaps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Content
+   * - Checkerboards
+     - Every block a full-range 12-bit checkerboard of 1, 2, 4 or 8 sample
+       squares in either phase, transformed and quantized at scale 1 with
+       unit weights, slices of 1 to 8 macroblocks in 4:2:2 and 4:4:4
+   * - Runs across words
+     - Nonzero levels on both sides of every word boundary, levels 3 words
+       and 5 lanes apart, one nonzero level per word, and a component
+       with only its first and its last but one AC level set
+   * - Padding
+     - Every component size of 4:2:2 and 4:4:4 slices of 1 to 8
+       macroblocks, random levels in every padded lane
+   * - All-zero words
+     - All-zero components, and components whose AC levels are all zero
+   * - Random
+     - 400 slices of random size, density and magnitude, levels of 16383
+       included
+   * - Flush
+     - A flush after 5 words of a component, then a whole slice
+   * - Quantizer
+     - 4 beats at every scale with each of four matrix kinds, the range
+       edges -16384 and 16383 at scales 1 and 64, and 4,000 random beats
+
+.. list-table:: Results of ``make test-rcount``
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - 16 lanes
+     - 24 lanes
+   * - Beats, components, slices checked
+     - 85,141, 962, 481
+     - 61,417, 962, 481
+   * - DC, AC and end-run tokens
+     - 21,300, 617,366, 476
+     - 22,916, 656,103, 505
+   * - DC, token and end-run escapes
+     - 213, 6,351, 52
+     - 219, 7,743, 49
+   * - Last words with 0, 8 and 16 padded lanes
+     - 962, 0, 0
+     - 266, 356, 340
+   * - Quantizer beats checked, levels clamped
+     - 5,088, 43
+     - 5,088, 72
+   * - Failures
+     - 0
+     - 0
+
+Each unit at ``NUM_LANES = 2`` is the logic that was signed off before the
+lane count came in. ``formal/equiv/lanes.sh`` proves it with eqy against
+the RTL of commit 1069bbd, the last commit before any unit took the lane
+count. Where a module has gained ``s_pad``, the script adds the same port,
+unused, to its copy of the old RTL, so the proof holds for every value of
+it. Every partition was proved by temporal induction of depth 5 (the eqy
+``sat`` strategy), and SymbiYosys, the fallback, was not needed. The run is
+not part of ``make ci``.
+
+.. list-table:: Two-lane equivalence (``formal/equiv/lanes.sh``, two jobs)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Unit
+     - Partitions
+     - Time
+     - Result
+   * - rsl_tokenize
+     - 792
+     - 52 s
+     - equivalent
+   * - rsl_chain
+     - 2,171
+     - 378 s
+     - equivalent
+   * - rsl_qpre (with rsl_rw_rom)
+     - 762
+     - 127 s
+     - equivalent
+   * - rsl_qmul
+     - 360
+     - 40 s
+     - equivalent
+   * - rsl_rcount_counter (with rsl_qmul, rsl_tokenize, rsl_chain and
+       rsl_code)
+     - 9,366
+     - 910 s
+     - equivalent
+
+Fetch tests
+-----------
+
+``make test-fetch`` runs the fetch testbench on four builds: the default
+build, MAX_SLICE_MB = 1, AXI_DATA_W = 128 and NUM_LANES = 3, whose read
+master is 512 bits wide. The testbench models the three planes and the alpha
+plane in memory and builds every row beat, alpha line, tag, place and burst
+it expects from the bitstream format's sample order, never from the design.
+It checks each beat sample for sample, each burst's address and length, and
+that every beat holding picture samples is read exactly once. The memory
+gives random latency and random R and AR gaps, and the sink random
+backpressure.
+
+On the three-lane build every plane address and stride in the tests is a
+multiple of 64 bytes, which rsl_csr checks. A 4:4:4 row beat holds the luma,
+Cb and Cr lines of one macroblock line in slots 0, 1 and 2, under the tag and
+place of the luma line. Every other beat holds one line in slot 0, with slots
+1 and 2 zero. The place fields describe proxy tiles of at most 256 samples
+(16 macroblocks of a plane, 32 in 4:2:2 chroma), half a fetch tile at 512
+bits, so rsl_proxy sees the same places on both read widths.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Case
+     - Builds
+   * - Shapes from 17 x 16 to 8192 wide, odd widths and heights that
+       replicate the edge of every plane, both formats and depths, every
+       slice width the build allows
+     - all four
+   * - Tile lines across 4 KB pages, and a stride one beat over 4 KB that
+       puts the split at every beat of a tile line, in both formats, with
+       alpha and in fields
+     - all four
+   * - SLVERR and DECERR on luma and alpha bursts, in the first and in the
+       second field, flush with an address held, reset with bursts in flight
+       and a frame started in the first cycle after reset
+     - all four
+   * - Interlaced frames in both field orders, alpha in fields, rate across
+       the field boundary against the same picture progressive
+     - all four
+   * - Random shapes, strides, addresses, latency and throttling
+     - all four
+   * - 4:4:4 with a sink that takes a beat every other cycle, as the three DCT
+       lanes do, progressive, in fields, with alpha, and 8192 wide with every
+       fourth tile line split at 4 KB
+     - NUM_LANES = 3
+
+The three-lane build must give one 4:4:4 beat every other cycle once the
+first macroblock row is out, with a 200-cycle read latency. The figures
+below come from ``make test-fetch`` on the NUM_LANES = 3 build, with no
+throttling but that of the sink. Bus use counts the 512-bit beats over the
+cycles from frame start to the last row beat, start-up included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 20 18
+
+   * - Case
+     - Row beats per clock after the first macroblock row
+     - Target
+     - Read bus busy
+   * - paced 4:4:4, 1024 x 64
+     - 0.500
+     - 0.5
+     - 67.0%
+   * - paced 4:4:4 with alpha, 1024 x 64
+     - 0.500
+     - 0.5
+     - 89.4%
+   * - paced 4:4:4, 8192 x 48, one tile line in four split at 4 KB
+     - 0.500
+     - 0.5
+     - 73.5%
+   * - unthrottled 4:4:4, 512 x 64
+     - 0.750
+     - none
+     - 81.0%
+   * - unthrottled 4:2:2, 1024 x 64
+     - 1.000
+     - none
+     - 44.8%
+
+A 4:4:4 beat needs 1.5 bus beats, so the read bus limits an unthrottled
+4:4:4 frame to 0.667 beats per clock. The 0.750 of the small frame comes
+from tiles already in the ring when the last row starts. The cover point
+``c_read_4k_split_512`` of dv/fetch/tb_fetch_cover.sv counts a tile line
+split at a 4 KB page on the 512-bit bus.
+
+At its default parameters rsl_fetch must stay the two-lane logic that it was
+before NUM_LANES. ``make equiv-fetch`` takes that RTL from git (revision
+1069bbd, which you can change with ``FETCH_EQUIV_REV``) and proves the two
+equivalent with eqy, with the configuration dv/fetch/rsl_fetch_equiv.eqy.
+Both copies are flattened with the open clock gate of the proofs, every ring
+macro is cut out, so that its read data is a free input of both copies and
+its address and enables are compared, and the ports and every register are
+paired by name. The macros' write data is the beat register in both copies,
+which is compared in its place. On this tree all 901 partitions were proved by the ``sat``
+strategy (temporal induction to at most 5 steps), in 8 minutes with two jobs
+under a load average of about 17 and in 20 minutes under one of about 20. The clock gate itself is not in the proof, but it and its enable are
+the same in both copies.
 
 Formal proofs
 -------------
@@ -552,18 +1060,21 @@ the assumptions leave the interesting cases reachable.
      - 29 s, 23 s
      - Depth 10, so a whole 16-beat data burst appears only in the cover
        trace (see the known issues)
-   * - ``pwr_regions25``
+   * - ``pwr_regions19``, ``pwr_regions25``, ``pwr_regions26``,
+       ``pwr_regions27``
      - Every clock enable of rsl_pwr is on during reset, flush and activity
-       and off after 64 idle cycles.
+       and off after 64 idle cycles, and a counter select past the last
+       region reads zero.
      - abc pdr, unbounded
-     - 39 s
-     - 25 regions, the default build
-   * - ``chain_lanes16``
-     - The adaptation chain of 16 lanes gives every token the state of the
-       rule applied in order, and restarts at each component.
+     - 47 s, 45 s, 60 s, 65 s
+     - 26 regions is the default build and 27 the three-lane build with
+       eight counters, 19 the three-lane build with four
+   * - ``chain_lanes16``, ``chain_lanes24``
+     - The adaptation chain of 16 or 24 lanes gives every token the state of
+       the rule applied in order, and restarts at each component.
      - smtbmc bitwuzla, k-induction depth 2
-     - 641 s
-     - Its limit is four times FORMAL_TIMEOUT
+     - 641 s, 809 s
+     - Their limit is four times FORMAL_TIMEOUT
    * - ``fetch_rd_outstanding4``
      - The fetch read path of the four planes (luma, Cb, Cr and alpha)
        writes every R beat into the tile ring exactly once, one cycle after
@@ -577,6 +1088,13 @@ the assumptions leave the interesting cases reachable.
      - 52 s
      - The walker issues at most 4 bursts at a time (the tracker holds 16),
        8-bit beats, and the slave returns beats of accepted bursts only
+   * - ``fetch_rd_lanes3_outstanding4``
+     - The same properties on the read path of the three-lane build, with
+       512-bit beats.
+     - smtbmc bitwuzla, k-induction depth 2
+     - 19 s
+     - The walker issues at most 4 bursts at a time, and the slave returns
+       beats of accepted bursts only
    * - ``sbuf_mb1``
      - Only a buffer's owner writes, reads or releases it. Owners step fill,
        coarse, fine, coding and back. Every stage releases the buffers in
@@ -642,6 +1160,12 @@ the assumptions leave the interesting cases reachable.
        every state that such a descriptor can give. The comparison needs
        three copies of the check, so the bound checker of rsl_csr asserts
        only the alpha rules of every alpha frame that starts
+   * - ``csr_check_alpha64``
+     - As ``csr_check_alpha``, with the 64-byte plane alignment of the
+       three-lane build.
+     - smtbmc bitwuzla, bmc depth 12
+     - 3 s
+     - Bounded, as ``csr_check_alpha``
    * - ``csr_check_fields``
      - With the interlaced bit clear the bottom-field-first bit changes no
        verdict or geometry. With it set, the rows of both fields, the first
@@ -658,9 +1182,11 @@ the assumptions leave the interesting cases reachable.
 Each time is one task's wall-clock time on a shared 8-core machine, most of
 them with two tasks at a time under a load average of 20 to 30. The chain
 proof's 641 s comes from a run alone on that machine while a CI run of the
-tests shared it. The induction step of ``chain_lanes16`` takes far longer
-than any other task, so ``formal/run.sh`` gives that task four times
-``FORMAL_TIMEOUT``. yices and boolector were tried on it as well and had not
+tests shared it. The induction steps of ``chain_lanes16`` and ``chain_lanes24`` take far
+longer than any other task, so ``formal/run.sh`` gives those tasks four
+times ``FORMAL_TIMEOUT``. ``chain_lanes24`` took 809 s and its cover task
+44 s, one task at a time under a load average of 12 to 25
+(``FORMAL_JOBS=1 formal/run.sh build chain_lanes24 chain_lanes24_cover``). yices and boolector were tried on it as well and had not
 finished after six minutes. In a CI run pinned to two cores of the same
 machine, while other work ran on the remaining cores, the whole
 ``make formal`` took 293 s with two jobs, and ``chain_lanes16`` alone 292 s.
@@ -757,11 +1283,29 @@ in rsl_csr_check (m43), rsl_fetch_walk (m44), rsl_sbuf (m45), rsl_qpre
 killed. m43 changes a reset value that lives for one cycle, so the register
 testbench checks the frame geometry in the first cycle after every reset.
 
+Rows m51 to m60 sit on the lines of the proxy stream: rsl_csr (m51, m52),
+rsl_fetch (m53), rsl_pack_wr (m54, m55), rsl_proxy_mean (m56, m58),
+rsl_proxy_drain (m57, m60) and rsl_proxy_plane (m59). m58 is proved
+equivalent by ``dv/mutants/rsl_proxy_mean_miter.sv`` and the others are
+killed by the unit test of their row. m56 loads the even-line register of
+rsl_proxy_mean on every cycle that shows an even line, taken or not. The
+fetch holds its data and place while it waits, so m56 survived until the
+proxy unit testbench drove random data and place on the cycles without
+valid. It now fails the first frame of ``make test-proxy``. In two runs of
+these rows with two copies at a time on the loaded machine, the baselines
+took 27 to 417 s and the mutants 11 to 215 s.
+
 The runner finds a row's line by its text, taking the occurrence nearest to
 the row's line number. Rows m02, m24 and m28 had drifted onto another
 occurrence of their text (a reset branch in m02 and m24), where m24
 survived and m28 hung the pack testbench, so their line numbers were brought
 up to date and all three are killed again.
+
+The rows of rsl_csr (m02 to m05, m51 and m52) moved with their lines when
+rsl_csr.v was split into rsl_csr_regs, rsl_csr_queue, rsl_csr_frame and
+rsl_csr_result, with the same old and new text. m02 had drifted onto the
+reset branch once more and now names the copy-end line again. All six, and
+m37 and m43 in rsl_csr_check, are killed by ``make test-csr``.
 
 Row m32 (rsl_alpha_buf) is waived, the only waiver. Every frame with alpha
 starts with ``restart``, which clears the write buffer select and address
@@ -778,8 +1322,10 @@ CI run time
 wall-clock limit. Lint, elaboration, the tests and the mutants then share
 one job server, so their builds fill every core, and ``make coverage``
 merges the data files last. On 8 cores the proofs take about as long as
-``chain_lanes16`` alone, and every later step is limited by the CPU time of
-the work, most of which is Verilator builds.
+``chain_lanes24``, the longest task, and every later step is limited by the
+CPU time of the work, most of which is Verilator builds. The CPU-seconds
+below were measured before ``chain_lanes24`` and the token and quantizer
+lane testbenches came in, and do not include them.
 
 The table gives the pieces of one CI run in CPU-seconds (user and system
 time from ``/usr/bin/time -v``). Each piece was measured with two jobs on

@@ -161,6 +161,7 @@ localparam REG_RESULT = 12'h020;
 localparam REG_RESULT_BYTES = 12'h024;
 localparam REG_RESULT_POP = 12'h028;
 localparam REG_RESULT_PROXY_BYTES = 12'h02C;
+localparam REG_CONFIG = 12'h030;
 localparam REG_Y_ADDR_LO = 12'h100;
 localparam REG_Y_ADDR_HI = 12'h104;
 localparam REG_CB_ADDR_LO = 12'h108;
@@ -201,6 +202,11 @@ localparam REG_MATRIX_Y = 12'h200;
 localparam REG_MATRIX_C = 12'h240;
 localparam REG_ACTIVITY = 12'h400;
 localparam REG_ID_VALUE = 32'h52560001;
+
+// REG_CONFIG fields
+localparam CONFIG_LANES_LSB = 0;
+localparam CONFIG_READ_BEAT_LSB = 8;
+localparam CONFIG_PLANE_ALIGN_LSB = 16;
 
 // REG_STATUS fields
 localparam STATUS_IDLE = 0;

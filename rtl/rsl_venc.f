@@ -13,9 +13,16 @@ rtl/rsl_code.v
 rtl/rsl_scan_pos.v
 rtl/rsl_scan_raster.v
 rtl/rsl_scan_rot.v
+rtl/rsl_scan_odd_bank.v
+rtl/rsl_scan_odd_row.v
 rtl/rsl_scan.v
+rtl/rsl_scan_word.v
 rtl/rsl_csr_check.v
 rtl/rsl_csr_proxy.v
+rtl/rsl_csr_regs.v
+rtl/rsl_csr_queue.v
+rtl/rsl_csr_frame.v
+rtl/rsl_csr_result.v
 rtl/rsl_csr.v
 rtl/rsl_fetch_walk.v
 rtl/rsl_fetch_seq.v
@@ -31,10 +38,16 @@ rtl/rsl_proxy.v
 rtl/rsl_dct_row.v
 rtl/rsl_dct_col.v
 rtl/rsl_dct_lane.v
+rtl/rsl_dct_feed.v
+rtl/rsl_dct_luma.v
 rtl/rsl_dct.v
 rtl/rsl_sbuf_bank.v
+rtl/rsl_sbuf_bank3.v
 rtl/rsl_sbuf_wr.v
+rtl/rsl_sbuf_lane.v
+rtl/rsl_sbuf_wr3.v
 rtl/rsl_sbuf_rd.v
+rtl/rsl_sbuf_rd3.v
 rtl/rsl_sbuf_ahead.v
 rtl/rsl_sbuf.v
 rtl/rsl_rcount_counter.v

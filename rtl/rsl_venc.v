@@ -3,7 +3,10 @@ module rsl_venc #(
     parameter MAX_SLICE_MB = 8,
     parameter NUM_COUNTERS = 8,
     parameter AXI_DATA_W = 256,
-    parameter MAX_WIDTH = 8192
+    parameter MAX_WIDTH = 8192,
+    parameter NUM_LANES = 2,
+    // Read master width, 512 bits on three lanes
+    parameter RD_DATA_W = (NUM_LANES == 3) ? 512 : AXI_DATA_W
 ) (
     input wire clk,
     input wire rst,
@@ -30,21 +33,21 @@ module rsl_venc #(
     output wire [ 1:0] s_axil_rresp,
 
     // AXI4 read master
-    output wire                  m_axi_arvalid,
-    input  wire                  m_axi_arready,
-    output wire [          39:0] m_axi_araddr,
-    output wire [           7:0] m_axi_arlen,
-    output wire [           2:0] m_axi_arsize,
-    output wire [           1:0] m_axi_arburst,
-    output wire [           3:0] m_axi_arid,
-    output wire [           3:0] m_axi_arcache,
-    output wire [           2:0] m_axi_arprot,
-    input  wire                  m_axi_rvalid,
-    output wire                  m_axi_rready,
-    input  wire [AXI_DATA_W-1:0] m_axi_rdata,
-    input  wire [           1:0] m_axi_rresp,
-    input  wire                  m_axi_rlast,
-    input  wire [           3:0] m_axi_rid,
+    output wire                 m_axi_arvalid,
+    input  wire                 m_axi_arready,
+    output wire [         39:0] m_axi_araddr,
+    output wire [          7:0] m_axi_arlen,
+    output wire [          2:0] m_axi_arsize,
+    output wire [          1:0] m_axi_arburst,
+    output wire [          3:0] m_axi_arid,
+    output wire [          3:0] m_axi_arcache,
+    output wire [          2:0] m_axi_arprot,
+    input  wire                 m_axi_rvalid,
+    output wire                 m_axi_rready,
+    input  wire [RD_DATA_W-1:0] m_axi_rdata,
+    input  wire [          1:0] m_axi_rresp,
+    input  wire                 m_axi_rlast,
+    input  wire [          3:0] m_axi_rid,
 
     // AXI4 write master
     output wire                    m_axi_awvalid,
@@ -69,7 +72,25 @@ module rsl_venc #(
     output wire irq
 );
 
-  localparam NUM_REGIONS = 10 + 2 * NUM_COUNTERS;
+  // Reject unsupported builds. The three-lane units are not all in yet, so that
+  // build is refused until its top level is assembled.
+  generate
+    if (NUM_LANES != 2 && NUM_LANES != 3) begin : g_bad_lanes
+      $error("rsl_venc: NUM_LANES must be 2 or 3");
+    end
+    if (NUM_LANES == 3 && AXI_DATA_W != 256) begin : g_bad_lane_bus
+      $error("rsl_venc: NUM_LANES = 3 needs AXI_DATA_W = 256");
+    end
+    if (RD_DATA_W != ((NUM_LANES == 3) ? 512 : AXI_DATA_W)) begin : g_bad_read_bus
+      $error("rsl_venc: RD_DATA_W follows NUM_LANES and AXI_DATA_W and cannot be set alone");
+    end
+    if (NUM_LANES == 3) begin : g_lanes_not_built
+      $error("rsl_venc: the three-lane top level is not assembled yet");
+    end
+  endgenerate
+
+  // The third DCT lane's region comes after every other, so no index moves
+  localparam NUM_REGIONS = 10 + 2 * NUM_COUNTERS + ((NUM_LANES == 3) ? 1 : 0);
   localparam REGION_FETCH = 0;
   localparam REGION_DCT = 1;
   localparam REGION_SBUF = 3;
@@ -81,6 +102,7 @@ module rsl_venc #(
   localparam REGION_ALPHA = 7 + 2 * NUM_COUNTERS;
   localparam REGION_ALPHA_BUF = 8 + 2 * NUM_COUNTERS;
   localparam REGION_PROXY = 9 + 2 * NUM_COUNTERS;
+  localparam REGION_LANE2 = 10 + 2 * NUM_COUNTERS;
 
   // Active descriptor
   wire                       frame_start;
@@ -197,6 +219,13 @@ module rsl_venc #(
   wire [                2:0] coef_col;
   wire [               31:0] coef_tag;
 
+  // Luma pairs of the three-lane DCT
+  wire                       luma_valid;
+  wire                       luma_ready;
+  wire [           8*32-1:0] luma_data;
+  wire [                2:0] luma_col;
+  wire [               31:0] luma_tag;
+
   // sbuf readers
   wire                       coarse_valid;
   wire                       coarse_ready;
@@ -250,13 +279,29 @@ module rsl_venc #(
   wire                       word_last;
   wire [               17:0] word_slice;
 
+  // Gather the DCT lanes' regions
+  wire [      NUM_LANES-1:0] dct_gate_en;
+  wire [      NUM_LANES-1:0] dct_active;
+  generate
+    if (NUM_LANES == 3) begin : g_dct_regions3
+      assign dct_gate_en = {gate_en[REGION_LANE2], gate_en[REGION_DCT+:2]};
+      assign region_active[REGION_DCT+:2] = dct_active[1:0];
+      assign region_active[REGION_LANE2] = dct_active[2];
+    end else begin : g_dct_regions2
+      assign dct_gate_en = gate_en[REGION_DCT+:2];
+      assign region_active[REGION_DCT+:2] = dct_active;
+    end
+  endgenerate
+
   // Every unit idle
-  assign units_idle = fetch_idle & ~|region_active[REGION_DCT+:2] & sbuf_idle & coarse_idle &
+  assign units_idle = fetch_idle & ~|dct_active & sbuf_idle & coarse_idle &
       fine_idle & qsearch_idle & quant_idle & ent_idle & pack_idle & alpha_idle & proxy_idle;
 
   rsl_csr #(
       .MAX_WIDTH(MAX_WIDTH),
-      .MAX_SLICE_MB(MAX_SLICE_MB)
+      .MAX_SLICE_MB(MAX_SLICE_MB),
+      .NUM_LANES(NUM_LANES),
+      .RD_DATA_W(RD_DATA_W)
   ) u_csr (
       .clk                 (clk),
       .rst                 (rst),
@@ -465,22 +510,29 @@ module rsl_venc #(
   );
 
   rsl_dct #(
-      .TAG_W(32)
+      .TAG_W    (32),
+      .NUM_LANES(NUM_LANES)
   ) u_dct (
-      .clk         (clk),
-      .rst         (rst),
-      .flush       (flush),
-      .gate_en     (gate_en[REGION_DCT+:2]),
-      .active      (region_active[REGION_DCT+:2]),
-      .s_row_valid (row_valid),
-      .s_row_ready (row_ready),
-      .s_row_data  (row_data),
-      .s_row_tag   (row_tag),
-      .m_coef_valid(coef_valid),
-      .m_coef_ready(coef_ready),
-      .m_coef_data (coef_data),
-      .m_coef_col  (coef_col),
-      .m_coef_tag  (coef_tag)
+      .clk          (clk),
+      .rst          (rst),
+      .flush        (flush),
+      .cfg_chroma444(cfg_chroma444),
+      .gate_en      (dct_gate_en),
+      .active       (dct_active),
+      .s_row_valid  (row_valid),
+      .s_row_ready  (row_ready),
+      .s_row_data   (row_data),
+      .s_row_tag    (row_tag),
+      .m_coef_valid (coef_valid),
+      .m_coef_ready (coef_ready),
+      .m_coef_data  (coef_data),
+      .m_coef_col   (coef_col),
+      .m_coef_tag   (coef_tag),
+      .m_luma_valid (luma_valid),
+      .m_luma_ready (luma_ready),
+      .m_luma_data  (luma_data),
+      .m_luma_col   (luma_col),
+      .m_luma_tag   (luma_tag)
   );
 
   rsl_sbuf #(
@@ -502,6 +554,11 @@ module rsl_venc #(
       .s_coef_data   (coef_data),
       .s_coef_col    (coef_col),
       .s_coef_tag    (coef_tag),
+      .s_luma_valid  (luma_valid),
+      .s_luma_ready  (luma_ready),
+      .s_luma_data   (luma_data),
+      .s_luma_col    (luma_col),
+      .s_luma_tag    (luma_tag),
       .m_coarse_valid(coarse_valid),
       .m_coarse_ready(coarse_ready),
       .m_coarse_data (coarse_data),

@@ -9,7 +9,7 @@
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_UNITS := alpha common csr dct ent fetch front pack proxy qsearch rcount sbuf
 COVERAGE_COVER_FILES := dv/checkers/rsl_cover.sv dv/alpha/tb_alpha_cover.sv dv/tb/tb_alpha_cover.sv \
-	dv/tb/tb_interlaced_cover.sv dv/tb/tb_proxy_cover.sv
+	dv/tb/tb_interlaced_cover.sv dv/tb/tb_proxy_cover.sv dv/fetch/tb_fetch_cover.sv
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_TARGET := 90
 
@@ -42,4 +42,4 @@ coverage:
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 \
 		$(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/annotate.log
 	python3 dv/coverage/coverage.py $(COVERAGE_DIR)/merged.dat --exclusions $(COVERAGE_EXCLUSIONS) \
-		--target $(COVERAGE_TARGET) --known-missed dv/coverage/known_missed.txt $(addprefix --cover-file ,$(COVERAGE_COVER_FILES)) | tee $(COVERAGE_DIR)/summary.txt
+		--target $(COVERAGE_TARGET) $(addprefix --cover-file ,$(COVERAGE_COVER_FILES)) | tee $(COVERAGE_DIR)/summary.txt

@@ -8,7 +8,7 @@ MACRO_LIST ?= rtl/macros.f
 CHECKER_FILES ?= $(wildcard dv/checkers/*.sv)
 SIM_OPT ?= -O1
 TB_OPT ?= -O1
-TB_VARIANT_OPT ?= -O0
+TB_VARIANT_OPT ?= -O1
 SIM_FLAGS ?= --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style -Irtl \
 	-MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(SIM_OPT)"
@@ -27,6 +27,11 @@ PARAMS_narrow ?= MAX_WIDTH=512
 
 # Builds whose short set runs in make test
 TB_CI_BUILDS ?= $(TB_BUILDS)
+
+# The three-lane build stays out of make test until its RTL is complete, and runs only when
+# named, for example make test-top TB_VARIANT=lanes3 TB_SET=lanes
+TB_LANE_BUILDS := lanes3
+PARAMS_lanes3 ?= NUM_LANES=3
 
 # make test-top runs one set of the test list on one build, for example
 # make test-top TB_VARIANT=axi128 TB_SET=builds
@@ -115,9 +120,12 @@ $(TB_DPI_OBJ): dv/tb/tb_dpi.c dv/model/rsl_model.h sw/rsl_venc_regs.h
 	@mkdir -p $(dir $@)
 	$(CC) $(TB_CFLAGS) -c $< -o $@
 
-# One Verilator build per shipped build. The default build runs the whole set, so
-# its C++ is optimized (TB_OPT). The other builds run only the short set, which
-# takes less CPU than optimizing would, so they compile without (TB_VARIANT_OPT).
+# One Verilator build per shipped build. SIM_FLAGS make every warning non-fatal, so an
+# elaboration $error of the RTL (USERERROR) is made fatal again here, or a build of
+# parameters that the RTL rejects would still compile. The default build runs the whole
+# set, so its C++ is optimized (TB_OPT). The other builds run the short set, whose frames
+# ran four times slower without optimization (build_frames, 204 s against 50 s in one CI
+# run), more than the optimization costs, so they are optimized too (TB_VARIANT_OPT).
 # make coverage merges the default build's runs only, so the other builds leave
 # out the coverage instrumentation (TB_VARIANT_COVERAGE).
 TB_VARIANT_COVERAGE ?=
@@ -129,7 +137,7 @@ $(call tb_bin,$(1)): $(TB_DEPS) $(TB_DPI_OBJ) $(TB_MODEL_LIB)
 	@echo "build tb_rsl_venc $(1) ($(or $(PARAMS_$(1)),default parameters))"
 	@mkdir -p $(call tb_dir,$(1))
 	@rm -f $$@
-	$(VERILATOR) $$(SIM_FLAGS) -Idv/tb --top-module tb_rsl_venc $(addprefix -G,$(PARAMS_$(1))) \
+	$(VERILATOR) $$(SIM_FLAGS) -Werror-USERERROR -Idv/tb --top-module tb_rsl_venc $(addprefix -G,$(PARAMS_$(1))) \
 		-f $(RTL_LIST) -f $(MACRO_LIST) $(CHECKER_FILES) $(TB_SV) \
 		$(abspath $(TB_DPI_OBJ)) $(abspath $(TB_MODEL_LIB)) -LDFLAGS -lm \
 		-Mdir $(call tb_dir,$(1))/obj -o Vtb_rsl_venc > $(call tb_dir,$(1))/build.log 2>&1 || \
@@ -137,7 +145,7 @@ $(call tb_bin,$(1)): $(TB_DEPS) $(TB_DPI_OBJ) $(TB_MODEL_LIB)
 	@echo "tb $(1): $$$$(grep -c '%Warning' $(call tb_dir,$(1))/build.log || true) build warnings, see $(call tb_dir,$(1))/build.log"
 endef
 
-$(foreach build,$(TB_BUILDS),$(eval $(call TB_BUILD_RULE,$(build))))
+$(foreach build,$(TB_BUILDS) $(TB_LANE_BUILDS),$(eval $(call TB_BUILD_RULE,$(build))))
 
 # Small frames of generated pictures, short enough for the mutant run of rsl_pwr
 .PHONY: test-top-short test-duty-4k
