@@ -446,7 +446,7 @@ module rsl_pack_wr_order_formal #(
   c_proxy_error :
   cover property (@(posedge clk) !rst && write_error && !flush);
 
-  // Lemmas for induction at small sizes
+  // Tie the stores to the source counters for induction at the proof size
   generate
     if (SMALL_SIZE) begin : g_lemma
       localparam int ORDER_DEPTH = 8;
@@ -653,7 +653,7 @@ module rsl_pack_wr_order_formal #(
         assign single_entry[entry] = u_dut.u_single.mem[1'(u_dut.u_single.rd_ptr_reg + entry)];
       end
 
-      // Counters, W stage and flush
+      // Bound the counters, the W stage and the flush state
       l_slave_bound :
       assert property (@(posedge clk) rst || !started_reg ||
           32'(aw_pending_reg) + 32'(b_pending_reg) <= SLAVE_LIMIT);
@@ -775,7 +775,7 @@ module rsl_pack_wr_order_formal #(
            held_single_reg == '0 && held_proxy_reg == '0 && in_seq_reg == '0 &&
            proxy_index_reg == '0));
 
-      // Data beats: counts, addresses and the partial last beat
+      // Tie data beat counts, addresses and the partial last beat
       l_data_count :
       assert property (@(posedge clk) rst || !started_reg || !normal ||
           (SUM_W'(held_data_reg) == SUM_W'(u_dut.avail_reg) + aw_data_beats &&
@@ -828,7 +828,7 @@ module rsl_pack_wr_order_formal #(
         end
       end
 
-      // Single writes: counts and tags from the single queue to the W stage
+      // Tie single write counts and tags from the single queue to the W stage
       l_single_count :
       assert property (@(posedge clk) rst || !started_reg || !normal ||
           (SUM_W'(held_single_reg) == single_level + SUM_W'(aw_single) &&
@@ -862,7 +862,7 @@ module rsl_pack_wr_order_formal #(
                    single_entry[entry][303:293], single_entry[entry][31:0]));
       end
 
-      // Proxy beats: counts, the burst coming in and every stored tag
+      // Tie proxy beat counts, the burst coming in and every stored tag
       l_proxy_count :
       assert property (@(posedge clk) rst || !started_reg || !normal ||
           (SUM_W'(held_proxy_reg) == aw_proxy_beats + queued_total + SUM_W'(proxy_index_reg) &&
@@ -950,7 +950,7 @@ module rsl_pack_wr_order_formal #(
     end
   endgenerate
 
-  // Reach whole bursts of each source at the small size, also after a flush
+  // Reach whole bursts of each source at the proof size, also after a flush
   generate
     if (SMALL_SIZE) begin : g_small_cover
       logic flushed_reg;
