@@ -330,8 +330,9 @@ and found them right. The three faults below were reported.
        scale 1 with the proxy, under 50% random AWREADY and WREADY
        backpressure and the cycle watchdog); 8K proxy runs
        perf_8k_proxy_sw8 and perf_8k_proxy_sw1 with 10% write
-       backpressure; formal proof pack_wr_order of the write master and
-       its bound checker
+       backpressure; formal proof pack_wr_order of the write master
+       (bounded at the shipped sizes, unbounded at its proof size of 4-beat
+       bursts) and its bound checker
 
 Lesser points taken into the design: the proxy region's clock enable
 follows its activity, not the proxy bit; a descriptor completes when every

@@ -160,13 +160,24 @@ here. A release has none of the feature or corruption entries.
        figures are 32.6 minutes on 8 cores and 83.3 minutes on 2 cores, both
        on earlier trees.
    * - Write master proof depth
-     - ``pack_wr_order`` proves, with the proxy source, that every accepted
-       address gets exactly its beats in order, that no address is issued
-       before its beats are held and that every B response is counted, but
-       only to depth 10 (smtbmc boolector). Step 11 runs past five minutes
-       with every engine tried, so a whole 16-beat data burst appears only in
-       the cover trace. An unbounded proof needs lemmas that tie the tags in
-       the four beat banks to the source counters.
+     - At the shipped sizes ``pack_wr_order_axi256`` and
+       ``pack_wr_order_axi128`` prove, with the proxy source, that every
+       accepted address gets exactly its beats in order, that no address is
+       issued before its beats are held and that every B response is
+       counted, but only to depth 10 (smtbmc boolector). Step 11 runs past
+       five minutes with every engine tried, so a whole 16-beat burst
+       appears there only in the cover trace. The same properties are
+       proved unbounded at the proof size, where rsl_pack_wr has 4-beat
+       bursts, banks of 4 beats and a proxy burst queue of 2 and every other
+       part is as shipped. No unbounded proof covers the shipped burst
+       length and depths. The proof-size proof is split into twelve tasks
+       per bus width, which stand only together. On this tree all 24
+       passed on a 2-core machine shared with a CI run, where they got a
+       few percent of a core. Six passed inside ``make formal``, two hit
+       its 300 s limit there, and the others ran only with sby and no
+       limit, some for up to 694 s. Each used 15 to 44 s of CPU, but their
+       wall-clock times on a free 2-core machine, and what the 26 new tasks
+       add to the CI formal step, are not measured.
    * - Write master without proxy bursts
      - That rsl_pack_wr with no proxy burst offered is cycle-identical to
        the write master before the proxy stream was shown by running the

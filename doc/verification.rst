@@ -1019,6 +1019,23 @@ state, which the wrapper asserts as well, so they are proved too. A bounded
 Every proof has a cover task that reaches the named events, to show that
 the assumptions leave the interesting cases reachable.
 
+A proof whose induction step is too large for one task is split into
+tasks that share one wrapper. Each task asserts one group of the
+assertions and assumes all the others one cycle late (``chformal -delay 1``
+and ``chformal -assert2assume`` in its script). When every group holds at a
+cycle provided that all assertions held at the cycles before it, all of
+them hold at every cycle, so the tasks are one proof and it stands only
+when every one of them passes. The groups together must name every
+assertion of the wrapper exactly once. Such tasks set ``assume_early
+off``, because that option moves the late assumptions back into the same
+cycle, and the argument would then be circular. The proof-size tasks of
+``pack_wr_order`` are split in this way.
+
+The proof size of rsl_pack_wr is set through its parameters BURST_LEN,
+HALF_DEPTH and PROXY_BURSTS, which default to the shipped 16, 16 and 4.
+At those defaults Yosys gives, after ``prep`` at both bus widths, the same
+netlist as for the module in which the three were local parameters.
+
 .. list-table::
    :header-rows: 1
    :widths: 12 38 14 12 24
@@ -1060,6 +1077,22 @@ the assumptions leave the interesting cases reachable.
      - 29 s, 23 s
      - Depth 10, so a whole 16-beat data burst appears only in the cover
        trace (see the known issues)
+   * - ``pack_wr_order_small256_*``, ``pack_wr_order_small128_*``
+     - The properties of ``pack_wr_order_axi256`` and
+       ``pack_wr_order_axi128`` in every reachable state, at the proof
+       size. Lemmas tie every beat held in the four beat banks and the two
+       single-write queues, every burst in the proxy burst queue, the AW
+       stage and the order queue to the source counters and to the bursts
+       accepted on AW. Each bus width has twelve tasks, one per group of
+       assertions (``core``, ``queue``, ``stores``, ``data``, ``spans``,
+       ``single``, ``queued0``, ``queued1``, ``slots01``, ``slots23``,
+       ``slots45`` and ``slots69``).
+     - smtbmc bitwuzla, k-induction depth 2, split
+     - 15 to 44 s of CPU each
+     - BURST_LEN = 4, HALF_DEPTH = 4 and PROXY_BURSTS = 2 (4-beat bursts,
+       banks of 4 beats, 2 proxy bursts queued), every other part as
+       shipped. Addresses in one 64 KB window, a write slave with at most
+       16 bursts outstanding
    * - ``pwr_regions19``, ``pwr_regions25``, ``pwr_regions26``,
        ``pwr_regions27``
      - Every clock enable of rsl_pwr is on during reset, flush and activity
@@ -1191,12 +1224,26 @@ finished after six minutes. In a CI run pinned to two cores of the same
 machine, while other work ran on the remaining cores, the whole
 ``make formal`` took 293 s with two jobs, and ``chain_lanes16`` alone 292 s.
 
+The proof-size tasks of ``pack_wr_order`` ran one at a time under
+``nice -n 19`` on a 2-core machine that a CI run kept busy (load average 6
+to 10), so their wall-clock times (35 to 694 s) are mostly waiting, and
+the table gives the CPU time that SymbiYosys reports instead. In ``make
+formal FORMAL_PROOFS=pack_wr_order FORMAL_JOBS=1`` the four shipped-size
+tasks passed (107, 80, 36 and 9 s), and so did six of the 256-bit
+proof-size tasks. Two more (``slots01``, and the proxy queue group, which
+was then split into ``queued0`` and ``queued1``) hit the 300 s limit while
+they got a few percent of a core, and the run was stopped. The other
+proof-size tasks and both proof-size cover tasks were then run to the end
+with sby, one at a time and without a limit, and passed.
+
 The cover tasks (``*_cover``) reach, within their depths: a full FIFO and
 skid buffer with a tracked word leaving, a flush with bursts in flight in
-the write master, a gate closing, a carried chain state, a full fetch
-tracker with the last beat of a tracked burst, the first handover of a slice
-buffer from fill to the coarse pass, a frame with alpha after a frame
-without and then a group held in the slice and alpha buffers of one index,
+the write master, a whole data burst and a whole proxy burst written after
+a flush at the write master's proof size, a gate closing, a carried chain
+state, a full fetch tracker with the last beat of a tracked burst, the first
+handover of a slice buffer from fill to the coarse pass, a frame with alpha
+after a frame without and then a group held in the slice and alpha buffers
+of one index,
 the second use of an alpha group buffer at MAX_SLICE_MB = 1 and 2
 and the reading of a group of two alpha slices, and in rsl_csr a rejected descriptor, a
 popped result, a frame with two descriptors queued behind it, a valid alpha
