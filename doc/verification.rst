@@ -1234,7 +1234,11 @@ proof-size tasks. Two more (``slots01``, and the proxy queue group, which
 was then split into ``queued0`` and ``queued1``) hit the 300 s limit while
 they got a few percent of a core, and the run was stopped. The other
 proof-size tasks and both proof-size cover tasks were then run to the end
-with sby, one at a time and without a limit, and passed.
+with sby, one at a time and without a limit, and passed. Two faults
+planted in a copy of rsl_pack_wr each make ``pack_wr_order_small256_core``
+fail its induction step (in 14 s and 58 s): a data burst that is loaded
+one beat before it is held, and a proxy burst queued at every beat instead
+of its last.
 
 The cover tasks (``*_cover``) reach, within their depths: a full FIFO and
 skid buffer with a tracked word leaving, a flush with bursts in flight in
