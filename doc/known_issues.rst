@@ -144,21 +144,15 @@ here. A release has none of the feature or corruption entries.
        rsl_alpha and rsl_proxy, the reset groups and the counter targets
        did not run.
    * - CI time
-     - Not measured on this tree. The three-lane work added unit testbench
-       builds at a second lane count (rsl_dct, rsl_csr, rsl_fetch, rsl_sbuf,
-       the token path, rsl_quant, rsl_ent and rsl_proxy), the proof tasks
-       ``chain_lanes24``, ``fetch_rd_lanes3_outstanding4``,
-       ``csr_check_alpha64`` and ``pwr_regions19``/``pwr_regions27``, and each
-       rsl_csr mutant copy now builds two testbenches. A 6-core run
-       (``CI_NPROC=6``) and a 2-core run (``CI_NPROC=2``) of an earlier tree
-       of this session were started side by side, pinned apart, while other
-       work shared the six cores. Formal took 1,130 s on the six cores and
-       457 s on the two (48 tasks; ``chain_lanes24`` alone 415 s on two
-       cores). The 2-core run was stopped about an hour in, because it could
-       not end within the session, so the 2-core time on this tree is
-       unknown and may be near the 120-minute limit. The last measured
-       figures are 32.6 minutes on 8 cores and 83.3 minutes on 2 cores, both
-       on earlier trees.
+     - A clean-clone CI run of commit c051db6 took 98.8 minutes on a 2-core
+       machine, 21 minutes inside the limit, with other work held to a few
+       percent of the cores. The 26 proof-size tasks of ``pack_wr_order``
+       came in after that run and add about 800 CPU-seconds of proofs, so
+       the margin on 2 cores is smaller on this tree and was not measured.
+       The 8-core time of this tree was not measured, because its machine
+       has 2 cores. A CI run whose cores are shared at equal weight with
+       other work took longer than 120 minutes, and ``chain_lanes24`` then
+       passed its task limit, so the run needs the machine to itself.
    * - Write master proof depth
      - At the shipped sizes ``pack_wr_order_axi256`` and
        ``pack_wr_order_axi128`` prove, with the proxy source, that every

@@ -309,11 +309,11 @@ placement come from synthesis only.
 | Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure, proxy RTL | at most 35% | 24.99% and 24.90% over two frame periods, of 210,317 flops (alpha and proxy off, their regions never enabled), and 29.29% and 29.26% with the proxy on. Before the proxy stream it was 25.93% and 25.84% of 191,492 flops, so in enabled flops the duty without the proxy rose by 5.8% (known issues) | `make test-duty-4k` (duty_4k, duty_4k_proxy), weights from `make region-flops` |
 | Region enables after the block goes idle | none after 64 cycles | no ACTIVITY count of the 26 regions moved over the idle rest of either frame period (about 4.9 million cycles each, or 4.6 million with the proxy, starting about 1,000 cycles after the last port activity), nor after reset | `make test-duty-4k` (duty_4k, duty_4k_proxy) |
 | Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4), progressive and across the field boundary of an interlaced frame alike | `make test-front` |
-| Line coverage of rtl/, unit and top-level tests merged, the alpha coder's and the proxy unit tests included | at least 90% | 100% (4,259 of 4,259) on the tree before the three-lane work (commit 4d955a3); not measured on this tree | `make coverage` after `make test` |
-| Branch coverage of rtl/, same tests | at least 90% | 99.71% (1,748 of 1,753) on commit 4d955a3; not measured on this tree | `make coverage` after `make test` |
-| Test-plan cover points hit | all | 155 of 156 on commit 4d955a3, before the `proxy_pages` test, which hits `c_proxy_burst_split_4k`, the one point missed there. Not measured on this tree, which also adds the three-lane cover points of the unit testbenches | `make coverage` after `make test` |
-| Mutants killed or proved equivalent | every row, at most two waived | 60 rows (30 of release 1.0, 12 on the alpha plane, 8 on the interlaced frames, 10 on the lines of the proxy stream): 54 killed, 5 proved equivalent (m58 by dv/mutants/rsl_proxy_mean_miter.sv), 1 waived (m32, reason in the table). On this tree 57 rows ran as their table says in a 6-core CI run of commit 0c2170f, and m48, m49 and m53, whose lines the three-lane work rewrote, were carried to the new lines with the same fault and killed again by `make mutants MUTANT_IDS="m48 m49 m53"`. No rows have been drawn on the three-lane lines yet | `make mutants` |
-| Formal proofs | every task decided | 48 of 48 tasks pass on commit 0c2170f (later commits change documents and mutant rows only), in a 2-core and a 6-core CI run, among them `chain_lanes24`, `fetch_rd_lanes3_outstanding4`, `csr_check_alpha64` and `pwr_regions19` and `pwr_regions27` at the three-lane sizes. Bounded tasks: depth 40, 12, 12, and 10 for both widths of `pack_wr_order` | `make formal` |
+| Line coverage of rtl/, unit and top-level tests merged, the alpha coder's and the proxy unit tests included | at least 90% | 100% (4,896 of 4,896) on commit c051db6 | `make coverage` after `make test` |
+| Branch coverage of rtl/, same tests | at least 90% | 99.75% (1,963 of 1,968) on commit c051db6 | `make coverage` after `make test` |
+| Test-plan cover points hit | all | 157 of 157 on commit c051db6 | `make coverage` after `make test` |
+| Mutants killed or proved equivalent | every row, at most two waived | 60 rows: 54 killed, 5 proved equivalent, 1 waived (m32, reason in the table), in the CI run of commit c051db6, each row against the one build of its test that its run needs | `make mutants` |
+| Formal proofs | every task decided | 50 of 50 tasks pass in the CI run of commit c051db6 (532 s with 2 jobs, `chain_lanes24` 455 s). The 26 proof-size tasks of `pack_wr_order` added after it passed one at a time with sby (see the verification guide) | `make formal` |
 | Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models, rsl_alpha and rsl_proxy included, proxy RTL (commit e9d6e44) | at least 0 | +1200 ps (rsl_csr's flush register to an ACTIVITY counter of rsl_pwr). Synthesis took 15.5 minutes at a load average of about 12 on 8 cores | `make synth` |
 | Worst setup slack, whole netlist in one OpenSTA run, counters included, proxy RTL (commit e9d6e44) | at least 0 | +1207 ps (the DCT's read bank select to the column pass of lane 0), 2,956,633 cells, 223,144 flops, 77 macros (9.5 GB peak, 7.1 minutes of timing). +1207 ps on the RTL before the proxy stream | `make synth SYNTH_FLAT=1` |
 | Worst setup slack of one counter on its own, ports at the constraint budgets | at least 0 | +528 ps | `make synth` |
@@ -325,9 +325,8 @@ placement come from synthesis only.
 | Units as netlists started from unknown state in Icarus, in three groups (rsl_alpha with the second) | every VALID, READY and interrupt output known after reset | known in every group | `make netlist-reset` |
 | Counter bank testbench with counter 0 as a netlist | pass | 4,264 checks, none failed | `make netlist-rcount` |
 | Every netlist target above, on the netlists of `make synth` of this RTL | pass | every target and group passes. The targets ran as separate invocations, up to three side by side beside a layout's placement and the 8K simulations, 86 minutes from first start to last finish. Verilator builds took 3 to 15 minutes at up to 4.9 GB (the rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch group) | `make netlist-test` |
-| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, `CI_NPROC=2`, pinned to cores 6 and 7 | within the 120-minute CI limit | 83.3 minutes (4,999 s), not measured on this tree, on the tree before the fetch walkers moved behind the fetch clock gate (not measured again), while the other six cores ran a 6-core CI run and the rsl_csr and rsl_fetch layouts at a load average of 7 to 23. Formal took about 4 minutes and the mutants 34 minutes beside the builds, and coverage passed at minute 83. It was 72.0 minutes on the alpha RTL | `.ci/run` |
-| CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | 32.6 minutes (1,956 s) on commit 4d955a3, before the three-lane work, and not measured on this tree (known issues), with nothing else running. Formal passed (224 s), the 60 mutant rows ran as their table says (987 s), lint, elaboration and every unit and top-level test passed, and coverage passed with one listed cover point. It was 22.2 minutes (1,330 s) on the interlaced RTL before the proxy tests | `.ci/run` |
-| CI run on 6 of the 8 cores (`CI_NPROC=6`, pinned to cores 0 to 5), beside the 2-core run and the detailed route of rsl_csr, load average up to 23 | none | 41.8 minutes (2,508 s) on the tree before the fetch walkers moved behind the fetch clock gate. Formal passed, the 50 mutant rows ran as their table says, every unit and top-level test passed, and coverage passed at 100% of lines and branches with 117 of 117 cover points | `.ci/run` |
+| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, on a 2-core machine | within the 120-minute CI limit | 98.8 minutes (5,931 s, 9,104 CPU-seconds) on commit c051db6, with other work held to a few percent of the cores: formal 532 s (50 tasks), then lint, elaboration, the tests and the 60 mutant rows (5,206 s of the run), coverage from 5,924 s. Later commits add the 26 proof-size tasks of `pack_wr_order` (about 800 CPU-seconds as sby reports them, not timed in a CI run) and change documents | `.ci/run` |
+| CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | not measured on this tree, because the machine of this tree has 2 cores; 32.6 minutes (1,956 s) on commit 4d955a3, before the three-lane work | `.ci/run` |
 
 The fill figure follows the definition in the bitstream format document: it
 leaves out slices coded at scale 1, which cannot spend more, and slices
