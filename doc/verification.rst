@@ -1411,7 +1411,19 @@ CPU time of the work, most of which is Verilator builds. The CPU-seconds
 below were measured before ``chain_lanes24`` and the token and quantizer
 lane testbenches came in, and do not include them.
 
-The table gives the pieces of one CI run in CPU-seconds (user and system
+A clean-clone run of commit c051db6 on a 2-core machine took 98.8 minutes
+and 9,104 CPU-seconds (user and system): 532 s of proofs, then lint,
+elaboration, the tests and the mutants, and coverage from 5,924 s. Most of
+its saving over the trees before it came from two changes. The fetch and
+register testbenches hand their run tasks to one process (see Fetch tests
+and Three-lane register tests), which took a fetch build from about 540 to
+about 40 CPU-seconds and the register build from 105 MB to 45 MB of C++,
+and each mutant row now builds one testbench instead of every build of its
+target. The top-level builds other than the default are compiled at -O1,
+because their short sets ran four times slower at -O0.
+
+The table below comes from an earlier tree and gives the pieces of one CI
+run in CPU-seconds (user and system
 time from ``/usr/bin/time -v``). Each piece was measured with two jobs on
 the shared 8-core machine at a load average of 8 to 17, next to
 a layout whose detailed route held 19 GB, so the figures are above what an
