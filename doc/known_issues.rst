@@ -134,8 +134,8 @@ here. A release has none of the feature or corruption entries.
        ``make test-top-long``, so that limit was lifted by hand for them;
        each ended by itself within its cycle limit. Still open:
        ``make pnr`` of rsl_fetch (a miss after two attempts, see Layout),
-       rsl_proxy (one attempt), rsl_csr (not run on its split RTL) and
-       rsl_pack (not run on the proxy RTL); and ``make netlist-test`` with
+       rsl_proxy (one attempt) and rsl_pack (not run on the proxy RTL), while rsl_csr passes on its split RTL;
+       and ``make netlist-test`` with
        the proxy frame, of which only two netlist-top groups ran (rsl_ent,
        rsl_csr and rsl_pwr, and rsl_quant and rsl_dct, both passing all
        five frames, the proxy frame included). The group of rsl_sbuf,
@@ -147,8 +147,9 @@ here. A release has none of the feature or corruption entries.
      - A clean-clone CI run of commit c051db6 took 98.8 minutes on a 2-core
        machine, 21 minutes inside the limit, with other work held to a few
        percent of the cores. The 26 proof-size tasks of ``pack_wr_order``
-       came in after that run and add about 800 CPU-seconds of proofs, so
-       the margin on 2 cores is smaller on this tree and was not measured.
+       came in after that run. They and the four full-size tasks of that proof
+       took 383 s with 2 jobs beside a layout, so the margin on 2 cores is
+       smaller on this tree, and the whole run was not timed again.
        The 8-core time of this tree was not measured, because its machine
        has 2 cores. A CI run whose cores are shared at equal weight with
        other work took longer than 120 minutes, and ``chain_lanes24`` then

@@ -227,8 +227,8 @@ not pass or did not run, and are listed in the known issues
 - `make pnr` of rsl_fetch, a miss after two attempts, in hold repair at
   the clock tree and then in global routing.
 - `make pnr` of rsl_proxy, which ended its first attempt in global
-  routing, and of rsl_csr and rsl_pack, which have not run on their new
-  RTL.
+  routing, and of rsl_pack, which has not run on its new RTL. rsl_csr
+  passes on its split RTL (commit 19870c1).
 - The other netlist-top groups, `make netlist-reset` and the counter
   netlist targets with the proxy RTL.
 - The whole netlist in one simulation, and either counter bank whole as a
@@ -313,7 +313,7 @@ placement come from synthesis only.
 | Branch coverage of rtl/, same tests | at least 90% | 99.75% (1,963 of 1,968) on commit c051db6 | `make coverage` after `make test` |
 | Test-plan cover points hit | all | 157 of 157 on commit c051db6 | `make coverage` after `make test` |
 | Mutants killed or proved equivalent | every row, at most two waived | 60 rows: 54 killed, 5 proved equivalent, 1 waived (m32, reason in the table), in the CI run of commit c051db6, each row against the one build of its test that its run needs | `make mutants` |
-| Formal proofs | every task decided | 50 of 50 tasks pass in the CI run of commit c051db6 (532 s with 2 jobs, `chain_lanes24` 455 s). The 26 proof-size tasks of `pack_wr_order` added after it passed one at a time with sby (see the verification guide) | `make formal` |
+| Formal proofs | every task decided | 50 of 50 tasks pass in the CI run of commit c051db6 (532 s with 2 jobs, `chain_lanes24` 455 s). The 30 tasks of `pack_wr_order`, its 26 proof-size tasks added after that run among them, pass in `make formal FORMAL_PROOFS=pack_wr_order` (383 s with 2 jobs beside a layout) | `make formal` |
 | Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models, rsl_alpha and rsl_proxy included, proxy RTL (commit e9d6e44) | at least 0 | +1200 ps (rsl_csr's flush register to an ACTIVITY counter of rsl_pwr). Synthesis took 15.5 minutes at a load average of about 12 on 8 cores | `make synth` |
 | Worst setup slack, whole netlist in one OpenSTA run, counters included, proxy RTL (commit e9d6e44) | at least 0 | +1207 ps (the DCT's read bank select to the column pass of lane 0), 2,956,633 cells, 223,144 flops, 77 macros (9.5 GB peak, 7.1 minutes of timing). +1207 ps on the RTL before the proxy stream | `make synth SYNTH_FLAT=1` |
 | Worst setup slack of one counter on its own, ports at the constraint budgets | at least 0 | +528 ps | `make synth` |
@@ -325,7 +325,7 @@ placement come from synthesis only.
 | Units as netlists started from unknown state in Icarus, in three groups (rsl_alpha with the second) | every VALID, READY and interrupt output known after reset | known in every group | `make netlist-reset` |
 | Counter bank testbench with counter 0 as a netlist | pass | 4,264 checks, none failed | `make netlist-rcount` |
 | Every netlist target above, on the netlists of `make synth` of this RTL | pass | every target and group passes. The targets ran as separate invocations, up to three side by side beside a layout's placement and the 8K simulations, 86 minutes from first start to last finish. Verilator builds took 3 to 15 minutes at up to 4.9 GB (the rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch group) | `make netlist-test` |
-| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, on a 2-core machine | within the 120-minute CI limit | 98.8 minutes (5,931 s, 9,104 CPU-seconds) on commit c051db6, with other work held to a few percent of the cores: formal 532 s (50 tasks), then lint, elaboration, the tests and the 60 mutant rows (5,206 s of the run), coverage from 5,924 s. Later commits add the 26 proof-size tasks of `pack_wr_order` (about 800 CPU-seconds as sby reports them, not timed in a CI run) and change documents | `.ci/run` |
+| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, on a 2-core machine | within the 120-minute CI limit | 98.8 minutes (5,931 s, 9,104 CPU-seconds) on commit c051db6, with other work held to a few percent of the cores: formal 532 s (50 tasks), then lint, elaboration, the tests and the 60 mutant rows (5,206 s of the run), coverage from 5,924 s. Later commits add the 26 proof-size tasks of `pack_wr_order` (383 s of the proof with 2 jobs beside a layout, not timed in a CI run) and change documents | `.ci/run` |
 | CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | not measured on this tree, because the machine of this tree has 2 cores; 32.6 minutes (1,956 s) on commit 4d955a3, before the three-lane work | `.ci/run` |
 
 The fill figure follows the definition in the bitstream format document: it
@@ -384,6 +384,7 @@ that step.
 | rsl_ent_word | part of rsl_ent, whole, at 30% utilization and 0.45 placement density | 17,628 | +354 | +30 | 1.057 | pass: its router violations fell from 8,250 after the first detailed-routing iteration through 1,889, 1,485, 74, 4 and 4 to none | 87 min with a peak of 7.2 GB, beside the rsl_chain route for its first hour, load average 7 to 18 on 8 cores |
 | rsl_sbuf_rd | part of rsl_sbuf, whole | 19,458 (18,582 before the alpha plane) | +697 | +28 | 1.557 | pass on this RTL | 47 min with a peak of 6.1 GB on 2 threads, its detailed route beside those of rsl_dct_lane and rsl_qsearch, load average about 8 on 8 cores |
 | rsl_csr | unit, whole | 24,082 (21,862 before the alpha plane) | +773 | +2 | 3.679 | pass on this RTL, with 2 ps of hold slack at BC: its router violations fell from 7,049 after the first detailed-routing iteration through 816, 555 and 8 to none | 35 min with a peak of 9.8 GB: 12 min to global routing on 2 threads, then 22 min of detailed routing on 6 threads beside the 2-core CI run. A first detailed route on 2 threads, beside both CI runs, was stopped after its first iteration (about 50 min) and started again on 6 threads |
+| rsl_csr | unit, whole, split RTL (commit 19870c1: rsl_csr_regs, rsl_csr_queue, rsl_csr_frame, rsl_csr_result, CONFIG and the plane alignment check) | 30,326 (32,118 after layout) | +814 | +15 (+79 at WC) | 4.469 | pass: no router DRC violation, every net routed, 5,062 of 5,065 flops with clip activity; clock tree 4,810 sinks, insertion delay 319 ps at WC | 237 min on 2 threads of a 2-core machine, most of it beside CI runs that held the cores first |
 | rsl_ent_pack | part of rsl_ent, whole | 28,588 | +893 | +22 | 1.441 | pass | 121 min with a peak of 7.5 GB, beside two other detailed routes at a load average of about 10 on 8 cores |
 | rsl_qsearch | unit, whole | 32,098 (29,059 before the alpha plane) | +574 | +27 | 3.406 | pass on this RTL: its router violations fell from 6,904 after the first detailed-routing iteration through 599, 290, 4, 2 and 2 to none | 36 min with a peak of 10.4 GB: 16 min to global routing on 2 threads beside the 8K simulations, then 19 min of detailed routing on 6 threads beside the rsl_sbuf_rd and rsl_csr routes, load average about 8 on 8 cores |
 | rsl_qmul | part of rsl_quant and of every counter, whole | 34,885 | +469 | +30 | 1.349 | pass | 87 min with a peak of 8.9 GB, beside two other detailed routes at a load average of about 10 on 8 cores |
