@@ -1,6 +1,7 @@
 // Rossland-VENC exact bit counter bank
 module rsl_rcount #(
-    parameter NUM_COUNTERS = 8
+    parameter NUM_COUNTERS = 8,
+    parameter NUM_LANES = 2
 ) (
     input  wire                    clk,
     input  wire                    rst,
@@ -19,10 +20,10 @@ module rsl_rcount #(
     input  wire [NUM_COUNTERS*7-1:0] s_scale_data,
 
     // Scan-order coefficients
-    input  wire            s_scan_valid,
-    output wire            s_scan_ready,
-    input  wire [8*32-1:0] s_scan_data,
-    input  wire [    79:0] s_scan_tag,
+    input  wire                       s_scan_valid,
+    output wire                       s_scan_ready,
+    input  wire [ 4*NUM_LANES*32-1:0] s_scan_data,
+    input  wire [24*NUM_LANES+32-1:0] s_scan_tag,
 
     // Luma and chroma bytes of each counter, one record per slice and round
     output wire                       m_size_valid,
@@ -36,10 +37,11 @@ module rsl_rcount #(
   // Latency 16 cycles from the slice's last beat to its size record
 
   `include "rsl_defs.vh"
+  `include "rsl_lanes.vh"
 
   localparam SCALES_W = NUM_COUNTERS * SCALE_W;
   localparam SIZES_W = NUM_COUNTERS * SIZE_W;
-  localparam RASTER_ALL_W = PAIRS * SCAN_RASTER_W;
+  localparam RASTER_ALL_W = CORE_PAIRS * SCAN_RASTER_W;
   localparam RECIP_W = 17;
   localparam MAG_W = 19;
   localparam BYTES_W = 16;
@@ -85,8 +87,8 @@ module rsl_rcount #(
   // Input stage and weighting
   wire                            accept;
   wire                            qpre_valid;
-  wire [         LANES*MAG_W-1:0] qpre_mag;
-  wire [               LANES-1:0] qpre_neg;
+  wire [    CORE_LANES*MAG_W-1:0] qpre_mag;
+  wire [          CORE_LANES-1:0] qpre_neg;
   wire [        NUM_COUNTERS-1:0] counter_valid;
   wire [NUM_COUNTERS*BYTES_W-1:0] counter_luma;
   wire [NUM_COUNTERS*BYTES_W-1:0] counter_chroma;
@@ -98,7 +100,7 @@ module rsl_rcount #(
   reg  [            SCALES_W-1:0] pass_scale_reg;
   reg  [        SIZE_LEVEL_W-1:0] inflight_reg;
   reg                             in_valid_reg;
-  reg  [                8*32-1:0] in_data_reg;
+  reg  [   CORE_PAIRS*PAIR_W-1:0] in_data_reg;
   reg  [        RASTER_ALL_W-1:0] in_raster_reg;
   reg                             in_chroma_reg;
   reg                             in_first_reg;
@@ -109,7 +111,7 @@ module rsl_rcount #(
   reg                             in_round_reg;
   reg                             in_frame_last_reg;
   reg  [         QPRE_STAGES-1:0] side_valid_reg;
-  reg  [               LANES-1:0] side_dc_reg          [0:QPRE_STAGES-1];
+  reg  [          CORE_LANES-1:0] side_dc_reg          [0:QPRE_STAGES-1];
   reg  [         QPRE_STAGES-1:0] side_chroma_reg;
   reg  [         QPRE_STAGES-1:0] side_first_reg;
   reg  [         QPRE_STAGES-1:0] side_last_reg;
@@ -157,10 +159,10 @@ module rsl_rcount #(
     end else begin
       in_valid_reg <= accept;
       if (accept) begin
-        pass_open_reg <= !s_scan_tag[SCAN_SLICE_LAST];
+        pass_open_reg <= !s_scan_tag[CORE_SCAN_SLICE_LAST];
       end
       case ({
-        accept && s_scan_tag[SCAN_SLICE_LAST], size_push
+        accept && s_scan_tag[CORE_SCAN_SLICE_LAST], size_push
       })
         2'b10:   inflight_reg <= inflight_reg + 1'b1;
         2'b01:   inflight_reg <= inflight_reg - 1'b1;
@@ -173,14 +175,14 @@ module rsl_rcount #(
     if (accept) begin
       in_data_reg        <= s_scan_data;
       in_raster_reg      <= s_scan_tag[SCAN_RASTER_LSB+:RASTER_ALL_W];
-      in_chroma_reg      <= s_scan_tag[SCAN_COMP];
-      in_first_reg       <= s_scan_tag[SCAN_COMP_FIRST];
-      in_last_reg        <= s_scan_tag[SCAN_COMP_LAST];
+      in_chroma_reg      <= s_scan_tag[CORE_SCAN_COMP];
+      in_first_reg       <= s_scan_tag[CORE_SCAN_COMP_FIRST];
+      in_last_reg        <= s_scan_tag[CORE_SCAN_COMP_LAST];
       in_slice_first_reg <= !pass_open_reg;
-      in_slice_last_reg  <= s_scan_tag[SCAN_SLICE_LAST];
-      in_slice_reg       <= s_scan_tag[SCAN_SLICE_LSB+:SLICE_W];
-      in_round_reg       <= s_scan_tag[SCAN_ROUND];
-      in_frame_last_reg  <= s_scan_tag[SCAN_FRAME_LAST];
+      in_slice_last_reg  <= s_scan_tag[CORE_SCAN_SLICE_LAST];
+      in_slice_reg       <= s_scan_tag[CORE_SCAN_SLICE_LSB+:SLICE_W];
+      in_round_reg       <= s_scan_tag[CORE_SCAN_ROUND];
+      in_frame_last_reg  <= s_scan_tag[CORE_SCAN_FRAME_LAST];
     end
     if (accept && !pass_open_reg) begin
       pass_scale_reg <= record_data;
@@ -188,7 +190,9 @@ module rsl_rcount #(
   end
 
   // Weight the beat once for every counter
-  rsl_qpre u_qpre (
+  rsl_qpre #(
+      .NUM_LANES(NUM_LANES)
+  ) u_qpre (
       .clk         (clk),
       .rst         (rst),
       .flush       (flush),
@@ -205,13 +209,48 @@ module rsl_rcount #(
   );
 
   // Carry the beat flags and the pass scales alongside
-  reg [LANES-1:0] in_dc;
+  wire [CORE_LANES-1:0] lane_pad;
+  reg  [CORE_LANES-1:0] in_dc;
   always @(*) begin : dc_lanes
     integer lane;
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      in_dc[lane] = ~|in_raster_reg[SCAN_RASTER_W*(lane/2)+:SCAN_RASTER_W];
+    for (lane = 0; lane < CORE_LANES; lane = lane + 1) begin
+      in_dc[lane] = ~|in_raster_reg[SCAN_RASTER_W*(lane/2)+:SCAN_RASTER_W] && !lane_pad[lane];
     end
   end
+
+  // Carry the padding of a last beat on three lanes. The reader leaves the raster
+  // indices of padded lanes undefined, so a padded lane must not pass for a DC one.
+  wire [CORE_SCAN_PAD_W-1:0] side_pad;
+  genvar glane;
+  generate
+    if (NUM_LANES == 3) begin : g_pad
+      reg [CORE_SCAN_PAD_W-1:0] in_pad_reg;
+      reg [CORE_SCAN_PAD_W-1:0] side_pad_reg[0:QPRE_STAGES-1];
+
+      always @(posedge clk) begin : pad_stages
+        integer stage;
+        if (accept) begin
+          in_pad_reg <= s_scan_tag[CORE_SCAN_PAD_LSB+:CORE_SCAN_PAD_W];
+        end
+        if (in_valid_reg) begin
+          side_pad_reg[0] <= in_pad_reg;
+        end
+        for (stage = 1; stage < QPRE_STAGES; stage = stage + 1) begin
+          if (side_valid_reg[stage-1]) begin
+            side_pad_reg[stage] <= side_pad_reg[stage-1];
+          end
+        end
+      end
+
+      for (glane = 0; glane < CORE_LANES; glane = glane + 1) begin : g_lane_pad
+        assign lane_pad[glane] = (glane >= CORE_LANES - 2 * CORE_PAD_GROUP * in_pad_reg);
+      end
+      assign side_pad = side_pad_reg[QPRE_STAGES-1];
+    end else begin : g_no_pad
+      assign lane_pad = {CORE_LANES{1'b0}};
+      assign side_pad = {CORE_SCAN_PAD_W{1'b0}};
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (rst || flush) begin
@@ -338,7 +377,9 @@ module rsl_rcount #(
           .gclk(counter_clk[gcounter])
       );
 
-      rsl_rcount_counter u_counter (
+      rsl_rcount_counter #(
+          .NUM_LANES(NUM_LANES)
+      ) u_counter (
           .clk           (counter_clk[gcounter]),
           .rst           (counter_clear),
           .flush         (1'b0),
@@ -352,7 +393,7 @@ module rsl_rcount #(
           .s_first       (side_first_reg[QPRE_STAGES-1]),
           .s_last        (side_last_reg[QPRE_STAGES-1]),
           .s_slice_last  (side_slice_last_reg[QPRE_STAGES-1]),
-          .s_pad         (2'b00),
+          .s_pad         (side_pad),
           .m_valid       (counter_done[gcounter]),
           .m_luma_bytes  (counter_luma[BYTES_W*gcounter+:BYTES_W]),
           .m_chroma_bytes(counter_chroma[BYTES_W*gcounter+:BYTES_W])

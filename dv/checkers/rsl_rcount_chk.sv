@@ -1,7 +1,10 @@
 // Counter bank checker
 
 module rsl_rcount_chk #(
-    parameter int NUM_COUNTERS = 8
+    parameter int NUM_COUNTERS = 8,
+    parameter int NUM_LANES = 2,
+    parameter int PAIRS = 4 * NUM_LANES,
+    parameter int TAG_W = 6 * PAIRS + 32
 ) (
     input logic                       clk,
     input logic                       rst,
@@ -14,8 +17,8 @@ module rsl_rcount_chk #(
     input logic [ NUM_COUNTERS*7-1:0] s_scale_data,
     input logic                       s_scan_valid,
     input logic                       s_scan_ready,
-    input logic [           8*32-1:0] s_scan_data,
-    input logic [               79:0] s_scan_tag,
+    input logic [       PAIRS*32-1:0] s_scan_data,
+    input logic [          TAG_W-1:0] s_scan_tag,
     input logic                       m_size_valid,
     input logic                       m_size_ready,
     input logic [NUM_COUNTERS*32-1:0] m_size_data,
@@ -35,11 +38,14 @@ module rsl_rcount_chk #(
     input logic [   NUM_COUNTERS-1:0] meta_used
 );
 
-  localparam int SCAN_COMP = 66;
-  localparam int SCAN_SLICE_FIRST = 67;
-  localparam int SCAN_SLICE_LAST = 68;
-  localparam int SCAN_COMP_FIRST = 69;
-  localparam int SCAN_FIELD = 77;
+  localparam int RASTER_W = 6 * PAIRS;
+  localparam int SCAN_SLICE_LSB = RASTER_W + 0;
+  localparam int SCAN_COMP = RASTER_W + 18;
+  localparam int SCAN_SLICE_FIRST = RASTER_W + 19;
+  localparam int SCAN_SLICE_LAST = RASTER_W + 20;
+  localparam int SCAN_COMP_FIRST = RASTER_W + 21;
+  localparam int SCAN_FIELD = RASTER_W + 29;
+  localparam int SCAN_PAD_LSB = RASTER_W + 30;
   // Every counter closes 19 cycles after the last beat is taken
   localparam int WORK_CYCLES = 24;
 
@@ -94,19 +100,26 @@ module rsl_rcount_chk #(
   logic component_ac;
   logic [1:0] dc_order;
 
-  function automatic logic [1:0] dc_before_ac(input logic [47:0] raster, input logic ac_before);
+  // Padded pairs at the top of a three-lane word carry no raster index
+  function automatic logic [1:0] dc_before_ac(input logic [RASTER_W-1:0] raster, input int pairs,
+                                              input logic ac_before);
     logic ac;
     logic late;
     ac   = ac_before;
     late = 1'b0;
-    for (int pair = 0; pair < 8; pair++) begin
-      if (raster[6*pair+:6] == 6'd0) late = late || ac;
-      else ac = 1'b1;
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      if (pair < pairs) begin
+        if (raster[6*pair+:6] == 6'd0) late = late || ac;
+        else ac = 1'b1;
+      end
     end
     return {late, ac};
   endfunction
 
-  assign dc_order = dc_before_ac(s_scan_tag[47:0], component_ac && !s_scan_tag[SCAN_COMP_FIRST]);
+  int data_pairs;
+  assign data_pairs = (NUM_LANES == 3) ? PAIRS - 4 * int'(s_scan_tag[SCAN_PAD_LSB+:2]) : PAIRS;
+  assign dc_order = dc_before_ac(s_scan_tag[RASTER_W-1:0], data_pairs,
+                                 component_ac && !s_scan_tag[SCAN_COMP_FIRST]);
 
   always @(posedge clk) begin
     if (rst || flush) begin
@@ -117,11 +130,11 @@ module rsl_rcount_chk #(
       end else begin
         a_pass_scan :
         assert (s_scan_tag[SCAN_FIELD] == pass_field)
-        else $error("beat of slice %0d changes the scan inside its pass", s_scan_tag[65:48]);
+        else $error("beat of slice %0d changes the scan inside its pass", s_scan_tag[SCAN_SLICE_LSB+:18]);
       end
       a_dc_first :
       assert (!dc_order[1])
-      else $error("raster index 0 after an AC pair in slice %0d", s_scan_tag[65:48]);
+      else $error("raster index 0 after an AC pair in slice %0d", s_scan_tag[SCAN_SLICE_LSB+:18]);
       component_ac <= dc_order[0];
     end
   end
@@ -178,7 +191,8 @@ module rsl_rcount_chk #(
 endmodule
 
 bind rsl_rcount rsl_rcount_chk #(
-    .NUM_COUNTERS(NUM_COUNTERS)
+    .NUM_COUNTERS(NUM_COUNTERS),
+    .NUM_LANES(NUM_LANES)
 ) u_rsl_rcount_chk (
     .clk              (clk),
     .rst              (rst),
