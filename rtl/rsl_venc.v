@@ -72,8 +72,7 @@ module rsl_venc #(
     output wire irq
 );
 
-  // Reject unsupported builds. The three-lane units are not all in yet, so that
-  // build is refused until its top level is assembled.
+  // Reject unsupported builds
   generate
     if (NUM_LANES != 2 && NUM_LANES != 3) begin : g_bad_lanes
       $error("rsl_venc: NUM_LANES must be 2 or 3");
@@ -83,9 +82,6 @@ module rsl_venc #(
     end
     if (RD_DATA_W != ((NUM_LANES == 3) ? 512 : AXI_DATA_W)) begin : g_bad_read_bus
       $error("rsl_venc: RD_DATA_W follows NUM_LANES and AXI_DATA_W and cannot be set alone");
-    end
-    if (NUM_LANES == 3) begin : g_lanes_not_built
-      $error("rsl_venc: the three-lane top level is not assembled yet");
     end
   endgenerate
 
@@ -103,6 +99,12 @@ module rsl_venc #(
   localparam REGION_ALPHA_BUF = 8 + 2 * NUM_COUNTERS;
   localparam REGION_PROXY = 9 + 2 * NUM_COUNTERS;
   localparam REGION_LANE2 = 10 + 2 * NUM_COUNTERS;
+
+  // Lane-count widths of the row, scan and level beats
+  localparam ROW_DATA_W = ((NUM_LANES == 3) ? 3 : 1) * 16 * 12;
+  localparam SCAN_DATA_W = 4 * NUM_LANES * 32;
+  localparam SCAN_TAG_W = 24 * NUM_LANES + 32;
+  localparam LEVEL_DATA_W = 8 * NUM_LANES * 15;
 
   // Active descriptor
   wire                       frame_start;
@@ -170,7 +172,7 @@ module rsl_venc #(
   // Fetch to proxy
   wire                       fetch_row_valid;
   wire                       fetch_row_ready;
-  wire [          16*12-1:0] fetch_row_data;
+  wire [     ROW_DATA_W-1:0] fetch_row_data;
   wire [               31:0] fetch_row_tag;
   wire [               39:0] fetch_row_place;
   wire                       fetch_alpha_valid;
@@ -191,7 +193,7 @@ module rsl_venc #(
   // Proxy to DCT
   wire                       row_valid;
   wire                       row_ready;
-  wire [          16*12-1:0] row_data;
+  wire [     ROW_DATA_W-1:0] row_data;
   wire [               31:0] row_tag;
 
   // Proxy to alpha coder
@@ -229,16 +231,16 @@ module rsl_venc #(
   // sbuf readers
   wire                       coarse_valid;
   wire                       coarse_ready;
-  wire [           8*32-1:0] coarse_data;
-  wire [               79:0] coarse_tag;
+  wire [    SCAN_DATA_W-1:0] coarse_data;
+  wire [     SCAN_TAG_W-1:0] coarse_tag;
   wire                       fine_valid;
   wire                       fine_ready;
-  wire [           8*32-1:0] fine_data;
-  wire [               79:0] fine_tag;
+  wire [    SCAN_DATA_W-1:0] fine_data;
+  wire [     SCAN_TAG_W-1:0] fine_tag;
   wire                       code_valid;
   wire                       code_ready;
-  wire [           8*32-1:0] code_data;
-  wire [               79:0] code_tag;
+  wire [    SCAN_DATA_W-1:0] code_data;
+  wire [     SCAN_TAG_W-1:0] code_tag;
 
   // Counter banks and search
   wire                       cscale_valid;
@@ -270,8 +272,8 @@ module rsl_venc #(
   // Quantizer to coder to pack
   wire                       level_valid;
   wire                       level_ready;
-  wire [          16*15-1:0] level_data;
-  wire [               79:0] level_tag;
+  wire [   LEVEL_DATA_W-1:0] level_data;
+  wire [     SCAN_TAG_W-1:0] level_tag;
   wire                       word_valid;
   wire                       word_ready;
   wire [              255:0] word_data;
@@ -375,7 +377,9 @@ module rsl_venc #(
   rsl_fetch #(
       .MAX_WIDTH(MAX_WIDTH),
       .MAX_SLICE_MB(MAX_SLICE_MB),
-      .AXI_DATA_W(AXI_DATA_W)
+      .AXI_DATA_W(AXI_DATA_W),
+      .NUM_LANES(NUM_LANES),
+      .RD_DATA_W(RD_DATA_W)
   ) u_fetch (
       .clk             (clk),
       .rst             (rst),
@@ -431,7 +435,8 @@ module rsl_venc #(
   );
 
   rsl_proxy #(
-      .AXI_DATA_W(AXI_DATA_W)
+      .AXI_DATA_W(AXI_DATA_W),
+      .NUM_LANES (NUM_LANES)
   ) u_proxy (
       .clk                 (clk),
       .rst                 (rst),
@@ -537,7 +542,8 @@ module rsl_venc #(
 
   rsl_sbuf #(
       .MAX_SLICE_MB(MAX_SLICE_MB),
-      .NUM_COUNTERS(NUM_COUNTERS)
+      .NUM_COUNTERS(NUM_COUNTERS),
+      .NUM_LANES(NUM_LANES)
   ) u_sbuf (
       .clk           (clk),
       .rst           (rst),
@@ -574,7 +580,8 @@ module rsl_venc #(
   );
 
   rsl_rcount #(
-      .NUM_COUNTERS(NUM_COUNTERS)
+      .NUM_COUNTERS(NUM_COUNTERS),
+      .NUM_LANES(NUM_LANES)
   ) u_coarse (
       .clk              (clk),
       .rst              (rst),
@@ -600,7 +607,8 @@ module rsl_venc #(
   );
 
   rsl_rcount #(
-      .NUM_COUNTERS(NUM_COUNTERS)
+      .NUM_COUNTERS(NUM_COUNTERS),
+      .NUM_LANES(NUM_LANES)
   ) u_fine (
       .clk              (clk),
       .rst              (rst),
@@ -668,7 +676,9 @@ module rsl_venc #(
       .m_info_data       (info_data)
   );
 
-  rsl_quant u_quant (
+  rsl_quant #(
+      .NUM_LANES(NUM_LANES)
+  ) u_quant (
       .clk          (clk),
       .rst          (rst),
       .flush        (flush),
@@ -691,7 +701,9 @@ module rsl_venc #(
       .m_level_tag  (level_tag)
   );
 
-  rsl_ent u_ent (
+  rsl_ent #(
+      .NUM_LANES(NUM_LANES)
+  ) u_ent (
       .clk          (clk),
       .rst          (rst),
       .flush        (flush),
