@@ -54,7 +54,7 @@ SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 coverage_file = +verilator+coverage+file+$(1)
 
 # Shipped builds of the top level
-LINT_BUILDS := default slice1 slice2 slice4 counters4 axi128 narrow
+LINT_BUILDS := default slice1 slice2 slice4 counters4 axi128 narrow lanes3
 PARAMS_default :=
 PARAMS_slice1 := MAX_SLICE_MB=1
 PARAMS_slice2 := MAX_SLICE_MB=2
@@ -62,6 +62,7 @@ PARAMS_slice4 := MAX_SLICE_MB=4
 PARAMS_counters4 := NUM_COUNTERS=4
 PARAMS_axi128 := AXI_DATA_W=128
 PARAMS_narrow := MAX_WIDTH=512
+PARAMS_lanes3 := NUM_LANES=3
 
 # Shared blocks at shapes the top level may not reach
 LIB_LINT_CASES := \

@@ -49,7 +49,8 @@ test-sbuf: test-sbuf-tables $(SBUF_BINARIES)
 	echo "sbuf builds: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
-# Lint the three-lane slice buffers on their own, because the top level does not build them yet
+# Lint the three-lane slice buffers at every maximum slice width, because the three-lane top
+# level is linted at 8 only
 SBUF_LINT_SIZES := 1 2 4 8
 
 .PHONY: lint-sbuf3
