@@ -1149,10 +1149,13 @@
     return crossings;
   endfunction
 
-  // Place every proxy plane of a job at its own offset into a 4 KB page
+  // Place every proxy plane of a job at its own offset into a 4 KB page. Round each offset down
+  // to the build's plane alignment, so that the three-lane build takes the descriptor.
   function automatic void place_on_pages(int id, int offsets[4]);
     int planes = tb_job_param(id, 7) != 0 ? 4 : 3;
-    for (int c = 0; c < planes; c++) tb_job_proxy_place(id, c, offsets[c]);
+    for (int c = 0; c < planes; c++) begin
+      tb_job_proxy_place(id, c, offsets[c] - offsets[c] % plane_align);
+    end
   endfunction
 
   // Run a proxy job, then check that every tile line that crosses a page was written as two
