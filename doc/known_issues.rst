@@ -79,21 +79,25 @@ here. A release has none of the feature or corruption entries.
        the flush came, and only the test's log gives the alpha beats read
        before the abort.
    * - Three-lane build
-     - Not assembled yet. rsl_venc takes NUM_LANES and RD_DATA_W and sizes
-       ``m_axi_rdata`` by RD_DATA_W, but stops elaboration with NUM_LANES =
-       3 because the three-lane units are not yet wired together at the top
-       level. CONFIG and the 64-byte alignment check are in rsl_csr, and
-       rsl_fetch, rsl_dct, rsl_proxy, rsl_sbuf, the token path, the counter's
-       quantizer stages, rsl_quant, rsl_ent and rsl_pwr have their
-       three-lane logic, each run in its own testbench at both lane counts
-       (the list in the verification guide, section Three-lane build). The
-       testbench build ``lanes3`` stops at the elaboration error. Not run
-       yet: the build's short set in ``make test``, the front test at 24
-       samples per clock, the long runs ``perf_8k_444_sw8``,
-       ``perf_8k_444_sw1``, ``perf_8k_444_high``, ``perf_8k_proxy_444_sw8``,
-       ``perf_8k_proxy_444_sw1`` and ``duty_4k_444``, the synthesis of the
-       build, its netlist tests and layouts, and mutant rows on the
-       three-lane lines.
+     - Assembled and linted, but not in ``make test``, because the CI time
+       on two cores cannot take the Verilator build of its testbench. The
+       tests run by hand on it are listed in the verification guide
+       (section Three-lane build, Runs on the three-lane build). Failing
+       there: ``alpha_frame_444`` and ``alpha_frame_422`` (next row), and
+       ``build_proxy`` in its page case before the testbench placed the
+       proxy planes at 64 bytes (not run again since). Not run yet: the
+       rest of the ``ci`` set on this build, the front test at 24 samples
+       per clock, ``make elab`` of the build, the long runs
+       ``perf_8k_444_sw8``, ``perf_8k_444_sw1``, ``perf_8k_444_high``,
+       ``perf_8k_proxy_444_sw8``, ``perf_8k_proxy_444_sw1`` and
+       ``duty_4k_444``, the synthesis of the build, its netlist tests and
+       layouts, and mutant rows on the three-lane lines.
+   * - Small alpha frames of the three-lane build
+     - ``alpha_frame_444`` and ``alpha_frame_422`` (set ``lanes_frames``)
+       fail, because their ``alpha_clip`` test always checks the alpha
+       throughput limit (5.87 and 6.60 cycles per colour block), which a
+       128 x 64 frame cannot meet on any build. They give 11.89 and 16.73.
+       Their frames and alpha planes are bit-exact with the reference model.
    * - Scale search at the three-lane slice rate
      - With eight counters rsl_qsearch sustains one slice every 24 cycles
        in its unit testbench (counter latency 16). A 4:2:2 slice of width 1
@@ -346,9 +350,10 @@ here. A release has none of the feature or corruption entries.
        a fetch tile as its last x modulo 256. It closes its own tiles every
        16 macroblocks (32 in 4:2:2 chroma) from the line, column and last
        column fields and ignores the fetch's tile end on three lanes.
-   * - Three-lane proxy not at the top level
-     - At NUM_LANES = 3 rsl_proxy has been linted and simulated in its own
-       testbench only. No top-level test, synthesis or layout has run on it.
+   * - Three-lane proxy at the top level
+     - At NUM_LANES = 3 rsl_proxy has run at the top level only in the small
+       proxy frames of the three-lane runs by hand. No synthesis or layout
+       has run on it.
    * - Three-lane proxy test: flush with writes blocked
      - On the three-lane build of the proxy testbench the case "flush with
        writes blocked" (300 x 40, 4:4:4 10-bit, interlaced, alpha) fails its
@@ -366,19 +371,21 @@ here. A release has none of the feature or corruption entries.
        its second stage), rsl_tokenize 9,132 cells and 2,041 ps, rsl_qmul
        51,777 cells and 1,361 ps. rsl_qpre and rsl_rcount_counter have not
        been synthesized at 24 lanes.
-   * - Padding at the coder and the counter bank
-     - rsl_ent and rsl_rcount give their tokenizer and counters
-       ``s_pad = 0``, which is right on two lanes. On three lanes they must
-       pass the padding count of each beat's tag beside its last-beat flag.
+   * - Counter bank testbench at two lanes
+     - rsl_rcount takes ``NUM_LANES`` and passes the padding count of each
+       last beat to its counters, but ``make test-rcount`` builds the bank
+       at two lanes only. At three lanes the bank runs only in the
+       top-level tests of the three-lane build.
    * - Three-lane fetch sign-off
-     - rsl_fetch at NUM_LANES = 3 has run in its unit testbench and in the
-       read tracker proof only, because the three-lane top level is not
-       assembled yet. It has not been synthesized, timed or laid out, and
+     - rsl_fetch at NUM_LANES = 3 has run in its unit testbench, in the
+       read tracker proof and in the top-level runs by hand of the
+       three-lane build only. It has not been synthesized, timed or laid
+       out, and
        syn/pnr/fetch_macros.tcl places only the twelve ring macros of the
-       default build, not the 24 of the three-lane ring. ``make lint`` and
-       ``make elab`` reach the three-lane fetch only through a three-lane
-       top level. Verilator -Wall, slang and the elaboration checks were run
-       by hand on rsl_fetch with NUM_LANES = 3 and are clean.
+       default build, not the 24 of the three-lane ring. ``make lint``
+       reaches it through the three-lane top level, and ``make elab`` does
+       not. The elaboration checks were run by hand on rsl_fetch with
+       NUM_LANES = 3 and are clean.
    * - Read bus margin of three-lane 4:4:4 with alpha
      - At one 4:4:4 beat every other cycle a macroblock needs 32 read beats
        of 512 bits in 32 cycles when alpha is on, so the read bus has no
@@ -388,10 +395,11 @@ here. A release has none of the feature or corruption entries.
        needs 0.375 beats per clock), but no 8K 4:4:4 frame with alpha has
        been run on the three-lane build.
    * - Three-lane slice buffers sign-off
-     - The three-lane slice buffers run in their unit testbench and in the
-       ownership proof only. They have not been synthesized, timed or laid
-       out, no top-level test runs them, and the front test does not yet
-       measure 24 samples per clock through them.
+     - The three-lane slice buffers run in their unit testbench, in the
+       ownership proof and in the top-level runs by hand of the three-lane
+       build only. They have not been synthesized, timed or laid out, and
+       the front test does not yet measure 24 samples per clock through
+       them.
    * - Three-lane slice buffer cover points
      - The cover points of the three-lane fill and readers
        (dv/checkers/rsl_sbuf_wr3_chk.sv, dv/checkers/rsl_sbuf_rd3_chk.sv)

@@ -516,35 +516,33 @@ the tile lines that cross a page.
 Three-lane build
 ----------------
 
-The three-lane build (NUM_LANES = 3) is being built. rsl_venc takes
-NUM_LANES and RD_DATA_W, but stops elaboration with NUM_LANES = 3 because
-the three-lane units are not wired together at its top level yet, so none
-of the top-level runs below has taken place on that build. CONFIG and the
-64-byte alignment check are in rsl_csr. The top-level testbench has its side of the build in place. Its read
-memory returns 64-byte beats placed by address, the testbench places every
-plane address and stride at a multiple of 64 and counts read units of 64
-bytes, and the read memory fails any burst whose ARSIZE is not that of the
-read beat or whose address is not a multiple of it. The memory also leaves
-no sample to read in a descriptor whose planes break the build's plane
-alignment, so a read of such a descriptor fails as a read outside the
-planes.
+The three-lane build (NUM_LANES = 3) is assembled at the top level, and
+rsl_venc refuses only NUM_LANES = 3 with AXI_DATA_W = 128. CONFIG and the
+64-byte alignment check are in rsl_csr. The top-level testbench reads the
+lane count from its parameter. Its read memory returns 64-byte beats placed
+by address, the testbench places every plane address and stride at a
+multiple of 64 and counts read units of 64 bytes, and the read memory fails
+any burst whose ARSIZE is not that of the read beat or whose address is not
+a multiple of it. The memory also leaves no sample to read in a descriptor
+whose planes break the build's plane alignment, so a read of such a
+descriptor fails as a read outside the planes.
 
 The bound read checker (dv/checkers/rsl_axi_rd_chk.sv) is bound with
 RD_DATA_W, so it checks ARSIZE, alignment and the 4 KB rule at the width of
 the read master on both builds.
 
-The testbench build ``lanes3`` in dv/tb/tb.mk is left out of ``make test``.
-You build and run it with ``make test-top TB_VARIANT=lanes3 TB_SET=lanes``,
-and until the three-lane top level is assembled the build stops at the
-RTL's elaboration error. The
+The testbench build ``lanes3`` in dv/tb/tb.mk is left out of ``make test``,
+because its Verilator build alone takes several minutes of CPU and about
+2 GB, which the CI time on two cores cannot take. You build and run it by
+hand, for example with ``make test-top TB_VARIANT=lanes3 TB_SET=lanes``. The
 testbench builds turn an elaboration ``$error`` (Verilator's USERERROR)
 into a build failure, because their other warnings are not fatal.
 
 Short set
 ~~~~~~~~~
 
-Once the RTL is in, ``make test`` runs these on the three-lane build, within
-the CI time limit:
+The three-lane build must pass these, and they are meant to join
+``make test`` once the CI time allows it:
 
 * every 4:4:4 test of the default build's ``ci`` set, among them
   ``alpha_clips_444_sw*``, ``il_clips_444_sw*`` and ``proxy_clips_444_sw*``
@@ -581,6 +579,74 @@ descriptors of finding 25 of the design review must be coded as before and
      - PROXY_Y_STRIDE of 160, PROXY_C_STRIDE of 96, PROXY_CR_ADDR 32 bytes
        past a 64-byte boundary
      - Code 5, no memory traffic, then a valid proxy frame
+
+Runs on the three-lane build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The set ``lanes_frames`` holds one 128 x 64 frame of each kind (4:4:4 and
+4:2:2, progressive and interlaced, with alpha and with the proxy) and one
+66 x 32 4:4:4 frame at slice width 1. You run it with
+``make test-top TB_VARIANT=lanes3 TB_SET=lanes_frames``. The ``alpha_clip``
+test that its two alpha frames use always checks the alpha throughput limit,
+which a 128 x 64 frame meets on no build, so those two fail on that check
+alone.
+
+These tests ran one at a time on the ``lanes3`` build of commit 2053d03,
+each with the plusargs of the test list. Every frame of a passing test was bit-exact with
+the reference model, index table included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Tests
+     - Checks
+     - Outcome
+   * - ``frame_444``, ``frame_444_sw1``, ``frame_422``, ``il_frame_444``,
+       ``il_frame_422``, ``proxy_frame_444``, ``proxy_frame_422``
+     - 3 each
+     - pass
+   * - ``alpha_frame_444``, ``alpha_frame_422``
+     - 4 each
+     - fail, frames bit-exact, cycles per colour block 11.89 and 16.73
+       against 5.87 and 6.60
+   * - ``config_reg``, ``align_stride``, ``align_addr``,
+       ``align_proxy_stride``
+     - 8, 9, 9, 9
+     - pass
+   * - ``clips_sw8``, ``clips_sw1``
+     - 56, 38
+     - pass
+   * - ``alpha_clips_444_sw8``, ``_sw4``, ``_sw2``, ``_sw1``
+     - 29, 11, 11, 20
+     - pass
+   * - ``il_clips_444_sw8``, ``_sw4``, ``_sw2``, ``_sw1``
+     - 38, 20, 20, 38
+     - pass
+   * - ``proxy_clips_444_sw8``, ``_sw4``, ``_sw2``, ``_sw1``
+     - 14, 8, 8, 14
+     - pass
+   * - ``alpha_clips_422_sw8``, ``il_clips_422_sw8``,
+       ``proxy_clips_422_sw8``
+     - 29, 56, 14
+     - pass
+   * - ``build_frames``, ``build_invalid``, ``build_abort``,
+       ``build_read_error``, ``build_speed``, ``build_alpha``,
+       ``build_interlaced``
+     - 12, 7, 6, 6, 3, 14, 11
+     - pass
+   * - ``build_proxy``
+     - 16
+     - fail before commit ca17095: its page case placed proxy planes 32
+       bytes off a 64-byte boundary, so the descriptor ended with code 5 as
+       the three-lane build requires, and no tile line was split. The frames
+       were bit-exact.
+
+Not run on the three-lane build: the rest of the ``ci`` set (among them
+``clips_sw4``, ``clips_sw2``, ``edges``, ``checker_s1``, the error, abort,
+reset and queue tests of each feature, ``proxy_pages``, ``duty_alpha`` and
+``duty_proxy``), ``build_proxy`` after commit ca17095, every long run and
+the front test at 24 samples per clock.
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~

@@ -185,18 +185,36 @@ reset.
 
 ## Three-lane build
 
-A build with NUM_LANES = 3 is planned for 4:4:4 12-bit at 8K60: a 512-bit
-read master, three DCT lanes and a coding core at 24 coefficients per
-clock, with the write master at 256 bits and the bitstream unchanged. The
-interface document gives its parameter, the CONFIG register at 0x030 that
-tells the builds apart (0x00202002 on the default build), the 64-byte
-alignment of every plane address and stride that it needs, and the ratings
-of both builds (section Three-lane build). CONFIG and the alignment check
-are in every build. The units have their three-lane logic, each tested in
-its own testbench at both lane counts, but rsl_venc refuses NUM_LANES = 3
-at elaboration until they are wired together, so nothing of this build
-runs at the top level yet and none of its ratings has been measured (known
-issues, three-lane build).
+A build with NUM_LANES = 3 is meant for 4:4:4 12-bit at 8K60. It has a
+512-bit read master, three DCT lanes and a coding core at 24 coefficients
+per clock, with the write master at 256 bits and the bitstream unchanged.
+The interface document gives its parameter, the CONFIG register at 0x030
+that tells the builds apart (0x00202002 on the default build, 0x00404003 on
+this one), the 64-byte alignment of every plane address and stride that it
+needs, and the ratings of both builds (section Three-lane build).
+
+The build is assembled and linted (`make lint-lanes3`), but its testbench
+build `lanes3` is not part of `make test`, because the CI time on two cores
+cannot take its Verilator build. You build and run it by hand:
+
+```
+make test-top TB_VARIANT=lanes3 TB_SET=lanes_frames
+```
+
+These tests have run on it, one at a time, with every frame bit-exact
+against the reference model:
+
+| Tests | Result |
+|---|---|
+| `lanes_frames` (one small frame of each kind) | 7 of 9 pass. `alpha_frame_444` and `alpha_frame_422` fail the alpha throughput limit, which a 128 x 64 frame meets on no build |
+| `lanes` (CONFIG and plane alignment) | 4 of 4 pass |
+| `clips_sw8`, `clips_sw1` | pass |
+| `alpha_clips_444_sw*`, `il_clips_444_sw*`, `proxy_clips_444_sw*` (slice widths 8, 4, 2 and 1) | 12 of 12 pass |
+| `alpha_clips_422_sw8`, `il_clips_422_sw8`, `proxy_clips_422_sw8` | pass |
+| `builds` set | 7 of 8 pass. `build_proxy` failed in its page case, whose plane offsets the three-lane build rejects with code 5; the test now rounds them to the build's alignment, and that fix has not run on this build |
+
+None of the build's ratings has been measured, and it has not been
+synthesized or laid out (known issues, three-lane build).
 
 ## Release 1.0
 
