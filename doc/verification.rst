@@ -705,6 +705,12 @@ count. These runs compared a unit with its RTL before the change.
      - ``make equiv-fetch``, eqy against commit 1069bbd, ring macros cut
        out and the fetch clock gate taken as open
      - equal, 901 partitions
+   * - rsl_rcount
+     - Yosys ``equiv_make``, ``equiv_simple -seq 2`` and ``equiv_induct``
+       against commit 19870c1, both sides flattened with the clock gates
+       taken as open (script not committed)
+     - undecided: stopped after 15 minutes inside the first counter, no
+       cell unproven
 
 A unit that is not shown equal is laid out again on the default build
 before the three-lane build is signed off.
