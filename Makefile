@@ -453,7 +453,8 @@ clean:
 # Deliberate one-line faults from dv/mutants/mutants.csv, each planted in its own copy
 # of rtl/ under build/mutants/ and run against its test. A test target joins the list
 # below once its unit's tests pass, and rows of other targets are listed as waiting.
-# Every test also runs on an unchanged copy and must pass there. Mutant builds compile
+# Every test also runs on an unchanged copy and must pass there. A mutant's run stops at
+# the first log line that begins with FAIL, a failed case. Mutant builds compile
 # their C++ without optimization because the builds take far longer than the runs.
 # They also leave out Verilator's precompiled header. GCC does not write the same header
 # twice, and ccache hashes it into every file that includes it, so with it a copy would

@@ -382,15 +382,11 @@ here. A release has none of the feature or corruption entries.
      - rsl_rcount takes ``NUM_LANES`` and passes the padding count of each
        last beat to its counters, but ``make test-rcount`` builds the bank
        at two lanes only. At three lanes the bank runs only in the
-       top-level tests of the three-lane build. At two lanes the changed
-       rsl_rcount passed ``build/rcount/bank8`` (5,904 checks), and a Yosys
-       equivalence against its copy before the change (submodules
-       flattened, clock gates taken as open, ``equiv_simple`` then
-       ``equiv_induct``) was stopped undecided after 15 minutes, inside the
-       first counter, with no unproven cell. ``make lint`` and ``make elab``
-       on every build have not run since the change; lint of the default
-       and three-lane builds, the format check and the file lists were run
-       alone and are clean.
+       top-level tests of the three-lane build. At two lanes the bank's own
+       logic is proved equal to its copy before the change by
+       ``formal/equiv/lanes.sh`` (counters and weighting stage as black
+       boxes, each proved on its own by the same script), which is not part
+       of ``make ci``.
    * - Three-lane fetch sign-off
      - rsl_fetch at NUM_LANES = 3 has run in its unit testbench, in the
        read tracker proof and in the top-level runs by hand of the

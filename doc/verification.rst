@@ -935,7 +935,12 @@ and beats come with random gaps.
 Each unit at ``NUM_LANES = 2`` is the logic that was signed off before the
 lane count came in. ``formal/equiv/lanes.sh`` proves it with eqy against
 the RTL of commit 1069bbd, the last commit before any unit took the lane
-count. Where a module has gained ``s_pad``, the script adds the same port,
+count, and the counter bank against commit 19870c1, the last before it
+took the lane count. The bank's counters, weighting stage and clock gates
+are black boxes there, matched to their old instances by name, type and
+parameters and checked at their inputs. The padding input of a counter is
+zero at two lanes, and a copy whose bank drove it with 1 fails the check
+(8 unproven cells). Where a module has gained ``s_pad``, the script adds the same port,
 unused, to its copy of the old RTL, so the proof holds for every value of
 it. Every partition was proved by temporal induction of depth 5 (the eqy
 ``sat`` strategy), and SymbiYosys, the fallback, was not needed. The run is
@@ -969,6 +974,12 @@ not part of ``make ci``.
        rsl_code)
      - 9,366
      - 910 s
+     - equivalent
+   * - rsl_rcount, the bank's own logic, against commit 19870c1, with
+       rsl_qpre, rsl_rcount_counter and rsl_clkgate as black boxes (yosys
+       ``equiv_simple`` and ``equiv_induct``)
+     - 4,761 $equiv cells
+     - 8 s
      - equivalent
 
 Fetch tests
@@ -1370,6 +1381,16 @@ Mutant builds leave out Verilator's precompiled header for this reason:
 GCC does not write the same header twice, and ccache hashes the header into
 every file that includes it, so with it a copy missed the cache on every
 file that the baseline had compiled.
+
+A mutant's run stops at the first line of its log that begins with FAIL,
+and the row counts as killed. Every testbench and test script prints such a
+line for a failed case and ends in an error exit once one has failed, and a
+passing run prints none (the CI log of a passing run holds no FAIL line).
+Before this, a mutant that broke every case of the slice buffer testbench
+ran each case to its cycle limit: m16 took 1,944 s and m17 868 s in the CI
+run on 2 cores of commit c051db6. With the stop, ``make mutants
+MUTANT_IDS="m16 m17"`` killed them in 20 s and 16 s, with the baseline
+passing in 141 s. Baselines always run to the end.
 
 Each test target's builds are a make variable (``CSR_BUILDS``,
 ``DCT_BUILDS``, ``ENT_BUILDS``, ``FETCH_BUILDS`` with ``PROXY_BUILDS``,

@@ -456,19 +456,40 @@ def prepare(name, row):
     return destination
 
 
-def run_bounded(command, log, cwd):
-    # Return the exit code, or None when the wall-clock limit ran out
+def run_bounded(command, log, cwd, stop_at_failure=False):
+    # Return the exit code, FAILED_CASE when a test case printed its failure and the run
+    # was stopped there, or None when the wall-clock limit ran out
     with open(log, "w") as handle:
         handle.write(" ".join(command) + "\n")
         handle.flush()
         process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
                                    start_new_session=True)
-        try:
-            return process.wait(timeout=LIMIT)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+        deadline = time.time() + LIMIT
+        while True:
+            try:
+                return process.wait(timeout=2 if stop_at_failure else LIMIT)
+            except subprocess.TimeoutExpired:
+                pass
+            if stop_at_failure and failed_case(log):
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return FAILED_CASE
+            if time.time() >= deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return None
+
+
+# A line that a testbench or a test script prints for a failed case. Every testbench
+# ends in an error exit once one of its cases has failed, and a passing run prints no
+# such line, so a mutant's run stops at the first one.
+FAILED_CASE = "failed case"
+FAILED_LINE = re.compile(r"^\s*FAIL\b", re.MULTILINE)
+
+
+def failed_case(log):
+    with open(log, errors="replace") as handle:
+        return FAILED_LINE.search(handle.read()) is not None
 
 
 def prove(directory, row):
@@ -522,9 +543,13 @@ def run_copy(name, test, row, make_args):
         return prove(directory, row)
     log = os.path.join(directory, "run.log")
     code = run_bounded(["make", "--no-print-directory", "-C", directory, "BUILD=build", "JOBS="]
-                       + make_args + test.split(), log, None)
+                       + make_args + test.split(), log, None, stop_at_failure=row is not None)
     if code is None:
         return "timeout", log
+    if code == FAILED_CASE:
+        shutil.rmtree(os.path.join(directory, "build"), ignore_errors=True)
+        shutil.rmtree(os.path.join(directory, "rtl"), ignore_errors=True)
+        return "fail", log
 
     # Count a failed make as a failed test only when it names a test target
     with open(log, errors="replace") as handle:

@@ -5,13 +5,15 @@
 
 set -uo pipefail
 
-# The last commit before any unit took NUM_LANES
+# The last commit before any unit took NUM_LANES, and the last before the counter bank
+# took it
 base=1069bbd
+bank_base=19870c1
 build="${1:-build}/equiv"
 shift || true
 units=("$@")
 if [ "${#units[@]}" -eq 0 ]; then
-  units=(rsl_tokenize rsl_chain rsl_qpre rsl_qmul rsl_rcount_counter)
+  units=(rsl_tokenize rsl_chain rsl_qpre rsl_qmul rsl_rcount_counter rsl_rcount)
 fi
 jobs="${EQUIV_JOBS:-2}"
 
@@ -23,10 +25,54 @@ if ! command -v eqy >/dev/null; then
   echo "equiv: FAIL, eqy is not on PATH"
   exit 1
 fi
-if ! git cat-file -e "$base^{commit}" 2>/dev/null; then
-  echo "equiv: FAIL, commit $base is not in this clone"
-  exit 1
-fi
+for commit in "$base" "$bank_base"; do
+  if ! git cat-file -e "$commit^{commit}" 2>/dev/null; then
+    echo "equiv: FAIL, commit $commit is not in this clone"
+    exit 1
+  fi
+done
+
+# The counter bank's own logic, with its counters, weighting stage and clock gates as
+# black boxes, against its copy before it took NUM_LANES. The counters and the weighting
+# stage are proved above. Their instances pass NUM_LANES, equal to its default at two
+# lanes, and the override is taken out of the copy so that each black box instance
+# matches its old one by name, type and parameters, and is checked at its inputs.
+bank_equiv() {
+  local work="$build/rsl_rcount" start=$SECONDS
+  rm -rf "$work"
+  mkdir -p "$work"
+  git show "$bank_base:rtl/rsl_rcount.v" | sed 's/^module rsl_rcount /module gold_rcount /' \
+    >"$work/gold.v"
+  sed 's/^module rsl_rcount /module gate_rcount /' rtl/rsl_rcount.v |
+    perl -0pe 's/(rsl_qpre|rsl_rcount_counter) #\(\s*\.NUM_LANES\(NUM_LANES\)\s*\)/$1/g' \
+      >"$work/gate.v"
+  cat >"$work/rsl_rcount.ys" <<YS
+read_verilog -sv -I$root/rtl $root/$work/gold.v $root/$work/gate.v $root/rtl/rsl_fifo.v $root/rtl/rsl_rs_rom.v
+read_verilog -sv -lib -I$root/rtl $root/rtl/rsl_clkgate.v $root/rtl/rsl_qpre.v $root/rtl/rsl_rcount_counter.v
+hierarchy -check
+proc
+memory -nomap
+memory_map
+flatten
+opt_clean
+async2sync
+equiv_make gold_rcount gate_rcount equiv
+hierarchy -top equiv
+equiv_simple -seq 5
+equiv_induct -seq 5
+equiv_status -assert
+YS
+  echo "equiv: rsl_rcount (bank logic) at default parameters against $bank_base running"
+  if yosys -q -l "$work/yosys.log" "$work/rsl_rcount.ys" >/dev/null 2>&1 &&
+    grep -q "Equivalence successfully proven" "$work/yosys.log"; then
+    echo "equiv: rsl_rcount PASS, $(grep -o -E '[0-9]+ are proven' "$work/yosys.log" | tail -n 1)" \
+      "\$equiv cells, $((SECONDS - start)) s"
+    return 0
+  fi
+  echo "equiv: rsl_rcount FAIL, log $work/yosys.log"
+  grep -E "ERROR|unproven" "$work/yosys.log" | head -n 8 | sed 's/^/equiv:   /'
+  return 1
+}
 
 # RTL files of each unit, the unit first
 unit_files() {
@@ -44,6 +90,10 @@ unit_files() {
 
 failed=0
 for unit in "${units[@]}"; do
+  if [ "$unit" = rsl_rcount ]; then
+    bank_equiv || failed=$((failed + 1))
+    continue
+  fi
   if ! files=$(unit_files "$unit"); then
     echo "equiv: FAIL, no file list for $unit"
     failed=$((failed + 1))
