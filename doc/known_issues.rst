@@ -387,6 +387,25 @@ here. A release has none of the feature or corruption entries.
        ``formal/equiv/lanes.sh`` (counters and weighting stage as black
        boxes, each proved on its own by the same script), which is not part
        of ``make ci``.
+   * - Two-lane equivalence
+     - At NUM_LANES = 2 each unit that the three-lane work changed is
+       compared with its RTL before that work (Verification runs, Two-lane
+       equivalence), and every comparison that was run is equal. The runs of ``make equiv-dct``,
+       ``make equiv-ent``, ``make equiv-fetch`` and
+       formal/sbuf/sbuf_equiv.sh date from the commits that added them and
+       were not run again on this tree, although the two-lane files of
+       those units have not changed since. rsl_csr is compared with its RTL
+       after the split into modules, and the split itself was proved by a
+       script that is not committed. The rsl_csr proof gives the old
+       register file the CONFIG read by an edit, and no fault was planted
+       in that edit. None of these runs is part of ``make ci``.
+   * - Units not decided by eqy
+     - A unit that eqy cannot decide must be laid out again on the default
+       build. eqy did not decide rsl_proxy, rsl_sbuf or the flattened
+       rsl_rcount, and was not tried on rsl_venc. They are shown equal by
+       Yosys on their own logic with black boxes (abc pdr on a miter for
+       rsl_sbuf). None of them has been laid out again, so the rule is not
+       met for them.
    * - Three-lane fetch sign-off
      - rsl_fetch at NUM_LANES = 3 has run in its unit testbench, in the
        read tracker proof and in the top-level runs by hand of the

@@ -667,58 +667,6 @@ is not built yet. These proofs have a task at the three-lane size:
 ``chain_lanes24``, ``fetch_rd_lanes3_outstanding4``, ``csr_check_alpha64``
 and ``pwr_regions27``, with their cover tasks.
 
-At NUM_LANES = 2 each unit must be the logic signed off before the lane
-count. These runs compared a unit with its RTL before the change.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 50 28
-
-   * - Unit
-     - Run
-     - Result
-   * - rsl_dct
-     - ``make equiv-dct``, eqy against commit 1069bbd
-     - equal, 629 partitions
-   * - rsl_ent (with its rsl_tokenize, rsl_chain and rsl_code) and
-       rsl_quant
-     - ``make equiv-ent``, eqy against commit 1069bbd
-     - equal, 2,284 and 583 partitions
-   * - rsl_csr
-     - Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct`` of the
-       flattened split against the unsplit module, then eqy of the CONFIG
-       change against the split
-     - equal, 14,298 bits, then 551 partitions
-   * - rsl_pwr
-     - eqy against commit 1069bbd (script not committed)
-     - equal, 105 partitions
-   * - rsl_proxy
-     - ``make equiv-proxy``, eqy against commit 1069bbd
-     - undecided: stopped after 1,070 of about 6,992 partitions, none
-       failed
-   * - rsl_sbuf
-     - formal/sbuf/sbuf_equiv.sh: its sub-modules are unchanged and take
-       the same parameters, and a miter of the two top modules is proved
-       with abc pdr (eqy itself did not decide)
-     - equal
-   * - rsl_tokenize, rsl_chain, rsl_qpre, rsl_qmul and
-       rsl_rcount_counter
-     - formal/equiv/lanes.sh, eqy against commit 1069bbd
-     - equal, 792, 2,171, 762, 360 and 9,366 partitions
-   * - rsl_fetch
-     - ``make equiv-fetch``, eqy against commit 1069bbd, ring macros cut
-       out and the fetch clock gate taken as open
-     - equal, 901 partitions
-   * - rsl_rcount
-     - Yosys ``equiv_make``, ``equiv_simple -seq 2`` and ``equiv_induct``
-       against commit 19870c1, both sides flattened with the clock gates
-       taken as open (script not committed)
-     - undecided: stopped after 15 minutes inside the first counter, no
-       cell unproven
-
-A unit that is not shown equal is laid out again on the default build
-before the three-lane build is signed off.
-
 rsl_qsearch has no lane parameter, and its testbench (``make
 test-qsearch``) measures the slice rate that its decision loop sustains. The
 testbench shortens the counter pass from 32 cycles to 8 with size records
@@ -743,6 +691,235 @@ Below the shortest pass the fine bank waits for its scales, and no decision
 is lost. With eight counters every cycle taken off the pass below 24 adds
 half a cycle of wait per slice, because the scales of slice j follow the
 fine sizes of slice j-2.
+
+Two-lane equivalence
+~~~~~~~~~~~~~~~~~~~~
+
+At NUM_LANES = 2 every unit that the three-lane work changed must be the
+logic that was signed off before it. Commit 1069bbd is the last before any
+unit took the lane count, and a unit is compared with its RTL there unless
+a change that has nothing to do with lanes came in first. rsl_csr is
+compared with commit a3393a8, which already holds the split of the register
+block into its register file, queue, frame and result modules and is the
+last commit before the block took the lane count. rsl_rcount is compared
+with commit 19870c1, whose bank differs from 1069bbd only in tying the new
+padding input of each counter to zero.
+
+These files under rtl/ changed after 1069bbd. rsl_venc.f changed with the
+new modules, and lint_waivers.vlt moved one waiver of rsl_csr to
+rsl_csr_regs.v with the line it covers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 14 26
+
+   * - Unit
+     - Files
+     - Commits
+     - Change
+   * - rsl_csr
+     - rsl_csr.v, rsl_csr_regs.v, rsl_csr_queue.v, rsl_csr_frame.v,
+       rsl_csr_result.v
+     - 452005f
+     - split into modules, no lane count
+   * - rsl_csr
+     - rsl_csr.v, rsl_csr_regs.v, rsl_csr_frame.v, rsl_csr_check.v,
+       rsl_defs.vh (three CONFIG field positions)
+     - a2b7ae3
+     - CONFIG and the 64-byte plane rule
+   * - rsl_dct
+     - rsl_dct.v, rsl_dct_feed.v, rsl_dct_luma.v
+     - 38dc27c, 60bbb99
+     - three lanes
+   * - rsl_sbuf
+     - rsl_sbuf.v, and the three-lane modules rsl_sbuf_lane.v,
+       rsl_sbuf_wr3.v, rsl_sbuf_bank3.v, rsl_sbuf_rd3.v, rsl_scan_word.v,
+       rsl_scan_odd_bank.v and rsl_scan_odd_row.v
+     - 8ed751f, a28c4d4, fdcb807, 8f0047d
+     - three lanes
+   * - rsl_fetch
+     - rsl_fetch.v, rsl_fetch_alpha.v, rsl_fetch_fmt.v, rsl_fetch_rd.v,
+       rsl_fetch_ring.v, rsl_fetch_seq.v, rsl_fetch_walk.v
+     - b717b7d
+     - three lanes
+   * - rsl_proxy
+     - rsl_proxy.v
+     - 5753693
+     - three lanes
+   * - Token path
+     - rsl_tokenize.v, rsl_chain.v, rsl_qpre.v, rsl_qmul.v,
+       rsl_rcount_counter.v
+     - 58f7f14, 1367b16, 5205045, ddbb8a3
+     - three lanes
+   * - rsl_rcount
+     - rsl_rcount.v
+     - ddbb8a3, 2b61898
+     - three lanes
+   * - rsl_quant
+     - rsl_quant.v
+     - 1bf5466
+     - three lanes
+   * - rsl_ent
+     - rsl_ent.v, rsl_ent_pack.v, rsl_ent_word.v
+     - 58f7f14, cb7f804, 0a6d8de
+     - three lanes (0a6d8de renames a register)
+   * - rsl_pack
+     - rsl_pack_wr.v
+     - b8a96b8
+     - burst length, bank depth and proxy burst queue depth made
+       parameters for the write master proof, the shipped values as
+       defaults
+   * - rsl_pwr
+     - rsl_pwr.v
+     - 0eff355
+     - elaboration check of the region count, no logic
+   * - rsl_venc
+     - rsl_venc.v
+     - 2db03a9, a2b7ae3, 5d1d9ea, 3537c07, 2053d03
+     - three-lane wiring
+
+Most units are proved by formal/equiv/lanes.sh, which takes a build folder
+and a list of units, for example ``formal/equiv/lanes.sh build rsl_csr``.
+With no units it runs all of its own. Set ``EQUIV_JOBS`` to the number of
+eqy jobs (2 by default). The script is not part of ``make ci``.
+
+For an eqy unit both copies are flattened with their sub-modules at default
+parameters and with the open clock gate of the proofs. Every partition must
+be proved by temporal induction of depth 5 (the ``sat`` strategy) or by
+SymbiYosys to the same depth. Where a module has gained ``s_pad``, the
+script adds the same port, unused, to the old copy, so the proof holds for
+every value of it. rsl_csr gained CONFIG at 0x030, which reads 0x00202002
+on every two-lane build, and the script gives its copy of the old register
+file the same read. The proof then covers every other address and all of
+the logic behind them.
+
+Where eqy did not decide a unit, the script proves only the unit's own
+logic, with Yosys ``equiv_make``, ``equiv_simple -seq 5`` and
+``equiv_induct -seq 5``, and every sub-module is a black box. A black box
+instance is merged with its old one only if name, type, parameters and
+connected ports match. Otherwise the outputs of the two stay apart and the
+proof fails. ``equiv_induct`` cannot model a black box, so every cell must
+be proved by ``equiv_simple``, and a cell left over ends the run with an
+error. Each changed sub-module is proved on its own. The sub-modules of
+rsl_proxy are the same text as at 1069bbd, which the script checks.
+
+The new rsl_venc passes NUM_LANES to nine units and RD_DATA_W to rsl_csr
+and rsl_fetch. The script writes these overrides into the old top level
+with their two-lane values (2 and 256), and each equals the unit's
+default, at which the unit was proved. The luma stream between rsl_dct and
+rsl_sbuf and the DCT's ``cfg_chroma444`` are taken out of the new top
+level. Before that, the script checks on each module alone that at two
+lanes rsl_dct drives its luma outputs with zeros and reads neither
+``cfg_chroma444`` nor ``m_luma_ready``, and that rsl_sbuf drives
+``s_luma_ready`` low and reads no other luma port.
+
+The runs with one job shared the two cores with a CI run, at a load
+average of about 11, so their times are long.
+
+.. list-table:: Two-lane equivalence of each changed unit
+   :header-rows: 1
+   :widths: 28 36 18 18
+
+   * - Unit
+     - Run
+     - Size, time
+     - Result
+   * - rsl_tokenize, rsl_chain, rsl_qpre, rsl_qmul, rsl_rcount_counter
+     - lanes.sh, eqy against 1069bbd, two jobs
+     - 792, 2,171, 762, 360 and 9,366 partitions, 52, 378, 127, 40 and
+       910 s
+     - equal
+   * - rsl_rcount
+     - lanes.sh, own logic against 19870c1, rsl_qpre,
+       rsl_rcount_counter and rsl_clkgate as black boxes
+     - 4,761 cells, 8 s
+     - equal
+   * - rsl_quant (with rsl_qpre, rsl_qmul and their tables)
+     - lanes.sh, eqy against 1069bbd, one job
+     - 512 partitions, 1,519 s
+     - equal
+   * - rsl_pwr
+     - lanes.sh, eqy against 1069bbd, one job
+     - 137 partitions, 107 s
+     - equal
+   * - rsl_pack_wr (rsl_pack is unchanged)
+     - lanes.sh, eqy against 1069bbd, one job
+     - 324 partitions, 342 s
+     - equal
+   * - rsl_csr
+     - lanes.sh, eqy against a3393a8 with the CONFIG read, one job
+     - 601 partitions, 2,869 s
+     - equal
+   * - rsl_proxy
+     - lanes.sh, own logic against 1069bbd, its four sub-modules as
+       black boxes
+     - 2,450 cells, 2 s
+     - equal
+   * - rsl_venc
+     - lanes.sh, luma check, then own logic against 1069bbd with its
+       twelve units as black boxes
+     - 6,690 cells, 6 s
+     - equal
+   * - rsl_dct
+     - ``make equiv-dct``, eqy against 1069bbd, at commit 4a33a76
+     - 629 partitions
+     - equal
+   * - rsl_ent (with rsl_tokenize, rsl_chain and rsl_code)
+     - ``make equiv-ent``, eqy against 1069bbd, at commit 0a6d8de
+     - 2,284 partitions
+     - equal
+   * - rsl_fetch
+     - ``make equiv-fetch``, eqy against 1069bbd, at commit 9f1bf35
+     - 901 partitions
+     - equal
+   * - rsl_sbuf
+     - formal/sbuf/sbuf_equiv.sh at commit 4870ef9, sub-modules the same
+       text, miter of the two top modules by abc pdr
+     - not recorded
+     - equal
+   * - rsl_csr split (452005f against 1069bbd)
+     - Yosys ``equiv_simple`` and ``equiv_induct`` of both designs
+       flattened, by a script that is not committed
+     - 14,298 bits
+     - equal
+
+The eqy runs of ``make equiv-dct``, ``make equiv-ent``, ``make equiv-fetch``
+and formal/sbuf/sbuf_equiv.sh were made when each was committed. The files
+of those units have not changed since, except rsl_sbuf_wr3.v, which the
+two-lane build does not instantiate. They were not run again on this tree.
+rsl_quant was proved by ``make equiv-ent`` with an older rsl_qpre, so
+lanes.sh proves it again.
+
+Faults were planted in a copy of the tree to show that the new checks fail
+on them. No fault was planted in the CONFIG edit of the rsl_csr copy,
+because one eqy run of rsl_csr takes about 48 minutes here.
+
+.. list-table:: Planted faults
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Fault
+     - Unit run
+     - Result
+   * - ``~dct_active[0]`` in place of ``~|dct_active`` in ``units_idle``
+       of rsl_venc
+     - rsl_venc
+     - fail, 1 cell unproven
+   * - ``.NUM_LANES(3)`` on the rsl_quant instance of rsl_venc
+     - rsl_venc
+     - fail, the instance is not merged
+   * - rsl_sbuf takes ``s_luma_valid`` into ``active`` on two lanes
+     - rsl_venc
+     - fail, the luma check finds a reader
+   * - ``plane_busy[0]`` in place of ``|plane_busy`` in ``busy`` of
+       rsl_proxy
+     - rsl_proxy
+     - fail, 1 cell unproven
+
+A unit that eqy cannot decide must be laid out again on the default build.
+eqy did not decide rsl_proxy, rsl_sbuf or the flattened rsl_rcount, and
+was not tried on rsl_venc. Each is shown equal by the other methods above,
+and none has been laid out again (Known issues).
 
 Long runs
 ~~~~~~~~~
@@ -836,10 +1013,8 @@ alignment, and so are the proxy planes at the start of a main pass with the
 proxy (``a_plane_align``). ``csr_check_alpha64`` repeats the alpha proof at
 the 64-byte alignment.
 
-At NUM_LANES = 2, rsl_csr was shown equal to the RTL before the three-lane
-check with a CONFIG read added to that RTL by hand, once with Yosys
-(``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on both designs
-flattened) and once with eqy. Neither run is part of ``make``.
+At NUM_LANES = 2, rsl_csr is proved equal to the RTL before the three-lane
+check with the CONFIG read added to it (Two-lane equivalence).
 
 Token path at 24 lanes
 ---------------------
@@ -932,55 +1107,9 @@ and beats come with random gaps.
      - 0
      - 0
 
-Each unit at ``NUM_LANES = 2`` is the logic that was signed off before the
-lane count came in. ``formal/equiv/lanes.sh`` proves it with eqy against
-the RTL of commit 1069bbd, the last commit before any unit took the lane
-count, and the counter bank against commit 19870c1, the last before it
-took the lane count. The bank's counters, weighting stage and clock gates
-are black boxes there, matched to their old instances by name, type and
-parameters and checked at their inputs. The padding input of a counter is
-zero at two lanes, and a copy whose bank drove it with 1 fails the check
-(8 unproven cells). Where a module has gained ``s_pad``, the script adds the same port,
-unused, to its copy of the old RTL, so the proof holds for every value of
-it. Every partition was proved by temporal induction of depth 5 (the eqy
-``sat`` strategy), and SymbiYosys, the fallback, was not needed. The run is
-not part of ``make ci``.
-
-.. list-table:: Two-lane equivalence (``formal/equiv/lanes.sh``, two jobs)
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Unit
-     - Partitions
-     - Time
-     - Result
-   * - rsl_tokenize
-     - 792
-     - 52 s
-     - equivalent
-   * - rsl_chain
-     - 2,171
-     - 378 s
-     - equivalent
-   * - rsl_qpre (with rsl_rw_rom)
-     - 762
-     - 127 s
-     - equivalent
-   * - rsl_qmul
-     - 360
-     - 40 s
-     - equivalent
-   * - rsl_rcount_counter (with rsl_qmul, rsl_tokenize, rsl_chain and
-       rsl_code)
-     - 9,366
-     - 910 s
-     - equivalent
-   * - rsl_rcount, the bank's own logic, against commit 19870c1, with
-       rsl_qpre, rsl_rcount_counter and rsl_clkgate as black boxes (yosys
-       ``equiv_simple`` and ``equiv_induct``)
-     - 4,761 $equiv cells
-     - 8 s
-     - equivalent
+At ``NUM_LANES = 2`` each of these modules is proved equal to its RTL
+before the lane count (Two-lane equivalence, above). A copy whose bank drove
+the counters' padding input with 1 fails that check (8 unproven cells).
 
 Fetch tests
 -----------

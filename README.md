@@ -254,10 +254,10 @@ not pass or did not run, and are listed in the known issues
 
 Later changes on this tree (the split of rsl_csr into its register file,
 queue, frame and result modules, the CONFIG register and the three-lane
-logic of the units) keep the default build's logic. Where it was checked,
-the units at NUM_LANES = 2 are equivalent to their RTL before the change
-(Verification runs, section Three-lane build, says which unit was proved
-by which run).
+logic of the units) keep the default build's logic. Each changed unit at
+NUM_LANES = 2 is compared with its RTL before the change (Verification
+runs, section Two-lane equivalence, says which run proved which unit, and
+Known issues lists what is still open).
 
 ## Build and test
 
