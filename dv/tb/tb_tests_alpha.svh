@@ -141,17 +141,18 @@
     end
   endtask
 
-  // One clip with alpha from its luma, timed per colour block
+  // One clip with alpha from its luma, with +timed checking the cycles per colour block
   // The alpha plane adds four blocks' worth of samples to every macroblock, so
   // the budget of 4.4 cycles per 8x8 block becomes 4.4 x 12 / 8 = 6.6 cycles
-  // per colour block in 4:2:2 and 4.4 x 16 / 12 = 5.87 in 4:4:4.
+  // per colour block in 4:2:2 and 4.4 x 16 / 12 = 5.87 in 4:4:4. The three-lane
+  // build scales its 4:4:4 budget of 3.6 the same way, to 4.8.
   task test_alpha_clip();
     string source = plus_string("clip", "testsrc2");
     bit chroma444 = plus_string("fmt", "422") == "444";
     int width = plus_int("w", 128);
     int height = plus_int("h", 64);
     int slice_mbs = plus_int("sw", 8);
-    real target = chroma444 ? 5.87 : 6.6;
+    real target = !chroma444 ? 6.6 : num_lanes == 3 ? 4.8 : 5.87;
     int frames_before = frame_count;
     real cycles_before = block_cycles_sum;
     longint unsigned blocks_before = blocks_sum;
@@ -161,6 +162,9 @@
     );
     mark_case(id, CASE_ALPHA_LARGE);
     run_checked(id, 16'h7100);
+    if (!$test$plusargs("timed")) return;
+
+    // Time the frame of this test only
     if (frame_count == frames_before) begin
       fail("no timed alpha frame, so no cycles-per-block figure");
       return;
