@@ -83,21 +83,25 @@ here. A release has none of the feature or corruption entries.
        on two cores cannot take the Verilator build of its testbench. The
        tests run by hand on it are listed in the verification guide
        (section Three-lane build, Runs on the three-lane build). Failing
-       there: ``alpha_frame_444`` and ``alpha_frame_422`` (next row), and
-       ``build_proxy`` in its page case before the testbench placed the
-       proxy planes at 64 bytes (not run again since). Not run yet: the
+       there: ``build_proxy`` in its page case before the testbench placed
+       the proxy planes at 64 bytes (not run again since). Not run yet: the
        rest of the ``ci`` set on this build, the front test at 24 samples
        per clock, ``make elab`` of the build, the long runs
        ``perf_8k_444_sw8``, ``perf_8k_444_sw1``, ``perf_8k_444_high``,
-       ``perf_8k_proxy_444_sw8``, ``perf_8k_proxy_444_sw1`` and
+       ``perf_8k_alpha_444_sw8`` and ``perf_8k_alpha_444_sw1`` against
+       4.8, ``perf_8k_proxy_444_sw8``, ``perf_8k_proxy_444_sw1`` and
        ``duty_4k_444``, the synthesis of the build, its netlist tests and
        layouts, and mutant rows on the three-lane lines.
-   * - Small alpha frames of the three-lane build
-     - ``alpha_frame_444`` and ``alpha_frame_422`` (set ``lanes_frames``)
-       fail, because their ``alpha_clip`` test always checks the alpha
-       throughput limit (5.87 and 6.60 cycles per colour block), which a
-       128 x 64 frame cannot meet on any build. They give 11.89 and 16.73.
-       Their frames and alpha planes are bit-exact with the reference model.
+   * - Read rate of pictures narrower than a tile
+     - Every line of such a picture is a short burst, and at most 16 bursts
+       are in flight, so at a read latency of 200 cycles a 128 x 64 frame
+       reads about 0.3 beats a clock on the three-lane build and takes 2.5
+       to 3.2 times the cycles per block of its 8K limit, with or without
+       alpha (verification guide, section Small frames on the three-lane
+       build). The limits are stated for an 8K frame, so the small frames
+       of ``lanes_frames`` are not judged against them. The default build
+       reads the same bursts, and its small frames are expected to take
+       about as long, which was not run.
    * - Scale search at the three-lane slice rate
      - With eight counters rsl_qsearch sustains one slice every 24 cycles
        in its unit testbench (counter latency 16). A 4:2:2 slice of width 1

@@ -270,7 +270,10 @@ The throughput figure with alpha divides a frame's cycles by its 8 x 8 luma
 and chroma blocks, leaving the alpha samples out. Its targets, 6.6 cycles in
 4:2:2 and 5.87 in 4:4:4, are the 4.4 of the main target scaled by the read
 beats of a macroblock with and without alpha (48 against 32 in 4:2:2, 64
-against 48 in 4:4:4).
+against 48 in 4:4:4). On the three-lane build the 4:4:4 target is 4.8, its
+3.6 scaled the same way. The ``alpha_clip`` test judges the figure only with
+``+timed``, as ``clip`` does, because the targets hold for an 8K frame. The
+``perf_8k_alpha_*`` tests set it, and a small frame only prints its figure.
 
 Interlaced frame tests
 ----------------------
@@ -590,10 +593,8 @@ Runs on the three-lane build
 The set ``lanes_frames`` holds one 128 x 64 frame of each kind (4:4:4 and
 4:2:2, progressive and interlaced, with alpha and with the proxy) and one
 66 x 32 4:4:4 frame at slice width 1. You run it with
-``make test-top TB_VARIANT=lanes3 TB_SET=lanes_frames``. The ``alpha_clip``
-test that its two alpha frames use always checks the alpha throughput limit,
-which a 128 x 64 frame meets on no build, so those two fail on that check
-alone.
+``make test-top TB_VARIANT=lanes3 TB_SET=lanes_frames``. Its frames are not
+timed against a limit, because every limit is stated for an 8K frame.
 
 These tests ran one at a time on the ``lanes3`` build of commit 2053d03,
 each with the plusargs of the test list. Every frame of a passing test was bit-exact with
@@ -651,6 +652,102 @@ Not run on the three-lane build: the rest of the ``ci`` set (among them
 reset and queue tests of each feature, ``proxy_pages``, ``duty_alpha`` and
 ``duty_proxy``), ``build_proxy`` after commit ca17095, every long run and
 the front test at 24 samples per clock.
+
+Small frames on the three-lane build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A picture narrower than a fetch tile is read in short bursts, one plane line
+each, and the read master keeps at most 16 of them in flight. At a read
+latency of 200 cycles such a frame reads about 16 bursts every 200 cycles,
+whatever the beat width, so its time follows its burst count and not its
+samples. A 128 x 64 plane line is 256 bytes (128 bytes for 4:2:2 chroma),
+four beats of the 512-bit bus, and the alpha plane adds 16 bursts to every
+macroblock row.
+
+These frames ran by hand on the ``lanes3`` build of commit 121293e with the
+plusargs of ``alpha_frame_444``, ``alpha_frame_422``, ``frame_444`` and
+``frame_422``, at the read latency shown. The 1024 x 64 frames take
+the same plusargs with ``+w=1024``. Cycles run from submit to result, and
+the figure with alpha is per colour block. A probe bound to rsl_venc, which
+is not part of the project, counted the transfers of each stream.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 14 14 20
+
+   * - Frame
+     - Read latency
+     - Read bursts
+     - Cycles
+     - Cycles per block
+     - Limit of an 8K frame
+   * - 128 x 64 4:4:4, alpha
+     - 200
+     - 269
+     - 4,565
+     - 11.89
+     - 4.8
+   * - 128 x 64 4:4:4
+     - 200
+     - 204
+     - 3,916
+     - 10.20
+     - 3.6
+   * - 128 x 64 4:2:2, alpha
+     - 200
+     - 268
+     - 4,283
+     - 16.73
+     - 6.6
+   * - 128 x 64 4:2:2
+     - 200
+     - 196
+     - 3,595
+     - 14.04
+     - 4.4
+   * - 128 x 64 4:4:4, alpha
+     - 20
+     - 269
+     - 2,212
+     - 5.76
+     - 4.8
+   * - 128 x 64 4:4:4
+     - 20
+     - 204
+     - 2,169
+     - 5.65
+     - 3.6
+   * - 1024 x 64 4:4:4, alpha
+     - 200
+     - 638
+     - 11,064
+     - 3.60
+     - 4.8
+   * - 1024 x 64 4:2:2, alpha
+     - 200
+     - 478
+     - 10,003
+     - 4.88
+     - 6.6
+
+In the 128 x 64 4:4:4 frame with alpha the read master takes its 1,024 beats
+over 3,363 cycles (0.30 a clock), and the DCT takes its last row 38 cycles
+after the last beat. The coarse, fine and coding passes of the last group
+then end about 280 cycles apart, and the frame ends 84 cycles after the
+coding pass. Without alpha the last row comes 633 cycles earlier and the
+passes take the same time. rsl_alpha takes each alpha line as the fetch
+offers it, and the copy of the alpha words adds about 30 cycles after the
+last group's chroma. At a latency of 20 cycles alpha costs 43 cycles. The
+alpha path therefore holds no stage, and the small frame misses every limit
+by its read latency, with or without alpha.
+
+At 1024 x 64 the lines are 16-beat bursts. The 4:4:4 frame with alpha reads
+its 8,192 beats in 9,164 cycles (0.89 a clock, with the 4 KB splits), so the
+read bus is the bound, and its four macroblock rows already meet 4.8.
+
+The default build reads the same 256-byte lines as bursts of 8 beats of 32
+bytes, so the same burst count and latency bound apply to its 128 x 64
+frames. Those frames were not run on the default build here.
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
