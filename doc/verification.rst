@@ -614,7 +614,8 @@ the reference model, index table included.
    * - ``alpha_frame_444``, ``alpha_frame_422``
      - 4 each
      - fail, frames bit-exact, cycles per colour block 11.89 and 16.73
-       against 5.87 and 6.60
+       against 5.87 and 6.60. Since commit 5951e9c the test judges that
+       figure only with ``+timed``, and these two have not run again
    * - ``config_reg``, ``align_stride``, ``align_addr``,
        ``align_proxy_stride``
      - 8, 9, 9, 9
