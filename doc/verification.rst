@@ -615,7 +615,9 @@ the reference model, index table included.
      - 4 each
      - fail, frames bit-exact, cycles per colour block 11.89 and 16.73
        against 5.87 and 6.60. Since commit 5951e9c the test judges that
-       figure only with ``+timed``, and these two have not run again
+       figure only with ``+timed``. The whole set then passed, 9 of 9, on
+       commit a0ebef6 (testbench built with ``TB_VARIANT_OPT=-O0``), with
+       the same cycles as before
    * - ``config_reg``, ``align_stride``, ``align_addr``,
        ``align_proxy_stride``
      - 8, 9, 9, 9

@@ -206,7 +206,7 @@ against the reference model:
 
 | Tests | Result |
 |---|---|
-| `lanes_frames` (one small frame of each kind) | 7 of 9 pass. `alpha_frame_444` and `alpha_frame_422` failed only the 8K alpha limit, which their test now judges with `+timed` alone. A 128 x 64 frame is bound by the read latency (known issues), and the set has not run again since that change |
+| `lanes_frames` (one small frame of each kind) | 9 of 9 pass on commit a0ebef6. `alpha_frame_444` and `alpha_frame_422` had failed only the 8K alpha limit, which their test now judges with `+timed` alone, because a 128 x 64 frame is bound by the read latency (known issues) |
 | `lanes` (CONFIG and plane alignment) | 4 of 4 pass |
 | `clips_sw8`, `clips_sw1` | pass |
 | `alpha_clips_444_sw*`, `il_clips_444_sw*`, `proxy_clips_444_sw*` (slice widths 8, 4, 2 and 1) | 12 of 12 pass |
