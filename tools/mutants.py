@@ -21,29 +21,57 @@ TABLE_HEADER = """\
 # leaves only if it does not build or its line is gone.
 """
 
-# Units, their files and the tests their mutants run. Generated ROMs, the RAM and
-# clock-gate wrappers and the top level's wiring are left out. The sbuf and fetch
-# mutants run the default build of their testbench only, the shared coding core
-# runs the quantizer and coder testbenches, and rsl_pwr runs the register testbench,
-# which instantiates it twice.
+# Units and their files. Generated ROMs, the RAM and clock-gate wrappers and the top
+# level's wiring are left out.
 UNITS = [
-    ("common", ["rsl_fifo.v", "rsl_skid.v"], "test-common"),
+    ("common", ["rsl_fifo.v", "rsl_skid.v"]),
     ("csr", ["rsl_csr.v", "rsl_csr_regs.v", "rsl_csr_queue.v", "rsl_csr_frame.v", "rsl_csr_result.v",
-             "rsl_csr_check.v"], "test-csr"),
-    ("fetch", ["rsl_fetch*.v"], "test-fetch FETCH_BUILDS=default"),
-    ("dct", ["rsl_dct*.v"], "test-dct"),
-    ("sbuf", ["rsl_sbuf*.v", "rsl_scan*.v"], "test-sbuf SBUF_BUILDS=default:8:8"),
-    ("core", ["rsl_qpre.v", "rsl_qmul.v", "rsl_tokenize.v", "rsl_chain.v", "rsl_code.v"],
-     "test-ent"),
-    ("rcount", ["rsl_rcount*.v"], "test-rcount"),
-    ("qsearch", ["rsl_qsearch*.v"], "test-qsearch"),
-    ("quant", ["rsl_quant.v"], "test-ent"),
-    ("ent", ["rsl_ent*.v"], "test-ent"),
-    ("pack", ["rsl_pack*.v"], "test-pack"),
-    ("pwr", ["rsl_pwr.v"], "test-csr"),
-    ("alpha", ["rsl_alpha*.v"], "test-alpha ALPHA_MAX_MBS=8"),
-    ("proxy", ["rsl_proxy*.v"], "test-proxy"),
+             "rsl_csr_check.v"]),
+    ("fetch", ["rsl_fetch*.v"]),
+    ("dct", ["rsl_dct*.v"]),
+    ("sbuf", ["rsl_sbuf*.v", "rsl_scan*.v"]),
+    ("core", ["rsl_qpre.v", "rsl_qmul.v", "rsl_tokenize.v", "rsl_chain.v", "rsl_code.v"]),
+    ("rcount", ["rsl_rcount*.v"]),
+    ("qsearch", ["rsl_qsearch*.v"]),
+    ("quant", ["rsl_quant.v"]),
+    ("ent", ["rsl_ent*.v"]),
+    ("pack", ["rsl_pack*.v"]),
+    ("pwr", ["rsl_pwr.v"]),
+    ("alpha", ["rsl_alpha*.v"]),
+    ("proxy", ["rsl_proxy*.v"]),
 ]
+
+# The one build that a row runs, at two lanes and at three, by unit or by file. The
+# shared coding core runs the quantizer and coder testbenches, and rsl_pwr runs the
+# register testbench, which instantiates it twice. A unit without a three-lane build
+# is left out of a three-lane draw. The counter bank is one of them, because its
+# testbench builds it at two lanes only.
+TESTS = {
+    "common": ("test-common", None),
+    "csr": ("test-csr CSR_BUILDS=default", "test-csr CSR_BUILDS=lanes3"),
+    "fetch": ("test-fetch FETCH_BUILDS=default PROXY_BUILDS=",
+              "test-fetch FETCH_BUILDS=lanes3 PROXY_BUILDS="),
+    "dct": ("test-dct DCT_BUILDS=lanes2", "test-dct DCT_BUILDS=lanes3"),
+    "sbuf": ("test-sbuf SBUF_BUILDS=default:8:8", "test-sbuf SBUF_BUILDS=lanes3:8:8:3"),
+    "rsl_qpre.v": ("test-ent ENT_BUILDS=quant", "test-ent ENT_BUILDS=quant_lanes3"),
+    "rsl_qmul.v": ("test-ent ENT_BUILDS=quant", "test-ent ENT_BUILDS=quant_lanes3"),
+    "core": ("test-ent ENT_BUILDS=ent", "test-ent ENT_BUILDS=ent_lanes3"),
+    "rsl_rcount_counter.v": ("test-rcount RCOUNT_BUILDS=bank4", "test-rcount RCOUNT_BUILDS=token24"),
+    "rcount": ("test-rcount RCOUNT_BUILDS=bank4", None),
+    "qsearch": ("test-qsearch QSEARCH_BUILDS=search8", None),
+    "quant": ("test-ent ENT_BUILDS=quant", "test-ent ENT_BUILDS=quant_lanes3"),
+    "ent": ("test-ent ENT_BUILDS=ent", "test-ent ENT_BUILDS=ent_lanes3"),
+    "pack": ("test-pack PACK_BUILDS=w256", None),
+    "pwr": ("test-csr CSR_BUILDS=default", "test-csr CSR_BUILDS=lanes3"),
+    "alpha": ("test-alpha ALPHA_MAX_MBS=8", None),
+    "proxy": ("test-proxy PROXY_UNIT_BUILDS=default", "test-proxy PROXY_UNIT_BUILDS=lanes3"),
+}
+
+
+def row_test(unit, path, lanes):
+    tests = TESTS.get(os.path.basename(path), TESTS[unit])
+    return tests[0 if lanes == 2 else 1]
+
 
 # Relative run times of the tests, to start the long ones first
 WEIGHT = {"test-sbuf": 5, "test-rcount": 4, "test-fetch": 3, "test-ent": 3, "test-qsearch": 2,
@@ -248,6 +276,14 @@ def candidates(path):
     counters = {base_name(match.group(1)) for match in map(step.match, lines)
                 if match and base_name(match.group(1)) == base_name(match.group(3))}
 
+    # Find the elaboration checks, generate conditions whose block only stops the build.
+    # A fault there either breaks the build or changes nothing in a legal build.
+    checks = set()
+    filled = [(number, code.strip()) for number, code in enumerate(codes, start=1) if code.strip()]
+    for (number, code), (_, following) in zip(filled, filled[1:]):
+        if re.match(r"^if\s*\(.*\)\s*begin\b", code) and following.startswith(("$error", "$fatal")):
+            checks.add(number)
+
     found = []
     context = target = reset_level = None
     depth = begin_depth = 0
@@ -287,7 +323,7 @@ def candidates(path):
                 reset_level = None
         if STRUCTURE.match(stripped) or stripped.startswith((".", "$")):
             continue
-        if re.match(r"^(end\s+)?(else\s+)?if\s*\(\s*rst\s*\)", stripped):
+        if re.match(r"^(end\s+)?(else\s+)?if\s*\(\s*rst\s*\)", stripped) or number in checks:
             continue
 
         # Classify by the statement's target, or by the line where there is none
@@ -318,10 +354,10 @@ def unit_files(patterns):
                    for path in glob.glob(os.path.join(ROOT, "rtl", pattern))})
 
 
-def all_candidates():
-    return [dict(item, unit=unit, file=os.path.relpath(path, ROOT), test=test)
-            for unit, patterns, test in UNITS for path in unit_files(patterns)
-            for item in candidates(path)]
+def all_candidates(lanes=2):
+    return [dict(item, unit=unit, file=os.path.relpath(path, ROOT), test=row_test(unit, path, lanes))
+            for unit, patterns in UNITS for path in unit_files(patterns)
+            if row_test(unit, path, lanes) for item in candidates(path)]
 
 
 def read_table():
@@ -364,26 +400,39 @@ def largest_remainder(weights, total, floor, ceiling):
     return shares
 
 
-def added_lines(revision, path):
-    diff = subprocess.run(["git", "diff", "-U0", revision, "--", path], cwd=ROOT,
-                          capture_output=True, text=True, check=True).stdout
+def added_lines(revision, path, skip):
+    # Lines last changed after the revision. Blame follows lines moved or copied from
+    # another file, so that a split module counts only its new lines, and lines whose
+    # commit starts with one of the skip prefixes are left out.
+    blame = subprocess.run(["git", "blame", "-w", "-M", "-C", "--line-porcelain",
+                            f"{revision}..HEAD", "--", path], cwd=ROOT,
+                           capture_output=True, text=True, check=True).stdout
     numbers = set()
-    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, flags=re.M):
-        numbers.update(range(int(start), int(start) + int(count or 1)))
+    commit = number = None
+    boundary = False
+    for line in blame.split("\n"):
+        header = re.match(r"^([0-9a-f]{40}) \d+ (\d+)", line)
+        if header:
+            commit, number, boundary = header.group(1), int(header.group(2)), False
+        elif line == "boundary":
+            boundary = True
+        elif line.startswith("\t") and not boundary and not any(
+                commit.startswith(prefix) for prefix in skip):
+            numbers.add(number)
     return numbers
 
 
 def command_draw(args):
-    pool = all_candidates()
+    pool = all_candidates(args.lanes)
     if args.list:
-        for unit, patterns, test in UNITS:
+        for unit, patterns in UNITS:
             items = [item for item in pool if item["unit"] == unit]
             control = sum(item["kind"] == "control" for item in items)
             files = len(unit_files(patterns))
-            print(f"{unit:8s} {len(items):5d} lines, {control:4d} control, {files} files, {test}")
+            print(f"{unit:8s} {len(items):5d} lines, {control:4d} control, {files} files")
             for item in items:
                 print(f"    {item['kind'][0]} {item['file']}:{item['line']} [{item['operator']}] "
-                      f"{item['old']}  ->  {item['new']}")
+                      f"{item['old']}  ->  {item['new']}  ({item['test']})")
         return 0
 
     # Leave out lines already in the table, and with --since lines that have not changed
@@ -391,9 +440,11 @@ def command_draw(args):
     taken = {(row["file"], row["old"]) for row in rows}
     pool = [item for item in pool if (item["file"], item["old"]) not in taken]
     if args.since:
-        changed = {path: added_lines(args.since, path) for path in {item["file"] for item in pool}}
+        skip = set(args.skip.split(",")) if args.skip else set()
+        changed = {path: added_lines(args.since, path, skip)
+                   for path in {item["file"] for item in pool}}
         pool = [item for item in pool if item["line"] in changed[item["file"]]]
-    by_unit = {unit: [item for item in pool if item["unit"] == unit] for unit, _, _ in UNITS
+    by_unit = {unit: [item for item in pool if item["unit"] == unit] for unit, _ in UNITS
                if not args.units or unit in args.units.split(",")}
     units = [unit for unit in by_unit if by_unit[unit]]
     sizes = {unit: len(by_unit[unit]) for unit in units}
@@ -652,6 +703,10 @@ def main():
     draw.add_argument("--list", action="store_true", help="list every candidate line, draw none")
     draw.add_argument("--units", help="draw only from these units, comma-separated")
     draw.add_argument("--since", help="draw only lines added or changed since this git revision")
+    draw.add_argument("--skip", help="with --since, leave out the lines of these commits, "
+                      "comma-separated")
+    draw.add_argument("--lanes", type=int, choices=(2, 3), default=2,
+                      help="lane count of the build that each drawn row runs")
     draw.set_defaults(handler=command_draw)
 
     run = commands.add_parser("run", help="run mutants against their tests")
