@@ -91,7 +91,7 @@ here. A release has none of the feature or corruption entries.
        ``perf_8k_444_sw8``, ``perf_8k_444_sw1``, ``perf_8k_444_high``,
        ``perf_8k_proxy_444_sw8``, ``perf_8k_proxy_444_sw1`` and
        ``duty_4k_444``, the synthesis of the build, its netlist tests and
-       layouts, and mutant rows on the three-lane lines.
+       layouts.
    * - Small alpha frames of the three-lane build
      - ``alpha_frame_444`` and ``alpha_frame_422`` (set ``lanes_frames``)
        fail, because their ``alpha_clip`` test always checks the alpha
@@ -386,7 +386,14 @@ here. A release has none of the feature or corruption entries.
        logic is proved equal to its copy before the change by
        ``formal/equiv/lanes.sh`` (counters and weighting stage as black
        boxes, each proved on its own by the same script), which is not part
-       of ``make ci``.
+       of ``make ci``. For the same reason the three-lane mutant draw leaves
+       rsl_rcount out, and no mutant row sits on its three-lane lines.
+   * - Three-lane mutant rows not yet run
+     - Rows m69 (rsl_rcount_counter, ``RCOUNT_BUILDS=token24``) and m72
+       (rsl_proxy, ``PROXY_UNIT_BUILDS=lanes3``) are in the mutant table
+       without a result, because their run did not finish in the time
+       given to it. Row m62 is proved equivalent by its script run by hand,
+       and its test's fetch baseline has not run inside ``make mutants``.
    * - Three-lane fetch sign-off
      - rsl_fetch at NUM_LANES = 3 has run in its unit testbench, in the
        read tracker proof and in the top-level runs by hand of the

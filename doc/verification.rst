@@ -1399,9 +1399,18 @@ Each test target's builds are a make variable (``CSR_BUILDS``,
 runs every build of every target. A row names the one build that its run
 makes, for example ``test-csr CSR_BUILDS=default`` or ``test-ent
 ENT_BUILDS=quant``, so a copy verilates and compiles one testbench. Its
-baseline runs the same build. Where a target has both lane counts the row names
-the two-lane build, since every row was drawn before the three-lane logic
-came in.
+baseline runs the same build. The draw takes the build from a table in
+``tools/mutants.py``, by unit or by file, at the lane count given with
+``--lanes`` (2 by default). Rows m01 to m60 were drawn before the
+three-lane logic came in and name the two-lane build. A three-lane draw
+leaves out the units that have no three-lane unit build: the FIFOs, the
+counter bank rsl_rcount (its testbench builds it at two lanes only),
+rsl_qsearch, rsl_pack and rsl_alpha. rsl_rcount_counter runs the 24-lane
+token testbench (``RCOUNT_BUILDS=token24``).
+
+The draw never takes an elaboration check, a generate condition whose block
+only calls ``$error``. A fault there either stops the build or changes
+nothing in a legal build.
 
 ``make mutants MUTANT_IDS="m05 m12"`` runs a few rows and the baselines of
 their tests, and ``tools/mutants.py draw --list`` shows every line that the
@@ -1471,6 +1480,174 @@ proxy unit testbench drove random data and place on the cycles without
 valid. It now fails the first frame of ``make test-proxy``. In two runs of
 these rows with two copies at a time on the loaded machine, the baselines
 took 27 to 417 s and the mutants 11 to 215 s.
+
+Rows m61 to m72 sit on the lines that the three-lane build added. They were
+drawn with the command below and committed before any of them ran. Commit
+1069bbd is the last before any unit took ``NUM_LANES``.
+
+.. code-block:: sh
+
+   tools/mutants.py draw --since 1069bbd --skip 452005f --lanes 3 \
+       --units fetch,csr,dct,sbuf,core,rcount,quant,ent,proxy \
+       --control 6 --datapath 6 --seed rossland-venc-lanes3
+
+With ``--since`` the draw takes a line only where ``git blame -M -C`` places
+its last change after the revision. Lines that moved from rsl_csr.v into
+its four parts therefore keep their old commit, and ``--skip 452005f``
+leaves out what that split rewrote, which is not three-lane logic. rsl_pwr
+was left out of the units because the only line that the three-lane build
+added there is an elaboration check. Every row names a three-lane build,
+also where the two-lane build uses its line.
+
+The rows and their results are below. Each ran with
+``make mutants MUTANT_IDS="..." MUTANT_PARALLEL=1`` under ``nice -n 19``,
+a few rows at a time, on the 2-core machine beside a CI run and other
+builds at a load average of about 11. The times are wall-clock seconds of
+that run, so they are well above what the CI run gives. A killed row
+that shows no FAIL line (m64, m65, m66) was stopped by a bound checker's
+assertion, which ends the testbench in an error exit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 10 32 12 12
+
+   * - Row
+     - Line
+     - Kind
+     - Build
+     - Result
+     - Time (s)
+   * - m61
+     - rsl_csr_regs.v, CONFIG read value
+     - datapath
+     - ``test-csr CSR_BUILDS=lanes3``
+     - killed
+     - 137
+   * - m62
+     - rsl_fetch_alpha.v, proxy place branch
+     - control
+     - ``test-fetch FETCH_BUILDS=lanes3 PROXY_BUILDS=``
+     - equivalent
+     - 329 (proof)
+   * - m63
+     - rsl_dct_feed.v, last read line
+     - control
+     - ``test-dct DCT_BUILDS=lanes3``
+     - killed
+     - 39
+   * - m64
+     - rsl_scan_word.v, round register
+     - control
+     - ``test-sbuf SBUF_BUILDS=lanes3:8:8:3``
+     - killed
+     - 20
+   * - m65
+     - rsl_scan_word.v, end of a component
+     - control
+     - ``test-sbuf SBUF_BUILDS=lanes3:8:8:3``
+     - killed
+     - 704
+   * - m66
+     - rsl_sbuf_wr3.v, buffer release
+     - control
+     - ``test-sbuf SBUF_BUILDS=lanes3:8:8:3``
+     - killed
+     - 15
+   * - m67
+     - rsl_scan_word.v, word index remainder
+     - datapath
+     - ``test-sbuf SBUF_BUILDS=lanes3:8:8:3``
+     - killed
+     - 125
+   * - m68
+     - rsl_tokenize.v, padded lanes
+     - datapath
+     - ``test-ent ENT_BUILDS=ent_lanes3``
+     - killed
+     - 300
+   * - m69
+     - rsl_rcount_counter.v, padding delay
+     - datapath
+     - ``test-rcount RCOUNT_BUILDS=token24``
+     - not run
+     -
+   * - m70
+     - rsl_quant.v, signs of pairs 8 to 11
+     - datapath
+     - ``test-ent ENT_BUILDS=quant_lanes3``
+     - killed
+     - 5
+   * - m71
+     - rsl_ent.v, DC lanes and padding
+     - datapath
+     - ``test-ent ENT_BUILDS=ent_lanes3``
+     - killed
+     - 70
+   * - m72
+     - rsl_proxy.v, triple chroma valid
+     - control
+     - ``test-proxy PROXY_UNIT_BUILDS=lanes3``
+     - not run
+     -
+
+The baselines of these rows are new builds of the mutant run, each run
+once on an unchanged copy before its rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Baseline
+     - Rows
+     - Time (s)
+   * - ``test-csr CSR_BUILDS=lanes3``
+     - m61
+     - 1,331
+   * - ``test-dct DCT_BUILDS=lanes3``
+     - m63
+     - 349
+   * - ``test-ent ENT_BUILDS=ent_lanes3``
+     - m68, m71
+     - 450
+   * - ``test-ent ENT_BUILDS=quant_lanes3``
+     - m70
+     - 124
+   * - ``test-sbuf SBUF_BUILDS=lanes3:8:8:3``
+     - m64 to m67
+     - 1,692
+   * - ``test-rcount RCOUNT_BUILDS=token24``
+     - m69
+     - not finished
+   * - ``test-proxy PROXY_UNIT_BUILDS=lanes3``
+     - m72
+     - not run
+   * - ``test-fetch FETCH_BUILDS=lanes3 PROXY_BUILDS=``
+     - m62
+     - not run
+
+Rows m69 and m72 have not run. Their run was started after the slice
+buffer rows and had not finished the build of the token testbench when
+this table was written, so their results in the mutant table are empty
+until a run of ``make mutants MUTANT_IDS="m69 m72"`` fills them.
+
+In all, the five rows of the first group and their four baselines took
+2,810 s and the four slice buffer rows with their baseline 2,556 s. The
+CSR and slice buffer baselines are the long ones, because they run every
+case of their testbench. The mutant run in CI gains these seven or eight
+baselines, which is most of its added time.
+
+Row m62 changes the condition of the ``g_proxy_whole`` branch in
+rsl_fetch_alpha. At 512 bits ``g_proxy_half`` is taken before it, so the
+three-lane build elaborates the same logic, and at 256 and 128 bits the
+branch taken instead drives the same ``proxy_last`` and ``proxy_lx``. It
+was marked equivalent without a run of its test.
+``dv/mutants/rsl_fetch_alpha_equiv.ys`` reads the unit and its mutant with
+the output FIFO at each of the three read widths, pairs the nets of the
+same name, and ``equiv_induct`` proves every pair equal. The script was
+run by hand in the form that the proof step of ``tools/mutants.py`` writes
+it, and took 329 s (36 CPU-seconds) for the three widths on the loaded
+machine. It has not run inside ``make mutants``, and the fetch baseline of
+its row has not run either.
 
 The runner finds a row's line by its text, taking the occurrence nearest to
 the row's line number. Rows m02, m24 and m28 had drifted onto another
