@@ -1617,7 +1617,7 @@ once on an unchanged copy before its rows.
      - 1,692
    * - ``test-rcount RCOUNT_BUILDS=token24``
      - m69
-     - not finished
+     - 1,069
    * - ``test-proxy PROXY_UNIT_BUILDS=lanes3``
      - m72
      - not run
@@ -1626,9 +1626,9 @@ once on an unchanged copy before its rows.
      - not run
 
 Rows m69 and m72 have not run. Their run was started after the slice
-buffer rows and had not finished the build of the token testbench when
-this table was written, so their results in the mutant table are empty
-until a run of ``make mutants MUTANT_IDS="m69 m72"`` fills them.
+buffer rows, and only the token baseline had passed when this table was
+written. Their results in the mutant table stay empty until a run of
+``make mutants MUTANT_IDS="m69 m72"`` fills them.
 
 In all, the five rows of the first group and their four baselines took
 2,810 s and the four slice buffer rows with their baseline 2,556 s. The
