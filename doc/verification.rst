@@ -1633,7 +1633,7 @@ written. Their results in the mutant table stay empty until a run of
 In all, the five rows of the first group and their four baselines took
 2,810 s and the four slice buffer rows with their baseline 2,556 s. The
 CSR and slice buffer baselines are the long ones, because they run every
-case of their testbench. The mutant run in CI gains these seven or eight
+case of their testbench. The mutant run in CI gains these eight
 baselines, which is most of its added time.
 
 Row m62 changes the condition of the ``g_proxy_whole`` branch in
