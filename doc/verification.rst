@@ -1499,7 +1499,7 @@ was left out of the units because the only line that the three-lane build
 added there is an elaboration check. Every row names a three-lane build,
 also where the two-lane build uses its line.
 
-The rows and their results are below. Each ran with
+Every row that ran was killed. The rows and their results are below. Each ran with
 ``make mutants MUTANT_IDS="..." MUTANT_PARALLEL=1`` under ``nice -n 19``,
 a few rows at a time, on the 2-core machine beside a CI run and other
 builds at a load average of about 11. The times are wall-clock seconds of
@@ -1569,8 +1569,8 @@ assertion, which ends the testbench in an error exit.
      - rsl_rcount_counter.v, padding delay
      - datapath
      - ``test-rcount RCOUNT_BUILDS=token24``
-     - not run
-     -
+     - killed
+     - 66
    * - m70
      - rsl_quant.v, signs of pairs 8 to 11
      - datapath
@@ -1587,8 +1587,8 @@ assertion, which ends the testbench in an error exit.
      - rsl_proxy.v, triple chroma valid
      - control
      - ``test-proxy PROXY_UNIT_BUILDS=lanes3``
-     - not run
-     -
+     - killed
+     - 34
 
 The baselines of these rows are new builds of the mutant run, each run
 once on an unchanged copy before its rows.
@@ -1620,18 +1620,14 @@ once on an unchanged copy before its rows.
      - 1,069
    * - ``test-proxy PROXY_UNIT_BUILDS=lanes3``
      - m72
-     - not run
+     - 196
    * - ``test-fetch FETCH_BUILDS=lanes3 PROXY_BUILDS=``
      - m62
      - not run
 
-Rows m69 and m72 have not run. Their run was started after the slice
-buffer rows, and only the token baseline had passed when this table was
-written. Their results in the mutant table stay empty until a run of
-``make mutants MUTANT_IDS="m69 m72"`` fills them.
-
 In all, the five rows of the first group and their four baselines took
-2,810 s and the four slice buffer rows with their baseline 2,556 s. The
+2,810 s, the four slice buffer rows with their baseline 2,556 s, and m69
+and m72 with their two baselines 1,366 s. The
 CSR and slice buffer baselines are the long ones, because they run every
 case of their testbench. The mutant run in CI gains these eight
 baselines, which is most of its added time.
