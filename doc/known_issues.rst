@@ -388,10 +388,6 @@ here. A release has none of the feature or corruption entries.
        boxes, each proved on its own by the same script), which is not part
        of ``make ci``. For the same reason the three-lane mutant draw leaves
        rsl_rcount out, and no mutant row sits on its three-lane lines.
-   * - Three-lane mutant row m62 outside the mutant run
-     - Row m62 (rsl_fetch_alpha) is proved equivalent by its script run by
-       hand. Neither its proof nor the three-lane fetch baseline of its row
-       has run inside ``make mutants``.
    * - Three-lane fetch sign-off
      - rsl_fetch at NUM_LANES = 3 has run in its unit testbench, in the
        read tracker proof and in the top-level runs by hand of the

@@ -1528,7 +1528,7 @@ assertion, which ends the testbench in an error exit.
      - control
      - ``test-fetch FETCH_BUILDS=lanes3 PROXY_BUILDS=``
      - equivalent
-     - 329 (proof)
+     - 30 (proof)
    * - m63
      - rsl_dct_feed.v, last read line
      - control
@@ -1623,11 +1623,11 @@ once on an unchanged copy before its rows.
      - 196
    * - ``test-fetch FETCH_BUILDS=lanes3 PROXY_BUILDS=``
      - m62
-     - not run
+     - 116
 
 In all, the five rows of the first group and their four baselines took
 2,810 s, the four slice buffer rows with their baseline 2,556 s, and m69
-and m72 with their two baselines 1,366 s. The
+and m72 with their two baselines 1,366 s, and m62 with its baseline 146 s. The
 CSR and slice buffer baselines are the long ones, because they run every
 case of their testbench. The mutant run in CI gains these eight
 baselines, which is most of its added time.
@@ -1639,11 +1639,9 @@ branch taken instead drives the same ``proxy_last`` and ``proxy_lx``. It
 was marked equivalent without a run of its test.
 ``dv/mutants/rsl_fetch_alpha_equiv.ys`` reads the unit and its mutant with
 the output FIFO at each of the three read widths, pairs the nets of the
-same name, and ``equiv_induct`` proves every pair equal. The script was
-run by hand in the form that the proof step of ``tools/mutants.py`` writes
-it, and took 329 s (36 CPU-seconds) for the three widths on the loaded
-machine. It has not run inside ``make mutants``, and the fetch baseline of
-its row has not run either.
+same name, and ``equiv_induct`` proves every pair equal. In
+``make mutants MUTANT_IDS=m62`` the proof took 30 s for the three widths,
+after the row's fetch baseline had passed.
 
 The runner finds a row's line by its text, taking the occurrence nearest to
 the row's line number. Rows m02, m24 and m28 had drifted onto another

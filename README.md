@@ -330,7 +330,7 @@ placement come from synthesis only.
 | Line coverage of rtl/, unit and top-level tests merged, the alpha coder's and the proxy unit tests included | at least 90% | 100% (4,896 of 4,896) on commit c051db6 | `make coverage` after `make test` |
 | Branch coverage of rtl/, same tests | at least 90% | 99.75% (1,963 of 1,968) on commit c051db6 | `make coverage` after `make test` |
 | Test-plan cover points hit | all | 157 of 157 on commit c051db6 | `make coverage` after `make test` |
-| Mutants killed or proved equivalent | every row, at most two waived | 60 rows: 54 killed, 5 proved equivalent, 1 waived (m32, reason in the table), in the CI run of commit c051db6, each row against the one build of its test that its run needs. Rows m61 to m72 on the three-lane lines, run by hand on three-lane unit builds: 11 killed, m62 proved equivalent (its proof run by hand) | `make mutants` |
+| Mutants killed or proved equivalent | every row, at most two waived | 60 rows: 54 killed, 5 proved equivalent, 1 waived (m32, reason in the table), in the CI run of commit c051db6, each row against the one build of its test that its run needs. Rows m61 to m72 on the three-lane lines, run by hand on three-lane unit builds: 11 killed, m62 proved equivalent | `make mutants` |
 | Formal proofs | every task decided | 50 of 50 tasks pass in the CI run of commit c051db6 (532 s with 2 jobs, `chain_lanes24` 455 s). The 30 tasks of `pack_wr_order`, its 26 proof-size tasks added after that run among them, pass in `make formal FORMAL_PROOFS=pack_wr_order` (383 s with 2 jobs beside a layout) | `make formal` |
 | Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models, rsl_alpha and rsl_proxy included, proxy RTL (commit e9d6e44) | at least 0 | +1200 ps (rsl_csr's flush register to an ACTIVITY counter of rsl_pwr). Synthesis took 15.5 minutes at a load average of about 12 on 8 cores | `make synth` |
 | Worst setup slack, whole netlist in one OpenSTA run, counters included, proxy RTL (commit e9d6e44) | at least 0 | +1207 ps (the DCT's read bank select to the column pass of lane 0), 2,956,633 cells, 223,144 flops, 77 macros (9.5 GB peak, 7.1 minutes of timing). +1207 ps on the RTL before the proxy stream | `make synth SYNTH_FLAT=1` |
