@@ -91,7 +91,7 @@ here. A release has none of the feature or corruption entries.
        ``perf_8k_alpha_444_sw8`` and ``perf_8k_alpha_444_sw1`` against
        4.8, ``perf_8k_proxy_444_sw8``, ``perf_8k_proxy_444_sw1`` and
        ``duty_4k_444``, the synthesis of the build, its netlist tests and
-       layouts, and mutant rows on the three-lane lines.
+       layouts.
    * - Read rate of pictures narrower than a tile
      - Every line of such a picture is a short burst, and at most 16 bursts
        are in flight, so at a read latency of 200 cycles a 128 x 64 frame
@@ -390,7 +390,8 @@ here. A release has none of the feature or corruption entries.
        logic is proved equal to its copy before the change by
        ``formal/equiv/lanes.sh`` (counters and weighting stage as black
        boxes, each proved on its own by the same script), which is not part
-       of ``make ci``.
+       of ``make ci``. For the same reason the three-lane mutant draw leaves
+       rsl_rcount out, and no mutant row sits on its three-lane lines.
    * - Two-lane equivalence
      - At NUM_LANES = 2 each unit that the three-lane work changed is
        compared with its RTL before that work (Verification runs, Two-lane
