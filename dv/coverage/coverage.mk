@@ -3,8 +3,9 @@
 # Every unit test build and the default top-level build carry line and cover-point coverage
 # (COVERAGE_FLAGS), and every run leaves its own data file: coverage*.dat in a unit's build
 # folder and <test>.dat beside the log of each top-level test. make coverage merges the files
-# of the unit tests and of the default build's ci set. The other top-level builds are not
-# instrumented, as their sets repeat tests of the default build on other parameters.
+# of the unit tests, of the default build's ci set and of the three-lane build's sets in
+# TB_LANES_SETS. The other top-level builds are not instrumented, as their sets repeat tests
+# of the default build on other parameters. A test in TB_KNOWN_FAIL adds its file when it has one.
 
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_UNITS := alpha common csr dct ent fetch front pack proxy qsearch rcount sbuf
@@ -28,6 +29,15 @@ coverage:
 	  file=$(call tb_dir,default)/logs-ci/$$test.dat; \
 	  if [ -s $$file ]; then files="$$files $$file"; \
 	  else echo "coverage: no data from top-level test $$test"; missing=1; fi; \
+	done; \
+	for set in $(TB_LANES_SETS); do \
+	  for test in $$(awk -v set=$$set '!/^#/ && index("," $$2 ",", "," set ",") {print $$1}' dv/tb/tests.txt); do \
+	    file=$(call tb_dir,lanes3)/logs-$$set/$$test.dat; \
+	    if [ -s $$file ]; then files="$$files $$file"; \
+	    elif [[ " $(TB_KNOWN_FAIL) " != *" lanes3:$$test "* ]]; then \
+	      echo "coverage: no data from top-level test $$test of the lanes3 build"; missing=1; \
+	    fi; \
+	  done; \
 	done; \
 	if [ $$missing -ne 0 ]; then echo "FAIL: coverage data missing, run make test first"; exit 1; fi; \
 	newest=$$(ls -t $(RTL_FILES) | head -n 1); \

@@ -9,6 +9,8 @@ shift 3
 list=$(dirname "$0")/tests.txt
 limit=${TB_TIME_LIMIT:-1800}
 jobs=${TB_TEST_JOBS:-1}
+build=${TB_BUILD:-default}
+known=" ${TB_KNOWN_FAIL:-} "
 
 if [[ ! -x $binary ]]; then
   echo "run_tests: $binary was not built"
@@ -22,7 +24,8 @@ mkdir -p "$logs"
 run_one() {
   local name=$1 plusargs=$2
   shift 2
-  local log=$logs/$name.log start=$SECONDS status summary
+  local log=$logs/$name.log start=$SECONDS status summary listed=0
+  [[ $known == *" $build:$name "* ]] && listed=1
   # The test's seed also seeds the simulator's own random numbers
   if [[ $plusargs =~ \+seed=([0-9]+) ]]; then
     plusargs="$plusargs +verilator+seed+${BASH_REMATCH[1]}"
@@ -32,11 +35,22 @@ run_one() {
   status=$?
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   if [[ $status -eq 0 ]] && grep -q '^PASS' "$log"; then
-    echo pass >"$log.result"
-    echo "PASS $name (${summary:-no summary}, $((SECONDS - start)) s)"
+    if [[ $listed -eq 1 ]]; then
+      # Fail a listed test that passes, so that the list and Known issues are brought up to date
+      echo fail >"$log.result"
+      echo "FAIL $name (${summary:-no summary}, $((SECONDS - start)) s): passed, but listed in TB_KNOWN_FAIL as $build:$name"
+    else
+      echo pass >"$log.result"
+      echo "PASS $name (${summary:-no summary}, $((SECONDS - start)) s)"
+    fi
   else
-    echo fail >"$log.result"
-    echo "FAIL $name (exit $status, ${summary:-no summary}, $((SECONDS - start)) s), log $log"
+    if [[ $listed -eq 1 ]]; then
+      echo known >"$log.result"
+      echo "FAIL $name (exit $status, ${summary:-no summary}, $((SECONDS - start)) s): known failure listed in Known issues, log $log"
+    else
+      echo fail >"$log.result"
+      echo "FAIL $name (exit $status, ${summary:-no summary}, $((SECONDS - start)) s), log $log"
+    fi
     grep -E 'FAIL|Assertion|%Error|error' "$log" | head -n 8 | sed 's/^/    /'
   fi
   grep -E '^  speed:|^cycles per 8x8|^mean slice fill|^clock-enable duty' "$log" | sed "s/^/    $name: /" || true
@@ -62,15 +76,23 @@ wait
 # Count outcomes in list order
 passed=0
 failed=0
+listed=0
 failures=()
+known_failures=()
 for name in "${names[@]}"; do
-  if [[ $(cat "$logs/$name.log.result" 2>/dev/null) == pass ]]; then
-    passed=$((passed + 1))
-  else
-    failed=$((failed + 1))
-    failures+=("$name")
-  fi
+  case $(cat "$logs/$name.log.result" 2>/dev/null) in
+    pass) passed=$((passed + 1)) ;;
+    known)
+      listed=$((listed + 1))
+      known_failures+=("$name")
+      ;;
+    *)
+      failed=$((failed + 1))
+      failures+=("$name")
+      ;;
+  esac
 done
+[[ ${#known_failures[@]} -gt 0 ]] && echo "known failures: ${known_failures[*]}"
 [[ ${#failures[@]} -gt 0 ]] && echo "failed: ${failures[*]}"
-echo "$passed passed, $failed failed"
-[[ $failed -eq 0 && $passed -gt 0 ]]
+echo "$passed passed, $failed failed$([[ $listed -gt 0 ]] && echo ", $listed listed as known failures")"
+[[ $failed -eq 0 && $((passed + listed)) -gt 0 ]]

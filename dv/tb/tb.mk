@@ -28,10 +28,17 @@ PARAMS_narrow ?= MAX_WIDTH=512
 # Builds whose short set runs in make test
 TB_CI_BUILDS ?= $(TB_BUILDS)
 
-# The three-lane build stays out of make test until its RTL is complete, and runs only when
-# named, for example make test-top TB_VARIANT=lanes3 TB_SET=lanes
+# Three-lane build and the sets that make test runs on it. Leave TB_LANES_SETS empty to keep
+# the build out of make test. Any set can still run by name, for example
+# make test-top TB_VARIANT=lanes3 TB_SET=lanes_frames
 TB_LANE_BUILDS := lanes3
 PARAMS_lanes3 ?= NUM_LANES=3
+TB_LANES_SETS ?= lanes3
+
+# Top-level tests that fail for a reason listed in Known issues, as build:test. Such a test
+# still runs and prints its result, its failure does not fail the target, and its pass does,
+# so that the list is kept up to date.
+TB_KNOWN_FAIL ?= lanes3:alpha_frame_444 lanes3:alpha_frame_422
 
 # make test-top runs one set of the test list on one build, for example
 # make test-top TB_VARIANT=axi128 TB_SET=builds
@@ -41,6 +48,10 @@ TB_TEST_JOBS ?= $(NPROC)
 
 tb_dir = $(BUILD)/tb$(if $(filter-out default,$(1)),-$(1))
 tb_bin = $(call tb_dir,$(1))/obj/Vtb_rsl_venc
+
+# Run one set on one build: build, set, log folder
+tb_run = TB_BUILD=$(1) TB_KNOWN_FAIL="$(TB_KNOWN_FAIL)" TB_TEST_JOBS=$(TB_TEST_JOBS) \
+	dv/tb/run_tests.sh $(call tb_bin,$(1)) $(2) $(3) $(SIM_RUN_FLAGS) +clipdir=$(TB_CLIPS)
 
 TB_CLIPS := $(BUILD)/clips
 TB_VROOT := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
@@ -58,7 +69,7 @@ ifndef MODEL_LIB
 include dv/model/model.mk
 endif
 
-TB_CI_CLIPS := 128x64 256x48 66x32 512x128:testsrc2:422p10
+TB_CI_CLIPS := 128x64 256x48 66x32 512x128:testsrc2:422p10,444p12
 # Interlaced clips, each one frame woven from two source frames
 TB_CI_CLIPS += 128x64:testsrc2,mandelbrot,noise:422p10,444p12:i
 TB_CI_CLIPS += 256x48:testsrc2,mandelbrot,noise:422p10,444p12:i
@@ -78,21 +89,29 @@ TB_LONG_TIME_LIMIT ?= 5400
 
 TB_CI_SETS := $(foreach build,$(filter-out default,$(TB_CI_BUILDS)),test-top-$(build))
 TB_VARIANT_SETS := $(foreach build,$(filter-out default,$(TB_BUILDS)),test-top-$(build))
+TB_LANES_TARGETS := $(if $(TB_LANES_SETS),test-top-lanes3)
 
-.PHONY: test-top test-top-long test-top-builds test-tb tb-build tb-clips tb-clips-long \
+.PHONY: test-top test-top-long test-top-builds test-top-lanes3 test-tb tb-build tb-clips tb-clips-long \
 	$(foreach build,$(filter-out default,$(TB_BUILDS)),test-top-$(build))
 
-test-tb: test-top $(TB_CI_SETS)
+test-tb: test-top $(TB_CI_SETS) $(TB_LANES_TARGETS)
 
 test-top: $(call tb_bin,$(TB_VARIANT)) tb-clips
 	@echo "test-top: set $(TB_SET) on the $(TB_VARIANT) build"
-	TB_TEST_JOBS=$(TB_TEST_JOBS) dv/tb/run_tests.sh $(call tb_bin,$(TB_VARIANT)) $(TB_SET) \
-		$(call tb_dir,$(TB_VARIANT))/logs-$(TB_SET) $(SIM_RUN_FLAGS) +clipdir=$(TB_CLIPS)
+	$(call tb_run,$(TB_VARIANT),$(TB_SET),$(call tb_dir,$(TB_VARIANT))/logs-$(TB_SET))
 
 test-top-long: $(call tb_bin,default) tb-clips tb-clips-long
 	@echo "test-top-long: top-level tests with large frames, set $(TB_LONG_SET)"
-	TB_TIME_LIMIT=$(TB_LONG_TIME_LIMIT) TB_TEST_JOBS=$(TB_TEST_JOBS) dv/tb/run_tests.sh $(call tb_bin,default) $(TB_LONG_SET) \
-		$(call tb_dir,default)/logs-$(TB_LONG_SET) $(SIM_RUN_FLAGS) +clipdir=$(TB_CLIPS)
+	TB_TIME_LIMIT=$(TB_LONG_TIME_LIMIT) $(call tb_run,default,$(TB_LONG_SET),$(call tb_dir,default)/logs-$(TB_LONG_SET))
+
+# Sets of the three-lane build in make test. Every set runs even when one before it fails.
+test-top-lanes3: $(call tb_bin,lanes3) tb-clips
+	@status=0; \
+	for set in $(TB_LANES_SETS); do \
+	  echo "test-top-lanes3: set $$set on the lanes3 build ($(PARAMS_lanes3))"; \
+	  $(call tb_run,lanes3,$$set,$(call tb_dir,lanes3)/logs-$$set) || status=1; \
+	done; \
+	exit $$status
 
 # Short sets of every build other than the default
 test-top-builds: $(TB_VARIANT_SETS)
@@ -101,7 +120,7 @@ test-top-builds: $(TB_VARIANT_SETS)
 $(foreach build,$(filter-out default,$(TB_BUILDS)),test-top-$(build)): test-top-%: \
 		$(BUILD)/tb-%/obj/Vtb_rsl_venc tb-clips
 	@echo "test-top-$*: short set on the $* build ($(PARAMS_$*))"
-	TB_TEST_JOBS=$(TB_TEST_JOBS) dv/tb/run_tests.sh $< builds $(BUILD)/tb-$*/logs-builds $(SIM_RUN_FLAGS) +clipdir=$(TB_CLIPS)
+	$(call tb_run,$*,builds,$(BUILD)/tb-$*/logs-builds)
 
 tb-build: $(call tb_bin,$(TB_VARIANT))
 
@@ -126,13 +145,14 @@ $(TB_DPI_OBJ): dv/tb/tb_dpi.c dv/model/rsl_model.h sw/rsl_venc_regs.h
 # set, so its C++ is optimized (TB_OPT). The other builds run the short set, whose frames
 # ran four times slower without optimization (build_frames, 204 s against 50 s in one CI
 # run), more than the optimization costs, so they are optimized too (TB_VARIANT_OPT).
-# make coverage merges the default build's runs only, so the other builds leave
-# out the coverage instrumentation (TB_VARIANT_COVERAGE).
+# make coverage merges the runs of the default build and of the three-lane sets, so the
+# other builds leave out the coverage instrumentation (TB_VARIANT_COVERAGE).
 TB_VARIANT_COVERAGE ?=
+TB_COVERAGE_BUILDS := default $(if $(TB_LANES_SETS),$(TB_LANE_BUILDS))
 
 define TB_BUILD_RULE
 $(call tb_bin,$(1)): SIM_OPT = $(if $(filter default,$(1)),$(TB_OPT),$(TB_VARIANT_OPT))
-$(call tb_bin,$(1)): COVERAGE_FLAGS := $(if $(filter default,$(1)),$(COVERAGE_FLAGS),$(TB_VARIANT_COVERAGE))
+$(call tb_bin,$(1)): COVERAGE_FLAGS := $(if $(filter $(TB_COVERAGE_BUILDS),$(1)),$(COVERAGE_FLAGS),$(TB_VARIANT_COVERAGE))
 $(call tb_bin,$(1)): $(TB_DEPS) $(TB_DPI_OBJ) $(TB_MODEL_LIB)
 	@echo "build tb_rsl_venc $(1) ($(or $(PARAMS_$(1)),default parameters))"
 	@mkdir -p $(call tb_dir,$(1))
@@ -152,7 +172,8 @@ $(foreach build,$(TB_BUILDS) $(TB_LANE_BUILDS),$(eval $(call TB_BUILD_RULE,$(bui
 
 test-top-short: $(call tb_bin,default)
 	@echo "test-top-short: small top-level frames"
-	dv/tb/run_tests.sh $(call tb_bin,default) short $(call tb_dir,default)/logs-short $(SIM_RUN_FLAGS)
+	TB_BUILD=default TB_KNOWN_FAIL="$(TB_KNOWN_FAIL)" dv/tb/run_tests.sh $(call tb_bin,default) short \
+		$(call tb_dir,default)/logs-short $(SIM_RUN_FLAGS)
 
 # Clock-enable duty of 3840 x 2160 4:2:2 frames at 60 frames per second (not in CI)
 TB_DUTY_CLIPS := 3840x2160:testsrc2:422p10
@@ -160,5 +181,5 @@ TB_DUTY_CLIPS := 3840x2160:testsrc2:422p10
 test-duty-4k: $(call tb_bin,default) tb-clips
 	tests/clips.sh $(TB_CLIPS) $(TB_DUTY_CLIPS)
 	@echo "test-duty-4k: clock-enable duty at a quarter of capacity"
-	TB_TIME_LIMIT=14400 dv/tb/run_tests.sh $(call tb_bin,default) duty4k $(call tb_dir,default)/logs-duty $(SIM_RUN_FLAGS) \
-		+clipdir=$(TB_CLIPS)
+	TB_TIME_LIMIT=14400 TB_BUILD=default TB_KNOWN_FAIL="$(TB_KNOWN_FAIL)" dv/tb/run_tests.sh \
+		$(call tb_bin,default) duty4k $(call tb_dir,default)/logs-duty $(SIM_RUN_FLAGS) +clipdir=$(TB_CLIPS)
