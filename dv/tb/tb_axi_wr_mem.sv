@@ -70,6 +70,7 @@ module tb_axi_wr_mem #(
   int unsigned         proxy_written_beats;
   int unsigned         stray;
   int unsigned         splits;
+  int unsigned         tile_crossings;
   int unsigned         partial;
   int unsigned         aw_stalls;
   int unsigned         w_stalls;
@@ -161,6 +162,19 @@ module tb_axi_wr_mem #(
     end
   endfunction
 
+  // Fail a proxy burst that holds samples of two tile lines
+  function automatic void proxy_tile_check(int plane, logic [39:0] addr, int beats);
+    longint unsigned column = (longint'(addr) - ctl.proxy_plane_low[plane]) %
+        ctl.proxy_plane_stride[plane];
+    longint unsigned last = column + longint'(beats) * BYTES - 1;
+    if (column / PROXY_TILE_LINE_BYTES == last / PROXY_TILE_LINE_BYTES) return;
+    tile_crossings = tile_crossings + 1;
+    if (tile_crossings <= 8) begin
+      $display("[%0d] FAIL proxy burst at 0x%010h of %0d beats holds column bytes %0d to %0d, two tile lines",
+               ctl.cycle, addr, beats, column, last);
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (rst) begin
       // Drop every burst and response in flight
@@ -189,6 +203,7 @@ module tb_axi_wr_mem #(
       proxy_written_beats = 0;
       stray = 0;
       splits = 0;
+      tile_crossings = 0;
       split_firsts.delete();
       split_seconds.delete();
       ctl.proxy_plane_splits.delete();
@@ -200,6 +215,7 @@ module tb_axi_wr_mem #(
       ctl.proxy_w_beats <= 0;
       ctl.proxy_stray_bytes <= 0;
       ctl.proxy_splits <= 0;
+      ctl.proxy_tile_crossings <= 0;
       ctl.proxy_partial_beats <= 0;
       ctl.proxy_aw_stalls <= 0;
       ctl.proxy_w_stalls <= 0;
@@ -221,6 +237,7 @@ module tb_axi_wr_mem #(
 
         if (aw_plane >= 0) begin
           proxy_split(aw_plane, awaddr, int'(awlen) + 1);
+          proxy_tile_check(aw_plane, awaddr, int'(awlen) + 1);
           proxy_accepted = proxy_accepted + 1;
         end
         accepted = accepted + 1;
@@ -291,6 +308,7 @@ module tb_axi_wr_mem #(
       ctl.proxy_w_beats <= proxy_written_beats;
       ctl.proxy_stray_bytes <= stray;
       ctl.proxy_splits <= splits;
+      ctl.proxy_tile_crossings <= tile_crossings;
       ctl.proxy_partial_beats <= partial;
       ctl.proxy_aw_stalls <= aw_stalls;
       ctl.proxy_w_stalls <= w_stalls;

@@ -75,6 +75,7 @@ interface tb_ctl_if (
   int unsigned           proxy_w_beats;
   int unsigned           proxy_stray_bytes;
   int unsigned           proxy_splits;
+  int unsigned           proxy_tile_crossings;
   int unsigned           proxy_partial_beats;
   int unsigned           proxy_aw_stalls;
   int unsigned           proxy_w_stalls;

@@ -745,6 +745,9 @@ class tb_env;
     if (ctl.protocol_errors != 0) begin
       fail($sformatf("%0d write bursts with WLAST on the wrong beat", ctl.protocol_errors));
     end
+    if (ctl.proxy_tile_crossings != 0) begin
+      fail($sformatf("%0d proxy bursts hold samples of two tile lines", ctl.proxy_tile_crossings));
+    end
     $display("%0d passed, %0d failed", passed, failed);
     return failed;
   endfunction
