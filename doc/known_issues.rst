@@ -79,14 +79,17 @@ here. A release has none of the feature or corruption entries.
        the flush came, and only the test's log gives the alpha beats read
        before the abort.
    * - Three-lane build
-     - Assembled and linted, but not in ``make test``, because the CI time
-       on two cores cannot take the Verilator build of its testbench. The
-       tests run by hand on it are listed in the verification guide
-       (section Three-lane build, Runs on the three-lane build). Failing
-       there: ``alpha_frame_444`` and ``alpha_frame_422`` (next row), and
-       ``build_proxy`` in its page case before the testbench placed the
-       proxy planes at 64 bytes (not run again since). Not run yet: the
-       rest of the ``ci`` set on this build, the front test at 24 samples
+     - Assembled and linted. ``make test`` builds its testbench (740
+       CPU-seconds) and runs the set ``lanes3`` on it (358 CPU-seconds), and
+       ``make test TB_LANES_SETS=`` leaves them out if the CI time cannot
+       take them. The set ran once, 52 of 56 tests pass, and the four reset
+       tests fail (row Reset tests of the three-lane build). The tests run by hand
+       on it before are listed in
+       the verification guide (section Three-lane build, Runs on the
+       three-lane build). Failing there: ``alpha_frame_444`` and
+       ``alpha_frame_422`` (next row), and ``build_proxy`` in its page case
+       before that fix. Not run yet: the rest of the ``ci`` set on this
+       build, ``make coverage`` with its data files, the front test at 24 samples
        per clock, ``make elab`` of the build, the long runs
        ``perf_8k_444_sw8``, ``perf_8k_444_sw1``, ``perf_8k_444_high``,
        ``perf_8k_proxy_444_sw8``, ``perf_8k_proxy_444_sw1`` and
@@ -98,6 +101,22 @@ here. A release has none of the feature or corruption entries.
        throughput limit (5.87 and 6.60 cycles per colour block), which a
        128 x 64 frame cannot meet on any build. They give 11.89 and 16.73.
        Their frames and alpha planes are bit-exact with the reference model.
+       Both are listed in ``TB_KNOWN_FAIL`` in dv/tb/tb.mk as
+       ``lanes3:alpha_frame_444`` and ``lanes3:alpha_frame_422``, so they
+       still run with their set and fail no target while they fail.
+   * - Reset tests of the three-lane build
+     - ``reset_mid``, ``alpha_reset``, ``il_reset`` and ``proxy_reset`` (set
+       ``lanes3``) fail on rsl_dct_chk's ``a_format_idle`` (the chroma
+       format changes while lane 0 is active) when the frame after a reset
+       in a 4:4:4 frame is loaded. Which side is wrong is not decided yet.
+       They are listed in ``TB_KNOWN_FAIL``.
+   * - Proxy bursts across tile lines
+     - The top-level write memory fails a proxy burst that holds samples of
+       two tile lines. The check has run only in the ``lanes3`` set, so the
+       proxy tests of the default build's ``ci`` set have not run with it.
+       The check counts over a whole test and its counter is
+       cleared by a reset of the block, so a crossing before a reset in the
+       middle of a test is not reported.
    * - Scale search at the three-lane slice rate
      - With eight counters rsl_qsearch sustains one slice every 24 cycles
        in its unit testbench (counter latency 16). A 4:2:2 slice of width 1

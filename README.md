@@ -193,16 +193,24 @@ that tells the builds apart (0x00202002 on the default build, 0x00404003 on
 this one), the 64-byte alignment of every plane address and stride that it
 needs, and the ratings of both builds (section Three-lane build).
 
-The build is assembled and linted (`make lint-lanes3`), but its testbench
-build `lanes3` is not part of `make test`, because the CI time on two cores
-cannot take its Verilator build. You build and run it by hand:
+The build is assembled and linted (`make lint-lanes3`). `make test` builds
+its testbench `lanes3` and runs the set `lanes3` on it (`make
+test-top-lanes3` alone): the 4:4:4 tests of the short set, one 4:2:2 test
+each of clips, interlaced frames, alpha and the proxy, the corner cases,
+the build tests, the error, abort and reset tests, the CONFIG and plane
+alignment tests, and `proxy_tiles_444`, whose 512-wide 4:4:4 picture makes
+rsl_proxy close a tile every 16 macroblocks. `make test TB_LANES_SETS=`
+leaves the build out if the CI time cannot take it. The build took 740
+CPU-seconds and 1.9 GB, and the set 358 CPU-seconds. In its one run 52 of
+56 tests passed, and the four reset tests failed on a DCT checker assertion
+(known issues). You run any other set by name:
 
 ```
 make test-top TB_VARIANT=lanes3 TB_SET=lanes_frames
 ```
 
-These tests have run on it, one at a time, with every frame bit-exact
-against the reference model:
+Before the set existed, these tests ran on the build one at a time, with
+every frame bit-exact against the reference model:
 
 | Tests | Result |
 |---|---|
@@ -270,14 +278,17 @@ make -j$(nproc) ci
 It runs the SymbiYosys proofs first (`make formal`), then lint, elaboration,
 every unit and top-level test and the mutants (`make lint elab test
 mutants`) under one job server, and last `make coverage`, which merges the
-coverage data of the unit tests and the default build's top-level tests and
-fails below 90% of lines or branches or on a missed cover point. `make test`
-builds the top-level testbench for every shipped build: the default build
-runs the whole short set, and the NUM_COUNTERS = 4, MAX_SLICE_MB = 1, 2 and
-4, AXI_DATA_W = 128 and MAX_WIDTH = 512 builds each run the eight `build_*`
-tests, `build_alpha`, `build_interlaced` and `build_proxy` among them. `make mutants` plants each deliberate one-line fault of the mutant
-table in a copy of the RTL and runs the test named in its row, which must
-fail.
+coverage data of the unit tests and of the top-level tests of the default
+and three-lane builds, and fails below 90% of lines or branches or on a
+missed cover point. `make test` builds the top-level testbench for every
+shipped build: the default build runs the whole short set, the NUM_COUNTERS
+= 4, MAX_SLICE_MB = 1, 2 and 4, AXI_DATA_W = 128 and MAX_WIDTH = 512 builds
+each run the eight `build_*` tests (`build_alpha`, `build_interlaced` and
+`build_proxy` among them), and the NUM_LANES = 3 build runs the set
+`lanes3`. `make ci TB_LANES_SETS=` leaves the three-lane build out of the
+tests and the coverage merge. `make mutants` plants each deliberate one-line
+fault of the mutant table in a copy of the RTL and runs the test named in
+its row, which must fail.
 
 `.ci/run` installs the Debian packages it needs (ffmpeg, NumPy, SciPy, a C
 compiler, ccache) and runs that command with one job per core. `CI_NPROC`
