@@ -104,7 +104,8 @@ CI_TARGETS := test mutants lint elab
 ci:
 	@status=0; \
 	echo "ci: formal"; $(MAKE) --no-print-directory formal || status=1; \
-	echo "ci: $(CI_TARGETS) ($$SECONDS s)"; $(MAKE) --no-print-directory -k $(CI_TARGETS) || status=1; \
+	echo "ci: $(CI_TARGETS) ($$SECONDS s)"; \
+	$(MAKE) --no-print-directory -k $(CI_TARGETS) MUTANT_LEAVE_OUT="$(MUTANT_THREE_LANE_ROWS)" || status=1; \
 	echo "ci: coverage ($$SECONDS s)"; $(MAKE) --no-print-directory coverage || status=1; \
 	if [ $$status -ne 0 ]; then echo "ci: FAIL ($$SECONDS s)"; exit 1; fi; \
 	echo "ci: formal $(CI_TARGETS) coverage passed ($$SECONDS s)"
@@ -466,6 +467,12 @@ MUTANT_TARGETS := test-common test-csr test-dct test-fetch test-sbuf test-rcount
 	test-ent test-pack test-alpha test-proxy
 MUTANT_PARALLEL ?= $(NPROC)
 MUTANT_IDS ?=
+MUTANT_LEAVE_OUT ?=
+
+# The rows drawn on the three-lane lines run three-lane unit builds, whose eight baselines
+# took about 5,300 s in one run beside other work, more than CI on 2 cores can take. make ci
+# leaves them out and names each, and make mutants runs them.
+MUTANT_THREE_LANE_ROWS := m61 m62 m63 m64 m65 m66 m67 m68 m69 m70 m71 m72
 MUTANT_MODEL_FLAGS := -CFLAGS -I$(CURDIR)/dv/model
 MUTANT_MAKE_ARGS := JOBS= SIM_OPT=-O0 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 COVERAGE_FLAGS= \
 	'SIM_MAKE_VARS=VK_PCH_I_FAST= VK_PCH_I_SLOW=' \
@@ -476,7 +483,7 @@ MUTANT_MAKE_ARGS := JOBS= SIM_OPT=-O0 OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 C
 
 mutants: $(MODEL_LIB)
 	python3 tools/mutants.py run $(MUTANT_IDS) --build $(BUILD) --parallel $(MUTANT_PARALLEL) \
-		--make-args "$(MUTANT_MAKE_ARGS)" --targets "$(MUTANT_TARGETS)"
+		--make-args "$(MUTANT_MAKE_ARGS)" --targets "$(MUTANT_TARGETS)" --leave-out "$(MUTANT_LEAVE_OUT)"
 
 # Formal proofs (SymbiYosys), one folder per proof under formal/, each task under a
 # wall-clock limit, FORMAL_JOBS at a time

@@ -621,6 +621,11 @@ def command_run(args):
     BUILD = os.path.join(ROOT, args.build)
     WORK = os.path.join(BUILD, "mutants")
     rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
+    left_out = set((args.leave_out or "").split())
+    for row in rows:
+        if row["id"] in left_out:
+            print(f"{row['id']} left out of this run, {row['test']}", flush=True)
+    rows = [row for row in rows if row["id"] not in left_out]
     targets = args.targets.split() if args.targets else None
     waiting = [row for row in rows if targets is not None and row["test"].split()[0] not in targets]
     rows = [row for row in rows if row not in waiting]
@@ -715,6 +720,7 @@ def main():
     run.add_argument("--parallel", type=int, default=3)
     run.add_argument("--build", default="build", help="build folder, relative to the repository")
     run.add_argument("--make-args", help="extra make variables for every run")
+    run.add_argument("--leave-out", help="row ids to leave out of this run, each printed")
     run.set_defaults(handler=command_run)
 
     args = parser.parse_args()
