@@ -1708,9 +1708,13 @@ every file that includes it, so with it a copy missed the cache on every
 file that the baseline had compiled.
 
 A mutant's run stops at the first line of its log that begins with FAIL,
-and the row counts as killed. Every testbench and test script prints such a
-line for a failed case and ends in an error exit once one has failed, and a
-passing run prints none (the CI log of a passing run holds no FAIL line).
+and the row counts as killed. The unit testbenches and test scripts print
+such a line for a failed case and end in an error exit once one has failed,
+and a passing run prints none (the CI log of the passing run of commit
+c051db6 holds no FAIL line). A top-level test listed in ``TB_KNOWN_FAIL``
+prints KNOWN FAIL instead, and no mutant row runs a top-level test. A
+checker assertion stops its simulation without such a line, so that run
+ends on its own error exit (m65 took 704 s that way).
 Before this, a mutant that broke every case of the slice buffer testbench
 ran each case to its cycle limit: m16 took 1,944 s and m17 868 s in the CI
 run on 2 cores of commit c051db6. With the stop, ``make mutants

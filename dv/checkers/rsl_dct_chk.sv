@@ -149,9 +149,12 @@ module rsl_dct_chk #(
     assert property (@(posedge clk) !cfg_chroma444 |->
         !lane_row_valid[2] && !lane_land[2] && !lane_read[2] && !active[2]);
 
-    // The chroma format changes only while the unit holds nothing
+    // The chroma format changes only while the unit holds nothing. A reset clears the
+    // unit at the edge that also resets the format, so the cycle after it is left out.
     a_format_idle :
-    assert property (@(posedge clk) disable iff (rst) $changed(
+    assert property (@(posedge clk) disable iff (rst) !$past(
+        rst
+    ) && $changed(
         cfg_chroma444
     ) |-> $past(
         !active[0]

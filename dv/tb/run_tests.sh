@@ -46,7 +46,7 @@ run_one() {
   else
     if [[ $listed -eq 1 ]]; then
       echo known >"$log.result"
-      echo "FAIL $name (exit $status, ${summary:-no summary}, $((SECONDS - start)) s): known failure listed in Known issues, log $log"
+      echo "KNOWN FAIL $name (exit $status, ${summary:-no summary}, $((SECONDS - start)) s): known failure listed in Known issues, log $log"
     else
       echo fail >"$log.result"
       echo "FAIL $name (exit $status, ${summary:-no summary}, $((SECONDS - start)) s), log $log"

@@ -338,14 +338,15 @@ placement come from synthesis only.
 | Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure, proxy RTL | at most 35% | 24.99% and 24.90% over two frame periods, of 210,317 flops (alpha and proxy off, their regions never enabled), and 29.29% and 29.26% with the proxy on. Before the proxy stream it was 25.93% and 25.84% of 191,492 flops, so in enabled flops the duty without the proxy rose by 5.8% (known issues) | `make test-duty-4k` (duty_4k, duty_4k_proxy), weights from `make region-flops` |
 | Region enables after the block goes idle | none after 64 cycles | no ACTIVITY count of the 26 regions moved over the idle rest of either frame period (about 4.9 million cycles each, or 4.6 million with the proxy, starting about 1,000 cycles after the last port activity), nor after reset | `make test-duty-4k` (duty_4k, duty_4k_proxy) |
 | Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4), progressive and across the field boundary of an interlaced frame alike | `make test-front` |
-| Line coverage of rtl/, unit and top-level tests merged, the alpha coder's and the proxy unit tests included | at least 90% | 100% (4,896 of 4,896) on commit c051db6 | `make coverage` after `make test` |
-| Branch coverage of rtl/, same tests | at least 90% | 99.75% (1,963 of 1,968) on commit c051db6 | `make coverage` after `make test` |
+| Line coverage of rtl/, unit and top-level tests merged, the alpha coder's and the proxy unit tests included | at least 90% | 100% (4,896 of 4,896) on commit c051db6; 100% (4,905 of 4,905) with the data of the `lanes3` set merged in (its run on branch commit daaeee9 and the unit and default-build data of the CI run of commit 121293e, merged by hand with `dv/coverage/coverage.py`) | `make coverage` after `make test` |
+| Branch coverage of rtl/, same tests | at least 90% | 99.75% (1,963 of 1,968) on commit c051db6; 99.75% (1,969 of 1,974) with the `lanes3` data merged as above, and 157 of 157 cover points | `make coverage` after `make test` |
 | Test-plan cover points hit | all | 157 of 157 on commit c051db6 | `make coverage` after `make test` |
-| Mutants killed or proved equivalent | every row, at most two waived | 60 rows: 54 killed, 5 proved equivalent, 1 waived (m32, reason in the table), in the CI run of commit c051db6, each row against the one build of its test that its run needs. Rows m61 to m72 on the three-lane lines, run by hand on three-lane unit builds: 11 killed, m62 proved equivalent | `make mutants` |
+| Mutants killed or proved equivalent | every row, at most two waived | 60 rows: 54 killed, 5 proved equivalent, 1 waived (m32, reason in the table), in the CI run of commit c051db6, each row against the one build of its test that its run needs. Rows m61 to m72 on the three-lane lines, run by hand on three-lane unit builds: 11 killed, m62 proved equivalent. `make ci` leaves these twelve rows out and names each in its log, because their eight baselines do not fit the CI time on 2 cores (known issues) | `make mutants` |
 | Formal proofs | every task decided | 50 of 50 tasks pass in the CI run of commit c051db6 (532 s with 2 jobs, `chain_lanes24` 455 s). The 30 tasks of `pack_wr_order`, its 26 proof-size tasks added after that run among them, pass in `make formal FORMAL_PROOFS=pack_wr_order` (383 s with 2 jobs beside a layout) | `make formal` |
 | Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models, rsl_alpha and rsl_proxy included, proxy RTL (commit e9d6e44) | at least 0 | +1200 ps (rsl_csr's flush register to an ACTIVITY counter of rsl_pwr). Synthesis took 15.5 minutes at a load average of about 12 on 8 cores | `make synth` |
 | Worst setup slack, whole netlist in one OpenSTA run, counters included, proxy RTL (commit e9d6e44) | at least 0 | +1207 ps (the DCT's read bank select to the column pass of lane 0), 2,956,633 cells, 223,144 flops, 77 macros (9.5 GB peak, 7.1 minutes of timing). +1207 ps on the RTL before the proxy stream | `make synth SYNTH_FLAT=1` |
 | Worst setup slack of one counter on its own, ports at the constraint budgets | at least 0 | +528 ps | `make synth` |
+| Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models, this tree's RTL (commit 121293e: the three-lane logic in every unit, the split rsl_csr, the CONFIG register) | at least 0 | +1190 ps (rsl_csr's flush register to an ACTIVITY counter of rsl_pwr), 2,951,940 cells, 223,144 flops, 77 macros. Synthesis took 2 h 4 min on a 2-core machine, at the lowest priority beside a CI run and four testbench builds | `make synth` |
 | Cells, flops and RAM macros of the default build, proxy RTL (commit e9d6e44) | none | 2,956,633 cells, 223,144 flops, 77 macros (rsl_proxy 44,600 cells, 6,570 flops, 8 macros; rsl_fetch 39,760 cells, 5,420 flops, 12 macros; rsl_pack 113,975 cells, 20,353 flops) | `make synth` |
 | Worst setup slack per unit at 360 MHz, ASAP7 slow corner, after synthesis (an earlier RTL, not re-run) | at least 0 | +427 ps (rsl_pack) to +1593 ps (rsl_csr) | `make synth-unit UNIT=...` |
 | rsl_code netlist in its own testbench | pass | 207,240 codes, none failed | `make netlist-code` |
@@ -354,7 +355,7 @@ placement come from synthesis only.
 | Units as netlists started from unknown state in Icarus, in three groups (rsl_alpha with the second) | every VALID, READY and interrupt output known after reset | known in every group | `make netlist-reset` |
 | Counter bank testbench with counter 0 as a netlist | pass | 4,264 checks, none failed | `make netlist-rcount` |
 | Every netlist target above, on the netlists of `make synth` of this RTL | pass | every target and group passes. The targets ran as separate invocations, up to three side by side beside a layout's placement and the 8K simulations, 86 minutes from first start to last finish. Verilator builds took 3 to 15 minutes at up to 4.9 GB (the rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch group) | `make netlist-test` |
-| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, on a 2-core machine | within the 120-minute CI limit | 98.8 minutes (5,931 s, 9,104 CPU-seconds) on commit c051db6, with other work held to a few percent of the cores: formal 532 s (50 tasks), then lint, elaboration, the tests and the 60 mutant rows (5,206 s of the run), coverage from 5,924 s. Later commits add the 26 proof-size tasks of `pack_wr_order` (383 s of the proof with 2 jobs beside a layout, not timed in a CI run) and change documents | `.ci/run` |
+| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, on a 2-core machine | within the 120-minute CI limit | 98.8 minutes (5,931 s, 9,104 CPU-seconds) on commit c051db6, with other work held to a few percent of the cores: formal 532 s (50 tasks), then lint, elaboration, the tests and the 60 mutant rows (5,206 s of the run), coverage from 5,924 s. A clean-clone run of commit 121293e (the 26 proof-size tasks of `pack_wr_order` added, the three-lane top level merged, mutant runs stopped at their first failed case) passed every step in 7,611 s, formal 76 of 76 in 1,078 s, but it is no measure of the CI time: other work ran beside it, and the mutant copies, each in its own session, were held at the lowest priority with that work for most of the run. The tree since adds the `lanes3` set to `make test` (a 740 CPU-second build and a 358 CPU-second run, measured beside other work) and leaves the three-lane mutant rows out of `make ci`. Its CI time on 2 cores has not been measured | `.ci/run` |
 | CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | not measured on this tree, because the machine of this tree has 2 cores; 32.6 minutes (1,956 s) on commit 4d955a3, before the three-lane work | `.ci/run` |
 
 The fill figure follows the definition in the bitstream format document: it
