@@ -82,8 +82,10 @@ here. A release has none of the feature or corruption entries.
      - Assembled and linted. ``make test`` builds its testbench (740
        CPU-seconds) and runs the set ``lanes3`` on it (358 CPU-seconds), and
        ``make test TB_LANES_SETS=`` leaves them out if the CI time cannot
-       take them. The set ran once, 52 of 56 tests pass, and the four reset
-       tests fail (row Reset tests of the three-lane build). The tests run by hand
+       take them. The set ran once, 52 of 56 tests passed, and the four reset
+       tests, which failed on a DCT checker assertion that sampled the
+       reset cycle, pass since the checker was corrected. The whole set
+       has not run again since. The tests run by hand
        on it before are listed in
        the verification guide (section Three-lane build, Runs on the
        three-lane build). Failing there: ``build_proxy`` in its page case
@@ -105,16 +107,10 @@ here. A release has none of the feature or corruption entries.
        of ``lanes_frames`` are not judged against them. The default build
        reads the same bursts, and its small frames are expected to take
        about as long, which was not run.
-   * - Reset tests of the three-lane build
-     - ``reset_mid``, ``alpha_reset``, ``il_reset`` and ``proxy_reset`` (set
-       ``lanes3``) fail on rsl_dct_chk's ``a_format_idle`` (the chroma
-       format changes while lane 0 is active) when the frame after a reset
-       in a 4:4:4 frame is loaded. Which side is wrong is not decided yet.
-       They are listed in ``TB_KNOWN_FAIL``.
    * - Proxy bursts across tile lines
      - The top-level write memory fails a proxy burst that holds samples of
-       two tile lines. The check has run only in the ``lanes3`` set, so the
-       proxy tests of the default build's ``ci`` set have not run with it.
+       two tile lines. The check has run in the ``lanes3`` set and in the
+       default build's ``proxy`` set (29 of 29 pass).
        The check counts over a whole test and its counter is
        cleared by a reset of the block, so a crossing before a reset in the
        middle of a test is not reported.

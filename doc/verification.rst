@@ -91,7 +91,7 @@ The make variable ``TB_LANES_SETS`` (default ``lanes3``) names the sets that
 
 A top-level test that fails for a reason listed in Known issues is named
 in ``TB_KNOWN_FAIL`` in dv/tb/tb.mk as build and test (for example
-``lanes3:alpha_frame_444``). It still runs, and its line in the log reads
+``lanes3:reset_mid``). The list is empty today. A listed test still runs, and its line in the log reads
 "known failure listed in Known issues" when it fails, which does not fail
 the target. A listed test that passes fails the target, so that the list
 and Known issues are brought up to date.
@@ -676,12 +676,15 @@ from ``/usr/bin/time -v``.
 
 ``proxy_tiles_444`` passed (3 checks, 3.83 cycles per block on the small
 frame). ``reset_mid``, ``alpha_reset``, ``il_reset`` and ``proxy_reset``
-fail on the bound checker assertion ``a_format_idle`` of rsl_dct_chk, which
-requires the chroma format to change only while lane 0 holds nothing. In
-each, a 4:4:4 frame is cut by a reset and the assertion fires when the next
-frame's format is loaded (cycles 12617, 17303, 15139 and 23215). The test
-stops there, so the frames after it were not checked. These four are listed
-in ``TB_KNOWN_FAIL`` and in Known issues.
+failed on the bound checker assertion ``a_format_idle`` of rsl_dct_chk,
+which requires the chroma format to change only while lane 0 holds nothing
+(cycles 12617, 17303, 15139 and 23215). Each test resets the block for one
+cycle in a 4:4:4 frame. The reset clears the lanes and the format at the
+same edge, but the assertion took lane 0's state from the reset cycle
+itself, before that edge. The assertion now leaves out the cycle after a
+reset, and the four tests pass bit-exact on the rebuilt three-lane
+testbench (all their checks, 10 to 12 each). The rest of the set has not
+run again since that change.
 
 Runs on the three-lane build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -115,7 +115,9 @@ def counter_bank(rtl_bank, index, module, path):
     """Copy the RTL counter bank with one counter behind the netlist selector"""
     text = Path(rtl_bank).read_text()
     header = "module rsl_rcount #("
-    instance = f"      {COUNTER} u_counter (\n"
+    # The bank passes its lane count to each counter. The netlists are of the default
+    # build, whose lane count is the counter's default, so the selector takes none.
+    instance = f"      {COUNTER} #(\n          .NUM_LANES(NUM_LANES)\n      ) u_counter (\n"
     if text.count(header) != 1 or text.count(instance) != 1:
         fail(f"{rtl_bank} no longer has one counter instance to replace")
     text = text.replace(header, f"module {module} #(")

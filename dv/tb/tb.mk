@@ -38,7 +38,7 @@ TB_LANES_SETS ?= lanes3
 # Top-level tests that fail for a reason listed in Known issues, as build:test. Such a test
 # still runs and prints its result, its failure does not fail the target, and its pass does,
 # so that the list is kept up to date.
-TB_KNOWN_FAIL ?= lanes3:reset_mid lanes3:alpha_reset lanes3:il_reset lanes3:proxy_reset
+TB_KNOWN_FAIL ?=
 
 # make test-top runs one set of the test list on one build, for example
 # make test-top TB_VARIANT=axi128 TB_SET=builds

@@ -201,9 +201,11 @@ the build tests, the error, abort and reset tests, the CONFIG and plane
 alignment tests, and `proxy_tiles_444`, whose 512-wide 4:4:4 picture makes
 rsl_proxy close a tile every 16 macroblocks. `make test TB_LANES_SETS=`
 leaves the build out if the CI time cannot take it. The build took 740
-CPU-seconds and 1.9 GB, and the set 358 CPU-seconds. In its one run 52 of
-56 tests passed, and the four reset tests failed on a DCT checker assertion
-(known issues). You run any other set by name:
+CPU-seconds and 1.9 GB, and the set 358 CPU-seconds. In its first run 52 of
+56 tests passed, and the four reset tests failed on a DCT checker
+assertion that sampled the cycle of a reset. With the checker corrected,
+the four pass bit-exact on this build; the whole set has not run again
+since. You run any other set by name:
 
 ```
 make test-top TB_VARIANT=lanes3 TB_SET=lanes_frames
