@@ -16,6 +16,7 @@ module rsl_netlist_counter #(
     input  wire             s_first,
     input  wire             s_last,
     input  wire             s_slice_last,
+    input  wire [      1:0] s_pad,
     output wire             m_valid,
     output wire [     15:0] m_luma_bytes,
     output wire [     15:0] m_chroma_bytes
@@ -37,6 +38,7 @@ module rsl_netlist_counter #(
           .s_first       (s_first),
           .s_last        (s_last),
           .s_slice_last  (s_slice_last),
+          .s_pad         (s_pad),
           .m_valid       (m_valid),
           .m_luma_bytes  (m_luma_bytes),
           .m_chroma_bytes(m_chroma_bytes)
@@ -56,6 +58,7 @@ module rsl_netlist_counter #(
           .s_first       (s_first),
           .s_last        (s_last),
           .s_slice_last  (s_slice_last),
+          .s_pad         (s_pad),
           .m_valid       (m_valid),
           .m_luma_bytes  (m_luma_bytes),
           .m_chroma_bytes(m_chroma_bytes)

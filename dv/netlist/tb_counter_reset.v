@@ -29,6 +29,7 @@ module tb_counter_reset;
       .s_first       (1'b0),
       .s_last        (1'b0),
       .s_slice_last  (1'b0),
+      .s_pad         (2'b00),
       .m_valid       (m_valid),
       .m_luma_bytes  (m_luma_bytes),
       .m_chroma_bytes(m_chroma_bytes)
