@@ -290,7 +290,10 @@ each run the eight `build_*` tests (`build_alpha`, `build_interlaced` and
 `lanes3`. `make ci TB_LANES_SETS=` leaves the three-lane build out of the
 tests and the coverage merge. `make mutants` plants each deliberate one-line
 fault of the mutant table in a copy of the RTL and runs the test named in
-its row, which must fail.
+its row, which must fail. `make ci` leaves out the rows drawn on the
+three-lane lines (m61 to m72) and names each in its log, because their
+three-lane baselines do not fit its time on 2 cores, and `make mutants`
+runs them.
 
 `.ci/run` installs the Debian packages it needs (ffmpeg, NumPy, SciPy, a C
 compiler, ccache) and runs that command with one job per core. `CI_NPROC`
