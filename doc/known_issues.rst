@@ -154,15 +154,13 @@ here. A release has none of the feature or corruption entries.
        ``make test-top-long``, so that limit was lifted by hand for them;
        each ended by itself within its cycle limit. Still open:
        ``make pnr`` of rsl_fetch (a miss after two attempts, see Layout),
-       rsl_proxy (one attempt) and rsl_pack (not run on the proxy RTL), while rsl_csr passes on its split RTL;
-       and ``make netlist-test`` with
-       the proxy frame, of which only two netlist-top groups ran (rsl_ent,
-       rsl_csr and rsl_pwr, and rsl_quant and rsl_dct, both passing all
-       five frames, the proxy frame included). The group of rsl_sbuf,
-       rsl_pack, rsl_qsearch and rsl_fetch was stopped in its Verilator
-       build after 104 minutes to free the machine, and the group of
-       rsl_alpha and rsl_proxy, the reset groups and the counter targets
-       did not run.
+       rsl_proxy (one attempt) and rsl_pack (not run on the proxy RTL),
+       while rsl_csr passes on its split RTL. ``make synth`` and every
+       target of ``make netlist-test`` pass on this tree's RTL (README,
+       Quarter-resolution proxy), run as separate invocations with the
+       large netlist-top group split into its units. The counter targets
+       had been broken since the counter gained its padding input, and
+       were fixed before that run.
    * - CI time
      - A clean-clone CI run of commit c051db6 took 98.8 minutes on a 2-core
        machine, 21 minutes inside the limit, with other work held to a few

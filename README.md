@@ -244,6 +244,15 @@ its ring macros placed. The proxy stream then changed rsl_fetch (the place
 fields of its two output streams), rsl_csr, rsl_pack, rsl_pwr (one more
 region) and rsl_venc, and added rsl_proxy.
 
+On this tree's RTL (commit 121293e, the same as today's rtl/), `make
+synth` gives +1190 ps at the slow corner, and every target of `make
+netlist-test` passes on its netlists: each netlist-top group with its five
+frames (the proxy frame among them), the three netlist-reset groups, and
+the counter targets (netlist-reset-counter, netlist-code, netlist-rcount).
+They ran as separate invocations, the large netlist-top group split into
+its four units, with the testbench of that commit and the netlist tools of
+today. The Verilator builds took 230 to 713 s at up to 4.3 GB.
+
 On the proxy RTL (commit e9d6e44) these passed: `make synth` and `make
 synth SYNTH_FLAT=1` (+1200 and +1207 ps), the `perf_8k` set and `duty_4k`
 with their earlier cycle counts, the 8K proxy rating and `duty_4k_proxy`,
@@ -257,8 +266,6 @@ not pass or did not run, and are listed in the known issues
 - `make pnr` of rsl_proxy, which ended its first attempt in global
   routing, and of rsl_pack, which has not run on its new RTL. rsl_csr
   passes on its split RTL (commit 19870c1).
-- The other netlist-top groups, `make netlist-reset` and the counter
-  netlist targets with the proxy RTL.
 - The whole netlist in one simulation, and either counter bank whole as a
   netlist (it fits in neither simulator here).
 
