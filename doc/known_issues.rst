@@ -165,9 +165,15 @@ here. A release has none of the feature or corruption entries.
      - A clean-clone CI run of commit c051db6 took 98.8 minutes on a 2-core
        machine, 21 minutes inside the limit, with other work held to a few
        percent of the cores. The 26 proof-size tasks of ``pack_wr_order``
-       came in after that run. They and the four full-size tasks of that proof
-       took 383 s with 2 jobs beside a layout, so the margin on 2 cores is
-       smaller on this tree, and the whole run was not timed again.
+       came in after that run (formal took 1,078 s in a later run, against
+       532 s). Since then a mutant's run stops at its first failed case,
+       make test runs the ``lanes3`` set on the three-lane build (about
+       1,100 CPU-seconds measured beside other work), and make ci leaves
+       the twelve three-lane mutant rows out. A clean-clone run of commit
+       121293e passed in 7,611 s but is no measure, because other work ran
+       beside it and its mutant copies were held at the lowest priority for
+       most of the run. The 2-core time of this tree has not been measured.
+       It is estimated at 85 to 95 minutes, not measured.
        The 8-core time of this tree was not measured, because its machine
        has 2 cores. A CI run whose cores are shared at equal weight with
        other work took longer than 120 minutes, and ``chain_lanes24`` then
