@@ -82,15 +82,16 @@ here. A release has none of the feature or corruption entries.
      - Assembled and linted. ``make test`` builds its testbench (740
        CPU-seconds) and runs the set ``lanes3`` on it (358 CPU-seconds), and
        ``make test TB_LANES_SETS=`` leaves them out if the CI time cannot
-       take them. The set ran once, 52 of 56 tests passed, and the four reset
-       tests, which failed on a DCT checker assertion that sampled the
-       reset cycle, pass since the checker was corrected. The whole set
-       has not run again since. The tests run by hand
+       take them. The set passes 56 of 56 since the DCT checker
+       assertion that sampled the reset cycle was corrected (the four
+       reset tests had failed on it). The tests run by hand
        on it before are listed in
        the verification guide (section Three-lane build, Runs on the
-       three-lane build). Failing there: ``build_proxy`` in its page case
-       before that fix. Not run yet: the rest of the ``ci`` set on this
-       build, ``make coverage`` with its data files, the front test at 24 samples
+       three-lane build). ``build_proxy``, which failed there in its page case
+       before the test placed the proxy planes at 64 bytes, passes in the
+       set. ``make coverage`` with the set's data passed when merged by hand
+       (README, Measured results). Not run yet: the rest of the ``ci`` set
+       on this build, ``make coverage`` inside a CI run, the front test at 24 samples
        per clock, ``make elab`` of the build, the long runs
        ``perf_8k_444_sw8``, ``perf_8k_444_sw1``, ``perf_8k_444_high``,
        ``perf_8k_alpha_444_sw8`` and ``perf_8k_alpha_444_sw1`` against

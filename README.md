@@ -204,8 +204,10 @@ leaves the build out if the CI time cannot take it. The build took 740
 CPU-seconds and 1.9 GB, and the set 358 CPU-seconds. In its first run 52 of
 56 tests passed, and the four reset tests failed on a DCT checker
 assertion that sampled the cycle of a reset. With the checker corrected,
-the four pass bit-exact on this build; the whole set has not run again
-since. You run any other set by name:
+the whole set passes, 56 of 56 bit-exact (`make -j2 test-top-lanes3` on a
+clean clone of commit 652e3a1 on an otherwise idle 2-core machine: 1,167
+CPU-seconds and 10.8 minutes for the model, the clips, the build and the
+set). You run any other set by name:
 
 ```
 make test-top TB_VARIANT=lanes3 TB_SET=lanes_frames
@@ -221,7 +223,7 @@ every frame bit-exact against the reference model:
 | `clips_sw8`, `clips_sw1` | pass |
 | `alpha_clips_444_sw*`, `il_clips_444_sw*`, `proxy_clips_444_sw*` (slice widths 8, 4, 2 and 1) | 12 of 12 pass |
 | `alpha_clips_422_sw8`, `il_clips_422_sw8`, `proxy_clips_422_sw8` | pass |
-| `builds` set | 7 of 8 pass. `build_proxy` failed in its page case, whose plane offsets the three-lane build rejects with code 5; the test now rounds them to the build's alignment, and that fix has not run on this build |
+| `builds` set | 7 of 8 pass. `build_proxy` failed in its page case, whose plane offsets the three-lane build rejects with code 5; the test now rounds them to the build's alignment, and it passes in the `lanes3` set |
 
 None of the build's ratings has been measured, and it has not been
 synthesized or laid out (known issues, three-lane build).
