@@ -112,8 +112,8 @@ here. A release has none of the feature or corruption entries.
      - The top-level write memory fails a proxy burst that holds samples of
        two tile lines. The check has run in the ``lanes3`` set, in the
        default build's ``proxy`` set (29 of 29 pass) and in the ``builds``
-       set of the AXI_DATA_W = 128 build (8 of 8 pass), and not yet in the
-       other builds' sets.
+       sets of the AXI_DATA_W = 128 and MAX_WIDTH = 512 builds (8 of 8
+       each), and not yet in the other builds' sets.
        The check counts over a whole test and its counter is
        cleared by a reset of the block, so a crossing before a reset in the
        middle of a test is not reported.
