@@ -50,6 +50,10 @@ ifeq ($(UNIT),rsl_fetch)
 # Face the ring macros' clock pins to the core, because at the die edge they put 800 ps of insertion delay on every register
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pnr/fetch_macros.tcl
 endif
+ifeq ($(UNIT),rsl_proxy)
+# Face the tile buffer macros' pin edges to the open core, because placed face to face their read data pins overflowed global routing
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pnr/proxy_macros.tcl
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2

@@ -100,9 +100,9 @@ test-top: $(call tb_bin,$(TB_VARIANT)) tb-clips
 	@echo "test-top: set $(TB_SET) on the $(TB_VARIANT) build"
 	$(call tb_run,$(TB_VARIANT),$(TB_SET),$(call tb_dir,$(TB_VARIANT))/logs-$(TB_SET))
 
-test-top-long: $(call tb_bin,default) tb-clips tb-clips-long
-	@echo "test-top-long: top-level tests with large frames, set $(TB_LONG_SET)"
-	TB_TIME_LIMIT=$(TB_LONG_TIME_LIMIT) $(call tb_run,default,$(TB_LONG_SET),$(call tb_dir,default)/logs-$(TB_LONG_SET))
+test-top-long: $(call tb_bin,$(TB_VARIANT)) tb-clips tb-clips-long
+	@echo "test-top-long: top-level tests with large frames, set $(TB_LONG_SET) on the $(TB_VARIANT) build"
+	TB_TIME_LIMIT=$(TB_LONG_TIME_LIMIT) $(call tb_run,$(TB_VARIANT),$(TB_LONG_SET),$(call tb_dir,$(TB_VARIANT))/logs-$(TB_LONG_SET))
 
 # Sets of the three-lane build in make test. Every set runs even when one before it fails.
 test-top-lanes3: $(call tb_bin,lanes3) tb-clips
@@ -176,10 +176,12 @@ test-top-short: $(call tb_bin,default)
 		$(call tb_dir,default)/logs-short $(SIM_RUN_FLAGS)
 
 # Clock-enable duty of 3840 x 2160 4:2:2 frames at 60 frames per second (not in CI)
-TB_DUTY_CLIPS := 3840x2160:testsrc2:422p10
+# and on the three-lane build in 4:4:4 too (make test-duty-4k TB_VARIANT=lanes3 TB_DUTY_SET=lanes3_duty)
+TB_DUTY_CLIPS := 3840x2160:testsrc2:422p10,444p12
+TB_DUTY_SET ?= duty4k
 
-test-duty-4k: $(call tb_bin,default) tb-clips
+test-duty-4k: $(call tb_bin,$(TB_VARIANT)) tb-clips
 	tests/clips.sh $(TB_CLIPS) $(TB_DUTY_CLIPS)
-	@echo "test-duty-4k: clock-enable duty at a quarter of capacity"
-	TB_TIME_LIMIT=14400 TB_BUILD=default TB_KNOWN_FAIL="$(TB_KNOWN_FAIL)" dv/tb/run_tests.sh \
-		$(call tb_bin,default) duty4k $(call tb_dir,default)/logs-duty $(SIM_RUN_FLAGS) +clipdir=$(TB_CLIPS)
+	@echo "test-duty-4k: clock-enable duty at a quarter of capacity, set $(TB_DUTY_SET) on the $(TB_VARIANT) build"
+	TB_TIME_LIMIT=14400 TB_BUILD=$(TB_VARIANT) TB_KNOWN_FAIL="$(TB_KNOWN_FAIL)" dv/tb/run_tests.sh \
+		$(call tb_bin,$(TB_VARIANT)) $(TB_DUTY_SET) $(call tb_dir,$(TB_VARIANT))/logs-$(TB_DUTY_SET) $(SIM_RUN_FLAGS) +clipdir=$(TB_CLIPS)

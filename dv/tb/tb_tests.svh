@@ -633,7 +633,7 @@ class tb_tests extends tb_env;
     int width = plus_int("w", 128);
     int height = plus_int("h", 64);
     int slice_mbs = plus_int("sw", 8);
-    real target = 4.4;
+    real target = main_target(chroma444);
     int frames_before = frame_count;
     real cycles_before = block_cycles_sum;
     longint unsigned blocks_before = blocks_sum;
@@ -642,20 +642,32 @@ class tb_tests extends tb_env;
       int id = new_job(source, width, height, chroma444, slice_mbs, rate, 0, 0, 1, alpha);
       run_checked(id, 16'h1000 + f, EXPECT_MODEL, rate == RATE_MIDDLE);
     end
-    if (!$test$plusargs("timed")) return;
+    if (!$test$plusargs("timed") && !$test$plusargs("report")) return;
 
-    // Time the frames of this test only
+    // Time the frames of this test only; +report prints the figure without judging it
     if (frame_count == frames_before) begin
       fail("no timed frame, so no cycles-per-block figure");
       return;
     end
     per_block = (block_cycles_sum - cycles_before) / real'(blocks_sum - blocks_before);
+    if (!$test$plusargs("timed")) begin
+      $display("cycles per 8x8 block, %0dx%0d %s at slice width %0d: %.2f, reported, not judged",
+               width, height, chroma444 ? "4:4:4 12-bit" : "4:2:2 10-bit", slice_mbs, per_block);
+      return;
+    end
     $display("cycles per 8x8 block, %0dx%0d %s at slice width %0d: %.2f, target at most %.2f",
              width, height, chroma444 ? "4:4:4 12-bit" : "4:2:2 10-bit", slice_mbs, per_block,
              target);
     check(per_block <= target, $sformatf(
           "%.2f cycles per 8x8 block within %.2f", per_block, target));
   endtask
+
+  // Cycles per 8x8 block that a timed frame without alpha may take: 4.4 for 4:2:2 and for
+  // the default build, 3.6 for 4:4:4 on the three-lane build (interface document, section
+  // Three-lane build)
+  function real main_target(bit chroma444);
+    return chroma444 && num_lanes == 3 ? 3.6 : 4.4;
+  endfunction
 
   task test_clip_set();
     string sources[3] = '{"testsrc2", "mandelbrot", "noise"};

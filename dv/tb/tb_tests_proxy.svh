@@ -629,7 +629,7 @@
     int height = plus_int("h", 64);
     int slice_mbs = plus_int("sw", 8);
     int rate = rate_of(plus_string("rate", "middle"));
-    real target = 4.4;
+    real target = main_target(chroma444);
     int frames_before = frame_count;
     real cycles_before = block_cycles_sum;
     longint unsigned blocks_before = blocks_sum;
