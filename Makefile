@@ -91,7 +91,7 @@ help:
 	@echo "make synth    ASAP7 synthesis and slow-corner timing of the default build (not in CI)"
 	@echo "make netlist-test   reset and top-level tests of the synthesized netlist (not in CI)"
 	@echo "make synth-unit UNIT=name   ASAP7 synthesis and timing of one unit (not in CI)"
-	@echo "make region-flops   flops per clock region, written to dv/tb/region_flops.txt"
+	@echo "make region-flops   flops per clock region, written to dv/tb/region_flops*.txt"
 	@echo "make pnr      ASAP7 layout of every block, with power from simulation (not in CI)"
 	@echo "make pnr-stage PNR_BLOCKS=...   timing and clock trees of a layout stopped before routing ended"
 
@@ -430,12 +430,14 @@ netlist-code: netlist-check $(MODEL_LIB)
 	@grep -q ' passed, 0 failed$$' $(NETLIST_DIR)/code/run.log || { echo "netlist-code: FAIL"; exit 1; }
 	@echo "netlist-code: PASS"
 
-# Flops per clock region of the default build, the weights of the clock-enable duty (not in CI)
+# Flops per clock region of the default and three-lane builds, the weights of the clock-enable
+# duty (not in CI)
 
 .PHONY: region-flops
 
 region-flops:
 	python3 syn/region_flops.py
+	python3 syn/region_flops.py --out dv/tb/region_flops_lanes3.txt --work $(BUILD)/region_flops_lanes3 NUM_LANES=3
 
 # Unit synthesis and timing, one unit at a time (not in CI)
 # Example: make synth-unit UNIT=rsl_fifo UNIT_PARAMS="WIDTH=256 DEPTH=32"

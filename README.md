@@ -317,7 +317,7 @@ Targets outside CI:
 |---|---|
 | `make test-top-long` | top-level tests with 1080p and 8K frames, including the cycles-per-block target |
 | `make test-duty-4k` | the clock-enable duty at 4K60 (about 90 minutes) |
-| `make region-flops` | the flops of every clock region, written to dv/tb/region_flops.txt |
+| `make region-flops` | the flops of every clock region, written to dv/tb/region_flops.txt and, for the three-lane build, dv/tb/region_flops_lanes3.txt |
 | `make fill` | the reference model's mean slice fill over the clip set |
 | `make synth` | ASAP7 synthesis of the default build and its slow-corner timing, 11 minutes at three parts at a time under a load average of about 7 on 8 cores, at most 2.5 GB (`SYNTH_FLAT=1` also times the whole netlist in one OpenSTA run, which needs about 9 GB) |
 | `make synth-unit UNIT=name` | synthesis and timing of one unit |
