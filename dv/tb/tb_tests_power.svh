@@ -19,12 +19,17 @@
     return plus_int("num_counters", 8);
   endfunction
 
+  // The three-lane build appends the third DCT lane's region after the proxy
   function int num_regions();
-    return 10 + 2 * num_counters();
+    return 10 + 2 * num_counters() + (num_lanes == 3 ? 1 : 0);
+  endfunction
+
+  function int proxy_region();
+    return 9 + 2 * num_counters();
   endfunction
 
   function bit is_proxy_region(int region);
-    return region == 9 + 2 * num_counters();
+    return region == proxy_region();
   endfunction
 
   // First of the two alpha regions, the alpha coder, followed by the alpha group buffers
@@ -49,7 +54,8 @@
     if (region == 6 + 2 * counters) return "pack";
     if (region == 7 + 2 * counters) return "alpha";
     if (region == 8 + 2 * counters) return "alphabuf";
-    return "proxy";
+    if (region == 9 + 2 * counters) return "proxy";
+    return "dct2";
   endfunction
 
   // Pad to a column width, on the left for a positive width and on the right for a negative one
@@ -122,10 +128,10 @@
 
     // Check the table against the interface and its own total. A table made before the proxy
     // region was added lacks only its last row, which is reported and left out of the duty.
-    if (region_flops.size() == num_regions() - 1) begin
+    if (num_lanes != 3 && region_flops.size() == num_regions() - 1) begin
       proxy_row_missing = 1;
       $display("  region table %s has no row for region %0d (proxy), so its flops are missing",
-               path, num_regions() - 1);
+               path, proxy_region());
       $display("  from the duty below; make region-flops writes the row");
     end else begin
       check(region_flops.size() == num_regions(), $sformatf(
@@ -292,7 +298,7 @@
     if (proxy) proxy_results = 1'b1;
     if (proxy && proxy_row_missing) begin
       fail($sformatf("region table has no flops for region %0d (proxy), so the duty with the proxy is incomplete",
-                     num_regions() - 1));
+                     proxy_region()));
     end
 
     // Let every gate close after reset, then read the counters twice while idle
