@@ -165,22 +165,15 @@ here. A release has none of the feature or corruption entries.
        had been broken since the counter gained its padding input, and
        were fixed before that run.
    * - CI time
-     - A clean-clone CI run of commit c051db6 took 98.8 minutes on a 2-core
-       machine, 21 minutes inside the limit, with other work held to a few
-       percent of the cores. The 26 proof-size tasks of ``pack_wr_order``
-       came in after that run (formal took 1,078 s in a later run, against
-       532 s). Since then a mutant's run stops at its first failed case,
-       make test runs the ``lanes3`` set on the three-lane build (about
-       1,100 CPU-seconds measured beside other work), and make ci leaves
-       the twelve three-lane mutant rows out. A clean-clone run of commit
-       121293e passed in 7,611 s but is no measure, because other work ran
-       beside it and its mutant copies were held at the lowest priority for
-       most of the run. The 2-core time of this tree has not been measured.
-       It is estimated at 85 to 95 minutes, not measured.
-       The 8-core time of this tree was not measured, because its machine
-       has 2 cores. A CI run whose cores are shared at equal weight with
-       other work took longer than 120 minutes, and ``chain_lanes24`` then
-       passed its task limit, so the run needs the machine to itself.
+     - The CI run that landed commit d1c5209, on a clean clone of a 2-core
+       machine, passed in 102.2 minutes (6,129 s), 18 minutes inside the
+       120-minute limit. That tree runs the ``lanes3`` set and the 26
+       proof-size tasks of ``pack_wr_order`` in ``make ci`` and leaves the
+       twelve three-lane mutant rows out. Adding those rows, whose eight
+       three-lane baselines cost more than the margin, would need the same
+       time cut elsewhere. A CI run whose cores are shared at equal weight
+       with other work took longer than 120 minutes, and ``chain_lanes24``
+       then passed its task limit, so the run needs the machine to itself.
    * - Write master proof depth
      - At the shipped sizes ``pack_wr_order_axi256`` and
        ``pack_wr_order_axi128`` prove, with the proxy source, that every

@@ -24,9 +24,6 @@
     return 10 + 2 * num_counters() + (num_lanes == 3 ? 1 : 0);
   endfunction
 
-  function int proxy_region();
-    return 9 + 2 * num_counters();
-  endfunction
 
   function bit is_proxy_region(int region);
     return region == proxy_region();

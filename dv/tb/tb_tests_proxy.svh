@@ -273,7 +273,7 @@
     end while (!status[STATUS_IDLE] && waited < limit);
   endtask
 
-  // The proxy clock region, appended after every other region
+  // The proxy clock region, after the alpha regions
   function int proxy_region();
     return 9 + 2 * plus_int("num_counters", 8);
   endfunction
