@@ -1,6 +1,8 @@
 // Front-end throughput testbench
 
-module tb_front;
+module tb_front #(
+    parameter int NUM_LANES = 2
+);
 
   `include "rsl_defs.vh"
 
@@ -10,6 +12,16 @@ module tb_front;
   localparam int SEED = 3;
   localparam int LATENCY = 200;
   localparam logic [39:0] PLANE_SPACING = 40'h01_0000_0000;
+
+  // Three lanes read 512-bit beats and give 12 pairs a word at every reader port
+  localparam int RD_DATA_W = (NUM_LANES == 3) ? 512 : AXI_DATA_W;
+  localparam int ROW_W = ((NUM_LANES == 3) ? 3 : 1) * 16 * 12;
+  localparam int READER_PAIRS = 4 * NUM_LANES;
+  localparam int WORD_W = READER_PAIRS * 32;
+  localparam int WORD_TAG_W = 6 * READER_PAIRS + 32;
+
+  // Plane addresses and strides are multiples of the read beat
+  localparam int PLANE_ALIGN = RD_DATA_W / 8;
 
   logic                  clk;
   logic                  rst;
@@ -39,7 +51,7 @@ module tb_front;
   logic                  fetch_active;
   logic                  fetch_idle;
   logic                  read_error;
-  logic [           1:0] dct_active;
+  logic [ NUM_LANES-1:0] dct_active;
   logic                  sbuf_active;
   logic                  sbuf_idle;
 
@@ -55,7 +67,7 @@ module tb_front;
   logic [           2:0] arprot;
   logic                  rvalid;
   logic                  rready;
-  logic [AXI_DATA_W-1:0] rdata;
+  logic [ RD_DATA_W-1:0] rdata;
   logic [           1:0] rresp;
   logic                  rlast;
   logic [           3:0] rid;
@@ -63,20 +75,27 @@ module tb_front;
   // Rows, coefficients and reader streams
   logic                  row_valid;
   logic                  row_ready;
-  logic [     16*12-1:0] row_data;
+  logic [     ROW_W-1:0] row_data;
   logic [          31:0] row_tag;
+  logic [          39:0] row_place;
   logic                  alpha_valid;
   logic                  alpha_ready;
   logic [     16*12-1:0] alpha_data;
   logic [          31:0] alpha_tag;
+  logic [          39:0] alpha_place;
   logic                  coef_valid;
   logic                  coef_ready;
   logic [      8*32-1:0] coef_data;
   logic [           2:0] coef_col;
   logic [          31:0] coef_tag;
+  logic                  luma_valid;
+  logic                  luma_ready;
+  logic [      8*32-1:0] luma_data;
+  logic [           2:0] luma_col;
+  logic [          31:0] luma_tag;
   logic [           2:0] reader_valid;
-  logic [      8*32-1:0] reader_data      [3];
-  logic [SCAN_TAG_W-1:0] reader_tag       [3];
+  logic [    WORD_W-1:0] reader_data      [3];
+  logic [WORD_TAG_W-1:0] reader_tag       [3];
 
   // Picture
   int                    pic_height;
@@ -94,7 +113,8 @@ module tb_front;
   rsl_fetch #(
       .MAX_WIDTH   (8192),
       .MAX_SLICE_MB(MAX_SLICE_MB),
-      .AXI_DATA_W  (AXI_DATA_W)
+      .AXI_DATA_W  (AXI_DATA_W),
+      .NUM_LANES   (NUM_LANES)
   ) u_fetch (
       .clk             (clk),
       .rst             (rst),
@@ -141,34 +161,44 @@ module tb_front;
       .m_row_ready     (row_ready),
       .m_row_data      (row_data),
       .m_row_tag       (row_tag),
+      .m_row_place     (row_place),
       .m_alpha_valid   (alpha_valid),
       .m_alpha_ready   (alpha_ready),
       .m_alpha_data    (alpha_data),
-      .m_alpha_tag     (alpha_tag)
+      .m_alpha_tag     (alpha_tag),
+      .m_alpha_place   (alpha_place)
   );
 
   rsl_dct #(
-      .TAG_W(32)
+      .TAG_W    (32),
+      .NUM_LANES(NUM_LANES)
   ) u_dct (
-      .clk         (clk),
-      .rst         (rst),
-      .flush       (1'b0),
-      .gate_en     (2'b11),
-      .active      (dct_active),
-      .s_row_valid (row_valid),
-      .s_row_ready (row_ready),
-      .s_row_data  (row_data),
-      .s_row_tag   (row_tag),
-      .m_coef_valid(coef_valid),
-      .m_coef_ready(coef_ready),
-      .m_coef_data (coef_data),
-      .m_coef_col  (coef_col),
-      .m_coef_tag  (coef_tag)
+      .clk          (clk),
+      .rst          (rst),
+      .flush        (1'b0),
+      .cfg_chroma444(cfg_chroma444),
+      .gate_en      ({NUM_LANES{1'b1}}),
+      .active       (dct_active),
+      .s_row_valid  (row_valid),
+      .s_row_ready  (row_ready),
+      .s_row_data   (row_data),
+      .s_row_tag    (row_tag),
+      .m_coef_valid (coef_valid),
+      .m_coef_ready (coef_ready),
+      .m_coef_data  (coef_data),
+      .m_coef_col   (coef_col),
+      .m_coef_tag   (coef_tag),
+      .m_luma_valid (luma_valid),
+      .m_luma_ready (luma_ready),
+      .m_luma_data  (luma_data),
+      .m_luma_col   (luma_col),
+      .m_luma_tag   (luma_tag)
   );
 
   rsl_sbuf #(
       .MAX_SLICE_MB(MAX_SLICE_MB),
-      .NUM_COUNTERS(NUM_COUNTERS)
+      .NUM_COUNTERS(NUM_COUNTERS),
+      .NUM_LANES   (NUM_LANES)
   ) u_sbuf (
       .clk           (clk),
       .rst           (rst),
@@ -185,6 +215,11 @@ module tb_front;
       .s_coef_data   (coef_data),
       .s_coef_col    (coef_col),
       .s_coef_tag    (coef_tag),
+      .s_luma_valid  (luma_valid),
+      .s_luma_ready  (luma_ready),
+      .s_luma_data   (luma_data),
+      .s_luma_col    (luma_col),
+      .s_luma_tag    (luma_tag),
       .m_coarse_valid(reader_valid[0]),
       .m_coarse_ready(1'b1),
       .m_coarse_data (reader_data[0]),
@@ -200,7 +235,7 @@ module tb_front;
   );
 
   tb_fetch_mem #(
-      .AXI_DATA_W(AXI_DATA_W),
+      .AXI_DATA_W(RD_DATA_W),
       .SEED      (SEED)
   ) u_mem (
       .clk             (clk),
@@ -264,6 +299,14 @@ module tb_front;
   longint window_last_cycle;
   int     window_gaps;
 
+  // Where the cycles go after the first row
+  int     read_beats;
+  int     read_full;
+  int     read_held;
+  int     address_idle;
+  int     coef_held;
+  int     luma_held;
+
   // Take alpha lines at the alpha coder's rate, one every two clocks
   always @(posedge clk) begin
     if (rst) begin
@@ -286,9 +329,16 @@ module tb_front;
       if (row_beats > mark_beat && row_beats < frame_beats) begin
         if (row_valid && !row_ready) dct_stalls++;
         if (!row_valid) fetch_gaps++;
+        if (rvalid && rready) read_beats++;
+        if (rvalid && !rready) read_held++;
+        if (outstanding >= 16) read_full++;
+        else if (!arvalid) address_idle++;
+        if (coef_valid && !coef_ready) coef_held++;
+        if (luma_valid && !luma_ready) luma_held++;
       end
       if (row_beats > window_first && row_beats <= window_last && !row_valid) window_gaps++;
       if (coef_valid && coef_ready) coef_beats++;
+      if (luma_valid && luma_ready) coef_beats++;
       for (int port = 0; port < 3; port++) begin
         if (reader_valid[port]) begin
           reader_beats[port]++;
@@ -306,25 +356,48 @@ module tb_front;
   real window_rate;
   int  window_row;
 
+  // Count the words of one slice at a reader port, the last word of each component padded
+  function automatic int slice_words(int slice_mbs, bit chroma444);
+    int luma_pairs = 128 * slice_mbs;
+    int chroma_pairs = (chroma444 ? 256 : 128) * slice_mbs;
+    return (luma_pairs + READER_PAIRS - 1) / READER_PAIRS +
+        (chroma_pairs + READER_PAIRS - 1) / READER_PAIRS;
+  endfunction
+
+  // Count the reader words of one macroblock row, the last slice possibly narrower
+  function automatic int row_words(int mb_cols, int slice_mbs, bit chroma444);
+    int last_mbs = mb_cols % slice_mbs;
+    int words = (mb_cols / slice_mbs) * slice_words(slice_mbs, chroma444);
+    if (last_mbs != 0) words += slice_words(last_mbs, chroma444);
+    return words;
+  endfunction
+
   // Run one frame through fetch, DCT and buffers, all readers drained at full rate
   task automatic run_frame(string name, int width, int height, bit chroma444, int slice_log2,
                            bit alpha = 0, bit interlaced = 0, bit bottom_first = 0);
-    int     mb_cols = (width + 15) / 16;
-    int     first_height = !interlaced ? height : (bottom_first ? height / 2 : (height + 1) / 2);
-    int     first_rows = (first_height + 15) / 16;
-    int     mb_rows = first_rows + (height - first_height + 15) / 16;
-    int     macroblocks = mb_cols * mb_rows;
-    int     beats_per_mb = chroma444 ? 48 : 32;
-    int     blocks = macroblocks * (chroma444 ? 12 : 8);
-    int     c_width = chroma444 ? width : (width + 1) / 2;
+    int mb_cols = (width + 15) / 16;
+    int first_height = !interlaced ? height : (bottom_first ? height / 2 : (height + 1) / 2);
+    int first_rows = (first_height + 15) / 16;
+    int mb_rows = first_rows + (height - first_height + 15) / 16;
+    int macroblocks = mb_cols * mb_rows;
+    bit triple = (NUM_LANES == 3) && chroma444;
+    int beat_samples = triple ? 48 : 16;
+    int beats_per_mb = triple ? 16 : (chroma444 ? 48 : 32);
+    int coef_per_mb = chroma444 ? 48 : 32;
+    int slice_mbs = 1 << slice_log2;
+    int frame_words = mb_rows * row_words(mb_cols, slice_mbs, chroma444);
+    real target = chroma444 ? 24.0 : 16.0;
+    bit met;
+    int blocks = macroblocks * (chroma444 ? 12 : 8);
+    int c_width = chroma444 ? width : (width + 1) / 2;
     longint start_cycle;
     longint row_end_cycle;
-    int     waited;
-    bit     ok;
-    real    row_rate;
-    real    steady_rate;
-    string  field_text;
-    string  boundary_text;
+    int waited;
+    bit ok;
+    real row_rate;
+    real steady_rate;
+    string field_text;
+    string boundary_text;
 
     pic_height = height;
     planes = alpha ? 4 : 3;
@@ -334,7 +407,7 @@ module tb_front;
     plane_width[3] = width;
     for (int p = 0; p < 4; p++) begin
       plane_base[p]   = 40'h30_0000_0000 + PLANE_SPACING * p;
-      plane_stride[p] = ((2 * plane_width[p] + 31) / 32) * 32;
+      plane_stride[p] = ((2 * plane_width[p] + PLANE_ALIGN - 1) / PLANE_ALIGN) * PLANE_ALIGN;
     end
     cfg_width <= 14'(width);
     cfg_height <= 13'(height);
@@ -363,6 +436,12 @@ module tb_front;
     frame_beats = macroblocks * beats_per_mb;
     dct_stalls = 0;
     fetch_gaps = 0;
+    read_beats = 0;
+    read_full = 0;
+    read_held = 0;
+    address_idle = 0;
+    coef_held = 0;
+    luma_held = 0;
     field_text = !interlaced ? "" : (bottom_first ? " bottom field first" : " top field first");
     boundary_text = interlaced ? ", across the field boundary" : "";
     window_row = interlaced ? first_rows : mb_rows / 2;
@@ -378,8 +457,7 @@ module tb_front;
     @(posedge clk);
     frame_start <= 1'b0;
     waited = 0;
-    while (waited < 200000 &&
-           !(reader_beats[2] >= macroblocks * beats_per_mb && fetch_idle && sbuf_idle)) begin
+    while (waited < 200000 && !(reader_beats[2] >= frame_words && fetch_idle && sbuf_idle)) begin
       @(posedge clk);
       waited++;
       if (row_beats == macroblocks * beats_per_mb && row_end_cycle == 0) row_end_cycle = cycle;
@@ -388,13 +466,13 @@ module tb_front;
 
     ok = waited < 200000 && memory_errors == 0 && !read_error &&
         alpha_lines == (alpha ? macroblocks * 16 : 0) &&
-        row_beats == macroblocks * beats_per_mb && coef_beats == macroblocks * beats_per_mb &&
-        reader_beats[0] == macroblocks * beats_per_mb &&
-        reader_beats[1] == macroblocks * beats_per_mb &&
-        reader_beats[2] == macroblocks * beats_per_mb;
+        row_beats == macroblocks * beats_per_mb && coef_beats == macroblocks * coef_per_mb &&
+        reader_beats[0] == frame_words && reader_beats[1] == frame_words &&
+        reader_beats[2] == frame_words;
 
-    row_rate = 16.0 * real'(row_beats) / real'(row_end_cycle - start_cycle);
-    steady_rate = 16.0 * real'(row_beats - mark_beat) / real'(row_end_cycle - mark_cycle);
+    row_rate = real'(beat_samples) * real'(row_beats) / real'(row_end_cycle - start_cycle);
+    steady_rate = real'(beat_samples) * real'(row_beats - mark_beat) /
+        real'(row_end_cycle - mark_cycle);
     block_cycles = real'(last_reader_cycle - start_cycle) / real'(blocks);
     if (ok) begin
       passed++;
@@ -405,8 +483,7 @@ module tb_front;
       $display(
           "FAIL %s (%0dx%0d, slice %0d): rows %0d, coefficient beats %0d, readers %0d %0d %0d of %0d, alpha lines %0d, memory errors %0d, waited %0d",
           name, width, height, 1 << slice_log2, row_beats, coef_beats, reader_beats[0],
-          reader_beats[1], reader_beats[2], macroblocks * beats_per_mb, alpha_lines, memory_errors,
-          waited);
+          reader_beats[1], reader_beats[2], frame_words, alpha_lines, memory_errors, waited);
     end
     $display("  samples per clock into the DCT: %0.2f over the frame, %0.2f after the first row",
              row_rate, steady_rate);
@@ -414,13 +491,30 @@ module tb_front;
              last_reader_cycle - start_cycle);
     $display("  after the first row: %0d cycles with a row held by the DCT, %0d without a row",
              dct_stalls, fetch_gaps);
+    $display(
+        "  read bus after the first row: %0.3f beats per clock, 16 bursts outstanding for %0d cycles, a beat held for %0d, no address below 16 bursts for %0d",
+        real'(read_beats) / real'(row_end_cycle - mark_cycle), read_full, read_held, address_idle);
+    $display(
+        "  slice buffers after the first row: a coefficient beat held for %0d cycles, a luma beat for %0d",
+        coef_held, luma_held);
     window_rate = 0.0;
     if (window_first >= 0) begin
-      window_rate = 16.0 * real'(window_last - window_first + 1) /
+      window_rate = real'(beat_samples) * real'(window_last - window_first + 1) /
           real'(window_last_cycle - window_first_cycle + 1);
       $display(
           "  samples per clock over macroblock rows %0d and %0d%0s: %0.2f, %0d cycles without a row",
           window_row - 1, window_row, boundary_text, window_rate, window_gaps);
+    end
+
+    // Hold the three-lane build to its rate, alpha frames excepted
+    if (NUM_LANES == 3 && !alpha) begin
+      met = steady_rate >= target && (window_first < 0 || window_rate >= target);
+      if (met) passed++;
+      else failed++;
+      $display(
+          "%0s %s rate (%0.3f samples per clock after the first row, %0.3f over rows %0d and %0d, target %0.0f)",
+          met ? "PASS" : "FAIL", name, steady_rate, window_rate, window_row - 1, window_row,
+          target);
     end
   endtask
 
@@ -470,7 +564,8 @@ module tb_front;
       plane_base[p]   = 40'd0;
       plane_stride[p] = 32;
     end
-    $display("tb_front: fetch, DCT and slice buffers, read latency %0d cycles", LATENCY);
+    $display("tb_front: fetch, DCT and slice buffers, read latency %0d cycles%0s", LATENCY,
+             (NUM_LANES == 3) ? ", three lanes, 512-bit read bus" : "");
     repeat (4) @(posedge clk);
     rst <= 1'b0;
     repeat (2) @(posedge clk);
