@@ -395,8 +395,9 @@ built yet are named as such and are in the known-issues list.
        and only if the mapping is shown conflict-free for the DCT's write
        order and every scan.
      - Slice buffer testbench at 12 pairs per clock with every scan and
-       group geometry, and the front test at 24 samples per clock (both not
-       built yet)
+       group geometry (``make test-sbuf``), and the front test at 24 samples
+       per clock (``make test-front-lanes3``, 23.53 measured, see Known
+       issues)
    * - 27
      - With 512-sample fetch tiles, rsl_proxy's two buffers for each of four
        planes hold 8 proxy lines of 256 samples each, 256 Kbit against its

@@ -91,8 +91,8 @@ here. A release has none of the feature or corruption entries.
        before the test placed the proxy planes at 64 bytes, passes in the
        set. ``make coverage`` with the set's data passed when merged by hand
        (README, Measured results). Not run yet: the rest of the ``ci`` set
-       on this build, ``make coverage`` inside a CI run, the front test at 24 samples
-       per clock, ``make elab`` of the build, the long runs
+       on this build, ``make coverage`` inside a CI run, ``make elab`` of
+       the build, the long runs
        ``perf_8k_444_sw8``, ``perf_8k_444_sw1``, ``perf_8k_444_high``,
        ``perf_8k_alpha_444_sw8`` and ``perf_8k_alpha_444_sw1`` against
        4.8, ``perf_8k_proxy_444_sw8``, ``perf_8k_proxy_444_sw1`` and
@@ -451,9 +451,22 @@ here. A release has none of the feature or corruption entries.
    * - Three-lane slice buffers sign-off
      - The three-lane slice buffers run in their unit testbench, in the
        ownership proof and in the top-level runs by hand of the three-lane
-       build only. They have not been synthesized, timed or laid out, and
-       the front test does not yet measure 24 samples per clock through
-       them.
+       build only. They have not been synthesized, timed or laid out.
+       The front test takes 23.53 samples per clock through them in 4:4:4
+       against 24 (see Three-lane front rate).
+   * - Three-lane front rate
+     - ``make test-front-lanes3`` fails its three 4:4:4 rate checks, with
+       23.53 samples per clock into the DCT after the first row against 24,
+       progressive and across the field boundary. Its 4:2:2 frames hold
+       16.00. The slice buffer fill is the first stage that stalls. Each
+       reader port takes about 261 cycles per 4:4:4 group of 8 macroblocks
+       (257 words, the last of each component padded, and about 4 idle
+       cycles at the handover) against 256 at the fill, and the fill of a
+       group waits for the coding of the group four before it. The fetch
+       and the DCT wait only behind the fill (verification guide, section
+       Front test on three lanes). The default build's figures of 15.85 and
+       15.90 against 16 come from the same wait, about 2.5 cycles per
+       group, and its front test holds no frame to the rate.
    * - Three-lane slice buffer cover points
      - The cover points of the three-lane fill and readers
        (dv/checkers/rsl_sbuf_wr3_chk.sv, dv/checkers/rsl_sbuf_rd3_chk.sv)

@@ -753,8 +753,9 @@ the reference model, index table included.
 Not run on the three-lane build: the rest of the ``ci`` set (among them
 ``clips_sw4``, ``clips_sw2``, ``edges``, ``checker_s1``, the error, abort,
 reset and queue tests of each feature, ``proxy_pages``, ``duty_alpha`` and
-``duty_proxy``), ``build_proxy`` after commit ca17095, every long run and
-the front test at 24 samples per clock.
+``duty_proxy``), ``build_proxy`` after commit ca17095 and every long run.
+The front test at 24 samples per clock has its own section below (Front
+test on three lanes).
 
 Small frames on the three-lane build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -852,6 +853,147 @@ The default build reads the same 256-byte lines as bursts of 8 beats of 32
 bytes, so the same burst count and latency bound apply to its 128 x 64
 frames. Those frames were not run on the default build here.
 
+Front test on three lanes
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The front test (dv/front) connects rsl_fetch, rsl_dct and rsl_sbuf to the
+read memory of the fetch unit test, at a read latency of 200 cycles with
+every reader port of the slice buffers ready. It measures the samples per
+clock that enter the DCT after the first macroblock row, and over the two
+macroblock rows at the middle of a progressive frame or across the field
+boundary of an interlaced one. ``make test-front`` runs the default build.
+``make test-front-lanes3`` (or ``make test-front FRONT_LANES=3``) builds the
+same testbench with NUM_LANES = 3 on all three units and a 512-bit read
+memory, in the folder ``front-lanes3`` beside ``front`` in the build folder,
+and runs it. Every plane address and stride is a multiple of 64 on that
+build and of 32 on the default build.
+
+Both builds run the same frames, and the interlaced ones must match the
+progressive frame of the same picture. On the three-lane build every frame
+without alpha is also held to its rate, after the first row and over the
+two rows, and a figure below it fails the test. The rate is 24 samples per
+clock in 4:4:4 and 16 in 4:2:2, where the build runs the two-lane schedule
+and the interface document gives no figure of its own. Frames with alpha
+are reported without a limit, because the limit of the alpha path is
+stated in cycles per colour block of an 8K frame (4.8 on this build). The
+default build's test holds no frame to a rate.
+
+These figures come from commit 225cc2a. The two builds ran one after the
+other under ``nice -n 10`` with two make jobs and no compiler cache, beside
+other work (load average 14 to 16 on 8 cores).
+
+.. list-table:: Samples per clock into the DCT after the first row, three-lane build
+   :header-rows: 1
+   :widths: 40 18 18 12 12
+
+   * - Frame
+     - After the first row
+     - Over the two rows
+     - Rate
+     - Result
+   * - 4:2:2 1024 x 64, slice widths 8 and 1, progressive and interlaced
+     - 16.00
+     - 16.00
+     - 16
+     - pass
+   * - 4:2:2 512 x 96, slice width 2, progressive and interlaced
+     - 16.00
+     - 16.00
+     - 16
+     - pass
+   * - 4:4:4 512 x 64, slice width 8, progressive and bottom field first
+     - 23.53
+     - 23.53
+     - 24
+     - fail
+   * - 4:2:2 1024 x 64 with alpha, slice width 8, progressive and interlaced
+     - 16.00
+     - 16.00
+     - none
+     - reported
+   * - 4:4:4 512 x 64 with alpha, slice width 8
+     - 23.58
+     - 23.61
+     - none
+     - reported
+
+The three-lane run passes 28 of its 31 checks. The three that fail are the
+4:4:4 rate checks of the progressive frame (it runs twice) and of the
+interlaced frame, and each interlaced frame matches its progressive frame.
+The default build passes 20 of 20 with 15.85 samples per clock in 4:2:2,
+15.90 in 4:4:4, 10.67 and 12.00 with alpha, and its log is the same as
+before the three-lane build was added, apart from two new lines per frame.
+
+In the 4:4:4 frame the 1,536 row beats after the first row take 3,134
+cycles against 3,072 at 24 samples per clock. The testbench reports the
+fetch, the DCT and the fill, and a probe build, which is not part of the
+project, counted the reader words and read the fill's grant.
+
+.. list-table:: 4:4:4, slice width 8, after the first row, three-lane build
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Stage
+     - Behaviour
+   * - Fetch
+     - A row beat is offered in every cycle, so the read side never starves
+       the DCT.
+   * - DCT
+     - Row beats are held for 1,598 cycles, 62 more than the one beat in two
+       cycles that three lanes take. The extra cycles come from its Cb/Cr
+       output, which the fill holds.
+   * - Slice buffer fill
+     - The Cb/Cr stream is held for 66 cycles and the luma stream for none.
+       Every held cycle waits for the coding reader to release the buffer
+       that the fill needs next, and none waits for the luma stream of the
+       same group.
+   * - Slice buffer readers
+     - Each port gives 257 words per group of 8 macroblocks, 86 luma and 171
+       chroma words of which the last of each component is padded, and is
+       idle for 51 cycles over the 12 groups, about 4.25 at each handover.
+
+The fill is therefore the first stage that stalls, and the fetch and the
+DCT wait only behind it. A group takes about 261 cycles at every reader port
+against 256 at the fill, and with four buffers the fill of group g+4 waits
+for the coding of group g, so the front runs at the readers' period (24 x
+256 / 261.25 = 23.5). The same probe gave 23.53 on a 2048 x 64 frame at
+slice width 8 and 22.91 on the 512 x 64 frame at slice width 1, whose 33
+words per slice take 33 cycles against 32. On two lanes the fill takes a
+beat whenever its buffer is granted, so the default build's held cycles
+are the same wait, about 2.5 cycles per group (30 cycles over 12 groups of
+4:4:4, 60 over 24 groups of 4:2:2). In 4:2:2 on three lanes the readers
+take 12 pairs per clock against 8 at the fill, so the front holds 16.00.
+
+.. list-table:: Cost of the front test
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Step
+     - CPU time
+     - Wall time
+     - Peak memory
+   * - Build of the default testbench
+     - 35.6 s
+     - 28 s
+     - 366 MB
+   * - Run of the default testbench
+     - 14.2 s
+     - 15 s
+     - 13 MB
+   * - Build of the three-lane testbench
+     - 48.3 s
+     - 37 s
+     - 457 MB
+   * - Run of the three-lane testbench
+     - 20.6 s
+     - 21 s
+     - 13 MB
+
+``make test`` does not run the three-lane front test. Its 69 CPU-seconds
+would fit the CI time beside the 1,098 of the ``lanes3`` set, but the test
+fails its 4:4:4 rate checks (Known issues). Its coverage file stays in
+``front-lanes3``, which ``make coverage`` does not read.
+
 Unit testbenches
 ~~~~~~~~~~~~~~~~
 
@@ -862,10 +1004,10 @@ token path and the counter's quantizer stages (dv/rcount), the quantizer
 and the coder (``make test-ent``), the slice buffers at 12 pairs per clock
 (``make test-sbuf``), the fetch at 256 and 512 bits (``make test-fetch``)
 and rsl_proxy with triple 4:4:4 beats (``make test-proxy``, fed by a
-stand-in for the three-lane fetch). The front test at 24 samples per clock
-is not built yet. These proofs have a task at the three-lane size:
-``chain_lanes24``, ``fetch_rd_lanes3_outstanding4``, ``csr_check_alpha64``
-and ``pwr_regions27``, with their cover tasks.
+stand-in for the three-lane fetch). The front test runs at three lanes by
+hand only (see Front test on three lanes). These proofs have a task at the
+three-lane size: ``chain_lanes24``, ``fetch_rd_lanes3_outstanding4``,
+``csr_check_alpha64`` and ``pwr_regions27``, with their cover tasks.
 
 rsl_qsearch has no lane parameter, and its testbench (``make
 test-qsearch``) measures the slice rate that its decision loop sustains. The

@@ -351,7 +351,8 @@ placement come from synthesis only.
 | Slices of the clip set where a scale below the chosen one also fits | none | 7 (0.008%) | `make fill` |
 | Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure, proxy RTL | at most 35% | 24.99% and 24.90% over two frame periods, of 210,317 flops (alpha and proxy off, their regions never enabled), and 29.29% and 29.26% with the proxy on. Before the proxy stream it was 25.93% and 25.84% of 191,492 flops, so in enabled flops the duty without the proxy rose by 5.8% (known issues) | `make test-duty-4k` (duty_4k, duty_4k_proxy), weights from `make region-flops` |
 | Region enables after the block goes idle | none after 64 cycles | no ACTIVITY count of the 26 regions moved over the idle rest of either frame period (about 4.9 million cycles each, or 4.6 million with the proxy, starting about 1,000 cycles after the last port activity), nor after reset | `make test-duty-4k` (duty_4k, duty_4k_proxy) |
-| Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4), progressive and across the field boundary of an interlaced frame alike | `make test-front` |
+| Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4), progressive and across the field boundary of an interlaced frame alike, again on commit 225cc2a | `make test-front` |
+| Samples per clock into the DCT after the first macroblock row, three-lane build, 512-bit read bus, 200-cycle read latency | 24 in 4:4:4, 16 in 4:2:2 | 23.53 in 4:4:4, missed (known issues), and 16.00 in 4:2:2, progressive and across the field boundary alike, on commit 225cc2a. The slice buffer fill waits for the coding reader, whose groups take about 261 cycles against 256 | `make test-front-lanes3` (not in `make test`) |
 | Line coverage of rtl/, unit and top-level tests merged, the alpha coder's and the proxy unit tests included | at least 90% | 100% (4,896 of 4,896) on commit c051db6; 100% (4,905 of 4,905) with the data of the `lanes3` set merged in (its run on branch commit daaeee9 and the unit and default-build data of the CI run of commit 121293e, merged by hand with `dv/coverage/coverage.py`) | `make coverage` after `make test` |
 | Branch coverage of rtl/, same tests | at least 90% | 99.75% (1,963 of 1,968) on commit c051db6; 99.75% (1,969 of 1,974) with the `lanes3` data merged as above, and 157 of 157 cover points | `make coverage` after `make test` |
 | Test-plan cover points hit | all | 157 of 157 on commit c051db6 | `make coverage` after `make test` |
