@@ -85,7 +85,7 @@ endmodule
 
 // Bind into the testbench top. The path to the power controller's enables is kept here only.
 bind tb_rsl_venc tb_power_mon #(
-    .NUM_REGIONS(10 + 2 * NUM_COUNTERS)
+    .NUM_REGIONS(10 + 2 * NUM_COUNTERS + (NUM_LANES == 3 ? 1 : 0))
 ) u_power_mon (
     .clk(clk),
     .rst(ctl.rst),

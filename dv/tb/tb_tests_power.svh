@@ -25,6 +25,10 @@
   endfunction
 
 
+  function bit is_third_lane_region(int region);
+    return num_lanes == 3 && region == num_regions() - 1;
+  endfunction
+
   function bit is_proxy_region(int region);
     return region == proxy_region();
   endfunction
@@ -324,6 +328,7 @@
       int alpha_opened = 0;
       int out_of_range = 0;
       int proxy_opened = 0;
+      int lane_opened = 0;
       string remark = "";
       if (id < 0) return;
       if (proxy && tb_job_proxy(id, 1, -1) != 0) begin
@@ -392,6 +397,8 @@
           if (enabled != 0) alpha_opened++;
         end else if (is_proxy_region(r) && !proxy) begin
           if (enabled != 0) proxy_opened++;
+        end else if (is_third_lane_region(r) && !chroma444) begin
+          if (enabled != 0) lane_opened++;
         end else if (enabled == 0) begin
           never_enabled++;
         end
@@ -426,6 +433,13 @@
       if (!proxy) begin
         check(proxy_opened == 0, $sformatf(
               "frame %0d without the proxy: proxy region %0d never enabled", f,
+              proxy_region()));
+      end
+
+      // The third DCT lane is gated for the whole period of a 4:2:2 frame
+      if (num_lanes == 3 && !chroma444) begin
+        check(lane_opened == 0, $sformatf(
+              "frame %0d in 4:2:2: third DCT lane's region %0d never enabled", f,
               num_regions() - 1));
       end
       check(out_of_range == 0, $sformatf(
