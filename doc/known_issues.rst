@@ -79,25 +79,13 @@ here. A release has none of the feature or corruption entries.
        the flush came, and only the test's log gives the alpha beats read
        before the abort.
    * - Three-lane build
-     - Assembled and linted. ``make test`` builds its testbench (740
-       CPU-seconds) and runs the set ``lanes3`` on it (358 CPU-seconds), and
-       ``make test TB_LANES_SETS=`` leaves them out if the CI time cannot
-       take them. The set passes 56 of 56 since the DCT checker
-       assertion that sampled the reset cycle was corrected (the four
-       reset tests had failed on it). The tests run by hand
-       on it before are listed in
-       the verification guide (section Three-lane build, Runs on the
-       three-lane build). ``build_proxy``, which failed there in its page case
-       before the test placed the proxy planes at 64 bytes, passes in the
-       set. ``make coverage`` with the set's data passed when merged by hand
-       (README, Measured results). Not run yet: the rest of the ``ci`` set
-       on this build, ``make coverage`` inside a CI run, ``make elab`` of
-       the build, the long runs
-       ``perf_8k_444_sw8``, ``perf_8k_444_sw1``, ``perf_8k_444_high``,
-       ``perf_8k_alpha_444_sw8`` and ``perf_8k_alpha_444_sw1`` against
-       4.8, ``perf_8k_proxy_444_sw8``, ``perf_8k_proxy_444_sw1`` and
-       ``duty_4k_444``, the synthesis of the build, its netlist tests and
-       layouts.
+     - ``make test`` builds its testbench and runs the set ``lanes3`` on it,
+       and ``make test TB_LANES_SETS=`` leaves them out if the CI time
+       cannot take them. The set passes 56 of 56, and its coverage data was
+       merged in the CI run that landed commit d1c5209. Its 8K ratings pass
+       (README, Three-lane build) and ``make synth`` of the build passes at
+       the slow corner. Not run yet: the rest of the ``ci`` set on this
+       build, ``make elab`` of the build, its netlist tests and its layouts.
    * - Read rate of pictures narrower than a tile
      - Every line of such a picture is a short burst, and at most 16 bursts
        are in flight, so at a read latency of 200 cycles a 128 x 64 frame
@@ -119,12 +107,12 @@ here. A release has none of the feature or corruption entries.
        middle of a test is not reported.
    * - Scale search at the three-lane slice rate
      - With eight counters rsl_qsearch sustains one slice every 24 cycles
-       in its unit testbench (counter latency 16). A 4:2:2 slice of width 1
-       at 24 coefficients per clock takes about 21 cycles a pass, so the
-       fine bank waits about 1.5 cycles per slice there and no decision is
-       lost. The fill of that slice takes 32 cycles, so the wait is not
-       expected to cost frame time, but no three-lane top-level run has
-       measured it.
+       in its unit testbench (counter latency 16), against about 21 cycles
+       a pass for a 4:2:2 slice of width 1 at 24 coefficients per clock.
+       The 8K frames at slice width 1 on the three-lane build take 2.87
+       cycles per block in 4:4:4 against 2.72 at slice width 8, so the
+       search does not reach the 3.6 limit there. No 8K 4:2:2 frame at
+       slice width 1 has run on that build.
    * - Duty without the proxy
      - The proxy stream made the 4K60 duty without the proxy worse in
        enabled flops, although its percentage fell. ``duty_4k`` gives 24.99%
@@ -356,11 +344,11 @@ here. A release has none of the feature or corruption entries.
        rsl_qpre with its top four pairs tied to zero, because no 12-pair
        rsl_qpre exists yet. The unused lanes are left for synthesis to
        remove, which has not been checked.
-   * - Three-lane quantizer and coder not synthesized
-     - At NUM_LANES = 3 rsl_quant and rsl_ent have been simulated and
-       linted only. The third stage of rsl_ent_pack ORs two shifted 256-bit
-       nodes into a 768-bit chunk where the two-lane tree has one, and its
-       timing at 360 MHz is not measured.
+   * - Three-lane quantizer and coder not laid out
+     - At NUM_LANES = 3 rsl_quant (191,956 cells) and rsl_ent (224,488
+       cells) are timed only inside ``make synth SYNTH_PARAMS="NUM_LANES=3"``,
+       where neither has an endpoint among the design's 5,000 worst, which
+       end at +1,134 ps. Their layouts have not run.
    * - Three-lane proxy fed by a stand-in fetch
      - The three-lane build of the proxy testbench regroups the beats of the
        two-lane fetch into the beats of a three-lane fetch (triple 4:4:4
@@ -380,20 +368,17 @@ here. A release has none of the feature or corruption entries.
        blocked writes through a long stall. Only the three-lane build, whose
        triple beats stall at 304, reaches that state. No two-lane case does.
    * - Three-lane proxy at the top level
-     - At NUM_LANES = 3 rsl_proxy has run at the top level only in the small
-       proxy frames of the three-lane runs by hand. No synthesis or layout
-       has run on it.
+     - At NUM_LANES = 3 rsl_proxy codes the 8K 4:4:4 proxy frames of
+       ``perf_8k_proxy_444_sw8`` and ``perf_8k_proxy_444_sw1`` bit-exact and
+       is synthesized in the build (52,014 cells, 8 macros). It has not been
+       laid out at that size.
    * - Synthesis of the lane-count modules
      - rsl_qpre, rsl_qmul, rsl_tokenize, rsl_chain and rsl_rcount_counter
-       now take ``NUM_LANES``. ``make synth`` synthesizes each of them once
-       at the build's lane count. It has not run since they changed.
-       ``make synth-unit`` took three of them
-       at ``NUM_LANES = 3`` before placement, at the slow corner, with
-       positive slack on every path kind: rsl_chain 66,901 cells with the
-       worst register-to-register slack 1,967 ps (three prefix levels in
-       its second stage), rsl_tokenize 9,132 cells and 2,041 ps, rsl_qmul
-       51,777 cells and 1,361 ps. rsl_qpre and rsl_rcount_counter have not
-       been synthesized at 24 lanes.
+       take ``NUM_LANES``. ``make synth SYNTH_PARAMS="NUM_LANES=3"`` times
+       one counter on its own with its ports at the constraint budgets at
+       +412 ps (an operand enable to the 24-lane multiplier), with rsl_chain
+       67,168 cells, rsl_qmul 51,662 and rsl_tokenize 9,139. None of them
+       has been laid out at 24 lanes.
    * - Counter bank testbench at two lanes
      - rsl_rcount takes ``NUM_LANES`` and passes the padding count of each
        last beat to its counters, but ``make test-rcount`` builds the bank
@@ -439,8 +424,10 @@ here. A release has none of the feature or corruption entries.
        spare cycle. The unit test held that rate at a 200-cycle latency
        without 4 KB splits. Splits or a longer latency will slow the fetch
        below it, which the alpha limit of 4.8 cycles per block allows (it
-       needs 0.375 beats per clock), but no 8K 4:4:4 frame with alpha has
-       been run on the three-lane build.
+       needs 0.375 beats per clock). The 8K 4:4:4 frames with alpha on the
+       three-lane build take 3.12 and 3.06 cycles per colour block at slice
+       widths 8 and 1 against 2.72 and 2.87 without alpha, so the bus holds
+       the rate there with 4 KB splits and a 200-cycle latency.
    * - Three-lane slice buffers sign-off
      - The three-lane slice buffers run in their unit testbench, in the
        ownership proof and in the top-level runs by hand of the three-lane

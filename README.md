@@ -213,20 +213,39 @@ set). You run any other set by name:
 make test-top TB_VARIANT=lanes3 TB_SET=lanes_frames
 ```
 
-Before the set existed, these tests ran on the build one at a time, with
-every frame bit-exact against the reference model:
+The build's ratings were measured with `make test-top-long TB_VARIANT=lanes3
+TB_LONG_SET=lanes3_long` and `make test-duty-4k TB_VARIANT=lanes3
+TB_DUTY_SET=lanes3_duty` on commit fedef45, at a read latency of 200
+cycles and 10% write backpressure, every frame bit-exact against the
+reference model. The testbench was built without coverage, and the eight
+8K runs took 816 to 1,382 CPU-seconds each.
 
-| Tests | Result |
-|---|---|
-| `lanes_frames` (one small frame of each kind) | 9 of 9 pass on commit a0ebef6. `alpha_frame_444` and `alpha_frame_422` had failed only the 8K alpha limit, which their test now judges with `+timed` alone, because a 128 x 64 frame is bound by the read latency (known issues) |
-| `lanes` (CONFIG and plane alignment) | 4 of 4 pass |
-| `clips_sw8`, `clips_sw1` | pass |
-| `alpha_clips_444_sw*`, `il_clips_444_sw*`, `proxy_clips_444_sw*` (slice widths 8, 4, 2 and 1) | 12 of 12 pass |
-| `alpha_clips_422_sw8`, `il_clips_422_sw8`, `proxy_clips_422_sw8` | pass |
-| `builds` set | 7 of 8 pass. `build_proxy` failed in its page case, whose plane offsets the three-lane build rejects with code 5; the test now rounds them to the build's alignment, and it passes in the `lanes3` set |
+| Test | Frame | Limit | Cycles per 8x8 block |
+|---|---|---|---|
+| `perf_8k_444_sw8` | 8192 x 4320 4:4:4 12-bit, slice width 8 | 3.6 | 2.72 (4,516,384 cycles for 1,658,880 blocks) |
+| `perf_8k_444_sw1` | the same at slice width 1 | 3.6 | 2.87 |
+| `perf_8k_444_high` | the same at the high rate, slice width 8 | reported | 2.72 |
+| `perf_8k_422_lanes3` | 8192 x 4320 4:2:2 10-bit, slice width 8 | 4.4 | 4.00 |
+| `perf_8k_alpha_444_sw8`, `perf_8k_alpha_444_sw1` | 8192 x 4320 4:4:4 12-bit with alpha, per colour block | 4.8 | 3.12 and 3.06 |
+| `perf_8k_proxy_444_sw8`, `perf_8k_proxy_444_sw1` | 8192 x 4320 4:4:4 12-bit with the proxy, over the blocks of both frames | 3.6 | 2.77 and 2.89 |
+| `duty_4k_444_lanes3` | 3840 x 2160 4:4:4 12-bit at 60 frames per second | 35% duty | 2.73, and 23.54% of 296,857 flops in each of two frame periods |
 
-None of the build's ratings has been measured, and it has not been
-synthesized or laid out (known issues, three-lane build).
+The duty weighs each region by dv/tb/region_flops_lanes3.txt (`make
+region-flops`). `duty_4k_422_lanes3` gave 20.63% in 4:2:2 but failed two
+testbench checks, which counted 26 regions where the build has 27 and
+expected the third lane's region to open in 4:2:2, and it is run again
+with the checks corrected (known issues).
+
+`make test-front-lanes3` measures 23.53 samples per clock into the DCT
+in 4:4:4 against 24, so it fails (known issues, three-lane front rate),
+while the 8K 4:4:4 frames above stay inside 3.6.
+
+`make synth SYNTH_PARAMS="NUM_LANES=3"` on commit 5cf3292 gives +974 ps
+of setup slack at the slow corner (rsl_csr's flush register to an
+ACTIVITY counter of rsl_pwr), with 4,482,874 cells, 318,554 flops and 109
+RAM macros, and +412 ps for one counter on its own. It took 17 minutes at
+two parts at a time beside the 8K runs. Its netlist tests and layouts are
+listed in the known issues.
 
 ## Release 1.0
 
