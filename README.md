@@ -355,9 +355,9 @@ placement come from synthesis only.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cycles per 8x8 block, 8192 x 4320 4:2:2 10-bit frame, slice width 8, 200-cycle read latency, 10% write backpressure | at most 4.4 | 4.29 on the proxy RTL (commit e9d6e44), 4,744,873 cycles, the same as on the alpha RTL and in release 1.0 | `make test-top-long TB_LONG_SET=perf_8k` (perf_8k_sw8) |
-| Cycles per 8x8 block, the same frame at slice width 1 | at most 4.4 | 4.33 on the proxy RTL, as before it | `make test-top-long TB_LONG_SET=perf_8k` (perf_8k_sw1) |
-| Cycles per 8x8 block, 8192 x 4320 4:2:2 10-bit interlaced frame woven from two testsrc2 frames, top field first, slice widths 8 and 1, same latency and backpressure | at most 4.4 | 4.18 at slice width 8, 4.29 at slice width 1, on the proxy RTL as before it | `make test-top-long TB_LONG_SET=perf_8k` (perf_8k_il_sw8, perf_8k_il_sw1) |
+| Cycles per 8x8 block, 8192 x 4320 4:2:2 10-bit frame, slice width 8, 200-cycle read latency, 10% write backpressure | at most 4.4 | 4.29 on this tree's RTL (commit fedef45, the three-lane logic in every unit), 4,744,873 cycles, the same as on the proxy and alpha RTL and in release 1.0 | `make test-top-long TB_LONG_SET=perf_8k` (perf_8k_sw8) |
+| Cycles per 8x8 block, the same frame at slice width 1 | at most 4.4 | 4.33 (4,788,223 cycles) on commit fedef45, as on the proxy RTL and before it | `make test-top-long TB_LONG_SET=perf_8k` (perf_8k_sw1) |
+| Cycles per 8x8 block, 8192 x 4320 4:2:2 10-bit interlaced frame woven from two testsrc2 frames, top field first, slice widths 8 and 1, same latency and backpressure | at most 4.4 | 4.18 at slice width 8 (4,618,843 cycles), 4.29 at slice width 1 (4,745,726), on commit fedef45 as on the proxy RTL and before it | `make test-top-long TB_LONG_SET=perf_8k` (perf_8k_il_sw8, perf_8k_il_sw1) |
 | Cycles per 8x8 block over the blocks of both frames, 8192 x 4320 4:2:2 10-bit descriptor with the proxy, slice widths 8 and 1, 200-cycle read latency, 10% write backpressure, proxy RTL (commit e9d6e44) | at most 4.4 | 4.31 at slice width 8 (5,964,651 cycles for 1,382,400 blocks), 4.33 at slice width 1 | `make test-top-long TB_LONG_SET=proxy_long` (perf_8k_proxy_sw8, perf_8k_proxy_sw1) |
 | Cycles per 8x8 block, 3840 x 2160 4:2:2 10-bit frames, slice width 8, 200-cycle read latency, 10% write backpressure, proxy RTL | at most 4.4 (stated for 8K 4:2:2) | 4.17 over two frames (4.19 and 4.16), as before the proxy stream. With the proxy, 4.19 over the blocks of both frames of two descriptors (4.20 and 4.19) | `make test-duty-4k` (duty_4k, duty_4k_proxy) |
 | Cycles per 8x8 block, 1920 x 1080, 4:2:2 at slice widths 8 and 1, 4:4:4 at width 8 | at most 4.4 (stated for 8K 4:2:2) | 4.29 each | `make test-top-long` (perf_1080_*) |
