@@ -345,11 +345,11 @@ Targets outside CI:
 
 ## Measured results
 
-Every figure below was measured by the make target or script named beside it.
-The quarter-resolution proxy changed rsl_fetch, rsl_csr, rsl_pack, rsl_pwr
-and rsl_venc. A row that says "this RTL" was measured on the RTL before
-that change, and so were the synthesis, netlist, 8K and duty rows. The
-test, coverage, formal, mutant and CI rows are of this tree where they say so.
+Every figure below was measured by the make target or script named beside it,
+on the commit that its row names. The 8K rows without the proxy are of this
+tree's RTL. The other duty and 8K rows come from the proxy RTL (commit
+e9d6e44), which the three-lane logic has since changed in every unit while
+keeping the default build's logic (README, Release 1.0).
 Simulation figures come from Verilator at the RTL. Timing figures before
 placement come from synthesis only.
 
