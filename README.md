@@ -349,7 +349,7 @@ Every figure below was measured by the make target or script named beside it,
 on the commit that its row names. The 8K rows without the proxy are of this
 tree's RTL. The other duty and 8K rows come from the proxy RTL (commit
 e9d6e44), which the three-lane logic has since changed in every unit while
-keeping the default build's logic (README, Release 1.0).
+keeping the default build's logic (section Release 1.0).
 Simulation figures come from Verilator at the RTL. Timing figures before
 placement come from synthesis only.
 
