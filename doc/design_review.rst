@@ -352,8 +352,7 @@ built. The reviewer recomputed the sample and byte rates of 8K60 4:4:4, the
 budget gives, 16 KB in flight against 12.1 KB for 700 ns (about 13.1 KB
 after 4 KB splits), the ring slots and macro counts, the 21-clock slice at
 slice width 1, the alpha coder's rate and the 4.8 limit with alpha, and
-found them right. The three faults below were reported. Tests that are not
-built yet are named as such and are in the known-issues list.
+found them right. The three faults below were reported.
 
 .. list-table:: Third DCT lane findings
    :header-rows: 1
@@ -378,10 +377,9 @@ built yet are named as such and are in the known-issues list.
        descriptor that breaks this ends with code 5 before any memory
        traffic. CONFIG gives the alignment (interface document, sections
        Register map, Descriptor and Three-lane build).
-     - Top-level tests align_stride, align_addr and align_proxy_stride
-       (built, and run on the default build only until the three-lane RTL
-       is in) and config_reg; the short set on the three-lane build with
-       64-byte strides (not built yet)
+     - Top-level tests align_stride, align_addr, align_proxy_stride and
+       config_reg, run on both builds, and the ``lanes3`` set, whose
+       strides and plane addresses are multiples of 64
    * - 26
      - Every other cycle the hold at lane 0's output releases 8 luma pairs
        while lanes 1 and 2 give 8 chroma pairs, 16 writes to one slice
@@ -405,9 +403,11 @@ built yet are named as such and are in the known-issues list.
      - Moderate
      - rsl_proxy closes a proxy tile every 16 macroblocks, half a fetch
        tile, so its buffers and its 8-beat bursts stay as they are.
-     - Proxy unit testbench behind a 512-bit fetch, and the 8K 4:4:4 proxy
-       runs perf_8k_proxy_444_sw8 and perf_8k_proxy_444_sw1 on the
-       three-lane build (all not built yet)
+     - proxy_tiles_444 in the ``lanes3`` set, and the 8K 4:4:4 proxy runs
+       perf_8k_proxy_444_sw8 and perf_8k_proxy_444_sw1 on the three-lane
+       build (2.77 and 2.89 cycles per block). The proxy unit testbench
+       runs at three lanes behind a stand-in for the 512-bit fetch (known
+       issues)
 
 Lesser points taken into the design: a reader word of 24 coefficients never
 spans two slices or two components, because the last word of each is padded
