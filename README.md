@@ -229,12 +229,12 @@ reference model. The testbench was built without coverage, and the eight
 | `perf_8k_alpha_444_sw8`, `perf_8k_alpha_444_sw1` | 8192 x 4320 4:4:4 12-bit with alpha, per colour block | 4.8 | 3.12 and 3.06 |
 | `perf_8k_proxy_444_sw8`, `perf_8k_proxy_444_sw1` | 8192 x 4320 4:4:4 12-bit with the proxy, over the blocks of both frames | 3.6 | 2.77 and 2.89 |
 | `duty_4k_444_lanes3` | 3840 x 2160 4:4:4 12-bit at 60 frames per second | 35% duty | 2.73, and 23.54% of 296,857 flops in each of two frame periods |
+| `duty_4k_422_lanes3` | 3840 x 2160 4:2:2 10-bit at 60 frames per second | 35% duty | 4.01, and 20.63% in each of two frame periods, the third lane's region closed throughout |
 
 The duty weighs each region by dv/tb/region_flops_lanes3.txt (`make
-region-flops`). `duty_4k_422_lanes3` gave 20.63% in 4:2:2 but failed two
-testbench checks, which counted 26 regions where the build has 27 and
-expected the third lane's region to open in 4:2:2, and it is run again
-with the checks corrected (known issues).
+region-flops`). The two duty runs are of commit 15124f0, whose testbench counts
+the third lane's region, and in both no ACTIVITY count moved over the idle
+rest of either frame period.
 
 `make test-front-lanes3` measures 23.53 samples per clock into the DCT
 in 4:4:4 against 24, so it fails (known issues, three-lane front rate),
