@@ -24,8 +24,10 @@ def read_points(path):
             line = int(fields.get("l", "0"))
             hierarchy = fields.get("h", "")
             if kind == "user":
+                # Drop a generate block that guards a point by a parameter, which Verilator
+                # joins to the point name, so that the label is the same in every build
                 scope = re.sub(r"^.*?u_rsl_cover\w*\.?", "", hierarchy)
-                scope = re.sub(r"\.?" + re.escape(name) + "$", "", scope)
+                scope = re.sub(r"(^|\.)(\w+?__DOT__)*" + re.escape(name) + "$", "", scope)
                 key = (source, "user", name, scope)
             else:
                 key = (source, kind, name, line, int(fields.get("n", "0")))
@@ -41,6 +43,12 @@ def spans(text, line):
         low, _, high = part.partition("-")
         result.update(range(int(low), int(high or low) + 1))
     return result or {line}
+
+
+def read_declared(path):
+    """Names of the labelled cover properties of a source file"""
+    with open(path, encoding="utf-8") as source:
+        return set(re.findall(r"^\s*(c_\w+)\s*:\s*cover\s+property", source.read(), re.M))
 
 
 def read_exclusions(path):
@@ -135,14 +143,26 @@ def main():
     # Cover points of the test plan, each hit at least once
     covers = collections.Counter()
     for cover_file in cover_files:
-        found = False
+        found = set()
         for key, count in points.items():
             if key[1] == "user" and key[0] == cover_file:
                 label = f"{key[3]}.{key[2]}" if key[3] else key[2]
                 covers[label] += count
-                found = True
+                found.add(key[2])
         if not found:
             print(f"FAIL: no cover points from {cover_file} in the data")
+            failed = True
+            continue
+
+        # A point of the file that no build instantiated would otherwise go unreported
+        try:
+            declared = read_declared(cover_file)
+        except OSError as error:
+            print(f"FAIL: {error}")
+            failed = True
+            continue
+        for name in sorted(declared - found):
+            print(f"FAIL: cover point {name} of {cover_file} is in no build's data")
             failed = True
     missed = [label for label, count in covers.items() if count == 0]
     print(f"cover points: {len(covers) - len(missed)} of {len(covers)} hit")
