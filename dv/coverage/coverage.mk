@@ -6,11 +6,15 @@
 # of the unit tests, of the default build's ci set and of the three-lane build's sets in
 # TB_LANES_SETS. The other top-level builds are not instrumented, as their sets repeat tests
 # of the default build on other parameters. A test in TB_KNOWN_FAIL adds its file when it has one.
+# Only the three-lane build holds the points of dv/tb/tb_lanes3_cover.sv, so they are expected
+# only when TB_LANES_SETS names a set.
 
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_UNITS := alpha common csr dct ent fetch front pack proxy qsearch rcount sbuf
 COVERAGE_COVER_FILES := dv/checkers/rsl_cover.sv dv/alpha/tb_alpha_cover.sv dv/tb/tb_alpha_cover.sv \
 	dv/tb/tb_interlaced_cover.sv dv/tb/tb_proxy_cover.sv dv/fetch/tb_fetch_cover.sv
+# Points that only the three-lane build instantiates, expected when its sets run
+COVERAGE_COVER_FILES += $(if $(TB_LANES_SETS),dv/tb/tb_lanes3_cover.sv)
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_TARGET := 90
 

@@ -61,7 +61,7 @@ TB_DPI_OBJ := $(BUILD)/tb/tb_dpi.o
 TB_SV := dv/tb/tb_power_mon.sv dv/tb/tb_ctl_if.sv dv/tb/tb_axil_if.sv dv/tb/tb_pkg.sv \
 	dv/tb/tb_axi_rd_mem.sv dv/tb/tb_axi_wr_mem.sv dv/tb/tb_rsl_venc.sv
 TB_SV += dv/tb/tb_alpha_cover.sv dv/tb/tb_alpha_long_cover.sv dv/tb/tb_interlaced_cover.sv \
-	dv/tb/tb_proxy_cover.sv
+	dv/tb/tb_proxy_cover.sv dv/tb/tb_lanes3_cover.sv
 TB_DEPS := $(TB_SV) $(wildcard dv/tb/*.svh) $(CHECKER_FILES) $(RTL_LIST) $(MACRO_LIST) \
 	$(shell cat $(RTL_LIST) $(MACRO_LIST) 2>/dev/null) rtl/rsl_defs.vh
 # The reference model library comes from the model's own fragment
