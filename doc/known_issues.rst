@@ -454,11 +454,6 @@ here. A release has none of the feature or corruption entries.
        build only. They have not been synthesized, timed or laid out, and
        the front test does not yet measure 24 samples per clock through
        them.
-   * - Three-lane slice buffer cover points
-     - The cover points of the three-lane fill and readers
-       (dv/checkers/rsl_sbuf_wr3_chk.sv, dv/checkers/rsl_sbuf_rd3_chk.sv)
-       are hit by ``make test-sbuf``, but they are not in the test-plan cover
-       files that ``make coverage`` reports.
    * - Three-lane slice buffer proof is bounded
      - ``sbuf_lanes3_mb1`` is a bounded check at depth 26, because neither
        abc pdr nor k-induction closed within the time of a CI task. abc pdr

@@ -505,7 +505,10 @@ out, that a row read takes each bank of a half once, and that padding sits
 only at the top of the last word of a component and reads as zero. Their
 cover points include 16 pairs written in one cycle (``c_write_peak``), a
 luma column held back by a Cb/Cr column (``c_luma_wait``) and padded words of
-one and two quads (``c_padded_word``, ``c_pad_one``, ``c_pad_two``).
+one and two quads (``c_padded_word``, ``c_pad_one``, ``c_pad_two``). The
+top-level testbench repeats every one of them as a test-plan point of the
+three-lane build (``c_lanes3_*``, verification guide, section Cover points
+of the three-lane build).
 
 The ownership proof (``sbuf_mb1``) has the scan bit as a free input, so the
 scan may change from group to group. It also proves that a group keeps its

@@ -650,6 +650,98 @@ descriptors of finding 25 of the design review must be coded as before and
        past a 64-byte boundary
      - Code 5, no memory traffic, then a valid proxy frame
 
+Cover points of the three-lane build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The points of the three-lane paths are in dv/tb/tb_lanes3_cover.sv, which
+only the top-level testbench compiles, so only the top-level sets can hit
+them. They are bound into rsl_dct_luma, rsl_sbuf_wr3 and rsl_sbuf_rd3, which
+exist only at NUM_LANES = 3, and into rsl_fetch_walk under a generate block
+that requires RD_DATA_W = 512. The default build's data therefore holds none
+of them. ``make coverage`` lists the file among the test-plan cover files
+only while ``TB_LANES_SETS`` names a set, and it fails on any point of a
+listed file that no build's data holds, as well as on any point that was
+never hit. The set ``lanes3`` must hit every one of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Point
+     - Event
+   * - ``c_lanes3_luma_pair``
+     - The last column of luma block 2i+1 leaves DCT lane 0 and is paired
+       with the held column of block 2i (4:4:4)
+   * - ``c_lanes3_write_peak``
+     - A slice buffer takes 16 pair writes in one cycle, 8 luma and 8 Cb/Cr
+   * - ``c_lanes3_luma_wait``
+     - A luma column waits in the skid for a Cb/Cr column bound for the same
+       half of the same buffer
+   * - ``c_lanes3_release``
+     - A 4:4:4 buffer is released after both fill streams have finished it
+   * - ``c_lanes3_padded_word``
+     - A reader hands on a 24-coefficient word whose padding is marked, the
+       last word of a slice's component
+   * - ``c_lanes3_pad_one``, ``c_lanes3_pad_two``
+     - The same with one quad and with two quads of padding
+   * - ``c_lanes3_held_only``
+     - A reader word is taken from the held row alone, with no row read
+   * - ``c_lanes3_read_4k_split``
+     - The second burst of a line that rsl_fetch split at a 4 KB page on the
+       512-bit read bus
+   * - ``c_lanes3_tile_line_split``
+     - The same for a whole tile line of 16 beats (1,024 bytes)
+
+The seven points from ``c_lanes3_write_peak`` to ``c_lanes3_held_only``
+repeat the cover points of the three-lane fill and reader checkers
+(dv/checkers/rsl_sbuf_wr3_chk.sv and dv/checkers/rsl_sbuf_rd3_chk.sv),
+which ``make test-sbuf`` still hits in the unit testbench. The top-level
+set reaches every one of them, so none is left to the unit testbench alone.
+
+The ``lanes3`` testbench was rebuilt with these points and the set run with
+two jobs (``make test-top-lanes3 TB_TEST_JOBS=2``). All 56 tests passed
+bit-exact in 395 CPU-seconds, and every point was hit without a test added
+to the set. Their data was merged with a run of the default build's ``ci``
+set (121 of 121 passed) by the steps of ``make coverage``, with the
+test-plan cover files of those two builds. dv/coverage/coverage.py then
+passed with 139 of 139 cover points hit, 99.82% of lines (4,862 of 4,871)
+and 98.51% of branches (1,915 of 1,944). The unit tests were not part of
+that merge.
+
+.. list-table:: Hits in the set ``lanes3``
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Point
+     - Hits
+   * - ``c_lanes3_luma_pair``
+     - 20,340
+   * - ``c_lanes3_write_peak``
+     - 154,558
+   * - ``c_lanes3_luma_wait``
+     - 152,537
+   * - ``c_lanes3_release``
+     - 1,381
+   * - ``c_lanes3_padded_word``
+     - 33,028
+   * - ``c_lanes3_pad_one``
+     - 13,832
+   * - ``c_lanes3_pad_two``
+     - 19,196
+   * - ``c_lanes3_held_only``
+     - 412,472
+   * - ``c_lanes3_read_4k_split``
+     - 5,194
+   * - ``c_lanes3_tile_line_split``
+     - 1,150
+
+The testbench pads every plane stride by 0 to 2 units of 64 bytes and
+places each plane at a random multiple of 64 bytes, so lines cross 4 KB
+pages in most tests of the set. Whole tile lines of 16 beats are split in
+``build_frames``, ``build_speed``, ``build_alpha``, ``build_interlaced``,
+``build_proxy``, ``proxy_read_error`` and ``proxy_tiles_444``, each of which
+codes a picture at least 512 samples wide.
+
 Runs of the set
 ~~~~~~~~~~~~~~~
 
@@ -1409,7 +1501,10 @@ A 4:4:4 beat needs 1.5 bus beats, so the read bus limits an unthrottled
 4:4:4 frame to 0.667 beats per clock. The 0.750 of the small frame comes
 from tiles already in the ring when the last row starts. The cover point
 ``c_read_4k_split_512`` of dv/fetch/tb_fetch_cover.sv counts a tile line
-split at a 4 KB page on the 512-bit bus.
+split at a 4 KB page on the 512-bit bus. At the top level the three-lane
+build counts the same event in ``c_lanes3_read_4k_split``, and
+``c_lanes3_tile_line_split`` counts it for whole tile lines of 16 beats
+(see Cover points of the three-lane build).
 
 At its default parameters rsl_fetch must stay the two-lane logic that it was
 before NUM_LANES. ``make equiv-fetch`` takes that RTL from git (revision
