@@ -701,12 +701,14 @@ set reaches every one of them, so none is left to the unit testbench alone.
 The ``lanes3`` testbench was rebuilt with these points and the set run with
 two jobs (``make test-top-lanes3 TB_TEST_JOBS=2``). All 56 tests passed
 bit-exact in 395 CPU-seconds, and every point was hit without a test added
-to the set. Their data was merged with a run of the default build's ``ci``
-set (121 of 121 passed) by the steps of ``make coverage``, with the
-test-plan cover files of those two builds. dv/coverage/coverage.py then
-passed with 139 of 139 cover points hit, 99.82% of lines (4,862 of 4,871)
-and 98.51% of branches (1,915 of 1,944). The unit tests were not part of
-that merge.
+to the set. Their data was merged by the steps of ``make coverage`` with
+runs of the default build's ``ci`` set (121 of 121 passed),
+``make test-fetch`` and ``make test-alpha`` (both passed), and
+dv/coverage/coverage.py was given every test-plan cover file that
+``make coverage`` lists. It passed with 167 of 167 cover points hit, 99.82%
+of lines (4,873 of 4,882) and 98.67% of branches (1,930 of 1,956).
+``make coverage`` itself was not run, because the other ten unit tests were
+not run and it fails without their data.
 
 .. list-table:: Hits in the set ``lanes3``
    :header-rows: 1
