@@ -431,7 +431,10 @@ here. A release has none of the feature or corruption entries.
    * - Three-lane slice buffers sign-off
      - The three-lane slice buffers run in their unit testbench, in the
        ownership proof and in the top-level runs by hand of the three-lane
-       build only. They have not been synthesized, timed or laid out.
+       build only. They are timed only inside ``make synth
+       SYNTH_PARAMS="NUM_LANES=3"`` (rsl_sbuf 183,635 cells and 72 macros,
+       no endpoint among the design's 5,000 worst) and have not been laid
+       out.
        The front test takes 23.53 samples per clock through them in 4:4:4
        against 24 (see Three-lane front rate).
    * - Three-lane front rate
@@ -447,11 +450,6 @@ here. A release has none of the feature or corruption entries.
        Front test on three lanes). The default build's figures of 15.85 and
        15.90 against 16 come from the same wait, about 2.5 cycles per
        group, and its front test holds no frame to the rate.
-   * - Three-lane slice buffer cover points
-     - The cover points of the three-lane fill and readers
-       (dv/checkers/rsl_sbuf_wr3_chk.sv, dv/checkers/rsl_sbuf_rd3_chk.sv)
-       are hit by ``make test-sbuf``, but they are not in the test-plan cover
-       files that ``make coverage`` reports.
    * - Three-lane slice buffer proof is bounded
      - ``sbuf_lanes3_mb1`` is a bounded check at depth 26, because neither
        abc pdr nor k-induction closed within the time of a CI task. abc pdr
