@@ -1,7 +1,8 @@
 // Test plan cover points
 
 module rsl_cover #(
-    parameter int AXI_DATA_W = 256
+    parameter int AXI_DATA_W = 256,
+    parameter int RD_DATA_W  = 256
 ) (
     input logic        clk,
     input logic        rst,
@@ -26,6 +27,7 @@ module rsl_cover #(
 );
 
   localparam int BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int READ_BEAT_BYTES = RD_DATA_W / 8;
 
   logic        frame_complete;
   logic [ 3:0] format;
@@ -95,7 +97,7 @@ module rsl_cover #(
   cover property (@(posedge clk) disable iff (rst) $rose(flush) && m_axi_awvalid && !m_axi_awready);
 
   // Track the end of the last burst and whether it stopped short at a 4 KB boundary
-  assign ar_next_end = m_axi_araddr + 40'(BEAT_BYTES) * (40'(m_axi_arlen) + 40'd1);
+  assign ar_next_end = m_axi_araddr + 40'(READ_BEAT_BYTES) * (40'(m_axi_arlen) + 40'd1);
   assign aw_next_end = m_axi_awaddr + 40'(BEAT_BYTES) * (40'(m_axi_awlen) + 40'd1);
 
   always_ff @(posedge clk) begin
@@ -233,7 +235,8 @@ module rsl_cover_code (
 endmodule
 
 bind rsl_venc rsl_cover #(
-    .AXI_DATA_W(AXI_DATA_W)
+    .AXI_DATA_W(AXI_DATA_W),
+    .RD_DATA_W (RD_DATA_W)
 ) u_rsl_cover (
     .clk           (clk),
     .rst           (rst),
