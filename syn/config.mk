@@ -48,7 +48,11 @@ export PLACE_DENSITY ?= 0.45
 endif
 ifeq ($(UNIT),rsl_fetch)
 # Face the ring macros' clock pins to the core, because at the die edge they put 800 ps of insertion delay on every register
+ifeq ($(filter NUM_LANES=3,$(UNIT_PARAMS)),)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pnr/fetch_macros.tcl
+else
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pnr/fetch_macros_lanes3.tcl
+endif
 endif
 ifeq ($(UNIT),rsl_proxy)
 # Face the tile buffer macros' pin edges to the open core, because placed face to face their read data pins overflowed global routing
