@@ -40,7 +40,7 @@ for item in "$@"; do
 
   echo "flops: $entry, activity from $scope"
   if ! make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo_dir/syn/config.mk" \
-    WORK_HOME="$work" UNIT="$unit" UNIT_PARAMS="$params" UNIT_RTL_DIR="$work/rtl" \
+    WORK_HOME="$work" UNIT="$unit" UNIT_PARAMS="$params" UNIT_RTL_DIR="$work/rtl" NUM_CORES="${NUM_CORES:-3}" \
     run RUN_SCRIPT="$pnr_dir/flop_share.tcl" RUN_LOG_NAME_STEM=flops \
     PNR_REPORT="$work/flops.txt" PNR_ACTIVITY="$activity" \
     PNR_SCOPE="tb_rsl_venc/${scope//.//}" >"$work/flops.log" 2>&1; then
