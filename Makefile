@@ -93,6 +93,7 @@ help:
 	@echo "make synth-unit UNIT=name   ASAP7 synthesis and timing of one unit (not in CI)"
 	@echo "make region-flops   flops per clock region, written to dv/tb/region_flops.txt"
 	@echo "make pnr      ASAP7 layout of every block, with power from simulation (not in CI)"
+	@echo "make pnr-lanes3   ASAP7 layout of the blocks that are new or wider on the three-lane build"
 	@echo "make pnr-stage PNR_BLOCKS=...   timing and clock trees of a layout stopped before routing ended"
 
 # Continuous integration. The proofs run first and alone, because each has a wall-clock
@@ -499,7 +500,7 @@ formal:
 	FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) FORMAL_JOBS=$(FORMAL_JOBS) formal/run.sh $(BUILD) $(FORMAL_PROOFS)
 
 # Layout, unit by unit, with power from a traced top-level simulation (not in CI)
-# Example: make pnr PNR_BLOCKS="rsl_csr rsl_pack"
+# Example: make pnr PNR_BLOCKS="rsl_csr rsl_proxy"
 # The include is optional because the mutant copies hold no syn/.
 
 -include syn/pnr/pnr.mk
