@@ -77,6 +77,18 @@ proc match_flop_activity { table_path scope apply } {
       set name [format {%s[%d][%d]} $memory [expr { $word * $widened($memory) + $bit / $width }] \
         [expr { $bit % $width }]]
     }
+    # Give a flop without a register name that drives an output port the port's bit,
+    # because synthesis can drop the name of a register that is assigned to a port
+    if { ![info exists bits($name)] && [regexp {(^|/)_\d+_(/QN?)?$} $name] } {
+      set net [get_nets -quiet -of_objects $pin]
+      if { $net != "" } {
+        set driven [get_ports -quiet [get_full_name $net]]
+        if { $driven != "" && [get_property $driven direction] == "output"
+          && [info exists bits([get_full_name $driven])] } {
+          set name [get_full_name $driven]
+        }
+      }
+    }
     if { ![info exists bits($name)] } {
       if { [regexp {(^|/)_\d+_(/QN?)?$} $name] } {
         incr renamed
