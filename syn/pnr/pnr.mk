@@ -28,14 +28,19 @@ PNR_BLOCKS ?= rsl_sbuf_bank rsl_code rsl_alpha_token rsl_fifo:WIDTH=288,DEPTH=4 
 	rsl_alpha_code rsl_ent_word rsl_sbuf_rd rsl_fifo:WIDTH=256,DEPTH=16 rsl_csr rsl_ent_pack \
 	rsl_qsearch rsl_qmul rsl_proxy rsl_fetch rsl_dct_lane rsl_chain rsl_qpre
 
-# Blocks that are new or wider on the three-lane build, laid out with make pnr-lanes3.
+# Blocks that are new or wider on the three-lane build, laid out with make pnr-lanes3,
+# smallest first. Cells after synthesis:
+#   rsl_sbuf_bank3      3,385    rsl_sbuf_rd3          38,060    rsl_sbuf_wr3     52,668
+#   rsl_tokenize        9,132    rsl_ent_pack          45,174    rsl_fetch        57,962
+#   rsl_ent_word       25,372    rsl_qmul              51,777    rsl_qpre         66,871
+#   rsl_sbuf_rd3 ahead 37,365    rsl_proxy             52,058    rsl_chain        66,901
 # rsl_code takes no lane count and is the same block on both builds. rsl_ent_pack takes
 # the SIDE_W of rsl_ent. rsl_sbuf_rd3 is laid out as the coarse reader and again as a
-# reader with its read-ahead FIFO.
-PNR_LANES3_BLOCKS ?= rsl_sbuf_bank3 rsl_sbuf_wr3 rsl_sbuf_rd3 rsl_sbuf_rd3:AHEAD_ROWS=64 \
-	rsl_tokenize:NUM_LANES=3 rsl_ent_word:NUM_LANES=3 rsl_ent_pack:NUM_LANES=3,SIDE_W=20 \
-	rsl_qmul:NUM_LANES=3 rsl_chain:NUM_LANES=3 rsl_qpre:NUM_LANES=3 rsl_proxy:NUM_LANES=3 \
-	rsl_fetch:NUM_LANES=3
+# reader with its read-ahead FIFO, whose words are macros.
+PNR_LANES3_BLOCKS ?= rsl_sbuf_bank3 rsl_tokenize:NUM_LANES=3 rsl_ent_word:NUM_LANES=3 \
+	rsl_sbuf_rd3:AHEAD_ROWS=64 rsl_sbuf_rd3 rsl_ent_pack:NUM_LANES=3,SIDE_W=20 \
+	rsl_qmul:NUM_LANES=3 rsl_proxy:NUM_LANES=3 rsl_sbuf_wr3 rsl_fetch:NUM_LANES=3 \
+	rsl_qpre:NUM_LANES=3 rsl_chain:NUM_LANES=3
 
 # Instance of each block in the top-level testbench whose activity it takes, by the whole
 # entry with ':', ',' and '=' written as '_', or else by the module name. The counter's
