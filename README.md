@@ -448,8 +448,14 @@ that step.
 | rsl_alpha_buf | part of rsl_alpha, whole (its four group RAMs are macros) | 14,496 | +618 | +28 | 6.194 | pass on this RTL: its router violations fell from 4,093 after the first detailed-routing iteration through 797, 540, 30, 4, 1 and 1 to none | 70 min with a peak of 10.3 GB, of which 55 min of detailed routing on 2 threads beside smaller routes and synthesis, load average 4 to 10 on 8 cores |
 | rsl_alpha_code | part of rsl_alpha, whole | 15,947 | +1098 | +29 | 0.831 | pass | 43 min with a peak of 6.4 GB, its detailed route beside the 8-core CI run, load average about 10 on 8 cores |
 
-AXI_DATA_W = 128, the shipped parameter that might have shrunk rsl_pack,
-leaves it at 67,333 cells, so rsl_pack is laid out at its full size.
+The proxy stream has grown rsl_pack to about 114,000 cells, 103,465 of them
+in its write master rsl_pack_wr, so rsl_pack is now taken by the FIFOs of
+rsl_pack_wr. Its four beat FIFOs (two for the bitstream and two for proxy
+bursts, 21,381 cells each) are laid out once as
+`rsl_fifo:WIDTH=256,DEPTH=16` with the activity of the first bitstream
+FIFO, and the FIFO of single-beat write data (5,982 cells) as
+`rsl_fifo:WIDTH=288,DEPTH=4`. The rsl_pack row above comes from the RTL
+before the proxy stream.
 
 Insertion delay is the latest clock arrival at a sink, measured from the
 block's clock port, and skew is the spread of arrivals over the sinks. The
@@ -496,11 +502,13 @@ before the proxy stream, which has since changed all four, and rsl_proxy
 has not been laid out. Run time is the sum of
 the elapsed times that the flow's step logs give. The rsl_alpha
 sub-modules take their power from the same clip with its luma as the alpha
-plane (`PNR_ALPHA_CLIP`). The units are covered as follows.
+plane (`PNR_ALPHA_CLIP`). rsl_proxy takes its power from the same clip
+coded with its proxy (`PNR_PROXY_CLIP`, 4,172 cycles), because the clip
+alone leaves the proxy idle. The units are covered as follows.
 
-- Laid out whole: rsl_pwr, rsl_csr, rsl_fetch, rsl_qsearch and rsl_pack
-  with rsl_pack_wr.
-- By sub-module: rsl_sbuf (rsl_sbuf_bank, rsl_sbuf_rd and rsl_sbuf_wr),
+- Laid out whole: rsl_pwr, rsl_csr, rsl_fetch, rsl_qsearch and rsl_proxy.
+- By sub-module: rsl_pack (the two FIFO blocks of rsl_pack_wr),
+  rsl_sbuf (rsl_sbuf_bank, rsl_sbuf_rd and rsl_sbuf_wr),
   rsl_ent (rsl_code, rsl_tokenize, rsl_ent_word, rsl_ent_pack and
   rsl_chain), rsl_dct (rsl_dct_lane), rsl_alpha (rsl_alpha_token,
   rsl_alpha_chain, rsl_alpha_code, rsl_alpha_pack, rsl_alpha_word and
@@ -510,7 +518,38 @@ plane (`PNR_ALPHA_CLIP`). The units are covered as follows.
   rsl_sbuf and rsl_alpha hold beside these sub-modules (their clock gates,
   FIFOs and ROMs). In rsl_alpha that is its two clock gates, the alpha size
   FIFO of four groups and the stream joins, about 4,800 of its 68,604
-  cells.
+  cells. In rsl_pack it is the header, slice-size and index logic, and
+  the logic and smaller FIFOs of rsl_pack_wr beside the two FIFO blocks,
+  about 22,000 of its 114,000 cells.
+
+`make pnr-lanes3` (and `make pnr-flops-lanes3`) takes the blocks that are
+new or wider on the three-lane build (`PNR_LANES3_BLOCKS` in
+syn/pnr/pnr.mk), each with the parameters that its instance has there.
+Their activity comes from a second traced testbench, built with
+NUM_LANES=3 in tb-vcd-lanes3 of the build folder, which codes the same
+clip in 4:4:4 12-bit to load all three lanes (2,868 cycles), and again
+with the proxy for rsl_proxy (4,225 cycles). The testbench places every
+plane and stride of that build on 64 bytes. rsl_quant weights with
+two-lane rsl_qpre units on every build, so the three-lane rsl_qpre takes
+the activity of the coarse counter bank's own rsl_qpre, which this
+testbench also traces. rsl_code takes no lane count, so its two-lane
+layout covers both builds. Every block is below 70,000 cells after the
+flow's synthesis and is laid out whole, and none has been laid out yet.
+
+| Block | Laid out as | Cells after the flow's synthesis |
+|---|---|---|
+| rsl_sbuf_bank3 | part of rsl_sbuf | 3,385 |
+| rsl_tokenize:NUM_LANES=3 | part of rsl_ent and of every counter | 9,132 |
+| rsl_ent_word:NUM_LANES=3 | part of rsl_ent | 25,372 |
+| rsl_sbuf_rd3:AHEAD_ROWS=64 | part of rsl_sbuf, a reader with its read-ahead FIFO | 37,365 |
+| rsl_sbuf_rd3 | part of rsl_sbuf, the coarse reader | 38,060 |
+| rsl_ent_pack:NUM_LANES=3,SIDE_W=20 | part of rsl_ent | 45,174 |
+| rsl_qmul:NUM_LANES=3 | part of rsl_quant and of every counter | 51,777 |
+| rsl_proxy:NUM_LANES=3 | unit | 52,058 |
+| rsl_sbuf_wr3 | part of rsl_sbuf | 52,668 |
+| rsl_fetch:NUM_LANES=3 | unit, with its 24 ring macros placed | 57,962 |
+| rsl_qpre:NUM_LANES=3 | part of each counter bank of rsl_rcount | 66,871 |
+| rsl_chain:NUM_LANES=3 | part of rsl_ent and of every counter | 66,901 |
 
 `make pnr` and `make pnr-flops` (which needs only the flow's synthesis)
 report for every block the share of its flops that take their activity
@@ -538,7 +577,20 @@ No share changed from the mapping that the power rows above used (the
 widened memories of rsl_dct_lane were already mapped), so no power was
 measured again.
 
-Two blocks have settings of their own in syn/config.mk. rsl_ent_word is
+On this RTL rsl_proxy has 8,612 of its 8,618 flops with activity from the
+proxy clip, `rsl_fifo:WIDTH=256,DEPTH=16` 4,111 of 4,115 and
+`rsl_fifo:WIDTH=288,DEPTH=4` 1,161 of 1,163. Of the three-lane blocks,
+rsl_sbuf_bank3, rsl_tokenize, rsl_ent_word, rsl_ent_pack, rsl_qmul,
+rsl_qpre and rsl_chain have every flop traced, and rsl_sbuf_wr3 has
+4,730 of 4,871, rsl_sbuf_rd3 3,502 of 3,508 (3,786 of 3,789 with its
+read-ahead FIFO), rsl_proxy 9,229 of 9,235 and rsl_fetch 13,363 of
+13,371. Each of these blocks passes with the flops that
+syn/pnr/untraced_flops.txt lists for it, most of them synthesis copies of
+a FIFO read pointer or of another register. A flop without a register
+name that drives an output port takes the port's activity, which traces
+the 165 such flops of the three-lane rsl_tokenize.
+
+Three blocks have settings of their own in syn/config.mk. rsl_ent_word is
 placed at 30% core utilization and 0.45 placement density instead of 40%
 and 0.60, because its word shifters left 2,082 router violations after the
 third detailed-routing iteration although global routing found no overflow
@@ -560,6 +612,27 @@ walkers (their configuration inputs). Registering the R channel and the
 walkers' configuration on the free-running clock would help only if that
 stage's clock branch stays short, because error_beat and rready_reg are
 on clk already and arrive at 628 and 673 ps. A smaller die was not tried.
+
+On the three-lane build a ring slot holds its 512-bit word in two 256 x 256
+macros side by side, 24 in all, and syn/config.mk takes their placement
+from syn/pnr/fetch_macros_lanes3.tcl when the block's parameters hold
+NUM_LANES=3. The two halves of a slot face their pin edges across a 28 um
+channel and are flipped so that their clock and control pins sit at the
+channel end nearest the core. Four such pairs stand in a row at the bottom
+core edge, four at the top, and two at each side edge between the rows,
+so that every ring's three slots lie together. The positions are computed
+from the core area, and the script stops if the core leaves less than
+10 um between pairs. The flow's floorplan step of
+`rsl_fetch:NUM_LANES=3` (57,962 cells) gives a die of 432.4 um square and
+places all 24 macros inside the core with no overlap, 15.4 um apart along
+the rows and 29.4 um apart in the columns. The block has not been placed
+or routed.
+
+rsl_proxy takes the placement of its eight tile buffer macros from
+syn/pnr/proxy_macros.tcl, because the macro placer put the alpha plane's
+two buffers face to face and global routing overflowed between their read
+data pins. The file stands the macros in two columns at the left and
+right core edges, each with its pin edge facing the open core.
 
 The last pass routed one block of more than 30,000 cells at a time
 (rsl_dct_lane, then rsl_qsearch, each on 6 threads) with smaller blocks on
