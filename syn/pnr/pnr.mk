@@ -6,7 +6,7 @@ PNR_CORES ?= 3
 # Blocks in the order they are laid out, smallest first, as NAME or NAME:PARAM=VALUE,...
 # Cells after synthesis:
 #   rsl_sbuf_bank     1,510    rsl_sbuf_rd     19,458    rsl_fetch       36,828
-#   rsl_code          2,898    rsl_fifo 256x16 21,500    rsl_dct_lane    37,092
+#   rsl_code          2,898    rsl_fifo 256x16 21,381    rsl_dct_lane    37,092
 #   rsl_fifo 288x4    5,982    rsl_csr         24,082    rsl_chain       42,608
 #   rsl_tokenize      6,058    rsl_ent_pack    28,588    rsl_proxy       44,255
 #   rsl_pwr           6,266    rsl_qsearch     32,098    rsl_qpre        46,983
