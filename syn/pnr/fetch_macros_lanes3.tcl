@@ -8,7 +8,8 @@
 # pins sit at the end of the channel nearest the open core. Four pairs stand in a row at
 # the bottom core edge and four at the top, with the channel open toward the core. The
 # other four stand two in a column at the left and two at the right edge, between the
-# rows, so that each ring's slots lie together around the core. Positions come from the core area, because the die follows from utilization.
+# rows, so that each ring's slots lie together around the core. Positions come from the
+# core area, because the die follows from utilization.
 set block [ord::get_db_block]
 set core [$block getCoreArea]
 set dbu [$block getDbUnitsPerMicron]
