@@ -625,8 +625,11 @@ from the core area, and the script stops if the core leaves less than
 10 um between pairs. The flow's floorplan step of
 `rsl_fetch:NUM_LANES=3` (57,962 cells) gives a die of 432.4 um square and
 places all 24 macros inside the core with no overlap, 15.4 um apart along
-the rows and 29.4 um apart in the columns. The block has not been placed
-or routed.
+the rows and 29.4 um apart in the columns. The power grid step warns 440
+times that no M4 to M5 via fits where the M5 strap at x = 98.47 um runs
+0.06 um inside the right edge of the four upper halves of the left pairs.
+Every one of the 24 macros still has at least 1,314 M4 to M5 power vias,
+those four included. The block has not been placed or routed.
 
 rsl_proxy takes the placement of its eight tile buffer macros from
 syn/pnr/proxy_macros.tcl, because the macro placer put the alpha plane's
