@@ -229,9 +229,13 @@ here. A release has none of the feature or corruption entries.
        (44,365 cells) ended its first attempt in global routing with
        overflow on 29 gcell edges, between the read data pins of the alpha
        plane's two buffer macros, which the macro placer put face to face.
-       A placement of its eight macros is the next step. rsl_csr has not
-       been laid out on its split RTL and rsl_pack not on the proxy RTL;
-       rsl_pack needs the machine alone for about an hour.
+       syn/pnr/proxy_macros.tcl now places its eight macros, and it takes
+       its activity from the clip coded with its proxy. rsl_csr has not
+       been laid out on its split RTL. rsl_pack has grown to about 114,000
+       cells on the proxy RTL and is now taken by the two FIFO blocks of
+       rsl_pack_wr, neither of which has been laid out. The blocks of the
+       three-lane build (``make pnr-lanes3``) have been through the flow's
+       synthesis and ``make pnr-flops-lanes3`` only.
    * - Gated clock trees
      - The gates of rsl_dct_lane (3,614 and 1,075 sinks, 317 and 298 ps of
        insertion delay at WC) and rsl_pack (11,535 sinks, 330 ps and 24 ps of
@@ -433,10 +437,10 @@ here. A release has none of the feature or corruption entries.
    * - Three-lane fetch sign-off
      - rsl_fetch at NUM_LANES = 3 has run in its unit testbench, in the
        read tracker proof and in the top-level runs by hand of the
-       three-lane build only. It has not been synthesized, timed or laid
-       out, and
-       syn/pnr/fetch_macros.tcl places only the twelve ring macros of the
-       default build, not the 24 of the three-lane ring. ``make lint``
+       three-lane build only. It has been through the flow's synthesis
+       (57,962 cells) and its floorplan step, where
+       syn/pnr/fetch_macros_lanes3.tcl places all 24 ring macros inside the
+       core, but it has not been timed or laid out. ``make lint``
        reaches it through the three-lane top level, and ``make elab`` does
        not. The elaboration checks were run by hand on rsl_fetch with
        NUM_LANES = 3 and are clean.
