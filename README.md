@@ -577,8 +577,8 @@ No share changed from the mapping that the power rows above used (the
 widened memories of rsl_dct_lane were already mapped), so no power was
 measured again.
 
-On this RTL rsl_proxy has 8,612 of its 8,618 flops with activity from the
-proxy clip, `rsl_fifo:WIDTH=256,DEPTH=16` 4,111 of 4,115 and
+On this RTL `make pnr-flops` passes on all 24 blocks of the default list.
+rsl_proxy has 8,612 of its 8,618 flops with activity from the proxy clip, `rsl_fifo:WIDTH=256,DEPTH=16` 4,111 of 4,115 and
 `rsl_fifo:WIDTH=288,DEPTH=4` 1,161 of 1,163. Of the three-lane blocks,
 rsl_sbuf_bank3, rsl_tokenize, rsl_ent_word, rsl_ent_pack, rsl_qmul,
 rsl_qpre and rsl_chain have every flop traced, and rsl_sbuf_wr3 has
