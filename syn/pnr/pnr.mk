@@ -4,16 +4,15 @@ PNR_DIR := $(BUILD)/pnr
 PNR_CORES ?= 3
 
 # Blocks in the order they are laid out, smallest first, as NAME or NAME:PARAM=VALUE,...
-# Cells after synthesis:
-#   rsl_sbuf_bank     1,510    rsl_sbuf_rd     19,458    rsl_fetch       36,828
-#   rsl_code          2,898    rsl_fifo 256x16 21,381    rsl_dct_lane    37,092
-#   rsl_fifo 288x4    5,982    rsl_csr         24,082    rsl_chain       42,608
-#   rsl_tokenize      6,058    rsl_ent_pack    28,588    rsl_proxy       44,255
-#   rsl_pwr           6,266    rsl_qsearch     32,098    rsl_qpre        46,983
-#   rsl_sbuf_wr      11,646    rsl_qmul        34,885    rsl_alpha       68,604
-#   rsl_ent_word     17,628
-#   rsl_alpha_token   5,070    rsl_alpha_word   8,924    rsl_alpha_buf   14,496
-#   rsl_alpha_chain   8,276    rsl_alpha_pack  11,118    rsl_alpha_code  15,947
+# Cells after synthesis of this RTL:
+#   rsl_sbuf_bank     1,510    rsl_alpha_pack   11,118    rsl_csr          30,326
+#   rsl_code          2,898    rsl_sbuf_wr      11,646    rsl_qsearch      32,098
+#   rsl_alpha_token   5,070    rsl_alpha_buf    14,496    rsl_qmul         34,885
+#   rsl_fifo 288x4    5,982    rsl_alpha_code   15,947    rsl_dct_lane     37,092
+#   rsl_tokenize      6,020    rsl_ent_word     17,628    rsl_fetch        39,590
+#   rsl_pwr           6,536    rsl_sbuf_rd      19,458    rsl_chain        42,608
+#   rsl_alpha_chain   8,276    rsl_fifo 256x16  21,381    rsl_proxy        44,255
+#   rsl_alpha_word    8,924    rsl_ent_pack     28,734    rsl_qpre         44,776
 # A block of up to 70,000 cells can be laid out whole. The larger units are taken by their
 # sub-modules, and so is rsl_sbuf (about 66,000), whose parts were signed off before the
 # limit was raised from 40,000: rsl_sbuf by rsl_sbuf_bank, rsl_sbuf_rd and rsl_sbuf_wr,
@@ -24,9 +23,9 @@ PNR_CORES ?= 3
 # the W-channel FIFO of single writes (288 x 4) as another. rsl_alpha is taken by its
 # sub-modules, because laid out whole its token logic crowded the input pins.
 PNR_BLOCKS ?= rsl_sbuf_bank rsl_code rsl_alpha_token rsl_fifo:WIDTH=288,DEPTH=4 rsl_tokenize \
-	rsl_pwr rsl_alpha_chain rsl_alpha_word rsl_sbuf_wr rsl_alpha_pack rsl_alpha_buf \
-	rsl_alpha_code rsl_ent_word rsl_sbuf_rd rsl_fifo:WIDTH=256,DEPTH=16 rsl_csr rsl_ent_pack \
-	rsl_qsearch rsl_qmul rsl_proxy rsl_fetch rsl_dct_lane rsl_chain rsl_qpre
+	rsl_pwr rsl_alpha_chain rsl_alpha_word rsl_alpha_pack rsl_sbuf_wr rsl_alpha_buf \
+	rsl_alpha_code rsl_ent_word rsl_sbuf_rd rsl_fifo:WIDTH=256,DEPTH=16 rsl_ent_pack rsl_csr \
+	rsl_qsearch rsl_qmul rsl_dct_lane rsl_fetch rsl_chain rsl_proxy rsl_qpre
 
 # Blocks that are new or wider on the three-lane build, laid out with make pnr-lanes3,
 # smallest first. Cells after synthesis:
