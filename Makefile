@@ -236,7 +236,7 @@ synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	SYNTH_WORK=$(CURDIR)/$(BUILD)/syn syn/synth/run.sh $(SYNTH_PARAMS)
 
-# Netlist tests of the synthesized default build (not in CI, after make synth)
+# Netlist tests of a synthesized build (not in CI, after make synth)
 #
 # The whole netlist fits in neither simulator here, so each test takes the RTL top level
 # and swaps a group of units for their netlists from the last make synth. A unit is named
@@ -246,8 +246,16 @@ synth:
 # checks that every VALID, READY and interrupt output is known after reset. Checkers stay only where their module
 # is still RTL, because a bind to a module that has become a netlist finds no instance.
 # Example: make netlist-top NETLIST_UNITS="rsl_csr rsl_pwr"
+#
+# NETLIST_PARAMS names the synthesized build, empty for the default build or NUM_LANES=3,
+# and SYNTH_WORK the folder of its make synth. The three-lane build has its own frames,
+# groups and output folder.
+# Example: make netlist-reset NETLIST_PARAMS="NUM_LANES=3" SYNTH_WORK=../syn3/build/syn
 
-NETLIST_DIR := $(BUILD)/netlist
+NETLIST_PARAMS ?=
+NETLIST_BUILD := $(if $(strip $(NETLIST_PARAMS)),$(if $(filter-out NUM_LANES=3,$(NETLIST_PARAMS)),unknown,lanes3),default)
+NETLIST_LANES := $(if $(filter lanes3,$(NETLIST_BUILD)),3,2)
+NETLIST_DIR := $(BUILD)/netlist$(if $(filter lanes3,$(NETLIST_BUILD)),-lanes3)
 SYNTH_WORK ?= $(BUILD)/syn
 CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS = $(sort $(wildcard $(CELL_DIR)/*_RVT_*.v)) $(CELL_DIR)/empty.v
@@ -256,7 +264,11 @@ NETLIST_PARTS := rsl_venc rsl_rcount_counter rsl_chain rsl_qpre rsl_ent rsl_dct_
 NETLIST_FILES = $(foreach part,$(NETLIST_PARTS),$(SYNTH_WORK)/$(part)/netlist_linked.v)
 
 # Short bit-exact frames run on every netlist-top build
-NETLIST_TB_TESTS ?= clip_422_sw8 clip_444_sw1 clip_alpha_422_sw4 clip_interlaced_422_sw2 clip_proxy_422_sw4
+NETLIST_TB_TESTS_default := clip_422_sw8 clip_444_sw1 clip_alpha_422_sw4 clip_interlaced_422_sw2 \
+	clip_proxy_422_sw4
+NETLIST_TB_TESTS_lanes3 := frame_444 frame_444_sw1 frame_422 il_frame_444 alpha_frame_444 \
+	proxy_frame_444
+NETLIST_TB_TESTS ?= $(NETLIST_TB_TESTS_$(NETLIST_BUILD))
 NETLIST_TEST_clip_422_sw8 := +test=clip +clip=testsrc2 +w=128 +h=64 +fmt=422 +rate=middle +sw=8 +seed=60
 NETLIST_TEST_clip_444_sw1 := +test=clip +clip=mandelbrot +w=128 +h=64 +fmt=444 +rate=middle +sw=1 +seed=61
 NETLIST_TEST_clip_alpha_422_sw4 := +test=clip +clip=testsrc2 +w=128 +h=64 +fmt=422 +rate=middle +sw=4 \
@@ -266,12 +278,28 @@ NETLIST_TEST_clip_interlaced_422_sw2 := +test=il_clip +clip=testsrc2 +w=128 +h=6
 NETLIST_TEST_clip_proxy_422_sw4 := +test=proxy_clip +clip=testsrc2 +w=128 +h=64 +fmt=422 +rate=middle \
 	+sw=4 +seed=64
 
+# Three-lane frames, those of the set lanes_frames that pass on that build's RTL. The
+# testbench rounds every plane address and stride up to the 64 bytes that the build needs.
+NETLIST_TEST_frame_444 := +test=clip +clip=testsrc2 +w=128 +h=64 +fmt=444 +sw=8 +seed=180
+NETLIST_TEST_frame_444_sw1 := +test=clip +clip=mandelbrot +w=66 +h=32 +fmt=444 +sw=1 +seed=181
+NETLIST_TEST_frame_422 := +test=clip +clip=testsrc2 +w=128 +h=64 +fmt=422 +sw=8 +seed=182
+NETLIST_TEST_il_frame_444 := +test=il_clip +clip=testsrc2 +w=128 +h=64 +fmt=444 +sw=8 +seed=183
+NETLIST_TEST_alpha_frame_444 := +test=alpha_clip +clip=testsrc2 +w=128 +h=64 +fmt=444 +sw=8 +seed=185
+NETLIST_TEST_proxy_frame_444 := +test=proxy_clip +clip=testsrc2 +w=128 +h=64 +fmt=444 +sw=8 +seed=187
+
 # Groups of units, comma-separated, each of which fits in one build within 5 GB here.
 # NETLIST_UNITS on the command line runs one group of its own instead.
-NETLIST_TOP_GROUPS ?= rsl_ent,rsl_csr,rsl_pwr rsl_quant,rsl_dct rsl_sbuf,rsl_pack,rsl_qsearch,rsl_fetch \
+NETLIST_TOP_GROUPS_default := rsl_ent,rsl_csr,rsl_pwr rsl_quant,rsl_dct rsl_sbuf,rsl_pack,rsl_qsearch,rsl_fetch \
 	rsl_alpha,rsl_proxy u_fine:0 u_coarse:0
-NETLIST_RESET_GROUPS ?= rsl_ent,rsl_quant,rsl_dct \
+NETLIST_RESET_GROUPS_default := rsl_ent,rsl_quant,rsl_dct \
 	rsl_sbuf,rsl_pack,rsl_qsearch,rsl_fetch,rsl_csr,rsl_pwr,rsl_alpha,rsl_proxy u_coarse:0,u_fine:0
+# The three-lane units are larger, so the large default groups are split
+NETLIST_TOP_GROUPS_lanes3 := rsl_ent,rsl_csr,rsl_pwr rsl_quant rsl_dct rsl_sbuf rsl_pack rsl_qsearch,rsl_fetch \
+	rsl_alpha,rsl_proxy u_fine:0 u_coarse:0
+NETLIST_RESET_GROUPS_lanes3 := rsl_ent,rsl_quant rsl_dct rsl_sbuf,rsl_pack,rsl_qsearch,rsl_fetch \
+	rsl_csr,rsl_pwr,rsl_alpha,rsl_proxy u_coarse:0,u_fine:0
+NETLIST_TOP_GROUPS ?= $(NETLIST_TOP_GROUPS_$(NETLIST_BUILD))
+NETLIST_RESET_GROUPS ?= $(NETLIST_RESET_GROUPS_$(NETLIST_BUILD))
 NETLIST_UNITS ?=
 netlist_groups = $(if $(NETLIST_UNITS),$(subst $(eval) ,$(comma),$(strip $(NETLIST_UNITS))),$(1))
 netlist_dir = $(NETLIST_DIR)/$(1)-$(subst :,-,$(subst $(comma),+,$(2)))
@@ -297,12 +325,19 @@ netlist-test:
 	if [ $$status -eq 0 ]; then echo "netlist-test: PASS"; else echo "netlist-test: FAIL"; fi; \
 	exit $$status
 
-# Refuse to start without the cell models and the netlists of the last make synth
+# Refuse to start without the cell models and the netlists of the last make synth, or on
+# netlists of another lane count, whose counter input is 8 x 19 bits per lane
 netlist-check:
 	@test -n "$(FLOW_HOME)" || { echo "netlist: FAIL, FLOW_HOME is not set"; exit 1; }
+	@test $(NETLIST_BUILD) != unknown || \
+		{ echo "netlist: FAIL, NETLIST_PARAMS must be empty or NUM_LANES=3"; exit 1; }
 	@for file in $(NETLIST_FILES) $(CELL_MODELS) $(VERILATOR_CELL_MODELS); do \
 	  test -f $$file || { echo "netlist: FAIL, $$file is missing (run make synth)"; exit 1; }; \
 	done
+	@grep -q -F -x '  input [$(shell echo $$((8 * 19 * $(NETLIST_LANES) - 1))):0] s_mag;' \
+		$(SYNTH_WORK)/rsl_rcount_counter/netlist_linked.v || { echo "netlist: FAIL, the netlists" \
+		"in $(SYNTH_WORK) are not of a $(NETLIST_LANES)-lane build (NETLIST_PARAMS)"; exit 1; }
+	@echo "netlist: $(NETLIST_BUILD) build, netlists in $(SYNTH_WORK), output in $(NETLIST_DIR)"
 
 # Run every group, one after another, and report each unit
 netlist-top netlist-reset: netlist-%: netlist-check
@@ -330,7 +365,7 @@ netlist-top-group: netlist-check $(TB_DPI_OBJ) $(TB_MODEL_LIB) tb-clips
 	@echo "netlist-top: building the top-level testbench, log in $(NETLIST_TOP_DIR)/build.log"
 	@start=$$SECONDS; \
 	/usr/bin/time -v -o $(NETLIST_TOP_DIR)/build_time.txt \
-	$(VERILATOR) $(NETLIST_SIM_FLAGS) -Idv/tb --top-module tb_rsl_venc \
+	$(VERILATOR) $(NETLIST_SIM_FLAGS) -Idv/tb --top-module tb_rsl_venc $(addprefix -G,$(NETLIST_PARAMS)) \
 		-f $(NETLIST_TOP_DIR)/netlist.f $(NETLIST_RTL) $(MACRO_FILES) $(VERILATOR_CELL_MODELS) \
 		$(CHECKER_FILES) $(TB_SV) $(abspath $(TB_DPI_OBJ)) $(abspath $(TB_MODEL_LIB)) \
 		-LDFLAGS -lm -Mdir $(NETLIST_TOP_DIR)/obj -o Vtb_rsl_venc > $(NETLIST_TOP_DIR)/build.log 2>&1 || \
@@ -361,6 +396,7 @@ netlist-reset-group: netlist-check
 	@start=$$SECONDS; \
 	/usr/bin/time -v -o $(NETLIST_RESET_DIR)/build_time.txt \
 	iverilog $(ICARUS_FLAGS) -o $(NETLIST_RESET_DIR)/reset.vvp -s tb_netlist_reset \
+		-Ptb_netlist_reset.NUM_LANES=$(NETLIST_LANES) \
 		dv/netlist/tb_netlist_reset.v -f $(NETLIST_RESET_DIR)/netlist.f $(NETLIST_RTL) \
 		$(MACRO_FILES) $(CELL_MODELS) > $(NETLIST_RESET_DIR)/build.log 2>&1 || \
 		{ tail -n 20 $(NETLIST_RESET_DIR)/build.log; echo "netlist-reset: FAIL, compile stopped"; exit 1; }; \
@@ -380,6 +416,7 @@ netlist-reset-counter: netlist-check
 	@mkdir -p $(NETLIST_DIR)
 	@echo "netlist-reset-counter: compiling the counter netlist in Icarus"
 	iverilog $(ICARUS_FLAGS) -o $(NETLIST_DIR)/counter_reset.vvp -s tb_counter_reset \
+		-Ptb_counter_reset.NUM_LANES=$(NETLIST_LANES) \
 		dv/netlist/tb_counter_reset.v $(NETLIST_COUNTER_FILES) $(CELL_MODELS) \
 		> $(NETLIST_DIR)/counter_reset_build.log 2>&1 || \
 		{ tail -n 20 $(NETLIST_DIR)/counter_reset_build.log; exit 1; }
@@ -388,34 +425,47 @@ netlist-reset-counter: netlist-check
 	@grep -q '^PASS' $(NETLIST_DIR)/counter_reset.log
 
 # The counter bank's own testbench with counter NETLIST_BANK_COUNTER as a netlist. All
-# eight counter netlists (about 1.06 million cells) do not build in Verilator here.
+# eight counter netlists (about 1.06 million cells) do not build in Verilator here. The
+# bank testbench has two lanes only, so a three-lane counter netlist runs in the token
+# path testbench at 24 lanes instead, beside that testbench's own RTL token path.
 NETLIST_BANK_COUNTER ?= 0
 NETLIST_RCOUNT_DIR := $(NETLIST_DIR)/rcount
+NETLIST_RCOUNT_TB_default := tb_rsl_rcount
+NETLIST_RCOUNT_TB_lanes3 := tb_rsl_token
+NETLIST_RCOUNT_TB = $(NETLIST_RCOUNT_TB_$(NETLIST_BUILD))
+NETLIST_RCOUNT_UNITS_default = --bank $(NETLIST_BANK_COUNTER)
+NETLIST_RCOUNT_UNITS_lanes3 = --token dv/rcount/tb_rsl_token.sv
+NETLIST_RCOUNT_SOURCES_default = -GNUM_COUNTERS=8 -f $(NETLIST_RCOUNT_DIR)/netlist.f \
+	$(filter-out rtl/rsl_rcount.v,$(RCOUNT_RTL)) $(VERILATOR_CELL_MODELS) $(RCOUNT_CHECKERS) \
+	dv/rcount/tb_rsl_rcount.sv $(RCOUNT_C)
+NETLIST_RCOUNT_SOURCES_lanes3 = -GNUM_LANES=3 -f $(NETLIST_RCOUNT_DIR)/netlist.f \
+	$(filter-out rtl/rsl_rcount_counter.v,$(TOKEN_RTL)) $(VERILATOR_CELL_MODELS) $(TOKEN_CHECKERS) \
+	$(TOKEN_C)
+NETLIST_RCOUNT_WHAT_default = counter $(NETLIST_BANK_COUNTER) of the bank
+NETLIST_RCOUNT_WHAT_lanes3 = the 24-lane counter of the token path testbench
 
 netlist-rcount: netlist-check $(MODEL_LIB)
 	@mkdir -p $(NETLIST_RCOUNT_DIR)
-	python3 dv/netlist/netlist_units.py --netlist $(NETLIST_FILES) --bank $(NETLIST_BANK_COUNTER) \
+	python3 dv/netlist/netlist_units.py --netlist $(NETLIST_FILES) $(NETLIST_RCOUNT_UNITS_$(NETLIST_BUILD)) \
 		--out $(NETLIST_RCOUNT_DIR)
-	@echo "netlist-rcount: building tb_rsl_rcount, log in $(NETLIST_RCOUNT_DIR)/build.log"
+	@echo "netlist-rcount: building $(NETLIST_RCOUNT_TB), log in $(NETLIST_RCOUNT_DIR)/build.log"
 	@start=$$SECONDS; \
 	/usr/bin/time -v -o $(NETLIST_RCOUNT_DIR)/build_time.txt \
-	$(VERILATOR) $(NETLIST_SIM_FLAGS) -Mdir $(NETLIST_RCOUNT_DIR)/obj --top-module tb_rsl_rcount \
-		-GNUM_COUNTERS=8 $(RCOUNT_CFLAGS) -f $(NETLIST_RCOUNT_DIR)/netlist.f \
-		$(filter-out rtl/rsl_rcount.v,$(RCOUNT_RTL)) $(VERILATOR_CELL_MODELS) $(RCOUNT_CHECKERS) \
-		dv/rcount/tb_rsl_rcount.sv $(RCOUNT_C) $(abspath $(MODEL_LIB)) \
+	$(VERILATOR) $(NETLIST_SIM_FLAGS) -Mdir $(NETLIST_RCOUNT_DIR)/obj --top-module $(NETLIST_RCOUNT_TB) \
+		$(RCOUNT_CFLAGS) $(NETLIST_RCOUNT_SOURCES_$(NETLIST_BUILD)) $(abspath $(MODEL_LIB)) \
 		> $(NETLIST_RCOUNT_DIR)/build.log 2>&1 || \
 		{ tail -n 40 $(NETLIST_RCOUNT_DIR)/build.log; echo "netlist-rcount: FAIL, build stopped"; exit 1; }; \
 	echo "netlist-rcount: built in $$((SECONDS - start)) s, at most $$(grep 'Maximum resident' \
 		$(NETLIST_RCOUNT_DIR)/build_time.txt | sed -E 's/.*: //') KB"
 	@echo "netlist-rcount: running"
 	@status=0; start=$$SECONDS; \
-	$(NETLIST_RCOUNT_DIR)/obj/Vtb_rsl_rcount $(SIM_RUN_FLAGS) > $(NETLIST_RCOUNT_DIR)/run.log 2>&1 || status=1; \
+	$(NETLIST_RCOUNT_DIR)/obj/V$(NETLIST_RCOUNT_TB) $(SIM_RUN_FLAGS) > $(NETLIST_RCOUNT_DIR)/run.log 2>&1 || status=1; \
 	tail -n 5 $(NETLIST_RCOUNT_DIR)/run.log; \
 	echo "netlist-rcount: ran in $$((SECONDS - start)) s"; \
 	if [ $$status -ne 0 ] || ! grep -q ' passed, 0 failed$$' $(NETLIST_RCOUNT_DIR)/run.log; then \
 	  echo "netlist-rcount: FAIL"; exit 1; \
 	fi
-	@echo "netlist-rcount: PASS (counter $(NETLIST_BANK_COUNTER) of the bank)"
+	@echo "netlist-rcount: PASS ($(NETLIST_RCOUNT_WHAT_$(NETLIST_BUILD)))"
 
 # The code length function's own testbench on its netlist
 netlist-code: netlist-check $(MODEL_LIB)

@@ -1,25 +1,26 @@
 // Counter netlist selector
 
 module rsl_netlist_counter #(
-    parameter NETLIST = 0
+    parameter NUM_LANES = 2,
+    parameter NETLIST   = 0
 ) (
-    input  wire             clk,
-    input  wire             rst,
-    input  wire             flush,
-    input  wire             s_valid,
-    input  wire [      3:0] s_operand_en,
-    input  wire [16*19-1:0] s_mag,
-    input  wire [     15:0] s_neg,
-    input  wire [     16:0] s_recip,
-    input  wire [     15:0] s_dc,
-    input  wire             s_chroma,
-    input  wire             s_first,
-    input  wire             s_last,
-    input  wire             s_slice_last,
-    input  wire [      1:0] s_pad,
-    output wire             m_valid,
-    output wire [     15:0] m_luma_bytes,
-    output wire [     15:0] m_chroma_bytes
+    input  wire                      clk,
+    input  wire                      rst,
+    input  wire                      flush,
+    input  wire                      s_valid,
+    input  wire [               3:0] s_operand_en,
+    input  wire [8*NUM_LANES*19-1:0] s_mag,
+    input  wire [   8*NUM_LANES-1:0] s_neg,
+    input  wire [              16:0] s_recip,
+    input  wire [   8*NUM_LANES-1:0] s_dc,
+    input  wire                      s_chroma,
+    input  wire                      s_first,
+    input  wire                      s_last,
+    input  wire                      s_slice_last,
+    input  wire [               1:0] s_pad,
+    output wire                      m_valid,
+    output wire [              15:0] m_luma_bytes,
+    output wire [              15:0] m_chroma_bytes
 );
 
   generate
@@ -44,7 +45,9 @@ module rsl_netlist_counter #(
           .m_chroma_bytes(m_chroma_bytes)
       );
     end else begin : g_rtl
-      rsl_rcount_counter u_counter (
+      rsl_rcount_counter #(
+          .NUM_LANES(NUM_LANES)
+      ) u_counter (
           .clk           (clk),
           .rst           (rst),
           .flush         (flush),

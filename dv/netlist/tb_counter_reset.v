@@ -1,8 +1,11 @@
 // Counter netlist reset test from unknown state
 `timescale 1ns / 10ps
 
-module tb_counter_reset;
+module tb_counter_reset #(
+    parameter NUM_LANES = 2
+);
 
+  localparam COEFS = 8 * NUM_LANES;
   localparam RESET_CYCLES = 8;
   localparam RUN_CYCLES = 32;
 
@@ -21,10 +24,10 @@ module tb_counter_reset;
       .flush         (1'b0),
       .s_valid       (1'b0),
       .s_operand_en  (4'd0),
-      .s_mag         ({16 * 19{1'b0}}),
-      .s_neg         (16'd0),
+      .s_mag         ({COEFS * 19{1'b0}}),
+      .s_neg         ({COEFS{1'b0}}),
       .s_recip       (17'd0),
-      .s_dc          (16'd0),
+      .s_dc          ({COEFS{1'b0}}),
       .s_chroma      (1'b0),
       .s_first       (1'b0),
       .s_last        (1'b0),
@@ -46,7 +49,8 @@ module tb_counter_reset;
     rst      = 1'b1;
 
     // Hold the reset from the first edge
-    $display("counter reset: %0d cycles of reset from unknown state", RESET_CYCLES);
+    $display("counter reset: %0d lanes, %0d cycles of reset from unknown state", COEFS,
+             RESET_CYCLES);
     repeat (RESET_CYCLES) begin
       @(negedge clk);
       cycle = cycle + 1;

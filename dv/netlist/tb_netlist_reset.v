@@ -1,9 +1,12 @@
 // Netlist reset test from unknown state
 `timescale 1ns / 10ps
 
-module tb_netlist_reset;
+module tb_netlist_reset #(
+    parameter NUM_LANES = 2
+);
 
   localparam AXI_DATA_W = 256;
+  localparam RD_DATA_W = (NUM_LANES == 3) ? 512 : AXI_DATA_W;
   localparam RESET_CYCLES = 8;
   localparam RUN_CYCLES = 32;
   localparam CONTROL_N = 11;
@@ -27,7 +30,7 @@ module tb_netlist_reset;
   reg                        s_axil_rready;
   reg                        m_axi_arready;
   reg                        m_axi_rvalid;
-  reg     [  AXI_DATA_W-1:0] m_axi_rdata;
+  reg     [   RD_DATA_W-1:0] m_axi_rdata;
   reg     [             1:0] m_axi_rresp;
   reg                        m_axi_rlast;
   reg     [             3:0] m_axi_rid;
@@ -89,7 +92,9 @@ module tb_netlist_reset;
   };
   assign low_in_reset = 11'b11111_1_0_1_1_0_0;
 
-  rsl_venc u_dut (
+  rsl_venc #(
+      .NUM_LANES(NUM_LANES)
+  ) u_dut (
       .clk           (clk),
       .rst           (rst),
       .s_axil_awvalid(s_axil_awvalid),
@@ -200,7 +205,7 @@ module tb_netlist_reset;
     s_axil_rready    = 1'b0;
     m_axi_arready    = 1'b0;
     m_axi_rvalid     = 1'b0;
-    m_axi_rdata      = {AXI_DATA_W{1'b0}};
+    m_axi_rdata      = {RD_DATA_W{1'b0}};
     m_axi_rresp      = 2'd0;
     m_axi_rlast      = 1'b0;
     m_axi_rid        = 4'd0;
@@ -211,7 +216,8 @@ module tb_netlist_reset;
     m_axi_bid        = 4'd0;
 
     // Check the outputs in the last reset cycle
-    $display("netlist reset: %0d cycles of reset from unknown state", RESET_CYCLES);
+    $display("netlist reset: %0d lanes, %0d cycles of reset from unknown state", NUM_LANES,
+             RESET_CYCLES);
     repeat (RESET_CYCLES) begin
       @(negedge clk);
       cycle = cycle + 1;
