@@ -96,8 +96,8 @@ here. A release has none of the feature or corruption entries.
        ``perf_8k_444_sw8``, ``perf_8k_444_sw1``, ``perf_8k_444_high``,
        ``perf_8k_alpha_444_sw8`` and ``perf_8k_alpha_444_sw1`` against
        4.8, ``perf_8k_proxy_444_sw8``, ``perf_8k_proxy_444_sw1`` and
-       ``duty_4k_444``, the synthesis of the build, its netlist tests and
-       layouts.
+       ``duty_4k_444``, the netlist-top groups listed under Netlist tests,
+       and the layouts.
    * - Read rate of pictures narrower than a tile
      - Every line of such a picture is a short burst, and at most 16 bursts
        are in flight, so at a read latency of 200 cycles a 128 x 64 frame
@@ -297,6 +297,26 @@ here. A release has none of the feature or corruption entries.
        top-level testbench samples the power controller's ``gate_en`` port,
        which the netlist of rsl_pwr keeps, and the netlist-top group with
        rsl_pwr passes with that monitor.
+
+       On the three-lane build (4.48 million cells) the netlist-reset
+       groups, netlist-reset-counter, netlist-code and netlist-rcount pass,
+       and so do the netlist-top groups of rsl_fetch and rsl_qsearch, of
+       rsl_dct, of rsl_alpha and rsl_proxy, and of rsl_pack and rsl_csr.
+       The netlist-top groups of rsl_sbuf, of rsl_quant, of rsl_ent and
+       rsl_pwr, and of counter 0 of u_fine fail, because their Verilator
+       builds need more than the 5 GB that one build may take here. The
+       group of counter 0 of u_coarse did not run, because the machine was
+       needed for a layout, and it is expected to fail the same way as
+       u_fine. A split below the top-level units (for example the three
+       lanes of rsl_dct or the slice buffer modules) is not supported by
+       dv/netlist/netlist_units.py. The bank testbench has two lanes only,
+       so the 24-lane counter netlist runs in the token path testbench,
+       where 481 slice byte counts come from the netlist and the bank's
+       own logic stays RTL. The default build's netlist targets have not
+       run since they learned ``NETLIST_PARAMS``, because no default
+       netlists were at hand. Their commands were compared with
+       ``make -n`` before and after the change, and they differ only by
+       the lane-count check and the lane parameter of the reset benches.
    * - Cell models in Verilator
      - The netlist builds in Verilator take DFFHQx4 and ICGx1 from behavioural
        models in the testbench, because with the stock UDP models the fetch
@@ -350,8 +370,9 @@ here. A release has none of the feature or corruption entries.
        buffers must take eight such cycles in a row.
    * - Three-lane DCT not laid out
      - At NUM_LANES = 3 rsl_dct has been simulated, linted and timed after
-       synthesis only (Forward DCT, section Results). ``make pnr`` and a
-       top-level test of its netlist have not run.
+       synthesis only (Forward DCT, section Results). ``make pnr`` has not
+       run. Its netlist passes the six three-lane frames of netlist-top and
+       the netlist reset test (README, Three-lane build).
    * - Three-lane coder at its widest chunk
      - On three lanes rsl_ent_word is built for chunks of up to 768 bits,
        but the longest chunk in ``make test-ent`` is 614 bits, because no

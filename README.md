@@ -225,8 +225,43 @@ every frame bit-exact against the reference model:
 | `alpha_clips_422_sw8`, `il_clips_422_sw8`, `proxy_clips_422_sw8` | pass |
 | `builds` set | 7 of 8 pass. `build_proxy` failed in its page case, whose plane offsets the three-lane build rejects with code 5; the test now rounds them to the build's alignment, and it passes in the `lanes3` set |
 
-None of the build's ratings has been measured, and it has not been
-synthesized or laid out (known issues, three-lane build).
+None of the build's ratings has been measured, and it has not been laid
+out (known issues, three-lane build).
+
+The netlist tests take the three-lane build when you name it and the
+folder of its synthesis:
+
+```
+make synth SYNTH_PARAMS="NUM_LANES=3"
+make netlist-test NETLIST_PARAMS="NUM_LANES=3" SYNTH_WORK=build/syn
+```
+
+Their output goes to build/netlist-lanes3, and they refuse netlists whose
+counter input does not match the lane count. The three-lane netlist of this
+tree's RTL has 4,482,765 cells (201,067 in one counter), so its groups
+hold at most about 260,000 cells. netlist-top runs six frames of
+`lanes_frames` on each group, 4:4:4 12-bit at 128 x 64 and slice width 8
+(progressive, interlaced, with alpha and with the proxy), 4:4:4 at 66 x 32
+and slice width 1, and 4:2:2 10-bit at 128 x 64 and slice width 8. The
+bank testbench has two lanes only, so netlist-rcount runs the 24-lane
+counter netlist in the token path testbench, where the netlist gives the
+slice byte counts and the testbench's own token path stays RTL. Each
+target ran as a separate invocation, one at a time with 2 jobs at low
+priority, beside a layout and top-level simulations, and every build ran
+under a limit of 5 GB of memory per process:
+
+| Target | Result |
+|---|---|
+| `netlist-reset`, six groups: rsl_ent, rsl_csr and rsl_pwr; rsl_quant, rsl_qsearch and rsl_fetch; rsl_sbuf and rsl_alpha; rsl_dct and rsl_pack; rsl_proxy and counter 0 of u_coarse; counter 0 of u_fine | pass, every VALID, READY and interrupt output known after reset in every group. Icarus compiled each group in 18 to 23 s at up to 3.0 GB |
+| `netlist-reset-counter` | pass, the counter's `m_valid` known after reset |
+| `netlist-code` | pass, 207,240 codes, none failed |
+| `netlist-rcount` | pass, 481 slice byte counts of the counter netlist, none failed (61,893 checks in all, the others on the testbench's RTL token path). Built in 336 s at 3.2 GB |
+| `netlist-top`, rsl_fetch and rsl_qsearch | 6 of 6 frames pass bit-exact, built in 307 s at 3.9 GB |
+| `netlist-top`, rsl_dct | 6 of 6 pass, built in 334 s at 4.5 GB |
+| `netlist-top`, rsl_alpha and rsl_proxy | 6 of 6 pass, built in 420 s at 4.4 GB |
+| `netlist-top`, rsl_pack and rsl_csr | 6 of 6 pass, built in 483 s at 4.6 GB |
+| `netlist-top`, rsl_sbuf; rsl_quant; rsl_ent and rsl_pwr; counter 0 of u_fine | fail, Verilator ran out of the 5 GB limit (`std::bad_alloc`) after 8.4, 3.5, 6.8 and 3.6 minutes of building |
+| `netlist-top`, counter 0 of u_coarse | not run, because the machine was needed for a layout |
 
 ## Release 1.0
 
@@ -321,7 +356,7 @@ Targets outside CI:
 | `make fill` | the reference model's mean slice fill over the clip set |
 | `make synth` | ASAP7 synthesis of the default build and its slow-corner timing, 11 minutes at three parts at a time under a load average of about 7 on 8 cores, at most 2.5 GB (`SYNTH_FLAT=1` also times the whole netlist in one OpenSTA run, which needs about 9 GB) |
 | `make synth-unit UNIT=name` | synthesis and timing of one unit |
-| `make netlist-test` | reset and functional tests of the synthesized netlist, about 90 minutes with its targets run side by side and at most 4.9 GB per build |
+| `make netlist-test` | reset and functional tests of the synthesized netlist, about 90 minutes with its targets run side by side and at most 4.9 GB per build (`NETLIST_PARAMS="NUM_LANES=3"` and `SYNTH_WORK` for the three-lane build) |
 | `make pnr` | the OpenROAD flow on ASAP7, unit by unit, with power from a traced simulation |
 
 ## Measured results
@@ -369,6 +404,7 @@ placement come from synthesis only.
 | Units as netlists started from unknown state in Icarus, in three groups (rsl_alpha with the second) | every VALID, READY and interrupt output known after reset | known in every group | `make netlist-reset` |
 | Counter bank testbench with counter 0 as a netlist | pass | 4,264 checks, none failed | `make netlist-rcount` |
 | Every netlist target above, on the netlists of `make synth` of this tree's RTL (commit 121293e) | pass | every target and group passes, the proxy frame of netlist-top included. The targets ran as separate invocations, two or three side by side on a 2-core machine, the group of rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch split into its four units, with the testbench of that commit and the netlist tools of today, about 50 minutes from first start to last finish. Verilator builds took 230 to 713 s at up to 4.3 GB, the Icarus reset builds 50 to 83 s at up to 4.3 GB | `make netlist-test` |
+| Netlist targets of the three-lane build, on the netlists of `make synth SYNTH_PARAMS="NUM_LANES=3"` of this tree's RTL | pass | the six netlist-reset groups, netlist-reset-counter, netlist-code, netlist-rcount and four netlist-top groups (rsl_fetch and rsl_qsearch, rsl_dct, rsl_alpha and rsl_proxy, rsl_pack and rsl_csr) pass. Four netlist-top groups did not build within 5 GB and one did not run (Three-lane build, known issues) | `make netlist-test NETLIST_PARAMS="NUM_LANES=3"` |
 | CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, on a 2-core machine | within the 120-minute CI limit | 98.8 minutes (5,931 s, 9,104 CPU-seconds) on commit c051db6, with other work held to a few percent of the cores: formal 532 s (50 tasks), then lint, elaboration, the tests and the 60 mutant rows (5,206 s of the run), coverage from 5,924 s. A clean-clone run of commit 121293e (the 26 proof-size tasks of `pack_wr_order` added, the three-lane top level merged, mutant runs stopped at their first failed case) passed every step in 7,611 s, formal 76 of 76 in 1,078 s, but it is no measure of the CI time: other work ran beside it, and the mutant copies, each in its own session, were held at the lowest priority with that work for most of the run. The tree since adds the `lanes3` set to `make test` (a 740 CPU-second build and a 358 CPU-second run, measured beside other work) and leaves the three-lane mutant rows out of `make ci`. Its CI time on 2 cores has not been measured | `.ci/run` |
 | CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | not measured on this tree, because the machine of this tree has 2 cores; 32.6 minutes (1,956 s) on commit 4d955a3, before the three-lane work | `.ci/run` |
 
@@ -384,9 +420,10 @@ ACTIVITY registers, by the region's flops from dv/tb/region_flops.txt, and
 counts every flop outside the gated regions as enabled in every cycle. The
 whole frame period is simulated, so nothing is extrapolated.
 
-The whole netlist (2.86 million cells) fits in neither Verilator nor Icarus
-here, so the netlist tests replace groups of units of the RTL top level by
-their netlists, and take the counter banks one counter at a time. The
+The whole netlist (2.86 million cells, 4.48 million on three lanes) fits
+in neither Verilator nor Icarus here, so the netlist tests replace groups
+of units of the RTL top level by their netlists, and take the counter
+banks one counter at a time. The
 Verilator runs model the two sequential cells of the netlist (DFFHQx4 and
 ICGx1) behaviourally, because with the stock models Verilator let RTL logic
 read a netlist flop's new value on the edge that wrote it.
