@@ -316,7 +316,9 @@ here. A release has none of the feature or corruption entries.
        run since they learned ``NETLIST_PARAMS``, because no default
        netlists were at hand. Their commands were compared with
        ``make -n`` before and after the change, and they differ only by
-       the lane-count check and the lane parameter of the reset benches.
+       the lane-count check, the lane parameter of the reset benches and
+       the order of two Verilator options. The counter selector now takes
+       the bank's lane count, which is 2 there.
    * - Cell models in Verilator
      - The netlist builds in Verilator take DFFHQx4 and ICGx1 from behavioural
        models in the testbench, because with the stock UDP models the fetch
