@@ -85,7 +85,8 @@ here. A release has none of the feature or corruption entries.
        merged in the CI run that landed commit d1c5209. Its 8K ratings pass
        (README, Three-lane build) and ``make synth`` of the build passes at
        the slow corner. Not run yet: the rest of the ``ci`` set on this
-       build, ``make elab`` of the build, its netlist tests and its layouts.
+       build, ``make elab`` of the build, the netlist-top groups listed under
+       Netlist tests, and its layouts.
    * - Read rate of pictures narrower than a tile
      - Every line of such a picture is a short burst, and at most 16 bursts
        are in flight, so at a read latency of 200 cycles a 128 x 64 frame
@@ -282,6 +283,29 @@ here. A release has none of the feature or corruption entries.
        top-level testbench samples the power controller's ``gate_en`` port,
        which the netlist of rsl_pwr keeps, and the netlist-top group with
        rsl_pwr passes with that monitor.
+
+       On the three-lane build (4.48 million cells) the netlist-reset
+       groups, netlist-reset-counter, netlist-code and netlist-rcount pass,
+       and so do the netlist-top groups of rsl_fetch and rsl_qsearch, of
+       rsl_dct, of rsl_alpha and rsl_proxy, and of rsl_pack and rsl_csr.
+       The netlist-top groups of rsl_sbuf, of rsl_quant, of rsl_ent and
+       rsl_pwr, and of counter 0 of u_fine did not finish, because their
+       Verilator builds ran past the 5 GB per process that was set for
+       these runs beside other work; they have not been tried with more. The
+       group of counter 0 of u_coarse did not run, because the machine was
+       needed for a layout, and it is expected to fail the same way as
+       u_fine. A split below the top-level units (for example the three
+       lanes of rsl_dct or the slice buffer modules) is not supported by
+       dv/netlist/netlist_units.py. The bank testbench has two lanes only,
+       so the 24-lane counter netlist runs in the token path testbench,
+       where 481 slice byte counts come from the netlist and the bank's
+       own logic stays RTL. The default build's netlist targets have not
+       run since they learned ``NETLIST_PARAMS``, because no default
+       netlists were at hand. Their commands were compared with
+       ``make -n`` before and after the change, and they differ only by
+       the lane-count check, the lane parameter of the reset benches and
+       the order of two Verilator options. The counter selector now takes
+       the bank's lane count, which is 2 there.
    * - Cell models in Verilator
      - The netlist builds in Verilator take DFFHQx4 and ICGx1 from behavioural
        models in the testbench, because with the stock UDP models the fetch
@@ -335,8 +359,9 @@ here. A release has none of the feature or corruption entries.
        buffers must take eight such cycles in a row.
    * - Three-lane DCT not laid out
      - At NUM_LANES = 3 rsl_dct has been simulated, linted and timed after
-       synthesis only (Forward DCT, section Results). ``make pnr`` and a
-       top-level test of its netlist have not run.
+       synthesis only (Forward DCT, section Results). ``make pnr`` has not
+       run. Its netlist passes the six three-lane frames of netlist-top and
+       the netlist reset test (README, Three-lane build).
    * - Three-lane coder at its widest chunk
      - On three lanes rsl_ent_word is built for chunks of up to 768 bits,
        but the longest chunk in ``make test-ent`` is 614 bits, because no
