@@ -409,7 +409,7 @@ placement come from synthesis only.
 | Samples per clock into the DCT after the first macroblock row, three-lane build, 512-bit read bus, 200-cycle read latency | 24 in 4:4:4, 16 in 4:2:2 | 23.53 in 4:4:4, missed (known issues), and 16.00 in 4:2:2, progressive and across the field boundary alike, on commit 225cc2a. The slice buffer fill waits for the coding reader, whose groups take about 261 cycles against 256 | `make test-front-lanes3` (not in `make test`) |
 | Line coverage of rtl/, unit and top-level tests merged, the alpha coder's and the proxy unit tests included | at least 90% | 100% (4,896 of 4,896) on commit c051db6; 100% (4,905 of 4,905) with the data of the `lanes3` set merged in (its run on branch commit daaeee9 and the unit and default-build data of the CI run of commit 121293e, merged by hand with `dv/coverage/coverage.py`) | `make coverage` after `make test` |
 | Branch coverage of rtl/, same tests | at least 90% | 99.75% (1,963 of 1,968) on commit c051db6; 99.75% (1,969 of 1,974) with the `lanes3` data merged as above, and 157 of 157 cover points | `make coverage` after `make test` |
-| Test-plan cover points hit | all | 157 of 157 on commit c051db6 | `make coverage` after `make test` |
+| Test-plan cover points hit | all | 157 of 157 on commit c051db6. The ten cover points of the three-lane paths added since (the luma pairing, the 16-write peak, padded reader words, 4 KB splits of 512-bit reads and five of the slice buffer checkers) are all hit in the `lanes3` set, and `dv/coverage/coverage.py` counted 167 of 167 on a merge by hand of the default `ci` set, the `lanes3` set and the fetch and alpha unit tests of commit 1e81cd9 | `make coverage` after `make test` |
 | Mutants killed or proved equivalent | every row, at most two waived | 60 rows: 54 killed, 5 proved equivalent, 1 waived (m32, reason in the table), in the CI run of commit c051db6, each row against the one build of its test that its run needs. Rows m61 to m72 on the three-lane lines, run by hand on three-lane unit builds: 11 killed, m62 proved equivalent. `make ci` leaves these twelve rows out and names each in its log, because their eight baselines do not fit the CI time on 2 cores (known issues) | `make mutants` |
 | Formal proofs | every task decided | 50 of 50 tasks pass in the CI run of commit c051db6 (532 s with 2 jobs, `chain_lanes24` 455 s). The 30 tasks of `pack_wr_order`, its 26 proof-size tasks added after that run among them, pass in `make formal FORMAL_PROOFS=pack_wr_order` (383 s with 2 jobs beside a layout) | `make formal` |
 | Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models, rsl_alpha and rsl_proxy included, proxy RTL (commit e9d6e44) | at least 0 | +1200 ps (rsl_csr's flush register to an ACTIVITY counter of rsl_pwr). Synthesis took 15.5 minutes at a load average of about 12 on 8 cores | `make synth` |
