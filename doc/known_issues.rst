@@ -135,24 +135,19 @@ here. A release has none of the feature or corruption entries.
        end.
    * - Quarter-resolution proxy sign-off
      - The proxy codes at the top level, and its tests run in ``make test``
-       on every build, bit-exact against the reference model. On the proxy
-       RTL (commit e9d6e44) ``make synth`` and ``make synth SYNTH_FLAT=1``
-       pass, the 8K throughput with the proxy meets 4.4 cycles per block,
-       the 4K60 duty with the proxy is 29.3%, and the ``perf_8k`` set and
-       ``duty_4k`` give the cycle counts of the RTL before the proxy
-       stream. The six 8K runs shared the machine with layouts, testbench
-       builds and proofs at a load average of about 24 and took 100 to 117
-       minutes each, past the 90-minute wall-clock limit of
-       ``make test-top-long``, so that limit was lifted by hand for them;
-       each ended by itself within its cycle limit. Still open:
-       ``make pnr`` of rsl_fetch (a miss after two attempts, see Layout),
-       rsl_proxy (one attempt) and rsl_pack (not run on the proxy RTL),
-       while rsl_csr passes on its split RTL. ``make synth`` and every
-       target of ``make netlist-test`` pass on this tree's RTL (README,
-       Quarter-resolution proxy), run as separate invocations with the
-       large netlist-top group split into its units. The counter targets
-       had been broken since the counter gained its padding input, and
-       were fixed before that run.
+       on every build, bit-exact against the reference model. ``make
+       synth``, every target of ``make netlist-test`` and the 8K and 4K60
+       runs pass (README, Release 1.0). ``make pnr`` passes on rsl_proxy,
+       rsl_csr and rsl_pwr on their proxy RTL and on the two FIFO blocks
+       that stand for rsl_pack. Two gaps remain. rsl_fetch on the proxy
+       RTL is a miss after two attempts (see Layout). rsl_pack grew to
+       about 114,000 cells, 103,465 of them in rsl_pack_wr, whose four
+       beat FIFOs of 16 x 256 bits hold most of them, so it is taken by
+       its FIFO blocks, and the logic beside them (the header, slice-size
+       and index logic of rsl_pack and the AXI control and small FIFOs of
+       rsl_pack_wr, about 22,000 cells) has not been laid out. A
+       hierarchical layout with the FIFO blocks as macros, or the beat
+       FIFOs in RAM macros, would cover it.
    * - CI time
      - The CI run that landed commit d1c5209, on a clean clone of a 2-core
        machine, passed in 102.2 minutes (6,129 s), 18 minutes inside the
@@ -208,16 +203,17 @@ here. A release has none of the feature or corruption entries.
        enters. The fix is in the design: a clock tree that does not reach
        about 800 ps, so that the input paths need no hold chains, or input
        pins and their first flops spread over a longer edge. rsl_proxy
-       (44,365 cells) ended its first attempt in global routing with
-       overflow on 29 gcell edges, between the read data pins of the alpha
-       plane's two buffer macros, which the macro placer put face to face.
-       syn/pnr/proxy_macros.tcl now places its eight macros, and it takes
-       its activity from the clip coded with its proxy. rsl_csr has not
-       been laid out on its split RTL. rsl_pack has grown to about 114,000
-       cells on the proxy RTL and is now taken by the two FIFO blocks of
-       rsl_pack_wr, neither of which has been laid out. The blocks of the
-       three-lane build (``make pnr-lanes3``) have been through the flow's
-       synthesis and ``make pnr-flops-lanes3`` only.
+       passes on its second attempt, with its eight macros placed by
+       syn/pnr/proxy_macros.tcl, but its detailed route needs the machine
+       nearly alone: on 6 threads it was ended by the out-of-memory killer
+       at 20.7 GB, and on 3 threads it peaked at 21.5 GB. rsl_csr passes on
+       its split RTL, and the two FIFO blocks of rsl_pack_wr pass (see
+       Quarter-resolution proxy sign-off for the logic of rsl_pack beside
+       them). The eqy runs did not decide rsl_sbuf and rsl_rcount at two
+       lanes, and their sub-modules have not been laid out again. The
+       blocks of the three-lane build (``make pnr-lanes3``) have been
+       through the flow's synthesis and ``make pnr-flops-lanes3`` only,
+       and rsl_fetch at three lanes through its floorplan.
    * - Gated clock trees
      - The gates of rsl_dct_lane (3,614 and 1,075 sinks, 317 and 298 ps of
        insertion delay at WC) and rsl_pack (11,535 sinks, 330 ps and 24 ps of
@@ -435,8 +431,10 @@ here. A release has none of the feature or corruption entries.
        build. eqy did not decide rsl_proxy, rsl_sbuf or the flattened
        rsl_rcount, and was not tried on rsl_venc. They are shown equal by
        Yosys on their own logic with black boxes (abc pdr on a miter for
-       rsl_sbuf). None of them has been laid out again, so the rule is not
-       met for them.
+       rsl_sbuf). rsl_proxy passes ``make pnr`` again on this tree's RTL.
+       rsl_sbuf and rsl_rcount, which are taken by their sub-modules, have
+       not been laid out again, and rsl_venc is never laid out whole, so the
+       rule is not met for them.
    * - Three-lane fetch sign-off
      - rsl_fetch at NUM_LANES = 3 has run in its unit testbench, in the
        read tracker proof and in the top-level runs by hand of the

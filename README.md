@@ -284,9 +284,10 @@ under a limit of 5 GB of memory per process:
 
 ## Release 1.0
 
-This is version 1.0. It has every feature listed above except the alpha
-plane, the interlaced frames and the quarter-resolution proxy, the first
-three later features, which are built but not yet signed off (see their
+This is version 1.0. It has every feature listed above except the later
+features: the alpha plane, the interlaced frames and the quarter-resolution
+proxy are built and closed with the sign-off runs below, and the
+three-lane build is built and tested but not yet laid out (see their
 sections). The known issues hold no missing feature of release 1.0, no data
 corruption and no hang.
 
@@ -315,13 +316,17 @@ with their earlier cycle counts, the 8K proxy rating and `duty_4k_proxy`,
 the netlist-top groups of rsl_ent, rsl_csr and rsl_pwr and of rsl_quant
 and rsl_dct with the new proxy frame, and `make pnr` of rsl_pwr. These did
 not pass or did not run, and are listed in the known issues
-(quarter-resolution proxy sign-off, Layout):
+(quarter-resolution proxy sign-off, Layout). On this tree's RTL `make
+pnr` passes on rsl_proxy, with its eight tile buffer macros placed by
+syn/pnr/proxy_macros.tcl, and on the two FIFO blocks that now stand for
+rsl_pack, rsl_csr passes on its split RTL (commit 19870c1), and the
+`perf_8k` set gives its earlier cycle counts.
 
 - `make pnr` of rsl_fetch, a miss after two attempts, in hold repair at
   the clock tree and then in global routing.
-- `make pnr` of rsl_proxy, which ended its first attempt in global
-  routing, and of rsl_pack, which has not run on its new RTL. rsl_csr
-  passes on its split RTL (commit 19870c1).
+- The logic of rsl_pack and rsl_pack_wr beside the FIFO blocks of
+  rsl_pack_wr, about 22,000 cells, which is not laid out, because the
+  proxy stream grew rsl_pack past 70,000 cells.
 - The whole netlist in one simulation, and either counter bank whole as a
   netlist (it fits in neither simulator here).
 
@@ -494,9 +499,11 @@ that step.
 | rsl_fetch | unit, whole, with all twelve ring macros placed by syn/pnr/fetch_macros.tcl | 37,571 (48,683 after layout) | +155 | +10 (+83 at WC) | 11.854 | pass on the RTL before the proxy stream: no router DRC violation, every net routed, 9,612 hold buffers placed at the clock tree. Its router violations fell from 14,384 after the first detailed-routing iteration through 2,475 and 2,080 to none. The first attempt was ended by the out-of-memory killer in detailed routing at 19.4 GB | 109 min of flow time, 77 min of it detailed routing on 6 threads with a peak of 19.7 GB, beside testbench builds at a load average of 5 to 22 on 8 cores |
 | rsl_fetch | unit, whole, proxy RTL (commit e9d6e44) | 39,961 | | | | miss after two attempts. The first stopped in hold repair at the clock tree when it reached its buffer limit (10,607 hold buffers, hold WNS -123 ps at the R data register, 2,374 failing endpoints). The second repaired with a budget of 35% of the instances and closed hold at the clock tree with 10,909 buffers, but global routing ended with overflow on 961 gcell edges, every one at the die edge where `m_axi_rdata` enters (x 300 to 306 um, y 200 to 260 um), crowded by the hold buffer chains of the R data register | 11 min to the clock tree in the first, 48 min to the end of global routing in the second, on 6 threads at a load average of 12 to 25 on 8 cores |
 | rsl_proxy | unit, whole, proxy RTL (commit e9d6e44) | 44,365 | | | | not finished: the first attempt closed hold at the clock tree with 4,548 hold buffers and ended in global routing with overflow on 29 gcell edges, between the read data pins of the alpha plane's two buffer macros, which the macro placer put face to face | 104 min to the end of global routing on 3 threads, beside the 8K simulations, netlist builds and unit tests at a load average of about 24 on 8 cores |
+| rsl_proxy | unit, whole, this tree's RTL (commit d229768), its eight tile buffer macros placed by syn/pnr/proxy_macros.tcl | 44,255 (49,216 after layout) | +593 | +19 (+63 at WC) | 3.358 (from the proxy clip) | pass on the second attempt: global routing without overflow, hold closed at the clock tree with 3,801 buffers, router violations from 12,589 after the first detailed-routing iteration through 1,421, 812 and 16 to none, no router DRC violation, every net routed, 8,586 of 8,592 flops with clip activity. Its first detailed route, on 6 threads, was ended by the out-of-memory killer at 20.7 GB | 85 min of flow time, 21 min to global routing on 2 threads beside the three-lane 8K runs and 60 min of detailed routing on 3 threads with a peak of 21.5 GB, the machine otherwise idle |
 | rsl_chain | part of rsl_ent and of every counter, whole | 42,608 | +1147 | +28 | 3.020 | pass on the third attempt of this pass: its router violations fell from 12,737 after the first iteration through 1,805, 1,288, 28, 3 and 3 to none. The first two routes were ended by the out-of-memory killer at about 12.2 GB, while rsl_ent_word and later rsl_alpha_buf routed beside them and testbenches were compiled | 57 min of detailed routing on 3 threads with a peak of 12.2 GB, beside placement and global routing of smaller blocks and unit tests, load average 7 to 11 on 8 cores |
 | rsl_qpre | part of rsl_quant and rsl_rcount, whole | 44,776 (46,983 before the interlaced frames) | +1030 | +30 | 1.254 | pass on this RTL | 33 min with a peak of 13.0 GB on 6 threads, its detailed route beside unit tests, a testbench build and `make synth`, load average about 7 on 8 cores |
-| rsl_pack_wr | part of rsl_pack | 56,816 | | | | laid out only within rsl_pack | |
+| rsl_pack_wr | part of rsl_pack | 56,816 before the proxy stream, 103,465 on this tree's RTL | | | | laid out within rsl_pack before the proxy stream, and now by its FIFO blocks | |
+| rsl_fifo:WIDTH=288,DEPTH=4 | part of rsl_pack_wr, whole: its FIFO of single-beat write data | 5,982 | +923 | +32 | 0.770 | pass on this tree's RTL (commit d229768): no router DRC violation, every net routed, 1,161 of 1,163 flops with clip activity | 20 min on 1 thread with a peak of 2.3 GB, beside the rsl_proxy layout |
 | rsl_pack | unit, whole (holds rsl_pack_wr) | 66,988 (66,846 on the alpha RTL) | +321 | +31 | 7.047 | pass on this RTL, on the third attempt: its router violations fell from 17,926 after the first detailed-routing iteration through 2,216, 1,423, 35, 4 and 4 to none. The first two, on the alpha RTL and on this RTL, were stopped in or before detailed routing, once for memory and once by a machine restart | 55 min with a peak of 20.2 GB on 6 threads, the machine alone but for a traced simulation during placement: 40 min of detailed routing |
 | rsl_alpha | unit, whole, before it was taken by its sub-modules | 68,604 | +24 after the clock tree | +20 after the clock tree | not measured | miss after two attempts: the first was ended by a machine restart, and global routing of the second ended with overflow on 30 gcell edges (19 horizontal, 11 vertical, 16% of the routing resources in use), where the token logic crowds the input pins at the left die edge | 45 min to the clock tree and 29 min of global routing, peak 1.7 GB, load average about 10 on 8 cores |
 | rsl_alpha_token | part of rsl_alpha, whole | 5,070 | +1341 | +28 | 0.594 | pass | 18 min with a peak of 3.3 GB, load average 10 to 17 on 8 cores |
@@ -528,6 +535,10 @@ figures below come from the `clock_tree` lines that `make pnr` and
 | rsl_dct_lane | behind u_lane_gate | 3,614 | 317 | 36 | 168 | 24 | routing |
 | rsl_dct_lane | behind u_row_gate | 1,075 | 298 | 18 | 155 | 12 | routing |
 | rsl_dct_lane | clk, to the two gates | 2 | 105 | 32 | 60 | 17 | routing |
+| rsl_proxy | behind u_gate | 6,552 | 410 | 82 | 267 | 82 | routing, this tree's RTL |
+| rsl_proxy | clk, to the gate | 1 | 12 | 0 | 11 | 0 | routing, this tree's RTL |
+| rsl_fifo:WIDTH=256,DEPTH=16 | clk | 4,115 | 201 | 16 | 111 | 12 | routing, this tree's RTL |
+| rsl_fifo:WIDTH=288,DEPTH=4 | clk | 1,163 | 135 | 8 | 69 | 7 | routing, this tree's RTL |
 | rsl_fetch | behind u_gate | 4,102 | 612 | 114 | 362 | 79 | routing, RTL before the proxy stream (834 ps at WC after the clock tree; 4,775 sinks on the proxy RTL) |
 | rsl_fetch | clk, to the gate and the ungated flops | 595 | 677 | 558 | 383 | 312 | routing, RTL before the proxy stream (834 ps at WC after the clock tree) |
 | rsl_pack | behind u_gate | 11,535 | 330 | 24 | 178 | 15 | routing, this RTL |
@@ -551,13 +562,12 @@ figures below come from the `clock_tree` lines that `make pnr` and
 | rsl_csr | clk | 3,684 | 284 | 30 | 160 | 18 | routing |
 | rsl_alpha_buf | clk | 2,637 | 285 | 83 | 175 | 23 | routing |
 
-The rows marked pass on this RTL were laid out from the RTL before the proxy stream. The
-RTL of rsl_chain, rsl_ent_word, the other rsl_alpha sub-modules,
-rsl_ent_pack, rsl_code, rsl_qmul and rsl_pwr has not changed since their
-layouts passed, and that of rsl_tokenize has changed only in a comment.
-The rows of rsl_fetch, rsl_csr, rsl_pack and rsl_pwr come from the RTL
-before the proxy stream, which has since changed all four, and rsl_proxy
-has not been laid out. Run time is the sum of
+The rows marked pass on this RTL were laid out from the RTL before the proxy
+stream. The proxy stream then changed rsl_fetch, rsl_csr, rsl_pack and
+rsl_pwr, whose later rows are marked with their RTL, and the three-lane
+work gave many units a lane count while keeping their two-lane logic
+(Known issues, Two-lane equivalence). rsl_proxy and the two FIFO blocks
+of rsl_pack_wr pass on this tree's RTL. Run time is the sum of
 the elapsed times that the flow's step logs give. The rsl_alpha
 sub-modules take their power from the same clip with its luma as the alpha
 plane (`PNR_ALPHA_CLIP`). rsl_proxy takes its power from the same clip
