@@ -436,12 +436,13 @@ here. A release has none of the feature or corruption entries.
        not been laid out again, and rsl_venc is never laid out whole, so the
        rule is not met for them.
    * - Three-lane fetch sign-off
-     - rsl_fetch at NUM_LANES = 3 has run in its unit testbench, in the
-       read tracker proof and in the top-level runs by hand of the
-       three-lane build only. It has been through the flow's synthesis
-       (57,962 cells) and its floorplan step, where
-       syn/pnr/fetch_macros_lanes3.tcl places all 24 ring macros inside the
-       core, but it has not been timed or laid out. ``make lint``
+     - rsl_fetch at NUM_LANES = 3 runs in its unit testbench, in the read
+       tracker proof and in the top-level tests of the three-lane build,
+       where the 8K runs meet their limits. It is timed only inside ``make
+       synth SYNTH_PARAMS="NUM_LANES=3"`` (58,135 cells, 24 macros, no
+       endpoint among the design's 5,000 worst) and has been through the
+       flow's floorplan step, where syn/pnr/fetch_macros_lanes3.tcl places
+       all 24 ring macros inside the core. It has not been laid out. ``make lint``
        reaches it through the three-lane top level, and ``make elab`` does
        not. The elaboration checks were run by hand on rsl_fetch with
        NUM_LANES = 3 and are clean.
