@@ -151,7 +151,10 @@ here. A release has none of the feature or corruption entries.
    * - CI time
      - The CI run that landed commit d1c5209, on a clean clone of a 2-core
        machine, passed in 102.2 minutes (6,129 s), 18 minutes inside the
-       120-minute limit. That tree runs the ``lanes3`` set and the 26
+       120-minute limit. On 8 cores a clean-clone run of commit fdbf04e
+       passed in 30.7 minutes (1,844 s), 0.7 minutes past the 30-minute
+       aim, and ``chain_lanes24`` alone held the formal step for 439 s of
+       it. That tree runs the ``lanes3`` set and the 26
        proof-size tasks of ``pack_wr_order`` in ``make ci`` and leaves the
        twelve three-lane mutant rows out. Adding those rows, whose eight
        three-lane baselines cost more than the margin, would need the same

@@ -412,11 +412,11 @@ placement come from synthesis only.
 | Region enables after the block goes idle | none after 64 cycles | no ACTIVITY count of the 26 regions moved over the idle rest of either frame period (about 4.9 million cycles each, or 4.6 million with the proxy, starting about 1,000 cycles after the last port activity), nor after reset | `make test-duty-4k` (duty_4k, duty_4k_proxy) |
 | Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4), progressive and across the field boundary of an interlaced frame alike, again on commit 225cc2a | `make test-front` |
 | Samples per clock into the DCT after the first macroblock row, three-lane build, 512-bit read bus, 200-cycle read latency | 24 in 4:4:4, 16 in 4:2:2 | 23.53 in 4:4:4, missed (known issues), and 16.00 in 4:2:2, progressive and across the field boundary alike, on commit 225cc2a. The slice buffer fill waits for the coding reader, whose groups take about 261 cycles against 256 | `make test-front-lanes3` (not in `make test`) |
-| Line coverage of rtl/, unit and top-level tests merged, the alpha coder's and the proxy unit tests included | at least 90% | 100% (4,896 of 4,896) on commit c051db6; 100% (4,905 of 4,905) with the data of the `lanes3` set merged in (its run on branch commit daaeee9 and the unit and default-build data of the CI run of commit 121293e, merged by hand with `dv/coverage/coverage.py`) | `make coverage` after `make test` |
-| Branch coverage of rtl/, same tests | at least 90% | 99.75% (1,963 of 1,968) on commit c051db6; 99.75% (1,969 of 1,974) with the `lanes3` data merged as above, and 157 of 157 cover points | `make coverage` after `make test` |
-| Test-plan cover points hit | all | 157 of 157 on commit c051db6. The ten cover points of the three-lane paths added since (the luma pairing, the 16-write peak, padded reader words, 4 KB splits of 512-bit reads and five of the slice buffer checkers) are all hit in the `lanes3` set, and `dv/coverage/coverage.py` counted 167 of 167 on a merge by hand of the default `ci` set, the `lanes3` set and the fetch and alpha unit tests of commit 1e81cd9 | `make coverage` after `make test` |
-| Mutants killed or proved equivalent | every row, at most two waived | 60 rows: 54 killed, 5 proved equivalent, 1 waived (m32, reason in the table), in the CI run of commit c051db6, each row against the one build of its test that its run needs. Rows m61 to m72 on the three-lane lines, run by hand on three-lane unit builds: 11 killed, m62 proved equivalent. `make ci` leaves these twelve rows out and names each in its log, because their eight baselines do not fit the CI time on 2 cores (known issues) | `make mutants` |
-| Formal proofs | every task decided | 50 of 50 tasks pass in the CI run of commit c051db6 (532 s with 2 jobs, `chain_lanes24` 455 s). The 30 tasks of `pack_wr_order`, its 26 proof-size tasks added after that run among them, pass in `make formal FORMAL_PROOFS=pack_wr_order` (383 s with 2 jobs beside a layout) | `make formal` |
+| Line coverage of rtl/, unit and top-level tests merged, the alpha coder's and the proxy unit tests and the `lanes3` set of the three-lane build included | at least 90% | 100% (4,905 of 4,905) in the 8-core CI run of commit fdbf04e | `make coverage` after `make test` |
+| Branch coverage of rtl/, same tests | at least 90% | 99.75% (1,969 of 1,974) in the same run | `make coverage` after `make test` |
+| Test-plan cover points hit | all | 167 of 167 in the same run, the ten points of the three-lane paths (the luma pairing, the 16-write peak, padded reader words, 4 KB splits of 512-bit reads and five of the slice buffer checkers) among them | `make coverage` after `make test` |
+| Mutants killed or proved equivalent | every row, at most two waived | 60 rows: 54 killed, 5 proved equivalent, 1 waived (m32, reason in the table), in the CI runs of commit c051db6 and of commit fdbf04e (8 cores), each row against the one build of its test that its run needs. Rows m61 to m72 on the three-lane lines, run by hand on three-lane unit builds: 11 killed, m62 proved equivalent. `make ci` leaves these twelve rows out and names each in its log, because their eight baselines do not fit the CI time on 2 cores (known issues) | `make mutants` |
+| Formal proofs | every task decided | 76 of 76 tasks pass in the 8-core CI run of commit fdbf04e (439 s with 8 jobs, `chain_lanes24` 439 s), the 26 proof-size tasks of `pack_wr_order` among them | `make formal` |
 | Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models, rsl_alpha and rsl_proxy included, proxy RTL (commit e9d6e44) | at least 0 | +1200 ps (rsl_csr's flush register to an ACTIVITY counter of rsl_pwr). Synthesis took 15.5 minutes at a load average of about 12 on 8 cores | `make synth` |
 | Worst setup slack, whole netlist in one OpenSTA run, counters included, proxy RTL (commit e9d6e44) | at least 0 | +1207 ps (the DCT's read bank select to the column pass of lane 0), 2,956,633 cells, 223,144 flops, 77 macros (9.5 GB peak, 7.1 minutes of timing). +1207 ps on the RTL before the proxy stream | `make synth SYNTH_FLAT=1` |
 | Worst setup slack of one counter on its own, ports at the constraint budgets | at least 0 | +528 ps | `make synth` |
@@ -431,7 +431,7 @@ placement come from synthesis only.
 | Every netlist target above, on the netlists of `make synth` of this tree's RTL (commit 121293e) | pass | every target and group passes, the proxy frame of netlist-top included. The targets ran as separate invocations, two or three side by side on a 2-core machine, the group of rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch split into its four units, with the testbench of that commit and the netlist tools of today, about 50 minutes from first start to last finish. Verilator builds took 230 to 713 s at up to 4.3 GB, the Icarus reset builds 50 to 83 s at up to 4.3 GB | `make netlist-test` |
 | Netlist targets of the three-lane build, on the netlists of `make synth SYNTH_PARAMS="NUM_LANES=3"` of this tree's RTL | pass | the six netlist-reset groups, netlist-reset-counter, netlist-code, netlist-rcount and four netlist-top groups (rsl_fetch and rsl_qsearch, rsl_dct, rsl_alpha and rsl_proxy, rsl_pack and rsl_csr) pass. Four netlist-top groups did not finish their builds within the 5 GB per process set for these runs, and one did not run (Three-lane build, known issues) | `make netlist-test NETLIST_PARAMS="NUM_LANES=3"` |
 | CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, on a 2-core machine | within the 120-minute CI limit | 98.8 minutes (5,931 s, 9,104 CPU-seconds) on commit c051db6, with other work held to a few percent of the cores: formal 532 s (50 tasks), then lint, elaboration, the tests and the 60 mutant rows (5,206 s of the run), coverage from 5,924 s. A clean-clone run of commit 121293e (the 26 proof-size tasks of `pack_wr_order` added, the three-lane top level merged, mutant runs stopped at their first failed case) passed every step in 7,611 s, formal 76 of 76 in 1,078 s, but it is no measure of the CI time: other work ran beside it, and the mutant copies, each in its own session, were held at the lowest priority with that work for most of the run. The tree since adds the `lanes3` set to `make test` and leaves the three-lane mutant rows out of `make ci`. On that tree (commit d1c5209) the CI run that landed it, on a clean clone of a 2-core machine with an empty HOME, passed in 102.2 minutes (6,129 s), 18 minutes inside the limit | `.ci/run` |
-| CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | not measured on this tree, because the machine of this tree has 2 cores; 32.6 minutes (1,956 s) on commit 4d955a3, before the three-lane work | `.ci/run` |
+| CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | 30.7 minutes (1,844 s) on commit fdbf04e (the commits after it change documents and remove a stray coverage data file), the final steps and sign-off of a small layout beside its first four minutes: formal 76 of 76 in 439 s (`chain_lanes24` 439 s), lint, elaboration, the tests and the 60 mutant rows (776 s of them) to 1,841 s, then coverage | `.ci/run` |
 
 The fill figure follows the definition in the bitstream format document: it
 leaves out slices coded at scale 1, which cannot spend more, and slices
