@@ -200,14 +200,10 @@ each of clips, interlaced frames, alpha and the proxy, the corner cases,
 the build tests, the error, abort and reset tests, the CONFIG and plane
 alignment tests, and `proxy_tiles_444`, whose 512-wide 4:4:4 picture makes
 rsl_proxy close a tile every 16 macroblocks. `make test TB_LANES_SETS=`
-leaves the build out if the CI time cannot take it. The build took 740
-CPU-seconds and 1.9 GB, and the set 358 CPU-seconds. In its first run 52 of
-56 tests passed, and the four reset tests failed on a DCT checker
-assertion that sampled the cycle of a reset. With the checker corrected,
-the whole set passes, 56 of 56 bit-exact (`make -j2 test-top-lanes3` on a
-clean clone of commit 652e3a1 on an otherwise idle 2-core machine: 1,167
-CPU-seconds and 10.8 minutes for the model, the clips, the build and the
-set). You run any other set by name:
+leaves the build out if the CI time cannot take it. The set passes 56 of
+56 bit-exact, in the 8-core CI run of commit fdbf04e among others, and its
+build and run took 1,167 CPU-seconds on a clean clone of commit 652e3a1.
+You run any other set by name:
 
 ```
 make test-top TB_VARIANT=lanes3 TB_SET=lanes_frames
