@@ -478,7 +478,7 @@ that step.
 
 | Block | Laid out as | Cells after the flow's synthesis | Setup WNS at WC (ps) | Hold WNS at BC (ps) | Power at WC (mW) | Result | Run time and machine load |
 |---|---|---|---|---|---|---|---|
-| rsl_sbuf_bank | part of rsl_sbuf, whole | 1,510 | +1412 | +31 | 13.559 | pass on this RTL | 18 min with a peak of 3.4 GB on 2 threads, load average 8 to 10 on 8 cores |
+| rsl_sbuf_bank | part of rsl_sbuf, whole | 1,510 | +1412 | +31 | 13.559 | pass on this RTL, and again on this tree's RTL (commit 50cbd32) with the same slacks and 13.558 mW, in 10 min on 2 threads with a peak of 3.4 GB | 18 min with a peak of 3.4 GB on 2 threads, load average 8 to 10 on 8 cores |
 | rsl_code | part of rsl_ent and of every counter, whole | 2,898 | +1091 | +47 | 0.157 | pass | not recorded |
 | rsl_pwr | unit, whole | 6,536 (6,235 before the proxy stream) | +701 | +31 | 0.701 | pass on the proxy RTL (+710 and +31 before it) | 48 min on 2 threads with a peak of 3.0 GB, load average 12 to 25 on 8 cores |
 | rsl_tokenize | part of rsl_ent and of every counter, whole | 6,058 | +1241 | +23 | 0.754 | pass | not recorded |
