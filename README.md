@@ -485,6 +485,7 @@ that step.
 | rsl_sbuf_wr | part of rsl_sbuf, whole | 11,646 (10,561 before the interlaced frames) | +666 | +30 | 1.157 | pass on this RTL | 46 min with a peak of 4.5 GB on 2 threads, load average 6 to 9 on 8 cores |
 | rsl_ent_word | part of rsl_ent, whole, at 30% utilization and 0.45 placement density | 17,628 | +354 | +30 | 1.057 | pass: its router violations fell from 8,250 after the first detailed-routing iteration through 1,889, 1,485, 74, 4 and 4 to none | 87 min with a peak of 7.2 GB, beside the rsl_chain route for its first hour, load average 7 to 18 on 8 cores |
 | rsl_sbuf_rd | part of rsl_sbuf, whole | 19,458 (18,582 before the alpha plane) | +697 | +28 | 1.557 | pass on this RTL | 47 min with a peak of 6.1 GB on 2 threads, its detailed route beside those of rsl_dct_lane and rsl_qsearch, load average about 8 on 8 cores |
+| rsl_sbuf_rd | part of rsl_sbuf, whole, this tree's RTL (commit 50cbd32) | 19,458 | +697 | +28 | 1.566 | pass: no router DRC violation, every net routed, 2,112 of 2,118 flops with clip activity | 35 min on 2 threads with a peak of 5.9 GB, beside the layouts of rsl_sbuf_wr and rsl_sbuf_bank3, load average about 5 on 8 cores |
 | rsl_fifo:WIDTH=256,DEPTH=16 | part of rsl_pack_wr, whole: its four beat FIFOs, with the activity of the first bitstream FIFO | 21,381 | +684 | +29 | 2.698 | pass on this tree's RTL (commit d229768): no router DRC violation, every net routed, 4,111 of 4,115 flops with clip activity, clock tree of 4,115 sinks with 201 ps of insertion delay and 16 ps of skew at WC | 47 min on 2 threads with a peak of 6.8 GB, beside the three-lane 8K runs at a load average of about 15 on 8 cores |
 | rsl_csr | unit, whole | 24,082 (21,862 before the alpha plane) | +773 | +2 | 3.679 | pass on this RTL, with 2 ps of hold slack at BC: its router violations fell from 7,049 after the first detailed-routing iteration through 816, 555 and 8 to none | 35 min with a peak of 9.8 GB: 12 min to global routing on 2 threads, then 22 min of detailed routing on 6 threads beside the 2-core CI run. A first detailed route on 2 threads, beside both CI runs, was stopped after its first iteration (about 50 min) and started again on 6 threads |
 | rsl_csr | unit, whole, split RTL (commit 19870c1: rsl_csr_regs, rsl_csr_queue, rsl_csr_frame, rsl_csr_result, CONFIG and the plane alignment check) | 30,326 (32,118 after layout) | +814 | +15 (+79 at WC) | 4.469 | pass: no router DRC violation, every net routed, 5,062 of 5,065 flops with clip activity; clock tree 4,810 sinks, insertion delay 319 ps at WC | 237 min on 2 threads of a 2-core machine, most of it beside CI runs that held the cores first |
@@ -598,7 +599,7 @@ two-lane rsl_qpre units on every build, so the three-lane rsl_qpre takes
 the activity of the coarse counter bank's own rsl_qpre, which this
 testbench also traces. rsl_code takes no lane count, so its two-lane
 layout covers both builds. Every block is below 70,000 cells after the
-flow's synthesis and is laid out whole, and none has been laid out yet.
+flow's synthesis and is laid out whole.
 
 | Block | Laid out as | Cells after the flow's synthesis |
 |---|---|---|
@@ -614,6 +615,12 @@ flow's synthesis and is laid out whole, and none has been laid out yet.
 | rsl_fetch:NUM_LANES=3 | unit, with its 24 ring macros placed | 57,962 |
 | rsl_qpre:NUM_LANES=3 | part of each counter bank of rsl_rcount | 66,871 |
 | rsl_chain:NUM_LANES=3 | part of rsl_ent and of every counter | 66,901 |
+
+rsl_sbuf_bank3 passes `make pnr` on this tree's RTL (commit 50cbd32):
++1227 ps of setup slack at WC and +31 ps of hold slack at BC, 18.144 mW
+from the three-lane clip, no router DRC violation, every net routed, all
+1,025 flops traced, its gated tree of 528 sinks at 256 ps of insertion
+delay and 68 ps of skew at WC, in 29 min on 1 thread with a peak of 4.8 GB.
 
 `make pnr` and `make pnr-flops` (which needs only the flow's synthesis)
 report for every block the share of its flops that take their activity
