@@ -483,6 +483,7 @@ that step.
 | rsl_pwr | unit, whole | 6,536 (6,235 before the proxy stream) | +701 | +31 | 0.701 | pass on the proxy RTL (+710 and +31 before it) | 48 min on 2 threads with a peak of 3.0 GB, load average 12 to 25 on 8 cores |
 | rsl_tokenize | part of rsl_ent and of every counter, whole | 6,058 | +1241 | +23 | 0.754 | pass | not recorded |
 | rsl_sbuf_wr | part of rsl_sbuf, whole | 11,646 (10,561 before the interlaced frames) | +666 | +30 | 1.157 | pass on this RTL | 46 min with a peak of 4.5 GB on 2 threads, load average 6 to 9 on 8 cores |
+| rsl_sbuf_wr | part of rsl_sbuf, whole, this tree's RTL (commit 50cbd32) | 11,646 | +666 | +30 | 1.151 | pass: no router DRC violation, every net routed, 1,455 of 1,524 flops with clip activity, as before | 30 min on 2 threads with a peak of 4.4 GB, beside the layouts of rsl_sbuf_rd and the three-lane blocks |
 | rsl_ent_word | part of rsl_ent, whole, at 30% utilization and 0.45 placement density | 17,628 | +354 | +30 | 1.057 | pass: its router violations fell from 8,250 after the first detailed-routing iteration through 1,889, 1,485, 74, 4 and 4 to none | 87 min with a peak of 7.2 GB, beside the rsl_chain route for its first hour, load average 7 to 18 on 8 cores |
 | rsl_sbuf_rd | part of rsl_sbuf, whole | 19,458 (18,582 before the alpha plane) | +697 | +28 | 1.557 | pass on this RTL | 47 min with a peak of 6.1 GB on 2 threads, its detailed route beside those of rsl_dct_lane and rsl_qsearch, load average about 8 on 8 cores |
 | rsl_sbuf_rd | part of rsl_sbuf, whole, this tree's RTL (commit 50cbd32) | 19,458 | +697 | +28 | 1.566 | pass: no router DRC violation, every net routed, 2,112 of 2,118 flops with clip activity | 35 min on 2 threads with a peak of 5.9 GB, beside the layouts of rsl_sbuf_wr and rsl_sbuf_bank3, load average about 5 on 8 cores |
@@ -563,8 +564,8 @@ The rows marked pass on this RTL were laid out from the RTL before the proxy
 stream. The proxy stream then changed rsl_fetch, rsl_csr, rsl_pack and
 rsl_pwr, whose later rows are marked with their RTL, and the three-lane
 work gave many units a lane count while keeping their two-lane logic
-(Known issues, Two-lane equivalence). rsl_proxy and the two FIFO blocks
-of rsl_pack_wr pass on this tree's RTL. Run time is the sum of
+(Known issues, Two-lane equivalence). rsl_proxy, the two FIFO blocks of
+rsl_pack_wr and the three sub-modules of rsl_sbuf pass on this tree's RTL. Run time is the sum of
 the elapsed times that the flow's step logs give. The rsl_alpha
 sub-modules take their power from the same clip with its luma as the alpha
 plane (`PNR_ALPHA_CLIP`). rsl_proxy takes its power from the same clip
