@@ -468,7 +468,8 @@ here. A release has none of the feature or corruption entries.
        ownership proof and in the top-level runs by hand of the three-lane
        build only. They are timed only inside ``make synth
        SYNTH_PARAMS="NUM_LANES=3"`` (rsl_sbuf 183,635 cells and 72 macros,
-       no endpoint among the design's 5,000 worst) and have not been laid
+       no endpoint among the design's 5,000 worst). rsl_sbuf_bank3 passes
+       ``make pnr``, and rsl_sbuf_wr3 and rsl_sbuf_rd3 have not been laid
        out.
        The front test takes 23.53 samples per clock through them in 4:4:4
        against 24 (see Three-lane front rate).
