@@ -195,12 +195,14 @@ needs, and the ratings of both builds (section Three-lane build).
 
 The build is assembled and linted (`make lint-lanes3`). `make test` builds
 its testbench `lanes3` and runs the set `lanes3` on it (`make
-test-top-lanes3` alone): the 4:4:4 tests of the short set, one 4:2:2 test
+test-top-lanes3` alone): the 4:4:4 clip tests of the short set (alpha,
+interlaced and proxy clips at every slice width), one 4:2:2 test
 each of clips, interlaced frames, alpha and the proxy, the corner cases,
 the build tests, the error, abort and reset tests, the CONFIG and plane
 alignment tests, and `proxy_tiles_444`, whose 512-wide 4:4:4 picture makes
-rsl_proxy close a tile every 16 macroblocks. `make test TB_LANES_SETS=`
-leaves the build out if the CI time cannot take it. The set passes 56 of
+rsl_proxy close a tile every 16 macroblocks. The other 4:4:4 tests of the
+short set do not run on this build (known issues, three-lane build). `make
+test TB_LANES_SETS=` leaves the build out if the CI time cannot take it. The set passes 56 of
 56 bit-exact, in the 8-core CI run of commit fdbf04e among others, and its
 build and run took 1,167 CPU-seconds on a clean clone of commit 652e3a1.
 You run any other set by name:
@@ -283,9 +285,9 @@ under a limit of 5 GB of memory per process:
 This is version 1.0. It has every feature listed above except the later
 features: the alpha plane, the interlaced frames and the quarter-resolution
 proxy are built and closed with the sign-off runs below, and the
-three-lane build is built and tested but not yet laid out (see their
-sections). The known issues hold no missing feature of release 1.0, no data
-corruption and no hang.
+three-lane build is built and tested, and of its blocks only
+rsl_sbuf_bank3 has been laid out (see their sections). The known issues
+hold no missing feature of release 1.0, no data corruption and no hang.
 
 The sign-off runs stand as follows. On the RTL before the proxy stream,
 `make synth` and `make synth SYNTH_FLAT=1` time the whole design at 360 MHz
