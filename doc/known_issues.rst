@@ -87,6 +87,24 @@ here. A release has none of the feature or corruption entries.
        the slow corner. Not run yet: the rest of the ``ci`` set on this
        build, ``make elab`` of the build, the netlist-top groups listed under
        Netlist tests, and its layouts.
+
+       The set holds the 4:4:4 clip tests of ``ci`` but not every test of
+       ``ci`` that codes 4:4:4 frames, so the rule that the three-lane build
+       runs every 4:4:4 test of the short set is not met. These ``ci`` tests
+       code 4:4:4 frames and are not in the set: ``clips_sw4``,
+       ``clips_sw2``, ``clips_sw1``, ``flat_noise``, ``queue_frames``,
+       ``random_gaps``, ``formats``, ``alpha_stride_zero``, ``alpha_flat``,
+       ``alpha_matte``, ``alpha_longest``, ``alpha_noise_low``,
+       ``alpha_odd``, ``alpha_queue``, ``il_odd_height``, ``il_narrow``,
+       ``il_checker_s1``, ``il_stripes_s1``, ``il_noise_low``, ``il_alpha``,
+       ``il_queue``, ``il_bottom_alone``, ``proxy_zero``, ``proxy_ignored``,
+       ``proxy_small``, ``proxy_odd``, ``proxy_interlaced``, ``proxy_alpha``,
+       ``proxy_overflow``, ``proxy_abort_between``, ``proxy_stop_between``,
+       ``proxy_queue``, ``proxy_checker_bp`` and ``proxy_pages``. Of these
+       only ``clips_sw1`` has run on the build, once by hand (verification
+       guide, section Runs on the three-lane build). The guide gives a
+       reason for leaving out ``proxy_pages`` alone, which sets strides of
+       its own (section Set lanes3).
    * - Read rate of pictures narrower than a tile
      - Every line of such a picture is a short burst, and at most 16 bursts
        are in flight, so at a read latency of 200 cycles a 128 x 64 frame
