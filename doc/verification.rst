@@ -6,14 +6,15 @@ Top-level builds
 
 ``make test`` builds the top-level testbench once for each shipped build and
 runs one set of dv/tb/tests.txt on it. The default build runs the ``ci``
-set, which holds every top-level test of the short run, the alpha tests,
-the interlaced tests and the ``build_*`` tests included. Every other build
-runs the ``builds`` set, the seven ``build_*`` tests: frames in both formats
-at every slice width the build allows, descriptors beyond its limits, an
-abort and read errors mid-slice, the cycles per block of one larger frame,
-alpha frames at every slice width and at the widest picture, with a read
-error on the alpha plane, and interlaced frames in both field orders at
-every slice width and at the widest picture. The three-lane build runs the
+set, which holds every top-level test of the short run, the alpha,
+interlaced, proxy, CONFIG and plane alignment tests and the ``build_*``
+tests included. Every other two-lane build runs the ``builds`` set, the
+eight ``build_*`` tests: frames in both formats at every slice width the
+build allows, descriptors beyond its limits, an abort and read errors
+mid-slice, the cycles per block of one larger frame, alpha frames at every
+slice width and at the widest picture, with a read error on the alpha
+plane, interlaced frames in both field orders at every slice width and at
+the widest picture, and proxy frames. The three-lane build runs the
 ``lanes3`` set (see Three-lane build).
 
 The testbench's read memory checks every read burst against the planes of
@@ -580,7 +581,7 @@ the default build's ``ci`` set, with their seeds and plusargs unchanged.
 
    * - Group
      - Tests
-   * - 4:4:4 tests
+   * - 4:4:4 clips
      - ``alpha_clips_444_sw8``, ``_sw4``, ``_sw2``, ``_sw1``,
        ``il_clips_444_sw8``, ``_sw4``, ``_sw2``, ``_sw1``,
        ``proxy_clips_444_sw8``, ``_sw4``, ``_sw2``, ``_sw1``
@@ -619,7 +620,10 @@ alignment (64 at NUM_LANES = 3, 32 otherwise, the value that
 ``config_reg`` reads back from CONFIG), and only the ``lanes`` tests move a
 plane or a stride off it. The other ``ci`` tests that set a stride of their
 own (``csr_invalid``, ``alpha_ignored``, ``alpha_invalid``,
-``proxy_invalid`` and ``proxy_pages``) are not in the set.
+``proxy_invalid`` and ``proxy_pages``) are not in the set. Many other
+``ci`` tests that code 4:4:4 frames are not in it either, so the set does
+not hold every 4:4:4 test of the short set. Known issues (Three-lane
+build) lists them.
 
 The ``lanes`` set also runs in the default build's ``ci`` set, where the
 descriptors of finding 25 of the design review must be coded as before and
@@ -708,7 +712,9 @@ dv/coverage/coverage.py was given every test-plan cover file that
 ``make coverage`` lists. It passed with 167 of 167 cover points hit, 99.82%
 of lines (4,873 of 4,882) and 98.67% of branches (1,930 of 1,956).
 ``make coverage`` itself was not run, because the other ten unit tests were
-not run and it fails without their data.
+not run and it fails without their data. The 8-core CI run of commit
+fdbf04e later ran it in full: 100% of lines (4,905 of 4,905), 99.75% of
+branches (1,969 of 1,974) and 167 of 167 cover points.
 
 .. list-table:: Hits in the set ``lanes3``
    :header-rows: 1
@@ -844,12 +850,15 @@ the reference model, index table included.
        the three-lane build requires, and no tile line was split. The frames
        were bit-exact.
 
-Not run on the three-lane build: the rest of the ``ci`` set (among them
-``clips_sw4``, ``clips_sw2``, ``edges``, ``checker_s1``, the error, abort,
-reset and queue tests of each feature, ``proxy_pages``, ``duty_alpha`` and
-``duty_proxy``), ``build_proxy`` after commit ca17095 and every long run.
-The front test at 24 samples per clock has its own section below (Front
-test on three lanes).
+Not run in that pass: the rest of the ``ci`` set, ``build_proxy`` after
+commit ca17095 and every long run. Since then ``edges``, ``checker_s1``,
+``build_proxy`` and the error, abort and reset tests of each feature run
+in the set ``lanes3``, and the long runs of the build in ``lanes3_long``
+and ``lanes3_duty`` (README, Three-lane build). ``clips_sw4``,
+``clips_sw2``, the queue tests of each feature, ``proxy_pages``,
+``duty_alpha`` and ``duty_proxy`` have still not run on the build. The
+front test at 24 samples per clock has its own section below (Front test
+on three lanes).
 
 Small frames on the three-lane build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1101,7 +1110,10 @@ and rsl_proxy with triple 4:4:4 beats (``make test-proxy``, fed by a
 stand-in for the three-lane fetch). The front test runs at three lanes by
 hand only (see Front test on three lanes). These proofs have a task at the
 three-lane size: ``chain_lanes24``, ``fetch_rd_lanes3_outstanding4``,
-``csr_check_alpha64`` and ``pwr_regions27``, with their cover tasks.
+``sbuf_lanes3_mb1`` (bounded), ``csr_check_alpha64`` and
+``pwr_regions27``, with their cover tasks. rsl_pack_wr takes no lane count
+and keeps its 256-bit bus on the three-lane build, so its proofs at
+AXI_DATA_W = 256 hold for that build.
 
 rsl_qsearch has no lane parameter, and its testbench (``make
 test-qsearch``) measures the slice rate that its decision loop sustains. The
@@ -1354,8 +1366,10 @@ because one eqy run of rsl_csr takes about 48 minutes here.
 
 A unit that eqy cannot decide must be laid out again on the default build.
 eqy did not decide rsl_proxy, rsl_sbuf or the flattened rsl_rcount, and
-was not tried on rsl_venc. Each is shown equal by the other methods above,
-and none has been laid out again (Known issues).
+was not tried on rsl_venc. Each is shown equal by the other methods above.
+rsl_proxy and the three sub-modules of rsl_sbuf pass ``make pnr`` again on
+this tree's RTL, and the sub-modules of rsl_rcount have not been laid out
+again (Known issues, Units not decided by eqy).
 
 Long runs
 ~~~~~~~~~
@@ -1453,7 +1467,7 @@ At NUM_LANES = 2, rsl_csr is proved equal to the RTL before the three-lane
 check with the CONFIG read added to it (Two-lane equivalence).
 
 Token path at 24 lanes
----------------------
+----------------------
 
 The quantizer lanes (rsl_qpre, rsl_qmul), the tokenizer (rsl_tokenize), the
 adaptation chains (rsl_chain) and the counter (rsl_rcount_counter) take
@@ -1485,7 +1499,7 @@ bytes of every slice, all against its own model of the code families and
 the adaptation rule (sections Code families and Adaptation of the bitstream
 format). The model's bit count of every component is checked against the
 reference model's coder as well. The counter takes each level L as a
-weighted magnitude of 16 |L| with RS(s) = 65536, which the quantizer rule
+weighted magnitude of ``16 * |L|`` with RS(s) = 65536, which the quantizer rule
 maps back to L. In both testbenches ce is low in about one cycle of eight,
 and beats come with random gaps.
 
@@ -1829,6 +1843,16 @@ netlist as for the module in which the three were local parameters.
        compares group numbers modulo 4. A frame that starts with the
        pointers away from buffer 0 is deeper than the cover task reaches,
        and the unit testbench runs it instead
+   * - ``sbuf_lanes3_mb1``
+     - The ownership, order and record properties of ``sbuf_mb1`` on the
+       three-lane slice buffers, with both fill streams free, their offers
+       held until taken and their columns in order (Slice buffers, section
+       Verification).
+     - smtbmc bitwuzla, bmc depth 26
+     - not recorded
+     - Bounded. Depth 26 does not reach one stream coming round the ring
+       onto a group that the other still writes, which the unit testbench
+       covers (see the known issues)
    * - ``alpha_mb1``, ``alpha_mb2``
      - The alpha group buffers of rsl_alpha: only a buffer's owner writes,
        reads or releases it, owners step free, fill, full, read and back,
@@ -2246,6 +2270,13 @@ merges the data files last. On 8 cores the proofs take about as long as
 CPU time of the work, most of which is Verilator builds. The CPU-seconds
 below were measured before ``chain_lanes24`` and the token and quantizer
 lane testbenches came in, and do not include them.
+
+The latest runs of the whole ``.ci/run`` on a clean clone with an empty
+HOME took 102.2 minutes (6,129 s) on a 2-core machine for commit d1c5209,
+which runs the ``lanes3`` set in ``make test``, and 30.7 minutes (1,844 s)
+on 8 cores for commit fdbf04e, which also holds the cover points of the
+three-lane build. The later tree has not been timed on 2 cores. The rest
+of this section comes from earlier trees.
 
 A clean-clone run of commit c051db6 on a 2-core machine took 98.8 minutes
 and 9,104 CPU-seconds (user and system): 532 s of proofs, then lint,
