@@ -44,6 +44,9 @@ ASAP7.
 - A quarter-resolution proxy (FORMAT bit 27): the picture at half its
   width and height, written to memory during the main frame and coded as a
   second frame from the same descriptor.
+- A three-lane build option (NUM_LANES = 3) for 4:4:4 12-bit at 8K60, with
+  three DCT lanes, a 512-bit read master and a coding core at 24
+  coefficients per clock.
 
 The bitstream is specified in the
 [Rossland-VENC bitstream format](doc/format.rst), the ports, registers and
