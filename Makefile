@@ -113,7 +113,7 @@ ci:
 
 # Lint
 
-lint: lint-lists lint-format lint-lib lint-alpha $(addprefix lint-,$(LINT_BUILDS))
+lint: lint-lists lint-format lint-lib lint-alpha lint-reject $(addprefix lint-,$(LINT_BUILDS))
 	@echo "lint: every build clean"
 
 lint-format:
@@ -138,6 +138,21 @@ $(addprefix lint-,$(LINT_BUILDS)): lint-%:
 		--top-module rsl_venc $(addprefix -G,$(PARAMS_$*))
 	$(SLANG) -q -Wextra -Werror $(INCLUDES) -f $(RTL_LIST) -f $(MACRO_LIST) $(CHECKER_FILES) \
 		--top rsl_venc $(addprefix -G ,$(PARAMS_$*))
+
+# Builds that must stop at elaboration, as PARAM=VALUE,...:message
+LINT_REJECT_CASES := "NUM_LANES=3,AXI_DATA_W=128:rsl_venc: NUM_LANES = 3 needs AXI_DATA_W = 256" \
+	"NUM_LANES=4:rsl_venc: NUM_LANES must be 2 or 3"
+
+lint-reject:
+	@for item in $(LINT_REJECT_CASES); do \
+	  params=$${item%%:*}; message=$${item#*:}; \
+	  echo "lint rsl_venc $$params is rejected"; \
+	  sparams=""; for p in $${params//,/ }; do sparams="$$sparams -G $$p"; done; \
+	  if output=$$($(SLANG) -q $(INCLUDES) -f $(RTL_LIST) -f $(MACRO_LIST) --top rsl_venc $$sparams 2>&1); then \
+	    echo "lint: rsl_venc $$params elaborated"; exit 1; \
+	  fi; \
+	  echo "$$output" | grep -qF "$$message" || { echo "$$output" | head -n 5; echo "lint: no '$$message'"; exit 1; }; \
+	done
 
 lint-lib:
 	@for item in $(LIB_LINT_CASES); do \

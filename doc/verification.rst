@@ -549,8 +549,9 @@ Three-lane build
 The three-lane build (NUM_LANES = 3) is assembled at the top level, and
 rsl_venc refuses only NUM_LANES = 3 with AXI_DATA_W = 128. That build
 stops both slang and Verilator lint with the ``$error`` of rsl_venc and of
-rsl_fetch, which was checked by hand on this tree. No make target runs
-that check. CONFIG and the 64-byte alignment check are in rsl_csr. The
+rsl_fetch. ``make lint-reject``, part of ``make lint``, elaborates it and
+a build with NUM_LANES = 4 with slang and fails unless each stops with
+the message of rsl_venc. CONFIG and the 64-byte alignment check are in rsl_csr. The
 top-level testbench reads the lane count from its parameter. Its read memory returns 64-byte beats placed
 by address, the testbench places every plane address and stride at a
 multiple of 64 and counts read units of 64 bytes, and the read memory fails
