@@ -73,7 +73,9 @@
 
   // Read the region table; every line must parse and the regions must match the interface
   task load_region_flops(output bit ok);
-    string path = plus_string("region_flops", "dv/tb/region_flops.txt");
+    // The three-lane build weighs its regions by a table of its own
+    string path = plus_string("region_flops", num_lanes == 3 ? "dv/tb/region_flops_lanes3.txt" :
+                                                               "dv/tb/region_flops.txt");
     int file;
     string line;
     longint unsigned total = 0;
