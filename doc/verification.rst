@@ -604,6 +604,8 @@ the default build's ``ci`` set, with their seeds and plusargs unchanged.
    * - Lane count and plane alignment
      - ``config_reg``, ``align_stride``, ``align_addr``,
        ``align_proxy_stride``
+   * - Three-lane paths that the other tests miss
+     - ``formats``, ``il_alpha``, ``proxy_checker_bp``, ``duty_short``
    * - Proxy tiles of 16 macroblocks
      - ``proxy_tiles_444``, the only test of the set outside ``ci``
 
@@ -844,10 +846,10 @@ the reference model, index table included.
        the three-lane build requires, and no tile line was split. The frames
        were bit-exact.
 
-Not run on the three-lane build: the rest of the ``ci`` set (among them
-``clips_sw4``, ``clips_sw2``, ``edges``, ``checker_s1``, the error, abort,
-reset and queue tests of each feature, ``proxy_pages``, ``duty_alpha`` and
-``duty_proxy``), ``build_proxy`` after commit ca17095 and every long run.
+Not run on the three-lane build at that commit: the rest of the ``ci``
+set and ``build_proxy`` after commit ca17095. Both have since passed on the
+build (README, Three-lane build). The ``long`` set has not run there, and
+the build's long runs are those of ``lanes3_long`` and ``lanes3_duty``.
 The front test at 24 samples per clock has its own section below (Front
 test on three lanes).
 
