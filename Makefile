@@ -77,7 +77,7 @@ LIB_FILES := rtl/rsl_fifo.v rtl/rsl_skid.v rtl/rsl_spram_tile.v rtl/rsl_spram.v 
 # The alpha coder is also linted and elaborated on its own top, at every maximum slice width
 ALPHA_SIZES := 1 2 4 8
 
-.PHONY: help ci lint lint-lists lint-lib lint-alpha lint-format elab elab-alpha test synth clean \
+.PHONY: help ci lint lint-lists lint-lib lint-alpha lint-format elab elab-lanes3 elab-alpha test synth clean \
 	$(addprefix lint-,$(LINT_BUILDS))
 
 help:
@@ -172,8 +172,42 @@ elab:
 		--top rsl_venc --blackboxed-module rsl_clkgate; hierarchy -check -top rsl_venc; proc; flatten; \
 		select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; select -assert-none a:init; \
 		check -assert"
+	@$(MAKE) --no-print-directory elab-lanes3
 	@$(MAKE) --no-print-directory elab-alpha
-	@echo "elab: clean"
+	@echo "elab: clean$(if $(ELAB_KNOWN_lanes3), apart from the findings listed in Known issues)"
+
+# Nets of the three-lane build that check may report as driven twice, because the finding
+# is listed in Known issues (Three-lane loop index driven twice). The step still fails
+# on any other problem, and on none, so that the list follows the RTL.
+ELAB_KNOWN_lanes3 := \u_sbuf.g_three.u_wr.buffer
+
+elab-lanes3:
+	@mkdir -p $(ELAB_LOG)
+	@echo "elab: rsl_venc NUM_LANES=3 has no latch, initial value, loop, undriven or multiply driven net"
+	@log=$(ELAB_LOG)/rsl_venc_lanes3.log; out=$(ELAB_LOG)/rsl_venc_lanes3.out; \
+	if $(YOSYS) -q -l $$log -p "read_slang -U SYNTHESIS $(INCLUDES) -f $(RTL_LIST) -f $(MACRO_LIST) \
+	    --top rsl_venc -G NUM_LANES=3 --blackboxed-module rsl_clkgate; hierarchy -check -top rsl_venc; \
+	    proc; flatten; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	    select -assert-none a:init; check -assert" > $$out 2>&1; then \
+	  if [ -n "$(ELAB_KNOWN_lanes3)" ]; then \
+	    echo "elab: FAIL, rsl_venc NUM_LANES=3 is clean, so take $(ELAB_KNOWN_lanes3) out of ELAB_KNOWN_lanes3 and Known issues"; \
+	    exit 1; \
+	  fi; \
+	  exit 0; \
+	fi; \
+	problems=$$(sed -n -E "s/^ERROR: Found ([0-9]+) problems in 'check -assert'\.$$/\1/p" $$log); \
+	reported=$$(sed -n '/Executing CHECK pass/,$$p' $$log | grep -c '^Warning: ' || true); \
+	known=0; \
+	$(foreach net,$(ELAB_KNOWN_lanes3),known=$$((known + $$(sed -n '/Executing CHECK pass/,$$p' $$log | \
+	  grep -c -F 'Warning: multiple conflicting drivers for rsl_venc.$(net) [' || true)));) \
+	if [ -n "$$problems" ] && [ "$$problems" -gt 0 ] && [ "$$reported" -eq "$$problems" ] && \
+	    [ "$$known" -eq "$$problems" ]; then \
+	  echo "elab: KNOWN FAIL, rsl_venc NUM_LANES=3 has $$problems multiply driven bits, all on $(ELAB_KNOWN_lanes3), listed in Known issues"; \
+	  exit 0; \
+	fi; \
+	cat $$out; \
+	echo "elab: FAIL, rsl_venc NUM_LANES=3 (check: $${problems:-no} problems, $$known of them listed), log $$log"; \
+	exit 1
 
 elab-alpha:
 	@mkdir -p $(ELAB_LOG)

@@ -81,12 +81,29 @@ here. A release has none of the feature or corruption entries.
    * - Three-lane build
      - ``make test`` builds its testbench and runs the set ``lanes3`` on it,
        and ``make test TB_LANES_SETS=`` leaves them out if the CI time
-       cannot take them. The set passes 56 of 56, and its coverage data was
-       merged in the CI run that landed commit d1c5209. Its 8K ratings pass
-       (README, Three-lane build) and ``make synth`` of the build passes at
-       the slow corner. Not run yet: the rest of the ``ci`` set on this
-       build, ``make elab`` of the build, the netlist-top groups listed under
-       Netlist tests, and its layouts.
+       cannot take them. The set passes 60 of 60. Its coverage data was
+       merged in the CI run that landed commit d1c5209, and the four tests
+       that have since joined it from the ``ci`` set have not been through
+       ``make coverage``.
+       The whole ``ci`` set passes on the build, 121 of 121 (README,
+       Three-lane build). ``make elab`` checks the build, and its one
+       finding is the next item. Its 8K ratings pass (README, Three-lane
+       build) and ``make synth`` of the build passes at the slow corner. Not
+       run yet: the netlist-top groups listed under Netlist tests, and its
+       layouts.
+   * - Three-lane loop index driven twice
+     - ``make elab`` finds 32 multiply driven bits in rsl_venc with
+       NUM_LANES = 3, all of them the integer ``buffer`` of rsl_sbuf_wr3.
+       It is declared once for the module and is the loop index of both
+       the combinational loop that marks the buffer each fill stream ends
+       and the clocked loop that sets and clears the done flags, so Yosys
+       gives it a flop and a combinational driver. No logic reads it outside
+       the two loops, and the tests of the three-lane build pass with it,
+       but the rule of no multiply driven net is not met. A loop index of
+       its own in each block is the fix. Until the RTL has it,
+       ``ELAB_KNOWN_lanes3`` in the Makefile names the net, and the step
+       prints a known failure. It fails on any other problem and when the
+       net comes out clean, so that the entry is removed with the fix.
    * - Read rate of pictures narrower than a tile
      - Every line of such a picture is a short burst, and at most 16 bursts
        are in flight, so at a read latency of 200 cycles a 128 x 64 frame
@@ -450,9 +467,8 @@ here. A release has none of the feature or corruption entries.
        endpoint among the design's 5,000 worst) and has been through the
        flow's floorplan step, where syn/pnr/fetch_macros_lanes3.tcl places
        all 24 ring macros inside the core. It has not been laid out. ``make lint``
-       reaches it through the three-lane top level, and ``make elab`` does
-       not. The elaboration checks were run by hand on rsl_fetch with
-       NUM_LANES = 3 and are clean.
+       and ``make elab`` reach it through the three-lane top level, and the
+       elaboration finds nothing in rsl_fetch.
    * - Read bus margin of three-lane 4:4:4 with alpha
      - At one 4:4:4 beat every other cycle a macroblock needs 32 read beats
        of 512 bits in 32 cycles when alpha is on, so the read bus has no
