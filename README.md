@@ -193,21 +193,69 @@ that tells the builds apart (0x00202002 on the default build, 0x00404003 on
 this one), the 64-byte alignment of every plane address and stride that it
 needs, and the ratings of both builds (section Three-lane build).
 
-The build is assembled and linted (`make lint-lanes3`). `make test` builds
-its testbench `lanes3` and runs the set `lanes3` on it (`make
-test-top-lanes3` alone): the 4:4:4 tests of the short set, one 4:2:2 test
-each of clips, interlaced frames, alpha and the proxy, the corner cases,
-the build tests, the error, abort and reset tests, the CONFIG and plane
-alignment tests, and `proxy_tiles_444`, whose 512-wide 4:4:4 picture makes
-rsl_proxy close a tile every 16 macroblocks. `make test TB_LANES_SETS=`
-leaves the build out if the CI time cannot take it. The set passes 56 of
-56 bit-exact, in the 8-core CI run of commit fdbf04e among others, and its
-build and run took 1,167 CPU-seconds on a clean clone of commit 652e3a1.
-You run any other set by name:
+The build is assembled, linted (`make lint-lanes3`) and elaborated
+(`make elab`). `make test` builds its testbench `lanes3` and runs the set
+`lanes3` on it (`make test-top-lanes3` alone): the 4:4:4 tests of the
+short set, one 4:2:2 test each of clips, interlaced frames, alpha and the
+proxy, the corner cases, the build tests, the error, abort and reset tests,
+the CONFIG and plane alignment tests, `proxy_tiles_444`, whose 512-wide
+4:4:4 picture makes rsl_proxy close a tile every 16 macroblocks, and four
+tests that reach what the others do not (see below). `make test
+TB_LANES_SETS=` leaves the build out if the CI time cannot take it. The set
+of 56 tests before those four passed bit-exact in the 8-core CI run of
+commit fdbf04e among others, and its build and run took 1,167 CPU-seconds
+on a clean clone of commit 652e3a1. You run any other set by name:
 
 ```
 make test-top TB_VARIANT=lanes3 TB_SET=lanes_frames
 ```
+
+The whole `ci` set of the default build also runs on this build (`make
+test-top TB_VARIANT=lanes3 TB_SET=ci`), with every plane address and
+stride at a multiple of 64 except where a test moves one off on purpose.
+Such a descriptor ends with code 5, as does a descriptor that breaks only
+the rule a test aims at, so on this build the `csr_invalid` case with a
+C_STRIDE of 32 (below twice the 4:2:2 chroma width) breaks both rules and
+does not show which one rejected it. Its first run, on a testbench built without
+coverage, passed 118 of 121. The three duty tests (`duty_short`,
+`duty_alpha` and `duty_proxy`) failed before their frames, because the
+testbench weighed the regions by the two-lane table, 26 regions against the
+build's 27. The testbench now takes dv/tb/region_flops_lanes3.txt on this
+build, and the set passes 121 of 121 bit-exact on the testbench with
+coverage that `make test` builds (11 minutes with two jobs and 1,186
+CPU-seconds, the model, clips and build included). Its 66 tests outside
+`lanes3` take 226 CPU-seconds of simulation there (about 95 without
+coverage), `il_8k_short` and `clips_sw1` the longest at 20 and 18.
+
+A test joins `lanes3` only if it reaches something on this build that the
+set does not, because the CI run on 2 cores is 102 minutes against a limit
+of 120. The coverage data of each of the 66 tests was compared by hand with
+the merged data of the set, and four tests were added:
+
+| Test | What the set did not reach | CPU-seconds with coverage |
+|---|---|---|
+| `formats` | 4:2:2 12-bit and 4:4:4 10-bit frames, eight cover points (`c_format_422_12_sw*`, `c_format_444_10_sw*`) | 3.8 |
+| `il_alpha` | alpha in an interlaced frame on the 512-bit fetch, three branches of rsl_fetch_alpha (the field change and the last line replicated below a field) | 2.0 |
+| `proxy_checker_bp` | the coder's last word of a slice held by backpressure at 24 coefficients per clock, one branch of rsl_ent_word | 2.2 |
+| `duty_short` | the idle rule and the clock-enable duty over the build's 27 regions, the third lane's region closed in 4:2:2 (15.08% duty) | 1.6 |
+
+With them the set passes 60 of 60 in 353 CPU-seconds and 3 minutes with
+two jobs, the build excluded. Any other test that reaches a line, branch
+or cover point of the RTL or its checkers that the set misses reaches one
+of the branches above or the register, result and ACTIVITY read logic of
+rsl_csr and rsl_pwr, which the default build's `ci` set covers. The 4:2:2
+clips at slice widths 1, 2 and 4 reach nothing else. They pass bit-exact
+on small frames, which do not measure the rate of the scale search.
+
+`make elab` checks rsl_venc with NUM_LANES = 3 in one Yosys run, with the
+checks of the default build (no latch, initial value, loop, undriven or
+multiply driven net). The run took 67 s and 55 CPU-seconds at a peak of
+about 3 GB beside other work, and `make elab` as a whole took 100 s. It finds
+32 multiply driven bits, all of them the loop index `buffer` of
+rsl_sbuf_wr3, so the step prints a known failure (known issues, Three-lane
+loop index driven twice) and fails on any other finding. With the four
+tests, the additions come to about 65 CPU-seconds, at most about a minute
+of a CI run on 2 cores. No CI run has been timed with them.
 
 The build's ratings were measured with `make test-top-long TB_VARIANT=lanes3
 TB_LONG_SET=lanes3_long` and `make test-duty-4k TB_VARIANT=lanes3
