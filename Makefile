@@ -77,7 +77,7 @@ LIB_FILES := rtl/rsl_fifo.v rtl/rsl_skid.v rtl/rsl_spram_tile.v rtl/rsl_spram.v 
 # The alpha coder is also linted and elaborated on its own top, at every maximum slice width
 ALPHA_SIZES := 1 2 4 8
 
-.PHONY: help ci lint lint-lists lint-lib lint-alpha lint-format elab elab-alpha test synth clean \
+.PHONY: help ci lint lint-lists lint-lib lint-alpha lint-format elab elab-lanes3 elab-alpha test synth clean \
 	$(addprefix lint-,$(LINT_BUILDS))
 
 help:
@@ -187,8 +187,18 @@ elab:
 		--top rsl_venc --blackboxed-module rsl_clkgate; hierarchy -check -top rsl_venc; proc; flatten; \
 		select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; select -assert-none a:init; \
 		check -assert"
+	@$(MAKE) --no-print-directory elab-lanes3
 	@$(MAKE) --no-print-directory elab-alpha
 	@echo "elab: clean"
+
+elab-lanes3:
+	@mkdir -p $(ELAB_LOG)
+	@echo "elab: rsl_venc NUM_LANES=3 has no latch, initial value, loop, undriven or multiply driven net"
+	$(YOSYS) -q -l $(ELAB_LOG)/rsl_venc_lanes3.log -p "read_slang -U SYNTHESIS $(INCLUDES) -f $(RTL_LIST) \
+		-f $(MACRO_LIST) --top rsl_venc -G NUM_LANES=3 --blackboxed-module rsl_clkgate; \
+		hierarchy -check -top rsl_venc; proc; flatten; \
+		select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; select -assert-none a:init; \
+		check -assert"
 
 elab-alpha:
 	@mkdir -p $(ELAB_LOG)

@@ -81,30 +81,16 @@ here. A release has none of the feature or corruption entries.
    * - Three-lane build
      - ``make test`` builds its testbench and runs the set ``lanes3`` on it,
        and ``make test TB_LANES_SETS=`` leaves them out if the CI time
-       cannot take them. The set passes 56 of 56, and its coverage data was
-       merged in the CI run that landed commit d1c5209. Its 8K ratings pass
-       (README, Three-lane build) and ``make synth`` of the build passes at
-       the slow corner. Not run yet: the rest of the ``ci`` set on this
-       build, ``make elab`` of the build, the netlist-top groups listed under
-       Netlist tests, and its layouts.
-
-       The set holds the 4:4:4 clip tests of ``ci`` but not every test of
-       ``ci`` that codes 4:4:4 frames, so the rule that the three-lane build
-       runs every 4:4:4 test of the short set is not met. These ``ci`` tests
-       code 4:4:4 frames and are not in the set: ``clips_sw4``,
-       ``clips_sw2``, ``clips_sw1``, ``flat_noise``, ``queue_frames``,
-       ``random_gaps``, ``formats``, ``alpha_stride_zero``, ``alpha_flat``,
-       ``alpha_matte``, ``alpha_longest``, ``alpha_noise_low``,
-       ``alpha_odd``, ``alpha_queue``, ``il_odd_height``, ``il_narrow``,
-       ``il_checker_s1``, ``il_stripes_s1``, ``il_noise_low``, ``il_alpha``,
-       ``il_queue``, ``il_bottom_alone``, ``proxy_zero``, ``proxy_ignored``,
-       ``proxy_small``, ``proxy_odd``, ``proxy_interlaced``, ``proxy_alpha``,
-       ``proxy_overflow``, ``proxy_abort_between``, ``proxy_stop_between``,
-       ``proxy_queue``, ``proxy_checker_bp`` and ``proxy_pages``. Of these
-       only ``clips_sw1`` has run on the build, once by hand (verification
-       guide, section Runs on the three-lane build). The guide gives a
-       reason for leaving out ``proxy_pages`` alone, which sets strides of
-       its own (section Set lanes3).
+       cannot take them. The set passes 60 of 60. Its coverage data was
+       merged in the CI run that landed commit d1c5209, and the four tests
+       that have since joined it from the ``ci`` set have not been through
+       ``make coverage``.
+       The whole ``ci`` set passes on the build, 121 of 121 (README,
+       Three-lane build). ``make elab`` checks the build and finds it
+       clean. Its 8K ratings pass (README, Three-lane
+       build) and ``make synth`` of the build passes at the slow corner. Not
+       run yet: the netlist-top groups listed under Netlist tests, and its
+       layouts.
    * - Read rate of pictures narrower than a tile
      - Every line of such a picture is a short burst, and at most 16 bursts
        are in flight, so at a read latency of 200 cycles a 128 x 64 frame
@@ -468,9 +454,8 @@ here. A release has none of the feature or corruption entries.
        endpoint among the design's 5,000 worst) and has been through the
        flow's floorplan step, where syn/pnr/fetch_macros_lanes3.tcl places
        all 24 ring macros inside the core. It has not been laid out. ``make lint``
-       reaches it through the three-lane top level, and ``make elab`` does
-       not. The elaboration checks were run by hand on rsl_fetch with
-       NUM_LANES = 3 and are clean.
+       and ``make elab`` reach it through the three-lane top level, and the
+       elaboration finds nothing in rsl_fetch.
    * - Read bus margin of three-lane 4:4:4 with alpha
      - At one 4:4:4 beat every other cycle a macroblock needs 32 read beats
        of 512 bits in 32 cycles when alpha is on, so the read bus has no

@@ -608,6 +608,8 @@ the default build's ``ci`` set, with their seeds and plusargs unchanged.
    * - Lane count and plane alignment
      - ``config_reg``, ``align_stride``, ``align_addr``,
        ``align_proxy_stride``
+   * - Three-lane paths that the other tests miss
+     - ``formats``, ``il_alpha``, ``proxy_checker_bp``, ``duty_short``
    * - Proxy tiles of 16 macroblocks
      - ``proxy_tiles_444``, the only test of the set outside ``ci``
 
@@ -853,15 +855,12 @@ the reference model, index table included.
        the three-lane build requires, and no tile line was split. The frames
        were bit-exact.
 
-Not run in that pass: the rest of the ``ci`` set, ``build_proxy`` after
-commit ca17095 and every long run. Since then ``edges``, ``checker_s1``,
-``build_proxy`` and the error, abort and reset tests of each feature run
-in the set ``lanes3``, and the long runs of the build in ``lanes3_long``
-and ``lanes3_duty`` (README, Three-lane build). ``clips_sw4``,
-``clips_sw2``, the queue tests of each feature, ``proxy_pages``,
-``duty_alpha`` and ``duty_proxy`` have still not run on the build. The
-front test at 24 samples per clock has its own section below (Front test
-on three lanes).
+Not run on the three-lane build at that commit: the rest of the ``ci``
+set and ``build_proxy`` after commit ca17095. Both have since passed on the
+build (README, Three-lane build). The ``long`` set has not run there, and
+the build's long runs are those of ``lanes3_long`` and ``lanes3_duty``.
+The front test at 24 samples per clock has its own section below (Front
+test on three lanes).
 
 Small frames on the three-lane build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -69,6 +69,7 @@ module rsl_sbuf_wr3 #(
   localparam SKID_DATA_LSB = 12;
 
   integer               buffer;
+  integer               hit_buffer;
 
   // Cb/Cr stream, or both components in 4:2:2
   reg     [        1:0] coef_buf_reg;
@@ -249,9 +250,9 @@ module rsl_sbuf_wr3 #(
   assign luma_release = luma_end && coef_done_reg[wr_buf[3:2]];
 
   always @(*) begin
-    for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin
-      coef_hit[buffer] = coef_end && (wr_buf[1:0] == buffer[1:0]);
-      luma_hit[buffer] = luma_end && (wr_buf[3:2] == buffer[1:0]);
+    for (hit_buffer = 0; hit_buffer < BUFFERS; hit_buffer = hit_buffer + 1) begin
+      coef_hit[hit_buffer] = coef_end && (wr_buf[1:0] == hit_buffer[1:0]);
+      luma_hit[hit_buffer] = luma_end && (wr_buf[3:2] == hit_buffer[1:0]);
     end
   end
 

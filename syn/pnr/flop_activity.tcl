@@ -78,15 +78,28 @@ proc match_flop_activity { table_path scope apply } {
         [expr { $bit % $width }]]
     }
     # Give a flop without a register name that drives an output port the port's bit,
-    # because synthesis can drop the name of a register that is assigned to a port
+    # because synthesis can drop the name of a register that is assigned to a port.
+    # Follow up to three single-load buffers, which the layout puts in front of ports.
     if { ![info exists bits($name)] && [regexp {(^|/)_\d+_(/QN?)?$} $name] } {
       set net [get_nets -quiet -of_objects $pin]
-      if { $net != "" } {
+      for { set stage 0 } { $net != "" && $stage < 4 } { incr stage } {
         set driven [get_ports -quiet [get_full_name $net]]
-        if { $driven != "" && [get_property $driven direction] == "output"
-          && [info exists bits([get_full_name $driven])] } {
-          set name [get_full_name $driven]
+        if { $driven != "" } {
+          if { [get_property $driven direction] == "output"
+            && [info exists bits([get_full_name $driven])] } {
+            set name [get_full_name $driven]
+          }
+          break
         }
+        set loads [get_pins -quiet -of_objects $net -filter "direction == input"]
+        if { [llength $loads] != 1 } {
+          break
+        }
+        set cell [get_cells -of_objects [lindex $loads 0]]
+        if { ![string match -nocase "BUF*" [get_property [get_lib_cells -of_objects $cell] name]] } {
+          break
+        }
+        set net [get_nets -quiet -of_objects [get_pins -of_objects $cell -filter "direction == output"]]
       }
     }
     if { ![info exists bits($name)] } {
