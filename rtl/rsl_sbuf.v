@@ -202,7 +202,26 @@ module rsl_sbuf #(
   genvar index;
   generate
     if (NUM_LANES == 3) begin : g_three
-      wire [RAM_ADDR_W*READERS-1:0] req_addr;
+      wire    [RAM_ADDR_W*READERS-1:0] req_addr;
+      wire    [           READERS-1:0] finish_valid;
+      wire    [         2*READERS-1:0] finish_buf;
+      reg     [           READERS-1:0] reader_granted;
+      integer                          reader;
+
+      // Grant each reader its next buffer early
+      // The coarse reader takes its buffer in the cycle that the fill releases it, and the fine
+      // and coding readers in the cycle before the reader ahead releases it. The first request
+      // still reaches the RAMs after the owner has changed, one cycle after the last request or
+      // write of the stage before.
+      always @(*) begin
+        reader_granted[0] = take_granted[0] || (wr_release && (wr_release_buf == take_buf[1:0]));
+        for (reader = 1; reader < READERS; reader = reader + 1) begin
+          reader_granted[reader] = take_granted[reader] ||
+              (rd_release[reader-1] &&
+               (rd_release_buf[2*(reader-1)+:2] == take_buf[2*reader+:2])) ||
+              (finish_valid[reader-1] && (finish_buf[2*(reader-1)+:2] == take_buf[2*reader+:2]));
+        end
+      end
 
       rsl_sbuf_wr3 #(
           .MAX_SLICE_MB(MAX_SLICE_MB)
@@ -296,7 +315,7 @@ module rsl_sbuf #(
             .gate_en         (gate_en),
             .idle            (rd_idle[index]),
             .take_buf        (take_buf[2*index+:2]),
-            .take_granted    (take_granted[index]),
+            .take_granted    (reader_granted[index]),
             .take_chroma444  (take_chroma444[index]),
             .take_slice_log2 (take_slice_log2[2*index+:2]),
             .take_group_mbs  (take_group_mbs[4*index+:4]),
@@ -305,6 +324,8 @@ module rsl_sbuf #(
             .take_field      (take_field[index]),
             .release_valid   (rd_release[index]),
             .release_buf     (rd_release_buf[2*index+:2]),
+            .finish_valid    (finish_valid[index]),
+            .finish_buf      (finish_buf[2*index+:2]),
             .req_valid       (req_valid[index]),
             .req_buf         (req_buf[2*index+:2]),
             .req_ce          (req_ce[MACROS*index+:MACROS]),

@@ -24,6 +24,8 @@ module rsl_sbuf_rd3 #(
     input  wire        take_field,
     output wire        release_valid,
     output wire [ 1:0] release_buf,
+    output wire        finish_valid,
+    output wire [ 1:0] finish_buf,
 
     // Row reads
     output wire                               req_valid,
@@ -361,6 +363,8 @@ module rsl_sbuf_rd3 #(
   assign req_addr = req_addr_reg;
   assign release_valid = req_valid_reg && req_last_reg;
   assign release_buf = req_buf_reg;
+  assign finish_valid = scan_done;
+  assign finish_buf = read_buf_reg;
   assign idle = !scan_valid && !req_valid_reg && !macro_valid_reg && !bank_valid_reg &&
       (fifo_level == {FIFO_LEVEL_W{1'b0}}) && !out_valid && !record_valid;
 

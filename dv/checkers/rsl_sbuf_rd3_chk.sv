@@ -14,6 +14,10 @@ module rsl_sbuf_rd3_chk #(
     input logic               take_load,
     input logic               take_granted,
     input logic               record_ready,
+    input logic               finish_valid,
+    input logic [        1:0] finish_buf,
+    input logic               release_valid,
+    input logic [        1:0] release_buf,
     input logic               scan_valid,
     input logic               issue,
     input logic               scan_fresh,
@@ -30,7 +34,7 @@ module rsl_sbuf_rd3_chk #(
     input logic [  16*32-1:0] bank_words,
     input logic               m_valid,
     input logic               m_ready,
-    input logic [12*32-1:0]   m_data,
+    input logic [  12*32-1:0] m_data,
     input logic [  TAG_W-1:0] m_tag
 );
 
@@ -48,6 +52,14 @@ module rsl_sbuf_rd3_chk #(
   // A buffer is taken only when granted, with room for its record
   a_take :
   assert property (@(posedge clk) disable iff (clear) take_load |-> take_granted && record_ready);
+
+  // The last word issued from a buffer releases it in the next cycle, which the next stage
+  // counts on when it takes the buffer early
+  a_finish_release :
+  assert property (@(posedge clk) disable iff (clear) finish_valid |=>
+      release_valid && release_buf == $past(
+      finish_buf
+  ));
 
   // Reads stay within the FIFO space
   a_credit :
@@ -112,30 +124,34 @@ bind rsl_sbuf_rd3 rsl_sbuf_rd3_chk #(
     .TAG_W   (CORE_SCAN_TAG_W),
     .PAD_LSB (CORE_SCAN_PAD_LSB)
 ) u_rsl_sbuf_rd3_chk (
-    .clk         (clk),
-    .rst         (rst),
-    .flush       (flush),
-    .restart     (restart),
-    .read_buf    (read_buf_reg),
-    .take_load   (take_load),
-    .take_granted(take_granted),
-    .record_ready(record_ready),
-    .scan_valid  (scan_valid),
-    .issue       (issue),
-    .scan_fresh  (scan_fresh),
-    .scan_phase  (scan_phase),
-    .scan_quads  (scan_quads),
-    .inflight    (inflight),
-    .fifo_level  (fifo_level),
-    .fifo_valid  (fifo_valid),
-    .out_valid   (out_valid),
-    .push        (bank_valid_reg),
-    .req_valid   (req_valid_reg),
-    .req_ce      (req_ce),
-    .req_select  (req_select_reg),
-    .bank_words  (bank_words),
-    .m_valid     (m_valid),
-    .m_ready     (m_ready),
-    .m_data      (m_data),
-    .m_tag       (m_tag)
+    .clk          (clk),
+    .rst          (rst),
+    .flush        (flush),
+    .restart      (restart),
+    .read_buf     (read_buf_reg),
+    .take_load    (take_load),
+    .take_granted (take_granted),
+    .record_ready (record_ready),
+    .finish_valid (finish_valid),
+    .finish_buf   (finish_buf),
+    .release_valid(release_valid),
+    .release_buf  (release_buf),
+    .scan_valid   (scan_valid),
+    .issue        (issue),
+    .scan_fresh   (scan_fresh),
+    .scan_phase   (scan_phase),
+    .scan_quads   (scan_quads),
+    .inflight     (inflight),
+    .fifo_level   (fifo_level),
+    .fifo_valid   (fifo_valid),
+    .out_valid    (out_valid),
+    .push         (bank_valid_reg),
+    .req_valid    (req_valid_reg),
+    .req_ce       (req_ce),
+    .req_select   (req_select_reg),
+    .bank_words   (bank_words),
+    .m_valid      (m_valid),
+    .m_ready      (m_ready),
+    .m_data       (m_data),
+    .m_tag        (m_tag)
 );
