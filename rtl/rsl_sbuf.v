@@ -211,8 +211,7 @@ module rsl_sbuf #(
       // Grant each reader its next buffer early
       // The coarse reader takes its buffer in the cycle that the fill releases it, and the fine
       // and coding readers in the cycle before the reader ahead releases it. The first request
-      // still reaches the RAMs after the owner has changed, one cycle after the last request or
-      // write of the stage before.
+      // still reaches the RAMs only once the owner has changed.
       always @(*) begin
         reader_granted[0] = take_granted[0] || (wr_release && (wr_release_buf == take_buf[1:0]));
         for (reader = 1; reader < READERS; reader = reader + 1) begin
