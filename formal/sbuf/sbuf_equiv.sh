@@ -41,11 +41,15 @@ elaborate() {
     hierarchy -top rsl_sbuf; proc; opt_clean; write_rtlil $out" >"$out.log" 2>&1 ||
     { echo "sbuf_equiv: FAIL, elaboration of $rtl, see $out.log"; exit 1; }
 }
-elaborate "$gold/rtl" "$work/gold.il" "${shared[@]/#/$gold/rtl/}"
+elaborate "$gold/rtl" "$work/gold_generate.il" "${shared[@]/#/$gold/rtl/}"
 elaborate rtl "$work/gate_generate.il" "${shared[@]/#/rtl/}" "${added[@]/#/rtl/}"
 
-# Drop the generate scope of the two-lane branch from the new names
-sed -e 's/\\g_two\./\\/g; s/\$g_two\./$/g; s/"g_two /"/g' "$work/gate_generate.il" >"$work/gate.il"
+# Drop the generate scope of the two-lane branch from the names of both sides, so that a
+# commit after the lane count can be the reference too
+for side in gold gate; do
+  sed -e 's/\\g_two\./\\/g; s/\$g_two\./$/g; s/"g_two /"/g' "$work/${side}_generate.il" \
+    >"$work/$side.il"
+done
 
 # Both tops must give their sub-modules the same parameters
 for side in gold gate; do
@@ -59,9 +63,10 @@ fi
 echo "sbuf_equiv: sub-module parameters equal"
 
 # Compare the tops with every sub-module connection cut into ports, from one zero state. The
-# luma stream is tied off, because two lanes ignore it.
+# luma stream is tied off on both sides, because two lanes ignore it.
 yosys -q -p "read_rtlil $work/gate.il; delete rsl_sbuf/w:s_luma_*; rename rsl_sbuf gate;
-  read_rtlil -overwrite $work/gold.il; rename rsl_sbuf gold; memory -nomap; memory_map; opt_clean;
+  read_rtlil -overwrite $work/gold.il; delete rsl_sbuf/w:s_luma_*; rename rsl_sbuf gold;
+  memory -nomap; memory_map; opt_clean;
   expose -evert gold/t:rsl_* gate/t:rsl_*;
   miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter; hierarchy -top miter;
   setundef -zero -init; async2sync; write_rtlil $work/miter.il" >"$work/miter.log" 2>&1 ||
