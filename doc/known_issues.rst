@@ -423,11 +423,14 @@ here. A release has none of the feature or corruption entries.
      - At NUM_LANES = 2 each unit that the three-lane work changed is
        compared with its RTL before that work (Verification runs, Two-lane
        equivalence), and every comparison that was run is equal. The runs of ``make equiv-dct``,
-       ``make equiv-ent``, ``make equiv-fetch`` and
-       formal/sbuf/sbuf_equiv.sh date from the commits that added them and
-       were not run again on this tree, although the two-lane files of
-       those units have not changed since. rsl_csr is compared with its RTL
-       after the split into modules, and the split itself was proved by a
+       ``make equiv-ent`` and ``make equiv-fetch`` date from the commits
+       that added them and were not run again on this tree, although the
+       two-lane files of those units have not changed since.
+       formal/sbuf/sbuf_equiv.sh no longer runs against 1069bbd, because
+       rsl_defs.vh changed after it. It proved the two-lane rsl_sbuf equal
+       to 8fd42b8, the commit before the early take of the three-lane
+       readers, and was not run against an older commit. rsl_csr is
+       compared with its RTL after the split into modules, and the split itself was proved by a
        script that is not committed. The rsl_csr proof gives the old
        register file the CONFIG read by an edit, and no fault was planted
        in that edit. None of these runs is part of ``make ci``.
@@ -470,22 +473,35 @@ here. A release has none of the feature or corruption entries.
        SYNTH_PARAMS="NUM_LANES=3"`` (rsl_sbuf 183,635 cells and 72 macros,
        no endpoint among the design's 5,000 worst). rsl_sbuf_bank3 passes
        ``make pnr``, and rsl_sbuf_wr3 and rsl_sbuf_rd3 have not been laid
-       out.
-       The front test takes 23.53 samples per clock through them in 4:4:4
+       out. The early take of the readers (Slice buffers, section
+       Ownership) came after that synthesis run and has not been timed.
+       The front test takes 23.64 samples per clock through them in 4:4:4
        against 24 (see Three-lane front rate).
    * - Three-lane front rate
      - ``make test-front-lanes3`` fails its three 4:4:4 rate checks, with
-       23.53 samples per clock into the DCT after the first row against 24,
+       23.64 samples per clock into the DCT after the first row against 24,
        progressive and across the field boundary. Its 4:2:2 frames hold
-       16.00. The slice buffer fill is the first stage that stalls. Each
-       reader port takes about 261 cycles per 4:4:4 group of 8 macroblocks
-       (257 words, the last of each component padded, and about 4 idle
-       cycles at the handover) against 256 at the fill, and the fill of a
-       group waits for the coding of the group four before it. The fetch
-       and the DCT wait only behind the fill (verification guide, section
-       Front test on three lanes). The default build's figures of 15.85 and
-       15.90 against 16 come from the same wait, about 2.5 cycles per
-       group, and its front test holds no frame to the rate.
+       16.00. The slice buffer fill is the first stage that stalls, because
+       the fill of a group waits for the coding of the group four before it.
+       Each buffer goes round the ring of fill, coarse, fine and coding
+       readers in 1,040 cycles, 260 per group of 8 macroblocks against 256
+       at the fill, and each reader port is idle for 3 cycles per group.
+       Of the 1,040 cycles, 1,027 are work: 256 Cb/Cr columns at the fill
+       and 257 words at each reader (86 luma and 171 chroma words, the last
+       of each component padded). The other 13 are 8 cycles in which the
+       fill's luma skid drains after the last Cb/Cr column, because the last
+       luma and Cb/Cr block pairs of a group share half 1 and the DCT gives
+       them in the same cycles, 4 cycles of the fill's write pipeline, and
+       the cycle in which the coding reader's last request releases the
+       buffer. The readers take their buffers early and lose no cycle
+       between them (the handovers cost 6 cycles per ring before, and the
+       figure was 23.53). Even without the 13 cycles each reader needs 257
+       cycles per group, which allows at most 23.91, so the rate of 24 at
+       slice width 8 needs more than the removal of handover cycles. The
+       fetch and the DCT wait only behind the fill (verification guide,
+       section Front test on three lanes). The default build's figures of
+       15.85 and 15.90 against 16 come from the same wait, about 2.5 cycles
+       per group, and its front test holds no frame to the rate.
    * - Three-lane slice buffer proof is bounded
      - ``sbuf_lanes3_mb1`` is a bounded check at depth 26, because neither
        abc pdr nor k-induction closed within the time of a CI task. abc pdr

@@ -431,6 +431,17 @@ A handover costs a stage about two cycles. With every reader ready, a stream
 of 4:2:2 groups of eight macroblocks passes at 0.992 beats per clock, which
 is a ring period of 258 cycles per 256-beat group.
 
+On three lanes a reader takes its next buffer before the owner changes. The
+coarse reader takes it in the cycle that the fill releases it, and the fine
+and coding readers in the cycle in which the reader ahead issues its last
+word from it, one cycle before that reader releases it (``finish_valid`` of
+rsl_sbuf_rd3). The first request of the new owner reaches the RAMs no
+earlier than the first cycle in which it owns the buffer, so the owners, the
+release order and the rule that only the owner's requests reach the RAMs
+stay as above. A reader port then loses no cycle at a handover between
+readers, and the fill takes the buffer back in the second cycle after the
+coding reader issues its last word.
+
 Flush, reset and clock gating
 -----------------------------
 
@@ -500,8 +511,9 @@ On three lanes the checkers also assert that each fill stream writes the
 eight RAMs of one half, that the two streams never share a RAM, that a luma
 column never enters beside a Cb/Cr column bound for the same half of the same
 buffer, that neither stream enters a buffer whose group it has finished
-before the release, that a word reads a row exactly when the held row runs
-out, that a row read takes each bank of a half once, and that padding sits
+before the release, that a reader releases a buffer in the cycle after it
+issues the buffer's last word, that a word reads a row exactly when the held
+row runs out, that a row read takes each bank of a half once, and that padding sits
 only at the top of the last word of a component and reads as zero. Their
 cover points include 16 pairs written in one cycle (``c_write_peak``), a
 luma column held back by a Cb/Cr column (``c_luma_wait``) and padded words of
@@ -531,7 +543,9 @@ Equivalence
 ^^^^^^^^^^^
 
 formal/sbuf/sbuf_equiv.sh shows the two-lane build at default parameters
-equal to the RTL before the lane count (commit 1069bbd by default). Every
+equal to the RTL of an earlier commit, by default 1069bbd, the last before
+the lane count. It also takes a commit after the lane count, because it
+removes the two-lane generate scope and the luma ports from both sides. Every
 sub-module of rsl_sbuf is the same text in both, so the script checks that,
 compares the sub-module parameters, cuts every sub-module connection into
 ports of both tops and proves the miter of the two tops with abc pdr from one
@@ -577,14 +591,15 @@ allows 8 cycles of handover per group. Padding makes the 4:4:4 slice of width
      - Bound 4:2:2 and 4:4:4
    * - 1
      - 0.6966 (8.11)
-     - 0.9984 (11.62)
+     - 1.0000 (11.64)
      - 0.6667 and 0.9706
    * - 8
      - 0.6812 (8.11)
-     - 0.9928 (11.87)
+     - 0.9968 (11.91)
      - 0.6515 and 0.9698
 
-Both scans give the same figures.
+Both scans give the same figures. Before the readers took their buffers early
+the 4:4:4 figures were 0.9984 (11.62) and 0.9928 (11.87).
 
 ``make synth-unit UNIT=rsl_sbuf`` synthesizes the default build for ASAP7 and
 times it at the slow corner. Before the field scan it gave 66,304 cells with

@@ -972,9 +972,12 @@ are reported without a limit, because the limit of the alpha path is
 stated in cycles per colour block of an 8K frame (4.8 on this build). The
 default build's test holds no frame to a rate.
 
-These figures come from commit 225cc2a. The two builds ran one after the
-other under ``nice -n 10`` with two make jobs and no compiler cache, beside
-other work (load average 14 to 16 on 8 cores).
+These figures come from commit 663bd50, which lets each three-lane reader
+take its next buffer early (Slice buffers, section Ownership). The two
+builds ran one after the other under ``nice -n 10`` with two make jobs,
+beside other work (load average 7 to 15 on 8 cores). Before that commit the
+4:4:4 frames gave 23.53 (23.58 and 23.61 with alpha), and every other
+figure was the same.
 
 .. list-table:: Samples per clock into the DCT after the first row, three-lane build
    :header-rows: 1
@@ -996,8 +999,8 @@ other work (load average 14 to 16 on 8 cores).
      - 16
      - pass
    * - 4:4:4 512 x 64, slice width 8, progressive and bottom field first
-     - 23.53
-     - 23.53
+     - 23.64
+     - 23.64
      - 24
      - fail
    * - 4:2:2 1024 x 64 with alpha, slice width 8, progressive and interlaced
@@ -1006,8 +1009,8 @@ other work (load average 14 to 16 on 8 cores).
      - none
      - reported
    * - 4:4:4 512 x 64 with alpha, slice width 8
-     - 23.58
-     - 23.61
+     - 23.69
+     - 23.72
      - none
      - reported
 
@@ -1018,10 +1021,19 @@ The default build passes 20 of 20 with 15.85 samples per clock in 4:2:2,
 15.90 in 4:4:4, 10.67 and 12.00 with alpha, and its log is the same as
 before the three-lane build was added, apart from two new lines per frame.
 
-In the 4:4:4 frame the 1,536 row beats after the first row take 3,134
+The early take of the readers is three-lane logic only, and
+``formal/sbuf/sbuf_equiv.sh 8fd42b8`` proved the two-lane rsl_sbuf at
+default parameters equal to the commit before it (abc pdr, unbounded). On
+commit 663bd50 ``make test-sbuf`` passed all eight builds, the six tasks of
+the sbuf proof passed (``sbuf_lanes3_mb1`` bounded at depth 26), mutant
+rows m45 and m64 to m67 were killed again, and ``make test-top-lanes3``
+passed 56 of 56.
+
+In the 4:4:4 frame the 1,536 row beats after the first row take 3,119
 cycles against 3,072 at 24 samples per clock. The testbench reports the
 fetch, the DCT and the fill, and a probe build, which is not part of the
-project, counted the reader words and read the fill's grant.
+project, logged every take, last word and release of the readers and every
+last column and release of the fill.
 
 .. list-table:: 4:4:4, slice width 8, after the first row, three-lane build
    :header-rows: 1
@@ -1033,30 +1045,76 @@ project, counted the reader words and read the fill's grant.
      - A row beat is offered in every cycle, so the read side never starves
        the DCT.
    * - DCT
-     - Row beats are held for 1,598 cycles, 62 more than the one beat in two
+     - Row beats are held for 1,583 cycles, 47 more than the one beat in two
        cycles that three lanes take. The extra cycles come from its Cb/Cr
        output, which the fill holds.
    * - Slice buffer fill
-     - The Cb/Cr stream is held for 66 cycles and the luma stream for none.
+     - The Cb/Cr stream is held for 51 cycles and the luma stream for none.
        Every held cycle waits for the coding reader to release the buffer
        that the fill needs next, and none waits for the luma stream of the
        same group.
    * - Slice buffer readers
      - Each port gives 257 words per group of 8 macroblocks, 86 luma and 171
        chroma words of which the last of each component is padded, and is
-       idle for 51 cycles over the 12 groups, about 4.25 at each handover.
+       idle for 3 cycles per group.
 
 The fill is therefore the first stage that stalls, and the fetch and the
-DCT wait only behind it. A group takes about 261 cycles at every reader port
-against 256 at the fill, and with four buffers the fill of group g+4 waits
-for the coding of group g, so the front runs at the readers' period (24 x
-256 / 261.25 = 23.5). The same probe gave 23.53 on a 2048 x 64 frame at
-slice width 8 and 22.91 on the 512 x 64 frame at slice width 1, whose 33
-words per slice take 33 cycles against 32. On two lanes the fill takes a
-beat whenever its buffer is granted, so the default build's held cycles
-are the same wait, about 2.5 cycles per group (30 cycles over 12 groups of
-4:4:4, 60 over 24 groups of 4:2:2). In 4:2:2 on three lanes the readers
-take 12 pairs per clock against 8 at the fill, so the front holds 16.00.
+DCT wait only behind it. With four buffers the fill of group g+4 waits for
+the coding of group g, so every buffer goes round the ring of the four
+stages without a spare, and the front runs at a quarter of the ring's
+period. The ring takes 1,040 cycles, 260 per group against 256 at the fill,
+which gives 24 x 256 / 260 = 23.63.
+
+.. list-table:: One buffer round the ring, 4:4:4, slice width 8, three-lane build
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Cycles
+     - Now
+     - Before commit 663bd50
+   * - Cb/Cr columns taken by the fill
+     - 256
+     - 256
+   * - Luma columns written after the last Cb/Cr column
+     - 8
+     - 8
+   * - Write pipeline of the fill up to the release
+     - 4
+     - 4
+   * - Words read by each reader (3 x 257)
+     - 771
+     - 771
+   * - Readers taking a buffer after the grant (rsl_sbuf_rd3 loads its scan
+       generator in the take cycle and issues one cycle later)
+     - 0
+     - 3
+   * - Last request of a reader, which releases the buffer before the next
+       stage sees it as its own
+     - 1
+     - 3
+   * - Ring period
+     - 1,040
+     - 1,045
+
+The luma cycles come from the half mapping. The last luma block pair and
+the last Cb/Cr block pair of a group both go to half 1, and the DCT gives
+both in the same 8 cycles, so the luma columns wait in the skid while the
+Cb/Cr columns write that half. The readers now take a buffer in the cycle
+that the fill releases it, or in the cycle that the reader ahead issues its
+last word, one cycle before that reader releases it. The remaining request
+cycle is that of the coding reader, because the fill may take a column only
+once it owns the buffer. Without the luma, pipeline and request cycles each
+reader would still take 257 cycles per group, so at slice width 8 the front
+cannot run faster than 24 x 256 / 257 = 23.91.
+
+The same probe gave 23.64 on a 2048 x 64 frame at slice width 8 and 23.02
+on the 512 x 64 frame at slice width 1, whose 33 words per slice take 33
+cycles against 32 (23.53 and 22.91 before commit 663bd50). On two lanes the
+fill takes a beat whenever its buffer is granted, so the default build's
+held cycles are the same wait, about 2.5 cycles per group (30 cycles over
+12 groups of 4:4:4, 60 over 24 groups of 4:2:2). In 4:2:2 on three lanes
+the readers take 12 pairs per clock against 8 at the fill, so the front
+holds 16.00.
 
 .. list-table:: Cost of the front test
    :header-rows: 1

@@ -232,7 +232,7 @@ region-flops`). The two duty runs are of commit 15124f0, whose testbench counts
 the third lane's region, and in both no ACTIVITY count moved over the idle
 rest of either frame period.
 
-`make test-front-lanes3` measures 23.53 samples per clock into the DCT
+`make test-front-lanes3` measures 23.64 samples per clock into the DCT
 in 4:4:4 against 24, so it fails (known issues, three-lane front rate),
 while the 8K 4:4:4 frames above stay inside 3.6.
 
@@ -406,8 +406,8 @@ placement come from synthesis only.
 | Slices of the clip set where a scale below the chosen one also fits | none | 7 (0.008%) | `make fill` |
 | Clock-enable duty, 3840 x 2160 4:2:2 10-bit at 60 frames per second, middle rate, slice width 8, 200-cycle read latency, 10% write backpressure, proxy RTL | at most 35% | 24.99% and 24.90% over two frame periods, of 210,317 flops (alpha and proxy off, their regions never enabled), and 29.29% and 29.26% with the proxy on. Before the proxy stream it was 25.93% and 25.84% of 191,492 flops, so in enabled flops the duty without the proxy rose by 5.8% (known issues) | `make test-duty-4k` (duty_4k, duty_4k_proxy), weights from `make region-flops` |
 | Region enables after the block goes idle | none after 64 cycles | no ACTIVITY count of the 26 regions moved over the idle rest of either frame period (about 4.9 million cycles each, or 4.6 million with the proxy, starting about 1,000 cycles after the last port activity), nor after reset | `make test-duty-4k` (duty_4k, duty_4k_proxy) |
-| Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4), progressive and across the field boundary of an interlaced frame alike, again on commit 225cc2a | `make test-front` |
-| Samples per clock into the DCT after the first macroblock row, three-lane build, 512-bit read bus, 200-cycle read latency | 24 in 4:4:4, 16 in 4:2:2 | 23.53 in 4:4:4, missed (known issues), and 16.00 in 4:2:2, progressive and across the field boundary alike, on commit 225cc2a. The slice buffer fill waits for the coding reader, whose groups take about 261 cycles against 256 | `make test-front-lanes3` (not in `make test`) |
+| Samples per clock into the DCT after the first macroblock row, 200-cycle read latency | 16 | 15.85 (4:2:2), 15.90 (4:4:4), progressive and across the field boundary of an interlaced frame alike, again on commit 663bd50 | `make test-front` |
+| Samples per clock into the DCT after the first macroblock row, three-lane build, 512-bit read bus, 200-cycle read latency | 24 in 4:4:4, 16 in 4:2:2 | 23.64 in 4:4:4, missed (known issues), and 16.00 in 4:2:2, progressive and across the field boundary alike, on commit 663bd50 (23.53 before its early take of the readers). The slice buffer fill waits for the coding reader, and a buffer goes round the four stages in 1,040 cycles, 260 per group against 256 at the fill | `make test-front-lanes3` (not in `make test`) |
 | Line coverage of rtl/, unit and top-level tests merged, the alpha coder's and the proxy unit tests and the `lanes3` set of the three-lane build included | at least 90% | 100% (4,905 of 4,905) in the 8-core CI run of commit fdbf04e | `make coverage` after `make test` |
 | Branch coverage of rtl/, same tests | at least 90% | 99.75% (1,969 of 1,974) in the same run | `make coverage` after `make test` |
 | Test-plan cover points hit | all | 167 of 167 in the same run, the ten points of the three-lane paths (the luma pairing, the 16-write peak, padded reader words, 4 KB splits of 512-bit reads and five of the slice buffer checkers) among them | `make coverage` after `make test` |
