@@ -481,7 +481,11 @@ here. A release has none of the feature or corruption entries.
        The front test takes 23.64 samples per clock through them in 4:4:4
        against 24 (see Three-lane front rate).
    * - Three-lane front rate
-     - ``make test-front-lanes3`` fails its three 4:4:4 rate checks, with
+     - The front rate of 24 samples per clock in 4:4:4 on the three-lane
+       build is a miss after two attempts, with a best figure of 23.64
+       (``make test-front-lanes3``, the design as first built and then with
+       the early buffer take of the readers). The target stands and the
+       test keeps failing. ``make test-front-lanes3`` fails its three 4:4:4 rate checks, with
        23.64 samples per clock into the DCT after the first row against 24,
        progressive and across the field boundary. Its 4:2:2 frames hold
        16.00. The slice buffer fill is the first stage that stalls, because
