@@ -394,7 +394,7 @@ found them right. The three faults below were reported.
        order and every scan.
      - Slice buffer testbench at 12 pairs per clock with every scan and
        group geometry (``make test-sbuf``), and the front test at 24 samples
-       per clock (``make test-front-lanes3``, 23.53 measured, see Known
+       per clock (``make test-front-lanes3``, 23.64 measured, see Known
        issues)
    * - 27
      - With 512-sample fetch tiles, rsl_proxy's two buffers for each of four
