@@ -623,12 +623,11 @@ Every plane address and stride of the set is a multiple of 64 on the
 three-lane build. The testbench derives them from the build's plane
 alignment (64 at NUM_LANES = 3, 32 otherwise, the value that
 ``config_reg`` reads back from CONFIG), and only the ``lanes`` tests move a
-plane or a stride off it. The other ``ci`` tests that set a stride of their
-own (``csr_invalid``, ``alpha_ignored``, ``alpha_invalid``,
-``proxy_invalid`` and ``proxy_pages``) are not in the set. Many other
-``ci`` tests that code 4:4:4 frames are not in it either, so the set does
-not hold every 4:4:4 test of the short set. Known issues (Three-lane
-build) lists them.
+plane or a stride off it. ``proxy_pages`` places each proxy plane at an
+offset into a 4 KB page, rounded down to the build's plane alignment. The
+other ``ci`` tests that set a stride of their own (``csr_invalid``,
+``alpha_ignored``, ``alpha_invalid`` and ``proxy_invalid``) are not in the
+set. Every ``ci`` test that codes a 4:4:4 frame is in it.
 
 The ``lanes`` set also runs in the default build's ``ci`` set, where the
 descriptors of finding 25 of the design review must be coded as before and

@@ -198,16 +198,16 @@ needs, and the ratings of both builds (section Three-lane build).
 
 The build is assembled, linted (`make lint-lanes3`) and elaborated
 (`make elab`). `make test` builds its testbench `lanes3` and runs the set
-`lanes3` on it (`make test-top-lanes3` alone): the 4:4:4 tests of the
-short set, one 4:2:2 test each of clips, interlaced frames, alpha and the
-proxy, the corner cases, the build tests, the error, abort and reset tests,
-the CONFIG and plane alignment tests, `proxy_tiles_444`, whose 512-wide
-4:4:4 picture makes rsl_proxy close a tile every 16 macroblocks, and four
-tests that reach what the others do not (see below). `make test
-TB_LANES_SETS=` leaves the build out if the CI time cannot take it. The set
-of 56 tests before those four passed bit-exact in the 8-core CI run of
-commit fdbf04e among others, and its build and run took 1,167 CPU-seconds
-on a clean clone of commit 652e3a1. You run any other set by name:
+`lanes3` on it (`make test-top-lanes3` alone): every test of the `ci` set
+that codes a 4:4:4 frame, one 4:2:2 test each of clips, interlaced frames,
+alpha and the proxy, the corner cases, the build tests, the error, abort
+and reset tests, the CONFIG and plane alignment tests, `duty_short`, and
+`proxy_tiles_444`, whose 512-wide 4:4:4 picture makes rsl_proxy close a
+tile every 16 macroblocks. `make test TB_LANES_SETS=` leaves the build out
+if the CI time cannot take it. The set passes 91 of 91 bit-exact on this
+tree's RTL (commit b544315), in 10 minutes with two jobs beside two
+layouts, the model, clips and the testbench with coverage built first.
+You run any other set by name:
 
 ```
 make test-top TB_VARIANT=lanes3 TB_SET=lanes_frames
@@ -230,10 +230,9 @@ CPU-seconds, the model, clips and build included). Its 66 tests outside
 `lanes3` take 226 CPU-seconds of simulation there (about 95 without
 coverage), `il_8k_short` and `clips_sw1` the longest at 20 and 18.
 
-A test joins `lanes3` only if it reaches something on this build that the
-set does not, because the CI run on 2 cores is 102 minutes against a limit
-of 120. The coverage data of each of the 66 tests was compared by hand with
-the merged data of the set, and four tests were added:
+The coverage data of each of the 66 tests outside the set was compared by
+hand with the merged data of the set as it then was (56 tests). Four tests
+reached something that the set did not:
 
 | Test | What the set did not reach | CPU-seconds with coverage |
 |---|---|---|
@@ -242,13 +241,11 @@ the merged data of the set, and four tests were added:
 | `proxy_checker_bp` | the coder's last word of a slice held by backpressure at 24 coefficients per clock, one branch of rsl_ent_word | 2.2 |
 | `duty_short` | the idle rule and the clock-enable duty over the build's 27 regions, the third lane's region closed in 4:2:2 (15.08% duty) | 1.6 |
 
-With them the set passes 60 of 60 in 353 CPU-seconds and 3 minutes with
-two jobs, the build excluded. Any other test that reaches a line, branch
-or cover point of the RTL or its checkers that the set misses reaches one
-of the branches above or the register, result and ACTIVITY read logic of
-rsl_csr and rsl_pwr, which the default build's `ci` set covers. The 4:2:2
-clips at slice widths 1, 2 and 4 reach nothing else. They pass bit-exact
-on small frames, which do not measure the rate of the scale search.
+These four and the other 31 tests of `ci` that code 4:4:4 frames have
+since joined the set, about 120 CPU-seconds with coverage in all. The
+4:2:2 clips at slice widths 1, 2 and 4 reached nothing else and stay out.
+They pass bit-exact on small frames, which do not measure the rate of the
+scale search.
 
 `make elab` checks rsl_venc with NUM_LANES = 3 in one Yosys run, with the
 checks of the default build (no latch, initial value, loop, undriven or
