@@ -1,5 +1,31 @@
 # Rossland-VENC flop activity from the clip
 
+# Output port that a net drives, directly or through up to depth buffers, which the
+# layout puts in front of ports, or "" if there is none
+proc output_port_of { net depth } {
+  if { $net == "" } {
+    return ""
+  }
+  set port [get_ports -quiet [get_full_name $net]]
+  if { $port != "" } {
+    return [expr { [get_property $port direction] == "output" ? [get_full_name $port] : "" }]
+  }
+  if { $depth == 0 } {
+    return ""
+  }
+  foreach load [get_pins -quiet -of_objects $net -filter "direction == input"] {
+    set cell [get_cells -of_objects $load]
+    if { [string match -nocase "BUF*" [get_property [get_lib_cells -of_objects $cell] name]] } {
+      set found [output_port_of [get_nets -quiet -of_objects \
+        [get_pins -of_objects $cell -filter "direction == output"]] [expr { $depth - 1 }]]
+      if { $found != "" } {
+        return $found
+      }
+    }
+  }
+  return ""
+}
+
 # Give each flop output the activity of its register bit in the clip, and return the
 # counts as a dict (flops, matched, renamed) with the registers left without activity.
 # Synthesis names a flop after its register bit with a cell suffix and "." between
@@ -78,28 +104,11 @@ proc match_flop_activity { table_path scope apply } {
         [expr { $bit % $width }]]
     }
     # Give a flop without a register name that drives an output port the port's bit,
-    # because synthesis can drop the name of a register that is assigned to a port.
-    # Follow up to three single-load buffers, which the layout puts in front of ports.
+    # because synthesis can drop the name of a register that is assigned to a port
     if { ![info exists bits($name)] && [regexp {(^|/)_\d+_(/QN?)?$} $name] } {
-      set net [get_nets -quiet -of_objects $pin]
-      for { set stage 0 } { $net != "" && $stage < 4 } { incr stage } {
-        set driven [get_ports -quiet [get_full_name $net]]
-        if { $driven != "" } {
-          if { [get_property $driven direction] == "output"
-            && [info exists bits([get_full_name $driven])] } {
-            set name [get_full_name $driven]
-          }
-          break
-        }
-        set loads [get_pins -quiet -of_objects $net -filter "direction == input"]
-        if { [llength $loads] != 1 } {
-          break
-        }
-        set cell [get_cells -of_objects [lindex $loads 0]]
-        if { ![string match -nocase "BUF*" [get_property [get_lib_cells -of_objects $cell] name]] } {
-          break
-        }
-        set net [get_nets -quiet -of_objects [get_pins -of_objects $cell -filter "direction == output"]]
+      set driven [output_port_of [get_nets -quiet -of_objects $pin] 3]
+      if { $driven != "" && [info exists bits($driven)] } {
+        set name $driven
       }
     }
     if { ![info exists bits($name)] } {
