@@ -526,8 +526,10 @@ that step.
 |---|---|---|---|---|---|---|---|
 | rsl_sbuf_bank | part of rsl_sbuf, whole | 1,510 | +1412 | +31 | 13.559 | pass on this RTL, and again on this tree's RTL (commit 50cbd32) with the same slacks and 13.558 mW, in 10 min on 2 threads with a peak of 3.4 GB | 18 min with a peak of 3.4 GB on 2 threads, load average 8 to 10 on 8 cores |
 | rsl_code | part of rsl_ent and of every counter, whole | 2,898 | +1091 | +47 | 0.157 | pass | not recorded |
+| rsl_code | part of rsl_ent and of every counter, whole, this tree's RTL (commit 8fd42b8) | 2,898 | +1092 | +30 | 0.156 | pass: no router DRC violation, every net routed, all 157 flops with clip activity | 17 min on 1 thread with a peak of 1.3 GB, beside four other layouts and the unit tests of other work, load average 10 to 14 on 8 cores |
 | rsl_pwr | unit, whole | 6,536 (6,235 before the proxy stream) | +701 | +31 | 0.701 | pass on the proxy RTL (+710 and +31 before it) | 48 min on 2 threads with a peak of 3.0 GB, load average 12 to 25 on 8 cores |
 | rsl_tokenize | part of rsl_ent and of every counter, whole | 6,058 | +1241 | +23 | 0.754 | pass | not recorded |
+| rsl_tokenize | part of rsl_ent and of every counter, whole, this tree's RTL (commit 8fd42b8) | 6,020 | +1180 | +22 | 0.760 | pass: no router DRC violation, every net routed, all 888 flops with clip activity | 31 min on 1 thread with a peak of 2.4 GB, beside four other layouts, load average 10 to 14 on 8 cores |
 | rsl_sbuf_wr | part of rsl_sbuf, whole | 11,646 (10,561 before the interlaced frames) | +666 | +30 | 1.157 | pass on this RTL | 46 min with a peak of 4.5 GB on 2 threads, load average 6 to 9 on 8 cores |
 | rsl_sbuf_wr | part of rsl_sbuf, whole, this tree's RTL (commit 50cbd32) | 11,646 | +666 | +30 | 1.151 | pass: no router DRC violation, every net routed, 1,455 of 1,524 flops with clip activity, as before | 30 min on 2 threads with a peak of 4.4 GB, beside the layouts of rsl_sbuf_rd and the three-lane blocks |
 | rsl_ent_word | part of rsl_ent, whole, at 30% utilization and 0.45 placement density | 17,628 | +354 | +30 | 1.057 | pass: its router violations fell from 8,250 after the first detailed-routing iteration through 1,889, 1,485, 74, 4 and 4 to none | 87 min with a peak of 7.2 GB, beside the rsl_chain route for its first hour, load average 7 to 18 on 8 cores |
@@ -539,6 +541,7 @@ that step.
 | rsl_ent_pack | part of rsl_ent, whole | 28,588 | +893 | +22 | 1.441 | pass | 121 min with a peak of 7.5 GB, beside two other detailed routes at a load average of about 10 on 8 cores |
 | rsl_qsearch | unit, whole | 32,098 (29,059 before the alpha plane) | +574 | +27 | 3.406 | pass on this RTL: its router violations fell from 6,904 after the first detailed-routing iteration through 599, 290, 4, 2 and 2 to none | 36 min with a peak of 10.4 GB: 16 min to global routing on 2 threads beside the 8K simulations, then 19 min of detailed routing on 6 threads beside the rsl_sbuf_rd and rsl_csr routes, load average about 8 on 8 cores |
 | rsl_qmul | part of rsl_quant and of every counter, whole | 34,885 | +469 | +30 | 1.349 | pass | 87 min with a peak of 8.9 GB, beside two other detailed routes at a load average of about 10 on 8 cores |
+| rsl_qmul | part of rsl_quant and of every counter, whole, this tree's RTL (commit 8fd42b8) | 34,885 | +469 | +30 | 1.349 | pass: no router DRC violation, every net routed, all 994 flops with clip activity. Its first detailed route was ended by the out-of-memory killer at 10.4 GB beside three other routes, and the second finished alone among the large blocks | 28 min of flow time with a peak of 10.1 GB: 14 min to global routing on 2 threads, then 15 min of detailed routing and finishing on 5 threads beside the rsl_ent_word:NUM_LANES=3 route |
 | rsl_dct_lane | part of rsl_dct, whole | 37,092 | +276 | +18 | 1.900 | pass on this RTL: its router violations fell from 7,836 after the first detailed-routing iteration through 736, 383 and 7 to none | 39 min with a peak of 12.2 GB: 16 min to global routing on 3 threads beside the 8K simulations, then 21 min of detailed routing on 6 threads beside the rsl_sbuf_rd route, load average about 8 on 8 cores |
 | rsl_fetch | unit, whole, with all twelve ring macros placed by syn/pnr/fetch_macros.tcl | 37,571 (48,683 after layout) | +155 | +10 (+83 at WC) | 11.854 | pass on the RTL before the proxy stream: no router DRC violation, every net routed, 9,612 hold buffers placed at the clock tree. Its router violations fell from 14,384 after the first detailed-routing iteration through 2,475 and 2,080 to none. The first attempt was ended by the out-of-memory killer in detailed routing at 19.4 GB | 109 min of flow time, 77 min of it detailed routing on 6 threads with a peak of 19.7 GB, beside testbench builds at a load average of 5 to 22 on 8 cores |
 | rsl_fetch | unit, whole, proxy RTL (commit e9d6e44) | 39,961 | | | | miss after two attempts. The first stopped in hold repair at the clock tree when it reached its buffer limit (10,607 hold buffers, hold WNS -123 ps at the R data register, 2,374 failing endpoints). The second repaired with a budget of 35% of the instances and closed hold at the clock tree with 10,909 buffers, but global routing ended with overflow on 961 gcell edges, every one at the die edge where `m_axi_rdata` enters (x 300 to 306 um, y 200 to 260 um), crowded by the hold buffer chains of the R data register | 11 min to the clock tree in the first, 48 min to the end of global routing in the second, on 6 threads at a load average of 12 to 25 on 8 cores |
@@ -546,6 +549,7 @@ that step.
 | rsl_proxy | unit, whole, this tree's RTL (commit d229768), its eight tile buffer macros placed by syn/pnr/proxy_macros.tcl | 44,255 (49,216 after layout) | +593 | +19 (+63 at WC) | 3.358 (from the proxy clip) | pass on the second attempt: global routing without overflow, hold closed at the clock tree with 3,801 buffers, router violations from 12,589 after the first detailed-routing iteration through 1,421, 812 and 16 to none, no router DRC violation, every net routed, 8,586 of 8,592 flops with clip activity. Its first detailed route, on 6 threads, was ended by the out-of-memory killer at 20.7 GB | 85 min of flow time, 21 min to global routing on 2 threads beside the three-lane 8K runs and 60 min of detailed routing on 3 threads with a peak of 21.5 GB, the machine otherwise idle |
 | rsl_chain | part of rsl_ent and of every counter, whole | 42,608 | +1147 | +28 | 3.020 | pass on the third attempt of this pass: its router violations fell from 12,737 after the first iteration through 1,805, 1,288, 28, 3 and 3 to none. The first two routes were ended by the out-of-memory killer at about 12.2 GB, while rsl_ent_word and later rsl_alpha_buf routed beside them and testbenches were compiled | 57 min of detailed routing on 3 threads with a peak of 12.2 GB, beside placement and global routing of smaller blocks and unit tests, load average 7 to 11 on 8 cores |
 | rsl_qpre | part of rsl_quant and rsl_rcount, whole | 44,776 (46,983 before the interlaced frames) | +1030 | +30 | 1.254 | pass on this RTL | 33 min with a peak of 13.0 GB on 6 threads, its detailed route beside unit tests, a testbench build and `make synth`, load average about 7 on 8 cores |
+| rsl_qpre | part of rsl_quant and rsl_rcount, whole, this tree's RTL (commit 8fd42b8) | 44,776 | +1030 | +30 | 1.254 | pass: its router violations fell from 10,620 after the first detailed-routing iteration through 1,376, 1,003, 21 and 4 to none, every net routed, all 1,035 flops with clip activity | 44 min with a peak of 12.6 GB: 19 min to global routing on 2 threads, then 26 min of detailed routing and finishing on 5 threads, the only route on the machine |
 | rsl_pack_wr | part of rsl_pack | 56,816 before the proxy stream, 103,465 on this tree's RTL | | | | laid out within rsl_pack before the proxy stream, and now by its FIFO blocks | |
 | rsl_fifo:WIDTH=288,DEPTH=4 | part of rsl_pack_wr, whole: its FIFO of single-beat write data | 5,982 | +923 | +32 | 0.770 | pass on this tree's RTL (commit d229768): no router DRC violation, every net routed, 1,161 of 1,163 flops with clip activity | 20 min on 1 thread with a peak of 2.3 GB, beside the rsl_proxy layout |
 | rsl_pack | unit, whole (holds rsl_pack_wr) | 66,988 (66,846 on the alpha RTL) | +321 | +31 | 7.047 | pass on this RTL, on the third attempt: its router violations fell from 17,926 after the first detailed-routing iteration through 2,216, 1,423, 35, 4 and 4 to none. The first two, on the alpha RTL and on this RTL, were stopped in or before detailed routing, once for memory and once by a machine restart | 55 min with a peak of 20.2 GB on 6 threads, the machine alone but for a traced simulation during placement: 40 min of detailed routing |
