@@ -235,7 +235,7 @@ SYNTH_PARAMS ?=
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	SYNTH_WORK=$(CURDIR)/$(BUILD)/syn syn/synth/run.sh $(SYNTH_PARAMS)
+	SYNTH_WORK=$(abspath $(BUILD))/syn syn/synth/run.sh $(SYNTH_PARAMS)
 
 # Netlist tests of a synthesized build (not in CI, after make synth)
 #
