@@ -296,7 +296,7 @@ NETLIST_RESET_GROUPS_default := rsl_ent,rsl_quant,rsl_dct \
 	rsl_sbuf,rsl_pack,rsl_qsearch,rsl_fetch,rsl_csr,rsl_pwr,rsl_alpha,rsl_proxy u_coarse:0,u_fine:0
 # The three-lane netlist has 4.48 million cells (201,067 in one counter), so its groups
 # hold at most about 260,000 cells each. Of its netlist-top groups, those of rsl_sbuf,
-# rsl_quant, rsl_ent with rsl_pwr, and a counter did not build in Verilator within 5 GB.
+# rsl_quant, rsl_ent with rsl_pwr, and a counter take 5.4 to 5.6 GB in Verilator.
 NETLIST_TOP_GROUPS_lanes3 := rsl_ent,rsl_pwr rsl_quant rsl_sbuf rsl_dct rsl_pack,rsl_csr \
 	rsl_alpha,rsl_proxy rsl_fetch,rsl_qsearch u_fine:0 u_coarse:0
 NETLIST_RESET_GROUPS_lanes3 := rsl_ent,rsl_csr,rsl_pwr rsl_quant,rsl_qsearch,rsl_fetch rsl_sbuf,rsl_alpha \

@@ -85,8 +85,7 @@ here. A release has none of the feature or corruption entries.
        merged in the CI run that landed commit d1c5209. Its 8K ratings pass
        (README, Three-lane build) and ``make synth`` of the build passes at
        the slow corner. Not run yet: the rest of the ``ci`` set on this
-       build, ``make elab`` of the build, the netlist-top groups listed under
-       Netlist tests, and its layouts.
+       build, ``make elab`` of the build and its layouts.
    * - Read rate of pictures narrower than a tile
      - Every line of such a picture is a short burst, and at most 16 bursts
        are in flight, so at a read latency of 200 cycles a 128 x 64 frame
@@ -289,18 +288,15 @@ here. A release has none of the feature or corruption entries.
        groups, netlist-reset-counter, netlist-code and netlist-rcount pass,
        and so do the netlist-top groups of rsl_fetch and rsl_qsearch, of
        rsl_dct, of rsl_alpha and rsl_proxy, and of rsl_pack and rsl_csr.
-       The netlist-top groups of rsl_sbuf, of rsl_quant, of rsl_ent and
-       rsl_pwr, and of counter 0 of u_fine did not finish, because their
-       Verilator builds ran past the 5 GB per process that was set for
-       these runs beside other work; they have not been tried with more. The
-       group of counter 0 of u_coarse did not run, because the machine was
-       needed for a layout, and it is expected to fail the same way as
-       u_fine. A split below the top-level units (for example the three
-       lanes of rsl_dct or the slice buffer modules) is not supported by
-       dv/netlist/netlist_units.py. The bank testbench has two lanes only,
-       so the 24-lane counter netlist runs in the token path testbench,
-       where 481 slice byte counts come from the netlist and the bank's
-       own logic stays RTL. The default build's netlist targets have not
+       The netlist-top groups of rsl_quant, of rsl_ent and rsl_pwr, of
+       rsl_sbuf and of counter 0 of each bank pass as well, on commit
+       fbb89e8 with the netlists of commit ad9791e. Their Verilator builds
+       take 5.4 to 5.6 GB each, more than the others, and the first build
+       of the u_fine group was killed by the kernel when layouts beside it
+       took the memory (README, Three-lane build). The bank testbench has
+       two lanes only, so the 24-lane counter netlist runs in the token
+       path testbench, where 481 slice byte counts come from the netlist
+       and the bank's own logic stays RTL. The default build's netlist targets have not
        run since they learned ``NETLIST_PARAMS``, because no default
        netlists were at hand. Their commands were compared with
        ``make -n`` before and after the change, and they differ only by

@@ -240,8 +240,9 @@ while the 8K 4:4:4 frames above stay inside 3.6.
 of setup slack at the slow corner (rsl_csr's flush register to an
 ACTIVITY counter of rsl_pwr), with 4,482,874 cells, 318,554 flops and 109
 RAM macros, and +412 ps for one counter on its own. It took 17 minutes at
-two parts at a time beside the 8K runs. Its layouts are listed in the
-known issues.
+two parts at a time beside the 8K runs. On commit ad9791e it gave exactly
+the same slack, cells, flops and macros, in 15 minutes at up to 4.2 GB
+beside layouts. Its layouts are listed in the known issues.
 
 The netlist tests take the three-lane build when you name it and the
 folder of its synthesis:
@@ -262,8 +263,13 @@ bank testbench has two lanes only, so netlist-rcount runs the 24-lane
 counter netlist in the token path testbench, where the netlist gives the
 slice byte counts and the testbench's own token path stays RTL. Each
 target ran as a separate invocation, one at a time with 2 jobs at low
-priority, beside a layout and top-level simulations, and every build ran
-under a limit of 5 GB of memory per process:
+priority, beside layouts and top-level simulations. The reset groups,
+netlist-reset-counter, netlist-code, netlist-rcount and the first four
+netlist-top groups below ran under a limit of 5 GB of memory per process.
+The other netlist-top groups need 5.4 to 5.6 GB in Verilator, so they ran on
+commit fbb89e8, on the netlists of the synthesis of commit ad9791e, under a
+limit of 10 GB per process, and each build started only when 13 GB was
+available:
 
 | Target | Result |
 |---|---|
@@ -275,8 +281,11 @@ under a limit of 5 GB of memory per process:
 | `netlist-top`, rsl_dct | 6 of 6 pass, built in 334 s at 4.5 GB |
 | `netlist-top`, rsl_alpha and rsl_proxy | 6 of 6 pass, built in 420 s at 4.4 GB |
 | `netlist-top`, rsl_pack and rsl_csr | 6 of 6 pass, built in 483 s at 4.6 GB |
-| `netlist-top`, rsl_sbuf; rsl_quant; rsl_ent and rsl_pwr; counter 0 of u_fine | not finished: the Verilator builds ran past the limit of 5 GB per process set for these runs (`std::bad_alloc`) after 8.4, 3.5, 6.8 and 3.6 minutes |
-| `netlist-top`, counter 0 of u_coarse | not run, because the machine was needed for a layout |
+| `netlist-top`, rsl_quant | 6 of 6 pass, built in 449 s at 5.4 GB |
+| `netlist-top`, counter 0 of u_fine | 6 of 6 pass, built in 471 s at 5.5 GB. The first build was killed by the kernel at 5.4 GB when the layouts beside it took the memory, and the build started 10 minutes later passed |
+| `netlist-top`, counter 0 of u_coarse | 6 of 6 pass, built in 469 s at 5.5 GB |
+| `netlist-top`, rsl_ent and rsl_pwr | 6 of 6 pass, built in 644 s at 5.6 GB |
+| `netlist-top`, rsl_sbuf | 6 of 6 pass, built in 794 s at 5.5 GB |
 
 ## Release 1.0
 
@@ -425,7 +434,7 @@ placement come from synthesis only.
 | Units as netlists started from unknown state in Icarus, in three groups (rsl_alpha with the second) | every VALID, READY and interrupt output known after reset | known in every group | `make netlist-reset` |
 | Counter bank testbench with counter 0 as a netlist | pass | 4,264 checks, none failed | `make netlist-rcount` |
 | Every netlist target above, on the netlists of `make synth` of this tree's RTL (commit 121293e) | pass | every target and group passes, the proxy frame of netlist-top included. The targets ran as separate invocations, two or three side by side on a 2-core machine, the group of rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch split into its four units, with the testbench of that commit and the netlist tools of today, about 50 minutes from first start to last finish. Verilator builds took 230 to 713 s at up to 4.3 GB, the Icarus reset builds 50 to 83 s at up to 4.3 GB | `make netlist-test` |
-| Netlist targets of the three-lane build, on the netlists of `make synth SYNTH_PARAMS="NUM_LANES=3"` of this tree's RTL | pass | the six netlist-reset groups, netlist-reset-counter, netlist-code, netlist-rcount and four netlist-top groups (rsl_fetch and rsl_qsearch, rsl_dct, rsl_alpha and rsl_proxy, rsl_pack and rsl_csr) pass. Four netlist-top groups did not finish their builds within the 5 GB per process set for these runs, and one did not run (Three-lane build, known issues) | `make netlist-test NETLIST_PARAMS="NUM_LANES=3"` |
+| Netlist targets of the three-lane build, on the netlists of `make synth SYNTH_PARAMS="NUM_LANES=3"` of this tree's RTL | pass | the six netlist-reset groups, netlist-reset-counter, netlist-code, netlist-rcount and all nine netlist-top groups pass, each netlist-top group with 6 of 6 frames. The groups of rsl_quant, rsl_ent and rsl_pwr, rsl_sbuf and one counter of each bank ran on commit fbb89e8 with up to 10 GB per build (Three-lane build) | `make netlist-test NETLIST_PARAMS="NUM_LANES=3"` |
 | CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, on a 2-core machine | within the 120-minute CI limit | 98.8 minutes (5,931 s, 9,104 CPU-seconds) on commit c051db6, with other work held to a few percent of the cores: formal 532 s (50 tasks), then lint, elaboration, the tests and the 60 mutant rows (5,206 s of the run), coverage from 5,924 s. A clean-clone run of commit 121293e (the 26 proof-size tasks of `pack_wr_order` added, the three-lane top level merged, mutant runs stopped at their first failed case) passed every step in 7,611 s, formal 76 of 76 in 1,078 s, but it is no measure of the CI time: other work ran beside it, and the mutant copies, each in its own session, were held at the lowest priority with that work for most of the run. The tree since adds the `lanes3` set to `make test` and leaves the three-lane mutant rows out of `make ci`. On that tree (commit d1c5209) the CI run that landed it, on a clean clone of a 2-core machine with an empty HOME, passed in 102.2 minutes (6,129 s), 18 minutes inside the limit | `.ci/run` |
 | CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | 30.7 minutes (1,844 s) on commit fdbf04e (the commits after it change documents and remove a stray coverage data file), the final steps and sign-off of a small layout beside its first four minutes: formal 76 of 76 in 439 s (`chain_lanes24` 439 s), lint, elaboration, the tests and the 60 mutant rows (776 s of them) to 1,841 s, then coverage | `.ci/run` |
 
