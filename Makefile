@@ -311,13 +311,9 @@ comma := ,
 # Verilator takes the sequential cells from dv/netlist/asap7_seq.v
 VERILATOR_CELL_MODELS = $(filter-out %_SEQ_RVT_TT_220101.v,$(CELL_MODELS)) dv/netlist/asap7_seq.v
 NETLIST_SIM_OPT ?= -O0
-# Further Verilator options of a netlist build, empty by default. A group whose build
-# does not fit in memory can take options that cut it, for example -fno-dfg.
-NETLIST_VERILATOR_OPTS ?=
 NETLIST_SIM_FLAGS = --binary --timing --assert -j $(or $(JOBS),2) --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style $(INCLUDES) $(LINT_WAIVERS) dv/netlist/netlist.vlt \
-	-MAKEFLAGS "OPT_FAST=$(NETLIST_SIM_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(NETLIST_SIM_OPT)" \
-	$(NETLIST_VERILATOR_OPTS)
+	-MAKEFLAGS "OPT_FAST=$(NETLIST_SIM_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(NETLIST_SIM_OPT)"
 ICARUS_FLAGS := -g2012 -Irtl
 NETLIST_RTL = $(filter-out rtl/rsl_venc.v,$(RTL_FILES))
 
