@@ -58,6 +58,12 @@ ifeq ($(UNIT),rsl_proxy)
 # Face the tile buffer macros' pin edges to the open core, because placed face to face their read data pins overflowed global routing
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pnr/proxy_macros.tcl
 endif
+ifeq ($(UNIT),rsl_fetch_ring)
+# Face each slot's two halves and turn their clock pins to the core, as in the whole unit
+ifneq ($(filter RD_DATA_W=512,$(UNIT_PARAMS)),)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pnr/fetch_ring_macros_lanes3.tcl
+endif
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
