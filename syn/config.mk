@@ -64,6 +64,10 @@ ifneq ($(filter RD_DATA_W=512,$(UNIT_PARAMS)),)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pnr/fetch_ring_macros_lanes3.tcl
 endif
 endif
+ifeq ($(UNIT),rsl_proxy_plane)
+# Stand the two tile buffers apart, because the macro placer faces their pin edges across one channel
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pnr/proxy_plane_macros.tcl
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
