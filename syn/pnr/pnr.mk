@@ -29,17 +29,29 @@ PNR_BLOCKS ?= rsl_sbuf_bank rsl_code rsl_alpha_token rsl_fifo:WIDTH=288,DEPTH=4 
 
 # Blocks that are new or wider on the three-lane build, laid out with make pnr-lanes3,
 # smallest first. Cells after synthesis:
-#   rsl_sbuf_bank3      3,385    rsl_sbuf_rd3          38,060    rsl_sbuf_wr3     52,668
-#   rsl_tokenize        9,132    rsl_ent_pack          45,174    rsl_fetch        57,962
-#   rsl_ent_word       25,372    rsl_qmul              51,777    rsl_qpre         66,871
-#   rsl_sbuf_rd3 ahead 37,365    rsl_proxy             52,058    rsl_chain        66,901
+#   rsl_fetch_seq       1,240    rsl_proxy_plane:CHROMA=1  7,536    rsl_sbuf_rd3     38,060
+#   rsl_fetch_walk      2,795    rsl_fetch_alpha           7,903    rsl_ent_pack     45,174
+#   rsl_proxy_mean      2,976    rsl_tokenize              9,132    rsl_qmul         51,777
+#   rsl_sbuf_bank3      3,385    rsl_proxy_drain          10,445    rsl_sbuf_wr3     52,668
+#   rsl_fetch_ring      3,542    rsl_fifo 648x4           13,382    rsl_qpre         66,871
+#   rsl_fetch_rd        4,084    rsl_ent_word             25,372    rsl_chain        66,901
+#   rsl_fetch_fmt       5,894    rsl_sbuf_rd3 ahead       37,365
+#   rsl_proxy_plane     6,159
 # rsl_code takes no lane count and is the same block on both builds. rsl_ent_pack takes
 # the SIDE_W of rsl_ent. rsl_sbuf_rd3 is laid out as the coarse reader and again as a
-# reader with its read-ahead FIFO, whose words are macros.
-PNR_LANES3_BLOCKS ?= rsl_sbuf_bank3 rsl_tokenize:NUM_LANES=3 rsl_ent_word:NUM_LANES=3 \
-	rsl_sbuf_rd3:AHEAD_ROWS=64 rsl_sbuf_rd3 rsl_ent_pack:NUM_LANES=3,SIDE_W=20 \
-	rsl_qmul:NUM_LANES=3 rsl_proxy:NUM_LANES=3 rsl_sbuf_wr3 rsl_fetch:NUM_LANES=3 \
-	rsl_qpre:NUM_LANES=3 rsl_chain:NUM_LANES=3
+# reader with its read-ahead FIFO, whose words are macros. rsl_fetch (57,962 cells, 24
+# ring macros) and rsl_proxy (52,058) are taken by their sub-modules, because laid out
+# whole on the two-lane build they peaked at 19.7 and 21.5 GB in detailed routing. One
+# walker, one ring and one plane of each kind stand for the others. rsl_fifo 648x4 is
+# the fetch's row queue. The proxy's sub-modules take no lane count, but the two-lane
+# build lays out rsl_proxy whole, so they are listed here.
+PNR_LANES3_BLOCKS ?= rsl_fetch_seq:RD_DATA_W=512,NUM_LANES=3 rsl_fetch_walk:RD_DATA_W=512 \
+	rsl_proxy_mean rsl_sbuf_bank3 rsl_fetch_ring:RD_DATA_W=512 rsl_fetch_rd:RD_DATA_W=512 \
+	rsl_fetch_fmt:RD_DATA_W=512,NUM_LANES=3 rsl_proxy_plane rsl_proxy_plane:CHROMA=1 \
+	rsl_fetch_alpha:RD_DATA_W=512 rsl_tokenize:NUM_LANES=3 rsl_proxy_drain \
+	rsl_fifo:WIDTH=648,DEPTH=4 rsl_ent_word:NUM_LANES=3 rsl_sbuf_rd3:AHEAD_ROWS=64 rsl_sbuf_rd3 \
+	rsl_ent_pack:NUM_LANES=3,SIDE_W=20 rsl_qmul:NUM_LANES=3 rsl_sbuf_wr3 rsl_qpre:NUM_LANES=3 \
+	rsl_chain:NUM_LANES=3
 
 # Instance of each block in the top-level testbench whose activity it takes, by the whole
 # entry with ':', ',' and '=' written as '_', or else by the module name. The counter's
@@ -83,6 +95,19 @@ PNR_SCOPE_rsl_sbuf_rd3 := dut.u_sbuf.g_three.g_reader[0].u_rd
 PNR_SCOPE_rsl_sbuf_rd3_AHEAD_ROWS_64 := dut.u_sbuf.g_three.g_reader[1].u_rd
 PNR_SCOPE_rsl_sbuf_bank3 := dut.u_sbuf.g_three.g_bank[0].u_bank
 PNR_SCOPE_rsl_qpre_NUM_LANES_3 := dut.u_coarse.u_qpre
+# Sub-modules of the three-lane rsl_fetch and rsl_proxy. rsl_fetch_alpha takes the 4:4:4
+# clip, which has no alpha plane, so it stays idle there as it does in the whole unit.
+PNR_SCOPE_rsl_fetch_seq := dut.u_fetch.u_seq
+PNR_SCOPE_rsl_fetch_walk := dut.u_fetch.u_walk_y
+PNR_SCOPE_rsl_fetch_ring := dut.u_fetch.u_ring_y
+PNR_SCOPE_rsl_fetch_rd := dut.u_fetch.u_rd
+PNR_SCOPE_rsl_fetch_fmt := dut.u_fetch.u_fmt
+PNR_SCOPE_rsl_fetch_alpha := dut.u_fetch.u_alpha
+PNR_SCOPE_rsl_fifo_WIDTH_648_DEPTH_4 := dut.u_fetch.u_out
+PNR_SCOPE_rsl_proxy_mean := dut.u_proxy.u_row_mean
+PNR_SCOPE_rsl_proxy_plane := dut.u_proxy.u_plane_y
+PNR_SCOPE_rsl_proxy_plane_CHROMA_1 := dut.u_proxy.u_plane_cb
+PNR_SCOPE_rsl_proxy_drain := dut.u_proxy.u_drain
 
 comma := ,
 pnr_key = $(subst =,_,$(subst $(comma),_,$(subst :,_,$(1))))
