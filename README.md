@@ -659,7 +659,8 @@ two-lane rsl_qpre units on every build, so the three-lane rsl_qpre takes
 the activity of the coarse counter bank's own rsl_qpre, which this
 testbench also traces. rsl_code takes no lane count, so its two-lane
 layout covers both builds. Every block is below 70,000 cells after the
-flow's synthesis and is laid out whole.
+flow's synthesis. rsl_fetch and rsl_proxy are taken by their sub-modules,
+and every other block is laid out whole.
 
 | Block | Laid out as | Cells after the flow's synthesis |
 |---|---|---|
@@ -675,6 +676,48 @@ flow's synthesis and is laid out whole.
 | rsl_fetch:NUM_LANES=3 | unit, with its 24 ring macros placed | 57,962 |
 | rsl_qpre:NUM_LANES=3 | part of each counter bank of rsl_rcount | 66,871 |
 | rsl_chain:NUM_LANES=3 | part of rsl_ent and of every counter | 66,901 |
+
+rsl_fetch and rsl_proxy cannot be routed whole in the 23 GB of the layout
+machine. On the two-lane build rsl_fetch (37,571 cells, 12 ring macros)
+peaked at 19.7 GB in detailed routing and rsl_proxy (44,255 cells, 8
+macros) at 21.5 GB. On three lanes rsl_fetch has 57,962 cells and 24 ring
+macros on a die of 432 um, 1.9 times the area of the two-lane die, and
+rsl_proxy has 52,058 cells. `PNR_LANES3_BLOCKS` therefore lists their sub-modules with the
+parameters of their three-lane instances. One entry stands for instances
+that are alike and takes the activity of the first of them. The figures
+below are the cells after the flow's synthesis and the flops with
+activity from the three-lane clips (`make pnr-flops` on these entries,
+the proxy's from the proxy clip).
+
+- rsl_fetch: `rsl_fetch_seq:RD_DATA_W=512,NUM_LANES=3` (1,240 cells, 120
+  of 120 flops), `rsl_fetch_walk:RD_DATA_W=512` for the four walkers
+  (2,795 cells, 241 of 241), `rsl_fetch_ring:RD_DATA_W=512` for the four
+  rings, each with six slot macros (3,542 cells, 1,802 of 1,802),
+  `rsl_fetch_rd:RD_DATA_W=512` (4,084 cells, 851 of 855),
+  `rsl_fetch_fmt:RD_DATA_W=512,NUM_LANES=3` (5,894 cells, 292 of 292),
+  `rsl_fetch_alpha:RD_DATA_W=512` (7,903 cells, 1,324 of 1,326) and the
+  row queue `rsl_fifo:WIDTH=648,DEPTH=4` (13,382 cells, 2,601 of 2,603).
+  Counted per instance they hold 57,851 cells and 13,368 flops. Left out
+  are the clock gate, the frame and error registers (busy_reg, error_reg
+  and clear_hold_reg), the chroma and field size arithmetic, the issue
+  credit compare and the AXI constants, about 110 cells and 3 flops.
+- rsl_proxy: `rsl_proxy_mean` for the four line averagers (2,976 cells,
+  241 of 241 flops), `rsl_proxy_plane` for the luma and alpha planes
+  (6,159 cells, 1,467 of 1,468), `rsl_proxy_plane:CHROMA=1` for Cb and Cr
+  (7,536 cells, 1,851 of 1,852) and `rsl_proxy_drain` (10,445 cells,
+  1,494 of 1,496). Counted per instance they hold 49,739 cells and 9,100
+  flops. Left out are the clock gate, the stream fork with its room
+  checks, the proxy tile marking of the fetch places and the three-lane
+  chroma split (split_reg, cb_upper_reg, cr_upper_reg, split_place_reg
+  and their selects), about 2,300 cells and 135 flops.
+
+The untraced flops are synthesis copies of a FIFO read pointer or of
+drain_sel_reg, as in the whole units, and syn/pnr/untraced_flops.txt
+lists them. The 4:4:4 clip has no alpha plane, so rsl_fetch_alpha is
+traced but idle, as it is in the whole unit. The proxy's sub-modules take
+no lane count, but the two-lane build lays out rsl_proxy whole, so they
+are listed with the three-lane blocks. None of these sub-modules has been
+placed or routed.
 
 rsl_sbuf_bank3 passes `make pnr` on this tree's RTL (commit 50cbd32):
 +1227 ps of setup slack at WC and +31 ps of hold slack at BC, 18.144 mW
@@ -762,11 +805,39 @@ times that no M4 to M5 via fits where the M5 strap at x = 98.47 um runs
 Every one of the 24 macros still has at least 1,314 M4 to M5 power vias,
 those four included. The block has not been placed or routed.
 
+Taken by its sub-modules, the three-lane rsl_fetch places its rings one
+at a time. syn/config.mk takes the six slot macros of
+`rsl_fetch_ring:RD_DATA_W=512` from syn/pnr/fetch_ring_macros_lanes3.tcl,
+which keeps the facing pairs of the whole unit: slots 0 and 1 at the two
+bottom corners with their clock corners up, and slot 2 centred at the top
+with its clock corner down. The flow's own macro placer put every macro
+4 um from the back or the pin edge of a neighbour, with every clock and
+control pin at the die edge. The floorplan step (3,542 cells) gives a die
+of 209.1 um square and places the six macros inside the core with no
+overlap, 12.0 um apart along the bottom row and 32.9 um below the top
+pair. The power grid step warns 110 times that no M4 to M5 via fits at
+the M5 strap at x = 98.47 um, again 0.06 um inside the right edge of the
+upper half of slot 0. Every one of the six macros still has 1,314 M4 to
+M5 power vias.
+
 rsl_proxy takes the placement of its eight tile buffer macros from
 syn/pnr/proxy_macros.tcl, because the macro placer put the alpha plane's
 two buffers face to face and global routing overflowed between their read
 data pins. The file stands the macros in two columns at the left and
 right core edges, each with its pin edge facing the open core.
+
+A three-lane rsl_proxy is taken by its sub-modules, and each plane holds
+two of those buffers. For `rsl_proxy_plane` the flow's macro placer put
+the two face to face at the bottom edge, 28.8 um apart, which is the
+arrangement that overflowed in the whole unit. The placer was not tried
+on `rsl_proxy_plane:CHROMA=1`. syn/config.mk takes the placement of both
+from syn/pnr/proxy_plane_macros.tcl instead, which puts buffer 0 at the
+bottom left and buffer 1 at the top right, each with its pin edge facing
+the open core and its clock and control pins toward the core middle. The
+floorplan step gives dies of 101.3 and 104.3 um square with 26.8 and
+29.8 um between the two pin edges. The pin edges overlap in height by
+0.5 um in the first and not at all in the second. There is no power grid
+warning, and each macro has 732 M4 to M5 power vias.
 
 The last pass routed one block of more than 30,000 cells at a time
 (rsl_dct_lane, then rsl_qsearch, each on 6 threads) with smaller blocks on
