@@ -219,9 +219,9 @@ here. A release has none of the feature or corruption entries.
        at 20.7 GB, and on 3 threads it peaked at 21.5 GB. rsl_csr passes on
        its split RTL, and the two FIFO blocks of rsl_pack_wr pass (see
        Quarter-resolution proxy sign-off for the logic of rsl_pack beside
-       them). Of the units that eqy did not decide at two lanes, rsl_sbuf's
-       sub-modules pass again and rsl_rcount's have not been laid out again
-       (see Units not decided by eqy). Of the twelve blocks of the
+       them). Of the units that eqy did not decide at two lanes, the
+       sub-modules of rsl_sbuf and of rsl_rcount pass again (see Units not
+       decided by eqy). Of the twelve blocks of the
        three-lane build (``make pnr-lanes3``) rsl_sbuf_bank3 passes, and the
        others have been through the flow's synthesis and ``make
        pnr-flops-lanes3`` only, rsl_fetch at three lanes through its
@@ -445,10 +445,11 @@ here. A release has none of the feature or corruption entries.
        Yosys on their own logic with black boxes (abc pdr on a miter for
        rsl_sbuf). rsl_proxy and the three sub-modules of rsl_sbuf
        (rsl_sbuf_bank, rsl_sbuf_rd and rsl_sbuf_wr) pass ``make pnr`` again
-       on this tree's RTL, with the slacks of their earlier rows. The
-       sub-modules of rsl_rcount (rsl_qpre, rsl_qmul, rsl_chain, rsl_code and
-       rsl_tokenize) have not been laid out again, and rsl_venc is never laid
-       out whole, so the rule is not met for them.
+       on this tree's RTL, with the slacks of their earlier rows, and so do
+       the sub-modules of rsl_rcount (rsl_qpre, rsl_qmul, rsl_chain, rsl_code
+       and rsl_tokenize, README, Layout). The logic of rsl_rcount beside
+       them and rsl_venc as a whole are not laid out, so for them the rule
+       is met only by ``make synth`` of the whole design.
    * - Three-lane fetch sign-off
      - rsl_fetch at NUM_LANES = 3 runs in its unit testbench, in the read
        tracker proof and in the top-level tests of the three-lane build,

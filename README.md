@@ -557,6 +557,7 @@ that step.
 | rsl_proxy | unit, whole, proxy RTL (commit e9d6e44) | 44,365 | | | | not finished: the first attempt closed hold at the clock tree with 4,548 hold buffers and ended in global routing with overflow on 29 gcell edges, between the read data pins of the alpha plane's two buffer macros, which the macro placer put face to face | 104 min to the end of global routing on 3 threads, beside the 8K simulations, netlist builds and unit tests at a load average of about 24 on 8 cores |
 | rsl_proxy | unit, whole, this tree's RTL (commit d229768), its eight tile buffer macros placed by syn/pnr/proxy_macros.tcl | 44,255 (49,216 after layout) | +593 | +19 (+63 at WC) | 3.358 (from the proxy clip) | pass on the second attempt: global routing without overflow, hold closed at the clock tree with 3,801 buffers, router violations from 12,589 after the first detailed-routing iteration through 1,421, 812 and 16 to none, no router DRC violation, every net routed, 8,586 of 8,592 flops with clip activity. Its first detailed route, on 6 threads, was ended by the out-of-memory killer at 20.7 GB | 85 min of flow time, 21 min to global routing on 2 threads beside the three-lane 8K runs and 60 min of detailed routing on 3 threads with a peak of 21.5 GB, the machine otherwise idle |
 | rsl_chain | part of rsl_ent and of every counter, whole | 42,608 | +1147 | +28 | 3.020 | pass on the third attempt of this pass: its router violations fell from 12,737 after the first iteration through 1,805, 1,288, 28, 3 and 3 to none. The first two routes were ended by the out-of-memory killer at about 12.2 GB, while rsl_ent_word and later rsl_alpha_buf routed beside them and testbenches were compiled | 57 min of detailed routing on 3 threads with a peak of 12.2 GB, beside placement and global routing of smaller blocks and unit tests, load average 7 to 11 on 8 cores |
+| rsl_chain | part of rsl_ent and of every counter, whole, this tree's RTL (commit 8fd42b8) | 42,608 | +1147 | +28 | 3.020 | pass: its router violations fell from 12,737 after the first detailed-routing iteration through 1,805, 1,288, 28, 3 and 3 to none, every net routed, all 3,798 flops with clip activity | 65 min of flow time with a peak of 12.8 GB: 32 min to global routing on 2 threads (held for about 12 min of it while other routes needed the memory), then 34 min of detailed routing and finishing on 5 threads beside small layouts |
 | rsl_qpre | part of rsl_quant and rsl_rcount, whole | 44,776 (46,983 before the interlaced frames) | +1030 | +30 | 1.254 | pass on this RTL | 33 min with a peak of 13.0 GB on 6 threads, its detailed route beside unit tests, a testbench build and `make synth`, load average about 7 on 8 cores |
 | rsl_qpre | part of rsl_quant and rsl_rcount, whole, this tree's RTL (commit 8fd42b8) | 44,776 | +1030 | +30 | 1.254 | pass: its router violations fell from 10,620 after the first detailed-routing iteration through 1,376, 1,003, 21 and 4 to none, every net routed, all 1,035 flops with clip activity | 44 min with a peak of 12.6 GB: 19 min to global routing on 2 threads, then 26 min of detailed routing and finishing on 5 threads, the only route on the machine |
 | rsl_pack_wr | part of rsl_pack | 56,816 before the proxy stream, 103,465 on this tree's RTL | | | | laid out within rsl_pack before the proxy stream, and now by its FIFO blocks | |
