@@ -221,11 +221,16 @@ here. A release has none of the feature or corruption entries.
        Quarter-resolution proxy sign-off for the logic of rsl_pack beside
        them). Of the units that eqy did not decide at two lanes, the
        sub-modules of rsl_sbuf and of rsl_rcount pass again (see Units not
-       decided by eqy). Of the twelve blocks of the
-       three-lane build (``make pnr-lanes3``) rsl_sbuf_bank3 passes, and the
-       others have been through the flow's synthesis and ``make
-       pnr-flops-lanes3`` only, rsl_fetch at three lanes through its
-       floorplan too.
+       decided by eqy). Of the blocks of the
+       three-lane build (``make pnr-lanes3``, README, Layout) rsl_sbuf_bank3,
+       rsl_tokenize, rsl_ent_word, rsl_ent_pack and the sub-modules of
+       rsl_fetch and rsl_proxy named under Three-lane fetch sign-off and
+       Three-lane proxy at the top level pass. rsl_qmul has been through
+       global routing, and rsl_sbuf_rd3 (twice), rsl_sbuf_wr3, rsl_qpre,
+       rsl_chain, rsl_fetch_alpha, rsl_fifo:WIDTH=648,DEPTH=4 and
+       rsl_proxy_drain have not been laid out. rsl_qpre and rsl_chain
+       (about 67,000 cells) and rsl_sbuf_wr3, rsl_qmul and the two readers
+       (38,000 to 53,000) each need most of the machine's memory to route.
    * - Gated clock trees
      - The gates of rsl_dct_lane (3,614 and 1,075 sinks, 317 and 298 ps of
        insertion delay at WC) and rsl_pack (11,535 sinks, 330 ps and 24 ps of
@@ -378,11 +383,15 @@ here. A release has none of the feature or corruption entries.
        rsl_qpre with its top four pairs tied to zero, because no 12-pair
        rsl_qpre exists yet. The unused lanes are left for synthesis to
        remove, which has not been checked.
-   * - Three-lane quantizer and coder not laid out
-     - At NUM_LANES = 3 rsl_quant (191,956 cells) and rsl_ent (224,488
-       cells) are timed only inside ``make synth SYNTH_PARAMS="NUM_LANES=3"``,
-       where neither has an endpoint among the design's 5,000 worst, which
-       end at +1,134 ps. Their layouts have not run.
+   * - Three-lane quantizer, coder and counters in part laid out
+     - At NUM_LANES = 3 rsl_quant (191,956 cells), rsl_ent (224,488 cells)
+       and the counters pass ``make synth SYNTH_PARAMS="NUM_LANES=3"``,
+       where none has an endpoint among the design's 5,000 worst, which
+       end at +1,134 ps. Of their three-lane sub-modules rsl_tokenize,
+       rsl_ent_word and rsl_ent_pack pass ``make pnr`` (README, Layout).
+       rsl_qmul has been through global routing only, and rsl_qpre and
+       rsl_chain (about 67,000 cells each, so each needs the machine
+       alone) have not been laid out.
    * - Three-lane proxy fed by a stand-in fetch
      - The three-lane build of the proxy testbench regroups the beats of the
        two-lane fetch into the beats of a three-lane fetch (triple 4:4:4
@@ -404,15 +413,19 @@ here. A release has none of the feature or corruption entries.
    * - Three-lane proxy at the top level
      - At NUM_LANES = 3 rsl_proxy codes the 8K 4:4:4 proxy frames of
        ``perf_8k_proxy_444_sw8`` and ``perf_8k_proxy_444_sw1`` bit-exact and
-       is synthesized in the build (52,014 cells, 8 macros). It has not been
-       laid out at that size.
+       is synthesized in the build (52,014 cells, 8 macros). It cannot be
+       routed whole in the memory of the layout machine, so it is laid out
+       by its sub-modules (README, Layout). rsl_proxy_mean and both kinds
+       of rsl_proxy_plane pass ``make pnr``, and rsl_proxy_drain has not
+       been laid out.
    * - Synthesis of the lane-count modules
      - rsl_qpre, rsl_qmul, rsl_tokenize, rsl_chain and rsl_rcount_counter
        take ``NUM_LANES``. ``make synth SYNTH_PARAMS="NUM_LANES=3"`` times
        one counter on its own with its ports at the constraint budgets at
        +412 ps (an operand enable to the 24-lane multiplier), with rsl_chain
-       67,168 cells, rsl_qmul 51,662 and rsl_tokenize 9,139. None of them
-       has been laid out at 24 lanes.
+       67,168 cells, rsl_qmul 51,662 and rsl_tokenize 9,139. Of them only
+       rsl_tokenize has been laid out at 24 lanes (see Three-lane
+       quantizer, coder and counters in part laid out).
    * - Counter bank testbench at two lanes
      - rsl_rcount takes ``NUM_LANES`` and passes the padding count of each
        last beat to its counters, but ``make test-rcount`` builds the bank
@@ -453,11 +466,14 @@ here. A release has none of the feature or corruption entries.
    * - Three-lane fetch sign-off
      - rsl_fetch at NUM_LANES = 3 runs in its unit testbench, in the read
        tracker proof and in the top-level tests of the three-lane build,
-       where the 8K runs meet their limits. It is timed only inside ``make
-       synth SYNTH_PARAMS="NUM_LANES=3"`` (58,135 cells, 24 macros, no
-       endpoint among the design's 5,000 worst) and has been through the
-       flow's floorplan step, where syn/pnr/fetch_macros_lanes3.tcl places
-       all 24 ring macros inside the core. It has not been laid out. ``make lint``
+       where the 8K runs meet their limits. It is timed inside ``make synth
+       SYNTH_PARAMS="NUM_LANES=3"`` (58,135 cells, 24 macros, no endpoint
+       among the design's 5,000 worst). It cannot be routed whole in the
+       memory of the layout machine, so it is laid out by its sub-modules
+       (README, Layout). rsl_fetch_seq, rsl_fetch_walk, rsl_fetch_rd and
+       rsl_fetch_fmt pass ``make pnr``, rsl_fetch_ring is on its second
+       attempt, and rsl_fetch_alpha and the row queue (rsl_fifo of 648 x 4)
+       have not been laid out. ``make lint``
        and ``make elab`` reach it through the three-lane top level, and the
        elaboration finds nothing in rsl_fetch.
    * - Read bus margin of three-lane 4:4:4 with alpha
@@ -472,8 +488,7 @@ here. A release has none of the feature or corruption entries.
        the rate there with 4 KB splits and a 200-cycle latency.
    * - Three-lane slice buffers sign-off
      - The three-lane slice buffers run in their unit testbench, in the
-       ownership proof and in the top-level runs by hand of the three-lane
-       build only. They are timed only inside ``make synth
+       ownership proof and in the top-level tests of the three-lane build. They are timed only inside ``make synth
        SYNTH_PARAMS="NUM_LANES=3"`` (rsl_sbuf 183,635 cells and 72 macros,
        no endpoint among the design's 5,000 worst). rsl_sbuf_bank3 passes
        ``make pnr``, and rsl_sbuf_wr3 and rsl_sbuf_rd3 have not been laid

@@ -62,6 +62,9 @@ ifeq ($(UNIT),rsl_fetch_ring)
 # Face each slot's two halves and turn their clock pins to the core, as in the whole unit
 ifneq ($(filter RD_DATA_W=512,$(UNIT_PARAMS)),)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pnr/fetch_ring_macros_lanes3.tcl
+# Leave room for the input buffers between the macros and the die edge, where detailed
+# placement at the clock tree found no site for 26 of them at 40% and a 3 um margin
+export CORE_UTILIZATION ?= 30
 endif
 endif
 ifeq ($(UNIT),rsl_proxy_plane)

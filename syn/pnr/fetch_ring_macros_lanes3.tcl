@@ -7,6 +7,8 @@
 # the whole unit. Slots 0 and 1 stand at the bottom core edge, one at each side, and slot
 # 2 stands centred at the top edge. Positions come from the core area, because the die
 # follows from utilization.
+# The macros stand 12 um inside the core, so that the input buffers find sites between
+# them and the die edge.
 set block [ord::get_db_block]
 set core [$block getCoreArea]
 set dbu [$block getDbUnitsPerMicron]
@@ -17,7 +19,7 @@ set core_y1 [expr { [$core yMax] / double($dbu) }]
 set macro_width 33.25
 set macro_height 84.0
 set pair_channel 28.0
-set edge_margin 3.0
+set edge_margin 12.0
 set min_gap 10.0
 set pair_width [expr { 2 * $macro_width + $pair_channel }]
 

@@ -663,20 +663,29 @@ layout covers both builds. Every block is below 70,000 cells after the
 flow's synthesis. rsl_fetch and rsl_proxy are taken by their sub-modules,
 and every other block is laid out whole.
 
-| Block | Laid out as | Cells after the flow's synthesis |
-|---|---|---|
-| rsl_sbuf_bank3 | part of rsl_sbuf | 3,385 |
-| rsl_tokenize:NUM_LANES=3 | part of rsl_ent and of every counter | 9,132 |
-| rsl_ent_word:NUM_LANES=3 | part of rsl_ent | 25,372 |
-| rsl_sbuf_rd3:AHEAD_ROWS=64 | part of rsl_sbuf, a reader with its read-ahead FIFO | 37,365 |
-| rsl_sbuf_rd3 | part of rsl_sbuf, the coarse reader | 38,060 |
-| rsl_ent_pack:NUM_LANES=3,SIDE_W=20 | part of rsl_ent | 45,174 |
-| rsl_qmul:NUM_LANES=3 | part of rsl_quant and of every counter | 51,777 |
-| rsl_proxy:NUM_LANES=3 | unit | 52,058 |
-| rsl_sbuf_wr3 | part of rsl_sbuf | 52,668 |
-| rsl_fetch:NUM_LANES=3 | unit, with its 24 ring macros placed | 57,962 |
-| rsl_qpre:NUM_LANES=3 | part of each counter bank of rsl_rcount | 66,871 |
-| rsl_chain:NUM_LANES=3 | part of rsl_ent and of every counter | 66,901 |
+| Block | Laid out as | Cells after the flow's synthesis | Setup WNS at WC (ps) | Hold WNS at BC (ps) | Power at WC (mW) | Result | Run time and machine load |
+|---|---|---|---|---|---|---|---|
+| rsl_sbuf_bank3 | part of rsl_sbuf | 3,385 | +1227 | +31 | 18.144 | pass on commit 50cbd32: no router DRC violation, every net routed, all 1,025 flops with clip activity, its gated tree of 528 sinks at 256 ps of insertion delay and 68 ps of skew at WC | 29 min on 1 thread with a peak of 4.8 GB |
+| rsl_tokenize:NUM_LANES=3 | part of rsl_ent and of every counter | 9,132 | +1165 | +22 | 1.168 | pass: no router DRC violation, every net routed, all 1,321 flops with clip activity, 165 of them through the output port that they drive | 44 min on 1 thread with a peak of 3.2 GB, beside four other layouts |
+| rsl_ent_word:NUM_LANES=3 | part of rsl_ent, at 30% utilization and 0.45 placement density | 25,372 | +320 | +24 | 1.429 | pass: its router violations fell from 13,937 after the first detailed-routing iteration through 3,278, 2,844 and 142 to none, every net routed, all 1,361 flops with clip activity | 90 min with a peak of 9.2 GB: 12 min to global routing, then 80 min of detailed routing and finishing, on 2 threads beside the rsl_qmul and rsl_qpre routes |
+| rsl_sbuf_rd3:AHEAD_ROWS=64 | part of rsl_sbuf, a reader with its read-ahead FIFO | 37,365 |  |  |  | not laid out yet |  |
+| rsl_sbuf_rd3 | part of rsl_sbuf, the coarse reader | 38,060 |  |  |  | not laid out yet |  |
+| rsl_ent_pack:NUM_LANES=3,SIDE_W=20 | part of rsl_ent | 45,174 | +595 | +30 | 2.294 | pass: its router violations fell from 18,563 after the first detailed-routing iteration through 2,700, 1,979, 93, 10 and 10 to none, every net routed, all 2,501 flops with clip activity | 71 min with a peak of 15.0 GB: 13 min to global routing on 2 threads, then 59 min of detailed routing and finishing on 5 threads beside small layouts |
+| rsl_qmul:NUM_LANES=3 | part of rsl_quant and of every counter | 51,777 |  |  |  | through global routing only, and left there for the time of the session |  |
+| rsl_sbuf_wr3 | part of rsl_sbuf | 52,668 |  |  |  | not laid out yet |  |
+| rsl_qpre:NUM_LANES=3 | part of each counter bank of rsl_rcount | 66,871 |  |  |  | not laid out yet |  |
+| rsl_chain:NUM_LANES=3 | part of rsl_ent and of every counter | 66,901 |  |  |  | not laid out yet |  |
+| rsl_fetch_seq:RD_DATA_W=512,NUM_LANES=3 | part of rsl_fetch | 1,240 | +500 | +31 | 0.090 | pass: no router DRC violation, every net routed, all 120 flops with clip activity | 4 min on 2 threads with a peak of 1.3 GB |
+| rsl_fetch_walk:RD_DATA_W=512 | part of rsl_fetch, its four walkers | 2,795 | +857 | +30 | 0.160 | pass: no router DRC violation, every net routed, all 241 flops with clip activity | 6 min on 2 threads with a peak of 1.7 GB |
+| rsl_fetch_ring:RD_DATA_W=512 | part of rsl_fetch, its four rings, six slot macros each | 3,542 |  |  |  | RING |  |
+| rsl_fetch_rd:RD_DATA_W=512 | part of rsl_fetch | 4,084 | +518 | +30 | 0.561 | pass: no router DRC violation, every net routed, 851 of 855 flops with clip activity (the four listed), its gated tree of 512 sinks at 147 ps of insertion delay at WC | 13 min on 2 threads with a peak of 2.3 GB |
+| rsl_fetch_fmt:RD_DATA_W=512,NUM_LANES=3 | part of rsl_fetch | 5,894 | +400 | +27 | 0.203 | pass: no router DRC violation, every net routed, all 292 flops with clip activity | 20 min on 2 threads with a peak of 2.5 GB, beside the rsl_ent_pack route |
+| rsl_fetch_alpha:RD_DATA_W=512 | part of rsl_fetch | 7,903 |  |  |  | not laid out yet |  |
+| rsl_fifo:WIDTH=648,DEPTH=4 | part of rsl_fetch, its row queue | 13,382 |  |  |  | not laid out yet |  |
+| rsl_proxy_mean | part of rsl_proxy, its four line averagers | 2,976 | +993 | +30 | 0.166 | pass: no router DRC violation, every net routed, all 241 flops with clip activity | 5 min on 2 threads with a peak of 1.7 GB |
+| rsl_proxy_plane | part of rsl_proxy, its luma and alpha planes, two tile buffer macros each | 6,159 | +959 | +19 | 2.902 | pass: no router DRC violation, every net routed, 1,467 of 1,468 flops with clip activity (the one listed) | 26 min on 2 threads with a peak of 4.3 GB, beside the rsl_ent_pack route |
+| rsl_proxy_plane:CHROMA=1 | part of rsl_proxy, its Cb and Cr planes | 7,536 | +976 | +23 | 3.139 | pass: no router DRC violation, every net routed, 1,851 of 1,852 flops with clip activity (the one listed) | 28 min on 2 threads with a peak of 5.1 GB, beside the rsl_ent_pack route |
+| rsl_proxy_drain | part of rsl_proxy | 10,445 |  |  |  | not laid out yet |  |
 
 rsl_fetch and rsl_proxy cannot be routed whole in the 23 GB of the layout
 machine. On the two-lane build rsl_fetch (37,571 cells, 12 ring macros)
@@ -717,14 +726,15 @@ drain_sel_reg, as in the whole units, and syn/pnr/untraced_flops.txt
 lists them. The 4:4:4 clip has no alpha plane, so rsl_fetch_alpha is
 traced but idle, as it is in the whole unit. The proxy's sub-modules take
 no lane count, but the two-lane build lays out rsl_proxy whole, so they
-are listed with the three-lane blocks. None of these sub-modules has been
-placed or routed.
+are listed with the three-lane blocks.
 
-rsl_sbuf_bank3 passes `make pnr` on this tree's RTL (commit 50cbd32):
-+1227 ps of setup slack at WC and +31 ps of hold slack at BC, 18.144 mW
-from the three-lane clip, no router DRC violation, every net routed, all
-1,025 flops traced, its gated tree of 528 sinks at 256 ps of insertion
-delay and 68 ps of skew at WC, in 29 min on 1 thread with a peak of 4.8 GB.
+The rows of the table come from `make pnr-lanes3` by block (the flow
+through syn/pnr/layout.sh, then syn/pnr/signoff.sh with the three-lane
+clips). Except rsl_sbuf_bank3, every row is of commit 8fd42b8, whose RTL
+of these blocks is that of this tree. Run time is the sum of the elapsed
+times of the flow's steps, on 8 cores shared with the other layouts named
+and with simulations. Every row that passes has no negative setup or hold
+slack at either corner.
 
 `make pnr` and `make pnr-flops` (which needs only the flow's synthesis)
 report for every block the share of its flops that take their activity
@@ -813,13 +823,14 @@ which keeps the facing pairs of the whole unit: slots 0 and 1 at the two
 bottom corners with their clock corners up, and slot 2 centred at the top
 with its clock corner down. The flow's own macro placer put every macro
 4 um from the back or the pin edge of a neighbour, with every clock and
-control pin at the die edge. The floorplan step (3,542 cells) gives a die
-of 209.1 um square and places the six macros inside the core with no
-overlap, 12.0 um apart along the bottom row and 32.9 um below the top
-pair. The power grid step warns 110 times that no M4 to M5 via fits at
-the M5 strap at x = 98.47 um, again 0.06 um inside the right edge of the
-upper half of slot 0. Every one of the six macros still has 1,314 M4 to
-M5 power vias.
+control pin at the die edge. The first layout, at 40% utilization (a die
+of 209.1 um) with the macros 3 um inside the core, stopped at the clock
+tree, where detailed placement found no site for 26 input buffers between
+the macros and the die edge. The ring is therefore placed at 30%
+utilization (a die of 241.1 um) with the macros 12 um inside the core.
+At 40% the power grid step warned 110 times that no M4 to M5 via fits at
+the M5 strap at x = 98.47 um, 0.06 um inside the right edge of the upper
+half of slot 0, and every macro still had 1,314 M4 to M5 power vias.
 
 rsl_proxy takes the placement of its eight tile buffer macros from
 syn/pnr/proxy_macros.tcl, because the macro placer put the alpha plane's
