@@ -471,9 +471,17 @@ here. A release has none of the feature or corruption entries.
        among the design's 5,000 worst). It cannot be routed whole in the
        memory of the layout machine, so it is laid out by its sub-modules
        (README, Layout). rsl_fetch_seq, rsl_fetch_walk, rsl_fetch_rd and
-       rsl_fetch_fmt pass ``make pnr``, rsl_fetch_ring is on its second
-       attempt, and rsl_fetch_alpha and the row queue (rsl_fifo of 648 x 4)
-       have not been laid out. ``make lint``
+       rsl_fetch_fmt pass ``make pnr``. rsl_fetch_ring, whose six slot
+       macros carry the 512-bit words, is a miss after two attempts, with
+       +1450 ps of setup slack and +34 ps of hold slack after global
+       routing as its best figures. The first attempt stopped at the clock
+       tree, where detailed placement found no site for 26 input buffers
+       between the macros and the die edge, and the second, with a larger
+       die and the macros 12 um inside the core, was ended by the
+       out-of-memory killer at 12.0 GB in its first detailed-routing
+       iteration, beside a CI run. Its route needs the machine to itself.
+       rsl_fetch_alpha and the row queue (rsl_fifo of 648 x 4) have not been
+       laid out. ``make lint``
        and ``make elab`` reach it through the three-lane top level, and the
        elaboration finds nothing in rsl_fetch.
    * - Read bus margin of three-lane 4:4:4 with alpha

@@ -671,13 +671,13 @@ and every other block is laid out whole.
 | rsl_sbuf_rd3:AHEAD_ROWS=64 | part of rsl_sbuf, a reader with its read-ahead FIFO | 37,365 |  |  |  | not laid out yet |  |
 | rsl_sbuf_rd3 | part of rsl_sbuf, the coarse reader | 38,060 |  |  |  | not laid out yet |  |
 | rsl_ent_pack:NUM_LANES=3,SIDE_W=20 | part of rsl_ent | 45,174 | +595 | +30 | 2.294 | pass: its router violations fell from 18,563 after the first detailed-routing iteration through 2,700, 1,979, 93, 10 and 10 to none, every net routed, all 2,501 flops with clip activity | 71 min with a peak of 15.0 GB: 13 min to global routing on 2 threads, then 59 min of detailed routing and finishing on 5 threads beside small layouts |
-| rsl_qmul:NUM_LANES=3 | part of rsl_quant and of every counter | 51,777 |  |  |  | through global routing only, and left there for the time of the session |  |
+| rsl_qmul:NUM_LANES=3 | part of rsl_quant and of every counter | 51,777 |  |  |  | through global routing only, its detailed route not run yet |  |
 | rsl_sbuf_wr3 | part of rsl_sbuf | 52,668 |  |  |  | not laid out yet |  |
 | rsl_qpre:NUM_LANES=3 | part of each counter bank of rsl_rcount | 66,871 |  |  |  | not laid out yet |  |
 | rsl_chain:NUM_LANES=3 | part of rsl_ent and of every counter | 66,901 |  |  |  | not laid out yet |  |
 | rsl_fetch_seq:RD_DATA_W=512,NUM_LANES=3 | part of rsl_fetch | 1,240 | +500 | +31 | 0.090 | pass: no router DRC violation, every net routed, all 120 flops with clip activity | 4 min on 2 threads with a peak of 1.3 GB |
 | rsl_fetch_walk:RD_DATA_W=512 | part of rsl_fetch, its four walkers | 2,795 | +857 | +30 | 0.160 | pass: no router DRC violation, every net routed, all 241 flops with clip activity | 6 min on 2 threads with a peak of 1.7 GB |
-| rsl_fetch_ring:RD_DATA_W=512 | part of rsl_fetch, its four rings, six slot macros each | 3,542 |  |  |  | RING |  |
+| rsl_fetch_ring:RD_DATA_W=512 | part of rsl_fetch, its four rings, six slot macros each | 3,542 | +1450 after global routing | +34 after global routing |  | miss after two attempts. The first, at 40% utilization with the macros 3 um inside the core, stopped at the clock tree, where detailed placement found no site for 26 input buffers. The second, at 30% with the macros 12 um inside the core, finished global routing (the slacks are from `make pnr-stage`) and was ended by the out-of-memory killer in its first detailed-routing iteration at 12.0 GB, beside the 8-core CI run | first attempt 4 min to the clock tree; second 57 min to the kill on 2 threads, 18 min of it detailed routing |
 | rsl_fetch_rd:RD_DATA_W=512 | part of rsl_fetch | 4,084 | +518 | +30 | 0.561 | pass: no router DRC violation, every net routed, 851 of 855 flops with clip activity (the four listed), its gated tree of 512 sinks at 147 ps of insertion delay at WC | 13 min on 2 threads with a peak of 2.3 GB |
 | rsl_fetch_fmt:RD_DATA_W=512,NUM_LANES=3 | part of rsl_fetch | 5,894 | +400 | +27 | 0.203 | pass: no router DRC violation, every net routed, all 292 flops with clip activity | 20 min on 2 threads with a peak of 2.5 GB, beside the rsl_ent_pack route |
 | rsl_fetch_alpha:RD_DATA_W=512 | part of rsl_fetch | 7,903 |  |  |  | not laid out yet |  |
