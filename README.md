@@ -288,7 +288,7 @@ ACTIVITY counter of rsl_pwr), with 4,482,874 cells, 318,554 flops and 109
 RAM macros, and +412 ps for one counter on its own. It took 17 minutes at
 two parts at a time beside the 8K runs. On commit ad9791e it gave exactly
 the same slack, cells, flops and macros, in 15 minutes at up to 4.2 GB
-beside layouts. Its layouts are listed in the known issues.
+beside layouts. Its layouts are in the Layout section.
 
 The netlist tests take the three-lane build when you name it and the
 folder of its synthesis:
@@ -338,8 +338,8 @@ available:
 This is version 1.0. It has every feature listed above except the later
 features: the alpha plane, the interlaced frames and the quarter-resolution
 proxy are built and closed with the sign-off runs below, and the
-three-lane build is built and tested, and of its blocks only
-rsl_sbuf_bank3 has been laid out (see their sections). The known issues
+three-lane build is built and tested, and part of its blocks have been
+laid out (see their sections and Layout). The known issues
 hold no missing feature of release 1.0, no data corruption and no hang.
 
 The sign-off runs stand as follows. On the RTL before the proxy stream,
