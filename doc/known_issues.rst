@@ -165,7 +165,12 @@ here. A release has none of the feature or corruption entries.
        proof-size tasks of ``pack_wr_order`` in ``make ci`` and leaves the
        twelve three-lane mutant rows out. Adding those rows, whose eight
        three-lane baselines cost more than the margin, would need the same
-       time cut elsewhere. A CI run whose cores are shared at equal weight
+       time cut elsewhere. This tree adds 35 tests to ``lanes3`` (about 120
+       CPU-seconds with coverage) and the three-lane elaboration (about 55
+       CPU-seconds), about 1.5 minutes of a 2-core run, and its 2-core time
+       has not been measured. Its 8-core run passed in 41.5 minutes (2,491
+       s, commit 79bf8c4) with two layouts beside it, so it is no measure of
+       the 8-core time on a free machine. A CI run whose cores are shared at equal weight
        with other work took longer than 120 minutes, and ``chain_lanes24``
        then passed its task limit, so the run needs the machine to itself.
    * - Write master proof depth

@@ -482,7 +482,7 @@ placement come from synthesis only.
 | Every netlist target above, on the netlists of `make synth` of this tree's RTL (commit 121293e) | pass | every target and group passes, the proxy frame of netlist-top included. The targets ran as separate invocations, two or three side by side on a 2-core machine, the group of rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch split into its four units, with the testbench of that commit and the netlist tools of today, about 50 minutes from first start to last finish. Verilator builds took 230 to 713 s at up to 4.3 GB, the Icarus reset builds 50 to 83 s at up to 4.3 GB | `make netlist-test` |
 | Netlist targets of the three-lane build, on the netlists of `make synth SYNTH_PARAMS="NUM_LANES=3"` of this tree's RTL | pass | the six netlist-reset groups, netlist-reset-counter, netlist-code, netlist-rcount and all nine netlist-top groups pass, each netlist-top group with 6 of 6 frames. The groups of rsl_quant, rsl_ent and rsl_pwr, rsl_sbuf and one counter of each bank ran on commit fbb89e8 with up to 10 GB per build (Three-lane build) | `make netlist-test NETLIST_PARAMS="NUM_LANES=3"` |
 | CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, on a 2-core machine | within the 120-minute CI limit | 98.8 minutes (5,931 s, 9,104 CPU-seconds) on commit c051db6, with other work held to a few percent of the cores: formal 532 s (50 tasks), then lint, elaboration, the tests and the 60 mutant rows (5,206 s of the run), coverage from 5,924 s. A clean-clone run of commit 121293e (the 26 proof-size tasks of `pack_wr_order` added, the three-lane top level merged, mutant runs stopped at their first failed case) passed every step in 7,611 s, formal 76 of 76 in 1,078 s, but it is no measure of the CI time: other work ran beside it, and the mutant copies, each in its own session, were held at the lowest priority with that work for most of the run. The tree since adds the `lanes3` set to `make test` and leaves the three-lane mutant rows out of `make ci`. On that tree (commit d1c5209) the CI run that landed it, on a clean clone of a 2-core machine with an empty HOME, passed in 102.2 minutes (6,129 s), 18 minutes inside the limit | `.ci/run` |
-| CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | 30.7 minutes (1,844 s) on commit fdbf04e (the commits after it change documents and remove a stray coverage data file), the final steps and sign-off of a small layout beside its first four minutes: formal 76 of 76 in 439 s (`chain_lanes24` 439 s), lint, elaboration, the tests and the 60 mutant rows (776 s of them) to 1,841 s, then coverage | `.ci/run` |
+| CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | 41.5 minutes (2,491 s) on commit 79bf8c4, with the 91-test `lanes3` set and the three-lane elaboration, beside a layout on 2 threads for its first 12 minutes and another on 1 thread throughout (load average 12 to 14): formal 76 of 76 in 674 s, lint, elaboration, the tests and the 60 mutant rows (882 s of them) to 2,481 s, then coverage (4,910 of 4,910 lines, 1,969 of 1,974 branches, 167 of 167 cover points). Before that, 30.7 minutes (1,844 s) on commit fdbf04e (the commits after it change documents and remove a stray coverage data file), the final steps and sign-off of a small layout beside its first four minutes: formal 76 of 76 in 439 s (`chain_lanes24` 439 s), lint, elaboration, the tests and the 60 mutant rows (776 s of them) to 1,841 s, then coverage | `.ci/run` |
 
 The fill figure follows the definition in the bitstream format document: it
 leaves out slices coded at scale 1, which cannot spend more, and slices
