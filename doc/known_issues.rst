@@ -232,8 +232,8 @@ here. A release has none of the feature or corruption entries.
        rsl_fetch and rsl_proxy named under Three-lane fetch sign-off and
        Three-lane proxy at the top level pass. rsl_qmul has been through
        global routing, and rsl_sbuf_rd3 (twice), rsl_sbuf_wr3, rsl_qpre,
-       rsl_chain, rsl_fetch_alpha, rsl_fifo:WIDTH=648,DEPTH=4 and
-       rsl_proxy_drain have not been laid out. rsl_qpre and rsl_chain
+       rsl_chain, rsl_fifo:WIDTH=648,DEPTH=4 and rsl_proxy_drain have not
+       been laid out, and rsl_fetch_ring is a miss after two attempts. rsl_qpre and rsl_chain
        (about 67,000 cells) and rsl_sbuf_wr3, rsl_qmul and the two readers
        (38,000 to 53,000) each need most of the machine's memory to route.
    * - Gated clock trees
@@ -485,8 +485,8 @@ here. A release has none of the feature or corruption entries.
        die and the macros 12 um inside the core, was ended by the
        out-of-memory killer at 12.0 GB in its first detailed-routing
        iteration, beside a CI run. Its route needs the machine to itself.
-       rsl_fetch_alpha and the row queue (rsl_fifo of 648 x 4) have not been
-       laid out. ``make lint``
+       rsl_fetch_alpha passes too, and the row queue (rsl_fifo of 648 x 4)
+       has not been laid out. ``make lint``
        and ``make elab`` reach it through the three-lane top level, and the
        elaboration finds nothing in rsl_fetch.
    * - Read bus margin of three-lane 4:4:4 with alpha

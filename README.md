@@ -680,7 +680,7 @@ and every other block is laid out whole.
 | rsl_fetch_ring:RD_DATA_W=512 | part of rsl_fetch, its four rings, six slot macros each | 3,542 | +1450 after global routing | +34 after global routing |  | miss after two attempts. The first, at 40% utilization with the macros 3 um inside the core, stopped at the clock tree, where detailed placement found no site for 26 input buffers. The second, at 30% with the macros 12 um inside the core, finished global routing (the slacks are from `make pnr-stage`) and was ended by the out-of-memory killer in its first detailed-routing iteration at 12.0 GB, beside the 8-core CI run | first attempt 4 min to the clock tree; second 57 min to the kill on 2 threads, 18 min of it detailed routing |
 | rsl_fetch_rd:RD_DATA_W=512 | part of rsl_fetch | 4,084 | +518 | +30 | 0.561 | pass: no router DRC violation, every net routed, 851 of 855 flops with clip activity (the four listed), its gated tree of 512 sinks at 147 ps of insertion delay at WC | 13 min on 2 threads with a peak of 2.3 GB |
 | rsl_fetch_fmt:RD_DATA_W=512,NUM_LANES=3 | part of rsl_fetch | 5,894 | +400 | +27 | 0.203 | pass: no router DRC violation, every net routed, all 292 flops with clip activity | 20 min on 2 threads with a peak of 2.5 GB, beside the rsl_ent_pack route |
-| rsl_fetch_alpha:RD_DATA_W=512 | part of rsl_fetch | 7,903 |  |  |  | not laid out yet |  |
+| rsl_fetch_alpha:RD_DATA_W=512 | part of rsl_fetch | 7,903 | +588 | +31 | 0.894 | pass: its router violations fell from 1,327 after the first detailed-routing iteration through 77 and 35 to none, every net routed, 1,324 of 1,326 flops with clip activity (the two listed). The clip has no alpha plane, so the block is idle in it | 42 min on 1 thread with a peak of 2.7 GB, beside the 8-core CI run |
 | rsl_fifo:WIDTH=648,DEPTH=4 | part of rsl_fetch, its row queue | 13,382 |  |  |  | not laid out yet |  |
 | rsl_proxy_mean | part of rsl_proxy, its four line averagers | 2,976 | +993 | +30 | 0.166 | pass: no router DRC violation, every net routed, all 241 flops with clip activity | 5 min on 2 threads with a peak of 1.7 GB |
 | rsl_proxy_plane | part of rsl_proxy, its luma and alpha planes, two tile buffer macros each | 6,159 | +959 | +19 | 2.902 | pass: no router DRC violation, every net routed, 1,467 of 1,468 flops with clip activity (the one listed) | 26 min on 2 threads with a peak of 4.3 GB, beside the rsl_ent_pack route |
