@@ -81,10 +81,8 @@ here. A release has none of the feature or corruption entries.
    * - Three-lane build
      - ``make test`` builds its testbench and runs the set ``lanes3`` on it,
        and ``make test TB_LANES_SETS=`` leaves them out if the CI time
-       cannot take them. The set passes 91 of 91. Its coverage data was
-       merged in the CI run that landed commit d1c5209, when it held 56
-       tests, and the 35 tests that have since joined it from the ``ci``
-       set have not yet been through ``make coverage``.
+       cannot take them. The set passes 91 of 91, and its coverage data
+       was merged in a clean-clone CI run of commit 79bf8c4.
        The whole ``ci`` set passes on the build, 121 of 121 (README,
        Three-lane build). ``make elab`` checks the build and finds it
        clean. Its 8K ratings pass (README, Three-lane build), and ``make
