@@ -1,7 +1,8 @@
 # Rossland-VENC timing constraints
 
-# Clock at 360 MHz, in picoseconds
-set clock_period 2780
+# Clock at 360 MHz, in picoseconds. The period is rounded down to a whole picosecond
+# (360.2 MHz), so that the traced clips can be written in picoseconds.
+set clock_period 2776
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # Hold is checked against the same clock edge, so its uncertainty leaves out the period
@@ -21,14 +22,18 @@ if { [llength $gated_clock] > 0 } {
   set_clock_uncertainty -hold 20 [get_clocks gclk]
 }
 
-# Port budgets as a share of the period. Every input of a unit comes from a register of
-# a neighbouring unit on the same clock tree, so its earliest arrival is that tree's
-# insertion delay plus a clock-to-output delay. The minimum input delay takes 10% of the
-# period (278 ps) for them because the laid-out units have 150 to 300 ps of insertion delay.
+# Port budgets as a share of the period. Every port of a unit meets a register of a
+# neighbouring unit on the same clock, so the maximum delays split the period between
+# the two units. For hold, each side is given one boundary time: an output must not
+# change earlier than 5% of the period (139 ps) after the clock edge at the root, and an
+# input is repaired for data that arrive that early. The two budgets then compose at the
+# BC corner whatever the two units' insertion delays are. 139 ps lies between the BC
+# insertion delays of the shallowest trees (about 40 ps) and the deepest (about 380 ps)
+# plus a clock-to-output delay, so both sides share the hold repair.
 set input_max [expr {0.30 * $clock_period}]
-set input_min [expr {0.10 * $clock_period}]
+set input_min [expr {0.05 * $clock_period}]
 set output_max [expr {0.30 * $clock_period}]
-set output_min [expr {0.00 * $clock_period}]
+set output_min [expr {-0.05 * $clock_period}]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports -quiet {clk gclk}]]
 set_input_delay -clock clk -max $input_max $data_inputs

@@ -4,7 +4,7 @@
 import re
 import sys
 
-CLOCK_PS = 2780
+CLOCK_PS = 2776
 
 
 def read_header(vcd):
