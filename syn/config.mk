@@ -71,6 +71,14 @@ ifeq ($(UNIT),rsl_proxy_plane)
 # Stand the two tile buffers apart, because the macro placer faces their pin edges across one channel
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pnr/proxy_plane_macros.tcl
 endif
+# Repair hold with a larger buffer budget where the inputs feed RAM macros directly
+ifneq ($(filter rsl_sbuf_bank rsl_sbuf_bank3,$(UNIT)),)
+export HOLD_BUFFER_PERCENT ?= 100
+endif
+ifneq ($(HOLD_BUFFER_PERCENT),)
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(SYN_DIR)/pnr/hold_cts.tcl
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
