@@ -1,9 +1,10 @@
 # Rossland-VENC
 
 Rossland-VENC is an intraframe video encoder IP for 4:2:2 and 4:4:4 pictures
-of 10 or 12 bits up to 8192 x 4320. It takes sixteen samples per clock, codes
-every slice at the smallest of 64 quantizer scales whose exact size fits the
-slice's budget, and writes a bitstream with adaptive Golomb-Rice/exp-Golomb
+of 10 or 12 bits up to 8192 x 4320. It takes sixteen samples per clock, chooses
+each slice's scale from 64 quantizer scales by a two-pass search over the
+slice's exact coded sizes (a slice whose size rises with the scale can fit
+at a smaller scale than the one chosen, see the known issues), and writes a bitstream with adaptive Golomb-Rice/exp-Golomb
 run-level codes. It is written in Verilog-2005 for a single 360 MHz clock on
 ASAP7.
 
@@ -509,7 +510,15 @@ read a netlist flop's new value on the edge that wrote it.
 `make pnr` takes each block through the stock OpenROAD flow on ASAP7 from
 one config (syn/config.mk) and one SDC (syn/constraint.sdc) at 360 MHz,
 with separate minimum and maximum delays on every port, and signs it off at
-the WC and BC corners. A block of up to 70,000 cells after synthesis is
+the WC and BC corners. The SDC sets a period of 2,776 ps. Every port has a
+maximum delay of 30% of the period and a hold budget of 5% (139 ps): an
+output must not change earlier than 139 ps after the clock edge, and an
+input is repaired for data that arrive that early, so the budgets of two
+neighbouring blocks compose at BC whatever their insertion delays are.
+The rows of the tables below whose commit is 3c2bea8 or later were laid
+out on this SDC. Every other row was laid out on the earlier one, which set
+2,780 ps, a minimum input delay of 278 ps and a minimum output delay of 0,
+and does not sign off a block on the current constraints. A block of up to 70,000 cells after synthesis is
 laid out whole. A larger unit is taken by its sub-modules, and so are
 rsl_sbuf (about 66,000 cells), whose parts were signed off while the limit
 was 40,000, and rsl_alpha (68,604), whose global routing overflowed at its
