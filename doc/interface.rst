@@ -289,9 +289,11 @@ the bursts between the planes is not specified, and the alpha plane's bursts
 are interleaved with those of the other planes.
 
 A read response of SLVERR or DECERR ends the frame with a read error, also
-on the alpha plane. The
-block stops issuing reads, takes every beat of every burst already issued, and
-writes nothing more of the frame. A write response of SLVERR or DECERR ends
+on the alpha plane. The block raises no read address later than two cycles
+after the handshake of the beat that carries the error, and takes every beat
+of every burst already issued. Where its writes of the frame stop is not
+specified, because the frame's output buffer and index table are then
+undefined. A write response of SLVERR or DECERR ends
 the frame with a write error. In both cases, and on an abort, every accepted
 write address is followed by all its W beats (beats whose data were dropped
 have WSTRB zero) and every B response is collected before the result word is
@@ -303,9 +305,10 @@ AXI4-Lite slave
 The slave holds one write address and one write data beat. It takes AW and W
 in the same cycle or in either order, and the write takes effect once both
 are held and the previous write response has been accepted. BVALID rises in
-the next cycle. A submit copies the staging registers into the queue over eight
-cycles, and the next write waits until the copy is done, so you can rewrite
-the staging registers as soon as the submit's response arrives.
+the next cycle. A submit copies the staging registers and matrices into the
+queue in the six cycles after it takes effect (eight with the proxy bit), and
+the next write waits until the copy is done, so you can rewrite the staging
+registers as soon as the submit's response arrives.
 
 The slave takes one read at a time and answers it with RVALID three cycles
 after the AR handshake. Reads have no side effects. Every access is answered
@@ -407,7 +410,8 @@ STATUS.
    * - 0
      - idle
      - No descriptor is active and none is being started, so the block
-       issues no AXI traffic
+       issues no AXI traffic. The bit stays set while a submitted descriptor
+       is copied into the queue
    * - 1
      - busy
      - A descriptor is active, from the start of its frame until its result
@@ -465,8 +469,10 @@ which build it runs on and which alignment its planes need.
 Descriptor
 ----------
 
-The staging registers keep their values after a submit, so for the next
-descriptor you need to write only the fields that change.
+The staging registers and the two matrices (MATRIX_Y and MATRIX_C) make up
+the descriptor, and a submit copies all of them into the queue. They keep
+their values after a submit, so for the next descriptor you need to write
+only the fields that change.
 
 .. list-table:: Descriptor staging registers
    :header-rows: 1
@@ -662,10 +668,12 @@ Queue and result FIFO
 ---------------------
 
 A submitted descriptor waits in the queue. The head descriptor starts when no
-descriptor is active, stop is clear and the result FIFO has room for a result.
-The block then loads the head into the shadow registers and checks it, which
-takes about 15 cycles. A valid descriptor then leaves the queue and its frame
-starts. An invalid one leaves the queue and its result (code 5) is pushed at
+descriptor is active, stop is clear, the result FIFO has room for a result and
+no submit is taking effect or being copied into the queue. The block then
+loads the head into the shadow registers and checks it. A valid descriptor
+then leaves the queue, and its frame becomes active (STATUS busy) 14 cycles
+after the head starts, or 23 with the proxy bit. An invalid one leaves the
+queue and its result (code 5) is pushed at
 once. If stop is set while the head is being loaded, the head stays in the
 queue and does not start.
 
@@ -1160,7 +1168,12 @@ Activity counters
 
 ACTIVITY register r (offset 0x400 + 4r) counts the cycles in which the
 enable of region r was high, flush cycles included. The counters start at
-zero when ``rst`` falls, wrap at 2^32 and are cleared only by reset. A read
+zero when ``rst`` falls, wrap at 2^32 and are cleared only by reset. After
+``rst`` falls, the fetch region stays active for one cycle and each coarse
+and fine counter region for two while they clear their own state, and their
+enables then stay high for 16 more cycles. On a block that has run no frame
+since reset, ACTIVITY therefore reads 17 for the fetch region, 18 for each
+counter region and zero for every other region. A read
 returns the count as it stood in the cycle after the read address was
 accepted. Offsets past the last region read as zero.
 
