@@ -73,7 +73,7 @@ export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pnr/proxy_plane_macros.tcl
 endif
 # Repair hold with a larger buffer budget where the inputs feed RAM macros directly
 ifneq ($(filter rsl_sbuf_bank rsl_sbuf_bank3,$(UNIT)),)
-export HOLD_BUFFER_PERCENT ?= 400
+export HOLD_BUFFER_PERCENT ?= 100
 endif
 ifneq ($(HOLD_BUFFER_PERCENT),)
 export SKIP_CTS_REPAIR_TIMING = 1
