@@ -213,6 +213,45 @@ uint32_t rsl_slice_bytes(const int *coef_y, int n_y, const int *coef_c, int n_c,
                               luma_bytes, chroma_bytes);
 }
 
+/* Load slice j into the work area and return its alpha bytes, 0 without alpha */
+static uint32_t load_slice(const rsl_params *p, const rsl_picture *pic, const rsl_geometry *g,
+                           const uint8_t *scan, uint32_t j, slice_work *w, rsl_slice_geom *sg) {
+  rsl_picture view;
+  rsl_slice_geometry(g, p->slice_mbs, p->chroma444, j, sg);
+  field_view(pic, sg, p->interlaced, p->alpha ? 4 : 3, &view);
+  load_component(p, &view, sg, scan, 0, w);
+  load_component(p, &view, sg, scan, 1, w);
+  if (!p->alpha) return 0;
+
+  /* Alpha size, the same at every scale */
+  rsl_alpha_gather(view.plane[3], view.stride[3], p->width, sg->lines, p->bit_depth, sg->first_mb,
+                   sg->row, sg->mbs, w->alpha);
+  return rsl_alpha_code_slice(w->alpha, sg->mbs, p->bit_depth, NULL, NULL);
+}
+
+int rsl_slice_sizes(const rsl_params *p, const rsl_picture *pic, uint32_t slice,
+                    uint32_t sizes[65]) {
+  rsl_geometry g;
+  rsl_slice_geom sg;
+  slice_work *work;
+  uint32_t alpha_bytes, header_bytes;
+  int s;
+
+  memset(sizes, 0, 65 * sizeof(uint32_t));
+  if (!rsl_params_valid(p, RSL_MAX_WIDTH, RSL_MAX_SLICE_MBS)) return -1;
+  rsl_frame_geometry_ex(p->width, p->height, p->slice_mbs, p->interlaced, p->bottom_first, &g);
+  if (slice >= g.num_slices) return -1;
+  work = (slice_work *)malloc(sizeof(*work));
+  if (!work) return -1;
+
+  alpha_bytes = load_slice(p, pic, &g, rsl_frame_scan(p->interlaced), slice, work, &sg);
+  header_bytes = RSL_SLICE_HDR_BYTES + (p->alpha ? RSL_ALPHA_HDR_BYTES : 0);
+  for (s = 1; s <= 64; s++)
+    sizes[s] = header_bytes + code_at(work, 0, s, NULL) + code_at(work, 1, s, NULL) + alpha_bytes;
+  free(work);
+  return 0;
+}
+
 static void put_be(uint8_t *dst, uint32_t value, int bytes) {
   int i;
   for (i = bytes - 1; i >= 0; i--) {
@@ -283,23 +322,12 @@ static int encode_frame(const rsl_params *p, const rsl_picture *pic, int max_wid
   offset = g.data_offset;
   for (j = 0; j < g.num_slices; j++) {
     rsl_slice_geom sg;
-    rsl_picture view;
     uint32_t luma_at[65], chroma_at[65], size_at[65];
-    uint32_t alpha_bytes = 0;
+    uint32_t alpha_bytes;
     int64_t budget;
     int s, chosen;
 
-    rsl_slice_geometry(&g, p->slice_mbs, p->chroma444, j, &sg);
-    field_view(pic, &sg, p->interlaced, p->alpha ? 4 : 3, &view);
-    load_component(p, &view, &sg, scan, 0, work);
-    load_component(p, &view, &sg, scan, 1, work);
-
-    /* Alpha size, the same at every scale */
-    if (p->alpha) {
-      rsl_alpha_gather(view.plane[3], view.stride[3], p->width, sg.lines, p->bit_depth,
-                       sg.first_mb, sg.row, sg.mbs, work->alpha);
-      alpha_bytes = rsl_alpha_code_slice(work->alpha, sg.mbs, p->bit_depth, NULL, NULL);
-    }
+    alpha_bytes = load_slice(p, pic, &g, scan, j, work, &sg);
 
     /* Sizes at the scales the search looks at */
     memset(size_at, 0, sizeof(size_at));

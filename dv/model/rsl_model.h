@@ -158,6 +158,14 @@ uint32_t rsl_slice_bytes_scan(const int *coef_y, int n_y, const int *coef_c, int
                               uint32_t *chroma_bytes);
 
 /*
+ * Exact size of slice j of a frame at every scale, as the encoder counts it
+ * (header and alpha bytes included): sizes[s] for s = 1 to 64, sizes[0] = 0.
+ * Returns 0, or -1 for an invalid descriptor or a slice past the frame.
+ */
+int rsl_slice_sizes(const rsl_params *p, const rsl_picture *pic, uint32_t slice,
+                    uint32_t sizes[65]);
+
+/*
  * Rate control alone: sizes[j*64 + s-1] is the size of slice j at scale s.
  * Writes the chosen scale and B(j) of every slice.
  */
