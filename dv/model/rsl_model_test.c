@@ -1023,6 +1023,82 @@ static void test_rising(const char *dump) {
   picture_free(&pic);
 }
 
+/* Sizes at every scale against the encoder's own choices */
+static void test_slice_sizes(void) {
+  static const struct {
+    int width, height, chroma444, depth, slice_mbs, kind, interlaced, alpha;
+    double bpp;
+  } cases[] = {
+      {72, 32, 0, 10, 2, TEXTURE, 0, 0, 1.5},  {40, 48, 1, 12, 1, NOISE, 0, 0, 4.0},
+      {96, 32, 1, 12, 4, TEXTURE, 0, 1, 2.25}, {48, 64, 0, 10, 1, WOVEN, 1, 0, 3.0},
+      {130, 16, 0, 12, 8, GRADIENT, 0, 0, 1.0},
+  };
+  int c;
+  printf("slice sizes at every scale\n");
+  seed(83);
+  for (c = 0; c < (int)(sizeof(cases) / sizeof(cases[0])); c++) {
+    picture pic;
+    rsl_params params;
+    rsl_picture view;
+    rsl_result result;
+    char name[160], detail[160] = "";
+    uint32_t j, sizes[65], smaller = 0;
+    int ok = 1;
+
+    picture_alloc(&pic, cases[c].width, cases[c].height, cases[c].chroma444, cases[c].depth);
+    picture_fill(&pic, cases[c].kind);
+    default_params(&params, &pic, cases[c].slice_mbs, cases[c].bpp);
+    params.interlaced = cases[c].interlaced;
+    params.alpha = cases[c].alpha;
+    memset(&view, 0, sizeof(view));
+    as_picture(&pic, &view);
+    view.plane[3] = pic.plane[0];
+    view.stride[3] = pic.stride[0];
+    rsl_encode(&params, &view, &result);
+    if (result.code != RSL_OK) {
+      ok = 0;
+      sprintf(detail, "code %d", result.code);
+    }
+
+    /* Chosen size, two-pass choice and the smaller-fit count */
+    for (j = 0; ok && j < result.num_slices; j++) {
+      int s;
+      if (rsl_slice_sizes(&params, &view, j, sizes)) {
+        ok = 0;
+        sprintf(detail, "slice %u refused", j);
+        break;
+      }
+      if (sizes[result.scale[j]] != result.size[j] ||
+          rsl_choose_scale(sizes, result.budget[j]) != result.scale[j]) {
+        ok = 0;
+        sprintf(detail, "slice %u: scale %d, size %u, sizes gives %u", j, result.scale[j],
+                result.size[j], sizes[result.scale[j]]);
+      }
+      for (s = 1; s < result.scale[j]; s++)
+        if ((int64_t)sizes[s] <= result.budget[j]) {
+          smaller++;
+          break;
+        }
+    }
+    if (ok && smaller != result.smaller_fit) {
+      ok = 0;
+      sprintf(detail, "%u smaller fits, encoder counts %u", smaller, result.smaller_fit);
+    }
+    if (ok && rsl_slice_sizes(&params, &view, result.num_slices, sizes) != -1) {
+      ok = 0;
+      sprintf(detail, "slice past the frame accepted");
+    }
+    sprintf(name, "%dx%d %s %d-bit slices of %d%s%s: size at every scale, %u slices, %u smaller fits",
+            cases[c].width,
+            cases[c].height, cases[c].chroma444 ? "444" : "422", cases[c].depth, cases[c].slice_mbs,
+            cases[c].interlaced ? " interlaced" : "", cases[c].alpha ? " with alpha" : "",
+            result.num_slices, smaller);
+    check(ok, name, detail);
+    rsl_result_free(&result);
+    picture_free(&pic);
+  }
+}
+
 /* Independent alpha coder, walking each slice line by line from the rules */
 typedef struct {
   uint32_t tokens, token_escapes, end_runs, end_escapes, longest;
@@ -2780,6 +2856,7 @@ int main(int argc, char **argv) {
   test_limits();
   test_extreme_pictures();
   test_rising(dump);
+  test_slice_sizes();
   test_alpha_slices();
   test_alpha_malformed();
   test_alpha_fields();
