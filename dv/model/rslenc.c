@@ -13,6 +13,7 @@ static void usage(void) {
           "                     -o out.rsl [-a alpha.yuv | -l] [-I top|bottom] [-q] [-v]\n"
           "                     [-p proxy.rsl [-P proxy.yuv]]\n"
           "       rslenc decode -i in.rsl -o out.yuv [-a alpha.yuv]\n"
+          "       rslenc sizes -i in.yuv -W width -H height -f 422|444 -d 10|12 -s slice_mbs\n"
           "  -a  encode: code an alpha plane read from this file, W x H samples a frame\n"
           "      decode: write the alpha plane of every frame with alpha to this file\n"
           "  -l  code the picture's own luma again as its alpha plane\n"
@@ -20,7 +21,8 @@ static void usage(void) {
           "  -p  also code the quarter-resolution proxy of every frame, at the same rate\n"
           "  -P  write the proxy pictures (Y, Cb, Cr) to this file\n"
           "  -q  skip the smaller-fit statistic (codes 15 scales a slice, not 64)\n"
-          "  -v  print every slice: scale, budget, size, luma and alpha bytes\n");
+          "  -v  print every slice: scale, budget, size, luma and alpha bytes\n"
+          "  sizes prints the exact size of every slice of the first frame at scales 1 to 64\n");
 }
 
 /* Bits per luma pixel of the named rates, by chroma format */
@@ -484,9 +486,101 @@ static int decode_clip(int argc, char **argv) {
   return frames > 0 ? 0 : 1;
 }
 
+/* Exact size of every slice of one frame at every scale, with the test matrix */
+static int slice_sizes(int argc, char **argv) {
+  const char *in_name = NULL;
+  int width = 0, height = 0, format = 422, depth = 10, slice_mbs = 8;
+  rsl_params params;
+  rsl_picture pic;
+  rsl_geometry g;
+  FILE *in;
+  size_t chroma_w, count, k;
+  uint16_t *samples;
+  uint8_t *raw;
+  uint32_t j;
+  int i, status = 0;
+
+  for (i = 2; i + 1 < argc; i += 2) {
+    const char *arg = argv[i], *value = argv[i + 1];
+    if (strcmp(arg, "-i") == 0)
+      in_name = value;
+    else if (strcmp(arg, "-W") == 0)
+      width = atoi(value);
+    else if (strcmp(arg, "-H") == 0)
+      height = atoi(value);
+    else if (strcmp(arg, "-f") == 0)
+      format = atoi(value);
+    else if (strcmp(arg, "-d") == 0)
+      depth = atoi(value);
+    else if (strcmp(arg, "-s") == 0)
+      slice_mbs = atoi(value);
+    else {
+      usage();
+      return 2;
+    }
+  }
+  if (i != argc || !in_name || width <= 0 || height <= 0 || (format != 422 && format != 444)) {
+    usage();
+    return 2;
+  }
+
+  /* Descriptor with the test matrix and a target that every slice meets */
+  memset(&params, 0, sizeof(params));
+  params.width = width;
+  params.height = height;
+  params.chroma444 = format == 444;
+  params.bit_depth = depth;
+  params.slice_mbs = slice_mbs;
+  for (i = 0; i < 64; i++) {
+    int u = i % 8, v = i / 8;
+    params.matrix_y[i] = params.matrix_c[i] = (uint8_t)(1 + ((u + v) >> 1));
+  }
+  params.target = params.out_size = 0xFFFFFFFFu;
+
+  /* First frame */
+  chroma_w = params.chroma444 ? (size_t)width : (size_t)(width + 1) / 2;
+  count = ((size_t)width + 2 * chroma_w) * (size_t)height;
+  samples = malloc(count * sizeof(uint16_t));
+  raw = malloc(count * 2);
+  in = fopen(in_name, "rb");
+  if (!samples || !raw || !in || fread(raw, 2, count, in) != count) {
+    fprintf(stderr, "rslenc: cannot read a frame from %s\n", in_name);
+    return 1;
+  }
+  fclose(in);
+  for (k = 0; k < count; k++) samples[k] = (uint16_t)(raw[2 * k] | (raw[2 * k + 1] << 8));
+  memset(&pic, 0, sizeof(pic));
+  pic.plane[0] = samples;
+  pic.plane[1] = samples + (size_t)width * (size_t)height;
+  pic.plane[2] = pic.plane[1] + chroma_w * (size_t)height;
+  pic.stride[0] = width;
+  pic.stride[1] = pic.stride[2] = (int)chroma_w;
+
+  /* One line a slice */
+  rsl_frame_geometry(width, height, slice_mbs, &g);
+  printf("sizes %s: %dx%d %d %d-bit, slices of %d, data_offset %u, %u slices\n", in_name, width,
+         height, format, depth, slice_mbs, g.data_offset, g.num_slices);
+  for (j = 0; j < g.num_slices; j++) {
+    uint32_t sizes[65];
+    int s;
+    if (rsl_slice_sizes(&params, &pic, j, sizes)) {
+      fprintf(stderr, "rslenc: descriptor refused\n");
+      status = 1;
+      break;
+    }
+    printf("slice %u:", j);
+    for (s = 1; s <= 64; s++) printf(" %u", sizes[s]);
+    printf("\n");
+  }
+  free(samples);
+  free(raw);
+  return status;
+}
+
 int main(int argc, char **argv) {
   if (argc >= 2 && strcmp(argv[1], "encode") == 0) return encode_clip(argc, argv);
   if (argc >= 2 && strcmp(argv[1], "decode") == 0) return decode_clip(argc, argv);
+  if (argc >= 2 && strcmp(argv[1], "sizes") == 0) return slice_sizes(argc, argv);
   usage();
   return 2;
 }

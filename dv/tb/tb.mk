@@ -127,9 +127,10 @@ tb-build: $(call tb_bin,$(TB_VARIANT))
 # Clips are made once by one make, because several test sets share them
 tb-clips: $(TB_CLIPS)/.ci-clips
 
-$(TB_CLIPS)/.ci-clips: tests/clips.sh dv/tb/tb.mk
+$(TB_CLIPS)/.ci-clips: tests/clips.sh dv/tb/tb.mk $(wildcard tests/cases/*)
 	tests/clips.sh $(TB_CLIPS) $(TB_CI_CLIPS)
 	python3 tests/cases/pictures.py $(TB_CLIPS)
+	python3 tests/cases/scale_cases.py $(TB_CLIPS)
 	@touch $@
 
 tb-clips-long: tb-clips
