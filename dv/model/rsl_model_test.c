@@ -1088,11 +1088,11 @@ static void test_slice_sizes(void) {
       ok = 0;
       sprintf(detail, "slice past the frame accepted");
     }
-    sprintf(name, "%dx%d %s %d-bit slices of %d%s%s: size at every scale, %u slices, %u smaller fits",
+    sprintf(name, "%dx%d %s %d-bit slices of %d%s%s: sizes at every scale, %u slices, %u %s",
             cases[c].width,
             cases[c].height, cases[c].chroma444 ? "444" : "422", cases[c].depth, cases[c].slice_mbs,
             cases[c].interlaced ? " interlaced" : "", cases[c].alpha ? " with alpha" : "",
-            result.num_slices, smaller);
+            result.num_slices, smaller, "smaller fits");
     check(ok, name, detail);
     rsl_result_free(&result);
     picture_free(&pic);
