@@ -192,6 +192,15 @@ static tb_job *job_get(int id) {
   return &jobs[id];
 }
 
+/* Model sizes of one slice at every scale, kept for the last slice asked */
+static int sizes_job = -1;
+static uint32_t sizes_slice;
+static uint32_t sizes_at[65];
+
+static void sizes_forget(int id) {
+  if (id == sizes_job) sizes_job = -1;
+}
+
 void tb_setup(int seed, int max_width, int max_slice_mbs, int stat) {
   rng_state = 0x2545F491u ^ (uint32_t)seed * 0x9E3779B9u;
   if (rng_state == 0) rng_state = 1;
@@ -262,6 +271,7 @@ int tb_job_create(int width, int height, int chroma444, int bit_depth, int slice
  */
 void tb_job_fields(int id, int interlaced, int bottom_first) {
   tb_job *job = job_get(id);
+  sizes_forget(id);
   job->params.interlaced = interlaced;
   job->params.bottom_first = interlaced ? bottom_first : 0;
   rsl_frame_geometry_ex(job->params.width, job->params.height, job->params.slice_mbs, interlaced,
@@ -294,9 +304,13 @@ static void make_pattern(tb_job *job, const char *kind, uint32_t seed) {
   int depth = job->params.bit_depth;
   uint32_t top = (1u << depth) - 1u;
   uint32_t saved = rng_state;
+  uint32_t amplitude;
 
   rng_state = seed * 0x2C1B3C6Du + 0x297A2D39u;
   if (rng_state == 0) rng_state = 1;
+
+  /* Draw the low-noise amplitude once a picture */
+  amplitude = !strcmp(kind, "lownoise") ? 4u + rng_next() % (top / 16u) : 0u;
   for (c = 0; c < 3; c++) {
     int pw = job->plane_width[c];
     for (y = 0; y < job->params.height; y++) {
@@ -320,6 +334,8 @@ static void make_pattern(tb_job *job, const char *kind, uint32_t seed) {
           value = ((y / 2) & 1) ? top : 0;
         } else if (!strcmp(kind, "columns")) {
           value = (x & 1) ? top : 0;
+        } else if (!strcmp(kind, "lownoise")) {
+          value = (1u << (depth - 1)) - amplitude + rng_next() % (2u * amplitude + 1u);
         } else if (!strcmp(kind, "ramp")) {
           value = ((uint32_t)(x * 7 + y * 3 + c * 100)) & top;
         } else {
@@ -372,6 +388,7 @@ void tb_job_place(int id, int c, int stride, int offset) {
 
 int tb_job_picture(int id, const char *kind, const char *path, int seed) {
   tb_job *job = job_get(id);
+  sizes_forget(id);
   if (!strcmp(kind, "clip")) {
     if (load_clip(job, path)) return -1;
   } else {
@@ -427,6 +444,7 @@ int tb_job_alpha(int id, const char *kind, int seed, int pad_units) {
   uint32_t saved = rng_state;
   uint32_t pad = plane_align * (pad_units < 0 ? rng_next() % 3u : (uint32_t)pad_units);
 
+  sizes_forget(id);
   free(job->plane[3]);
   job->plane_width[3] = width;
   job->stride[3] = align_plane(line) + pad;
@@ -700,6 +718,7 @@ void tb_job_free(int id) {
   tb_job *job = job_get(id);
   int c;
   region_remove_job(id);
+  sizes_forget(id);
   for (c = 0; c < 4; c++) free(job->plane[c]);
   for (c = 0; c < 4; c++) free(job->proxy.plane[c]);
   memset(job, 0, sizeof(*job));
@@ -1179,6 +1198,60 @@ int tb_job_check(int id, int tag, int result, int result_bytes, int expect_code,
   if (job->canary) failures += check_canary(job, "");
   rsl_result_free(&r);
   return failures;
+}
+
+/* Scale choice against the smallest fitting scale */
+
+/* Model size of a slice at a scale (1 to 64), header included, -1 when the job has no such slice */
+int tb_job_slice_size(int id, int slice, int scale) {
+  tb_job *job = job_get(id);
+  if (scale < 1 || scale > 64 || slice < 0 || (uint32_t)slice >= job->geometry.num_slices)
+    return -1;
+  if (sizes_job != id || sizes_slice != (uint32_t)slice) {
+    rsl_params params = job->params;
+    rsl_picture pic;
+    picture_view(job, &pic);
+
+    /* Lift the target and buffer size, which may not be set yet and which the sizes
+       do not depend on */
+    params.target = params.out_size = 0xFFFFFFFFu;
+    if (rsl_slice_sizes(&params, &pic, (uint32_t)slice, sizes_at)) return -1;
+    sizes_job = id;
+    sizes_slice = (uint32_t)slice;
+  }
+  return (int)sizes_at[scale];
+}
+
+/* Size of a slice in the slice table as written */
+static uint32_t written_size(const tb_job *job, uint32_t slice) {
+  uint64_t entry = job->out_addr + RSL_FRAME_HDR_BYTES + 2ull * slice;
+  return (uint32_t)mem_get(entry) << 8 | mem_get(entry + 1);
+}
+
+/*
+ * B(j) of a slice by the model's rate rule, from the target and the slice
+ * sizes in the slice table as written
+ */
+long long tb_job_slice_budget(int id, int slice) {
+  tb_job *job = job_get(id);
+  rsl_rate_state rate;
+  int64_t budget = 0;
+  int j;
+  rsl_rate_init(&rate, job->params.target, job->geometry.data_offset, job->geometry.num_slices);
+  for (j = 0; j <= slice; j++) {
+    budget = rsl_rate_budget(&rate);
+    rsl_rate_commit(&rate, written_size(job, (uint32_t)j));
+  }
+  return (long long)budget;
+}
+
+/* Scale in the header of a slice as written, found through the slice table */
+int tb_job_slice_scale(int id, int slice) {
+  tb_job *job = job_get(id);
+  uint64_t offset = job->geometry.data_offset;
+  int j;
+  for (j = 0; j < slice; j++) offset += written_size(job, (uint32_t)j);
+  return mem_get(job->out_addr + offset);
 }
 
 /* Summary of the middle-rate fill over the run */

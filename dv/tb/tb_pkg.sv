@@ -118,6 +118,20 @@ package tb_pkg;
   import "DPI-C" function int tb_last_scale64();
   import "DPI-C" function int tb_last_narrow_mbs();
   import "DPI-C" function void tb_fill_summary();
+  // Model sizes, budgets and written scales of the slices of a job
+  import "DPI-C" function int tb_job_slice_size(
+    input int id,
+    input int slice,
+    input int scale
+  );
+  import "DPI-C" function longint tb_job_slice_budget(
+    input int id,
+    input int slice
+  );
+  import "DPI-C" function int tb_job_slice_scale(
+    input int id,
+    input int slice
+  );
   // Quarter-resolution proxy of a job
   import "DPI-C" function int tb_job_proxy(
     input int id,
