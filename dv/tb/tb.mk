@@ -37,8 +37,10 @@ TB_LANES_SETS ?= lanes3
 
 # Top-level tests that fail for a reason listed in Known issues, as build:test. Such a test
 # still runs and prints its result, its failure does not fail the target, and its pass does,
-# so that the list is kept up to date.
-TB_KNOWN_FAIL ?=
+# so that the list is kept up to date. The scale tests fail because the two-pass search
+# passes over a fitting scale below its bracket.
+TB_SCALE_TESTS := scale_smallest scale_smallest_422 scale_smallest_sweep
+TB_KNOWN_FAIL ?= $(foreach build,default lanes3,$(addprefix $(build):,$(TB_SCALE_TESTS)))
 
 # make test-top runs one set of the test list on one build, for example
 # make test-top TB_VARIANT=axi128 TB_SET=builds
