@@ -92,9 +92,10 @@ The make variable ``TB_LANES_SETS`` (default ``lanes3``) names the sets that
 
 A top-level test that fails for a reason listed in Known issues is named
 in ``TB_KNOWN_FAIL`` in dv/tb/tb.mk as build and test (for example
-``lanes3:reset_mid``). The list is empty today. A listed test still runs, and its line in the log reads
-"known failure listed in Known issues" when it fails, which does not fail
-the target. A listed test that passes fails the target, so that the list
+``lanes3:reset_mid``). It holds the three scale tests on the default and
+three-lane builds (see Scale tests). A listed test still runs, and its line
+in the log reads "known failure listed in Known issues" when it fails, which
+does not fail the target. A listed test that passes fails the target, so that the list
 and Known issues are brought up to date.
 
 ``make test-top-long`` runs the ``long`` set on the default build. It repeats
@@ -110,6 +111,74 @@ cache in ``build/ccache``. A build that finds its files in the cache skips
 their compilation, so later builds of the same flags take the Verilator
 runtime library from the cache, and the mutant copies recompile only what
 their fault changes.
+
+Scale tests
+-----------
+
+The requirements ask for every slice to be coded at the smallest scale in 1
+to 64 whose exact size fits its budget, or at 64 when none fits, while the
+bitstream format (Rate control, Scale selection) defines the chosen scale by
+the two-pass search. The scale tests check the requirement. For every slice
+of a coded frame they take B(j) from the reference model's rate rule over
+the sizes in the slice table as written, take the slice's exact size at
+every scale from the model (``rsl_slice_sizes``), and compare the scale in
+the slice header with the smallest scale that fits. Every frame is also
+checked bit-exact against the model. The first slice that breaks the rule
+is printed with its budget, the expected and the seen scale and the sizes
+at both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 34
+
+   * - Test
+     - Frames
+     - Case
+   * - ``scale_smallest``
+     - One 16 x 16 4:4:4 12-bit slice, target 217 (budget 25 bytes)
+     - Fits at 39 (25 bytes), two-pass scale 42 (24 bytes)
+   * - ``scale_smallest_422``
+     - One 16 x 16 4:2:2 10-bit slice, target 322 (budget 130 bytes)
+     - Fits at 39 (130 bytes), two-pass scale 41 (118 bytes)
+   * - ``scale_smallest_sweep``
+     - 60 random pictures of 16 to 48 by 16 or 32 samples in both formats,
+       slices of 1 or 2 macroblocks, noise of a random amplitude
+     - The base budget is a size of the first slice at which the two
+       passes miss a smaller fitting scale, where the picture has one, and
+       otherwise the size at a random scale
+
+The two directed pictures are held as text in tests/cases and turned into
+pictures by ``tests/cases/scale_cases.py`` when ``make tb-clips`` runs. To
+find them again, run ``tests/cases/scale_cases.py --search build/model/rslenc``,
+which codes seeded noise pictures with ``rslenc sizes`` and rewrites the
+case files with the first seed and budget that break the rule.
+
+On this tree all three tests fail on the default and the three-lane build,
+and run_tests.sh reports them as known failures. Each frame is bit-exact
+with the model, and each slice is coded at the two-pass scale.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Test
+     - Build
+     - Result
+   * - ``scale_smallest``
+     - default, lanes3
+     - expected scale 39, seen 42
+   * - ``scale_smallest_422``
+     - default, lanes3
+     - expected scale 39, seen 41
+   * - ``scale_smallest_sweep``
+     - default
+     - 11 of 194 slices above the smallest fitting scale (9 pictures
+       steered onto a break)
+   * - ``scale_smallest_sweep``
+     - lanes3
+     - 8 of 199 slices above the smallest fitting scale (8 pictures
+       steered onto a break), over other random pictures than on the
+       default build
 
 Power tests
 -----------
@@ -610,6 +679,8 @@ the default build's ``ci`` set, with their seeds and plusargs unchanged.
        ``align_proxy_stride``
    * - Three-lane paths that the other tests miss
      - ``formats``, ``il_alpha``, ``proxy_checker_bp``, ``duty_short``
+   * - Smallest fitting scale (known failures)
+     - ``scale_smallest``, ``scale_smallest_422``, ``scale_smallest_sweep``
    * - Proxy tiles of 16 macroblocks
      - ``proxy_tiles_444``, the only test of the set outside ``ci``
 
