@@ -111,6 +111,22 @@ here. A release has none of the feature or corruption entries.
        The check counts over a whole test and its counter is
        cleared by a reset of the block, so a crossing before a reset in the
        middle of a test is not reported.
+   * - Smallest fitting scale
+     - The requirements ask that every slice be coded at the smallest scale
+       in 1 to 64 whose exact size fits its budget. The block codes each
+       slice at the scale of the two-pass search of the bitstream format
+       (section Scale selection), which misses a fitting scale below the
+       bracket when the size rises with the scale. ``scale_smallest``
+       (16 x 16 4:4:4 12-bit, budget 25 bytes, scale 42 chosen, 39 fits),
+       ``scale_smallest_422`` (41 chosen, 39 fits) and
+       ``scale_smallest_sweep`` (11 of 194 slices on the default build)
+       fail on the default and three-lane builds and are listed in
+       ``TB_KNOWN_FAIL``. The frames are bit-exact with the model. Only
+       the exact size at every scale below the chosen one shows that none
+       fits, so a search that meets the rule needs up to 64 exact counters
+       at 16 coefficients per clock instead of 16 (the counters hold about
+       2.1 of the 2.95 million cells), or passes that cost the throughput
+       target. With random budgets about 1 budget in 4,000 is affected.
    * - Scale search at the three-lane slice rate
      - With eight counters rsl_qsearch sustains one slice every 24 cycles
        in its unit testbench (counter latency 16), against about 21 cycles
@@ -247,17 +263,15 @@ here. A release has none of the feature or corruption entries.
        sub-module's gated clock input is timed as an ideal clock
        in phase with the parent clock, so the parent's gate delay and the
        skew between the two trees are not modelled.
-   * - Clock insertion delay against the minimum input delay
-     - The SDC's 10% minimum input delay assumes 150 to 300 ps of insertion
-       delay in the neighbouring units. Behind the clock gates it reached
-       746 ps at WC in rsl_alpha laid out whole after the clock tree, 317 ps
-       in rsl_dct_lane and 330 ps in rsl_pack after routing, and 612 to
-       677 ps in rsl_fetch. rsl_fetch closes hold at the clock tree with
-       9,612 hold buffers, 4,215 of them on its input nets, 2,734 on the R
-       data register and its flags and about 2,340 on the walkers'
-       configuration inputs. The fix is either a shallower tree at the ring
-       macros (a smaller die was not tried) or input delays modelled against
-       the insertion delay of the neighbouring units.
+   * - Hold budgets of the ports
+     - The SDC gives every input a minimum delay of 139 ps and every output a
+       minimum delay of -139 ps, so two laid-out neighbours compose at BC
+       without a top-level hold run. No run times the assembled units for
+       hold, and the top level's clock distribution to each unit's clock port
+       is not modelled. The inputs of the slice buffer banks feed RAM
+       macros, whose hold at BC needs 100 to 160 ps more than the budget on
+       about 400 input bits, so these blocks repair hold in rounds that may
+       add more than their own instance count in buffers (syn/pnr/hold_cts.tcl).
    * - Hold uncertainty
      - The SDC gives hold 20 ps of clock uncertainty and setup 50 ps. With
        50 ps on hold, repair reached its buffer limit in rsl_qsearch and
