@@ -38,7 +38,9 @@ is also in the known-issues list.
        a smaller scale would also have fit.
      - Model self-test with a directed slice whose size rises with scale (47
        fits, 49 chosen); top-level test rising, bit-exact against the
-       model
+       model. The requirements' rule of the smallest fitting scale is
+       checked by scale_smallest, scale_smallest_422 and
+       scale_smallest_sweep, which fail and are in the known-issues list
    * - 3
      - A byte target below header plus slice table gave a negative dividend,
        which an unsigned divider turns into a huge base budget.
