@@ -75,6 +75,11 @@ endif
 ifneq ($(filter rsl_sbuf_bank rsl_sbuf_bank3,$(UNIT)),)
 export HOLD_BUFFER_PERCENT ?= 100
 endif
+# Leave room for those buffers in the three-lane bank, where detailed placement found no
+# site for one of them at 40%
+ifeq ($(UNIT),rsl_sbuf_bank3)
+export CORE_UTILIZATION ?= 25
+endif
 ifneq ($(HOLD_BUFFER_PERCENT),)
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(SYN_DIR)/pnr/hold_cts.tcl
