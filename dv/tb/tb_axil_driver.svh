@@ -33,19 +33,43 @@ class tb_axil_driver;
     vif.aw_delay      = 0;
     vif.w_delay       = 0;
     vif.ready_percent = 100;
+    vif.b_hold        = 0;
   endfunction
 
   // Post a write between clock edges; it shows on the port at once
-  function void post_write(bit [11:0] addr, bit [31:0] data);
+  function void post_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strobe = 4'hF);
     write_order_e o = order;
     if (o == ORDER_RANDOM) o = write_order_e'($urandom_range(ORDER_TOGETHER, ORDER_W_FIRST));
     vif.aw_delay   = (o == ORDER_W_FIRST) ? $urandom_range(1, 3) : 0;
     vif.w_delay    = (o == ORDER_AW_FIRST) ? $urandom_range(1, 3) : 0;
     vif.write_addr = addr;
     vif.write_data = data;
-    vif.write_strb = 4'hF;
+    vif.write_strb = strobe;
     vif.write_posted++;
   endfunction
+
+  // Keep BREADY low while hold is set
+  function void hold_responses(bit hold);
+    vif.b_hold = hold;
+  endfunction
+
+  // Post a write once the AW and W of every earlier write have been taken, without waiting
+  // for their responses
+  task post_write_behind(input bit [11:0] addr, input bit [31:0] data,
+                         output access_status_e status);
+    int unsigned cycles = 0;
+    @(negedge vif.clk);
+    while (vif.aw_done != vif.write_posted || vif.w_done != vif.write_posted) begin
+      if (cycles == timeout_cycles) begin
+        status = ACCESS_TIMEOUT;
+        return;
+      end
+      @(negedge vif.clk);
+      cycles++;
+    end
+    post_write(addr, data);
+    status = ACCESS_OK;
+  endtask
 
   function void post_read(bit [11:0] addr);
     vif.read_addr = addr;
@@ -86,9 +110,10 @@ class tb_axil_driver;
     else status = ACCESS_OK;
   endtask
 
-  task write(input bit [11:0] addr, input bit [31:0] data, output access_status_e status);
+  task write(input bit [11:0] addr, input bit [31:0] data, output access_status_e status,
+             input bit [3:0] strobe = 4'hF);
     @(negedge vif.clk);
-    post_write(addr, data);
+    post_write(addr, data, strobe);
     wait_write(status);
   endtask
 

@@ -35,6 +35,7 @@ interface tb_axil_if (
   int unsigned        w_delay;
   logic        [11:0] read_addr;
   int unsigned        ready_percent;
+  bit                 b_hold;
 
   // Progress, kept on the clock
   int unsigned        aw_done;
@@ -105,7 +106,7 @@ interface tb_axil_if (
       end
 
       // Draw response backpressure
-      bready_reg <= ($urandom % 100) < ready_percent;
+      bready_reg <= !b_hold && ($urandom % 100) < ready_percent;
       rready_reg <= ($urandom % 100) < ready_percent;
     end
   end

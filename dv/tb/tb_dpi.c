@@ -180,6 +180,9 @@ static uint64_t allocate(uint64_t bytes) {
   return address;
 }
 
+/* Allocate from address on, for example below 4 GB so that every high address word is zero */
+void tb_mem_next(long long address) { next_address = (uint64_t)address; }
+
 static uint32_t align_plane(uint32_t bytes) { return (bytes + plane_align - 1u) & ~(plane_align - 1u); }
 
 static uint64_t round_read(uint64_t bytes) { return (bytes + read_unit - 1u) / read_unit * read_unit; }

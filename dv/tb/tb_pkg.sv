@@ -35,6 +35,7 @@ package tb_pkg;
     input int bottom_first
   );
   import "DPI-C" function void tb_job_canary(input int id);
+  import "DPI-C" function void tb_mem_next(input longint address);
   import "DPI-C" function void tb_job_place(
     input int id,
     input int plane,
