@@ -34,6 +34,8 @@ module rsl_axil_chk (
   logic r_done;
   int   writes_addressed;
   int   writes_with_data;
+  int   addresses_left;
+  int   data_left;
   int   reads_open;
 
   assign aw_done = s_axil_awvalid && s_axil_awready;
@@ -41,6 +43,10 @@ module rsl_axil_chk (
   assign b_done  = s_axil_bvalid && s_axil_bready;
   assign ar_done = s_axil_arvalid && s_axil_arready;
   assign r_done  = s_axil_rvalid && s_axil_rready;
+
+  // Write halves still open once this cycle's response is taken
+  assign addresses_left = writes_addressed - int'(b_done);
+  assign data_left = writes_with_data - int'(b_done);
 
   // Count accesses accepted and not yet answered
   always @(posedge clk) begin
@@ -84,11 +90,14 @@ module rsl_axil_chk (
   a_r_after_ar :
   assert property (@(posedge clk) disable iff (rst) s_axil_rvalid |-> reads_open > 0);
 
-  // One write and one read at a time
+  // One write held behind the one that awaits its response, and one read at a time. A
+  // second address or data beat is taken only while the open write has both halves.
   a_one_aw :
-  assert property (@(posedge clk) disable iff (rst) aw_done |-> writes_addressed == int'(b_done));
+  assert property (@(posedge clk) disable iff (rst) aw_done |->
+      addresses_left == 0 || (addresses_left == 1 && data_left >= 1));
   a_one_w :
-  assert property (@(posedge clk) disable iff (rst) w_done |-> writes_with_data == int'(b_done));
+  assert property (@(posedge clk) disable iff (rst) w_done |->
+      data_left == 0 || (data_left == 1 && addresses_left >= 1));
   a_one_ar :
   assert property (@(posedge clk) disable iff (rst) ar_done |-> reads_open == int'(r_done));
 
