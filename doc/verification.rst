@@ -14,7 +14,8 @@ build allows, descriptors beyond its limits, an abort and read errors
 mid-slice, the cycles per block of one larger frame, alpha frames at every
 slice width and at the widest picture, with a read error on the alpha
 plane, interlaced frames in both field orders at every slice width and at
-the widest picture, and proxy frames. The three-lane build runs the
+the widest picture, and proxy frames. It also runs the three register
+traffic tests (see Register traffic tests). The three-lane build runs the
 ``lanes3`` set (see Three-lane build).
 
 The testbench's read memory checks every read burst against the planes of
@@ -542,6 +543,43 @@ After every frame and every flush the proxy's clock gate must close within
 64 cycles of its last activity. That is the last beat or burst taken, or
 the flush if it comes later, because a proxy whose buffers are full behind
 blocked writes holds its data and its burst until the flush drops them.
+
+Register traffic tests
+----------------------
+
+The bound checkers of the AXI4-Lite slave (dv/checkers/rsl_axil_chk.sv) and
+of the write master (dv/checkers/rsl_axi_wr_chk.sv) must accept every
+register sequence that the interface document allows. The slave's checker
+allows one write held behind the write whose response waits, and no more.
+The write master's checker follows the register writes as the slave applies
+them, under their strobes and from the reset value of every staging
+register, and fails any strobed byte outside the output buffers, index
+tables and proxy planes of the descriptors submitted so far. The tests
+below run in the ``ci``, ``long``, ``lanes3`` and ``builds`` sets, so on
+every shipped build, and the set ``checkers`` selects them alone (for
+example ``make test-top TB_VARIANT=axi128 TB_SET=checkers``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 75 25
+
+   * - Case
+     - Test
+   * - A second write presented in the cycle after the first one's AW and W
+       handshakes, with BREADY low for 8 cycles after the first BVALID, its
+       halves together, AW first and W first. The second register reads its
+       old value until the first response is taken, and both responses are
+       OKAY
+     - ``csr_held_write``
+   * - A 32 x 32 4:2:2 proxy descriptor below 4 GB that leaves
+       PROXY_Y_ADDR_HI, PROXY_CB_ADDR_HI, PROXY_CR_ADDR_HI, PROXY_OUT_ADDR_HI
+       or PROXY_INDEX_ADDR_HI at its reset value, after the word was written
+       with another value before the reset
+     - ``proxy_high_reset``
+   * - Proxy address and stride registers rewritten a byte at a time, under
+       strobes of bytes that they ignore and without strobes, and a SUBMIT
+       without strobes, which queues nothing
+     - ``proxy_strobes``
 
 Three-lane build
 ----------------

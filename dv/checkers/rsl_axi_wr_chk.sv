@@ -11,6 +11,9 @@ module rsl_axi_wr_chk #(
     input logic                    s_axil_wvalid,
     input logic                    s_axil_wready,
     input logic [            31:0] s_axil_wdata,
+    input logic [             3:0] s_axil_wstrb,
+    input logic                    s_axil_bvalid,
+    input logic                    s_axil_bready,
     input logic                    m_axi_awvalid,
     input logic                    m_axi_awready,
     input logic [            39:0] m_axi_awaddr,
@@ -35,6 +38,8 @@ module rsl_axi_wr_chk #(
   localparam int MAX_BEATS = 16;
   localparam int PAGE_BYTES = 4096;
   localparam int REGIONS = 64;
+  localparam int STAGE_FIRST = 'h100;
+  localparam int STAGE_WORDS = 36;
 
   typedef struct packed {
     logic [39:0] addr;
@@ -92,20 +97,15 @@ module rsl_axi_wr_chk #(
       int'(m_axi_awaddr[11:0]) + (int'(m_axi_awlen) + 1) * BYTES <= PAGE_BYTES);
 
   // Writable regions, snooped from descriptors as software submits them
-  logic [39:0] stage_out_addr;
-  logic [31:0] stage_out_size;
-  logic [39:0] stage_index_addr;
-  logic [31:0] stage_size;
-  logic [31:0] stage_format;
-  logic [39:0] stage_proxy[16];
-  logic [39:0] region_low       [REGIONS];
-  logic [40:0] region_high      [REGIONS];
-  logic        region_used      [REGIONS];
+  logic [31:0] stage       [STAGE_WORDS];
+  logic [39:0] region_low  [REGIONS];
+  logic [40:0] region_high [REGIONS];
+  logic        region_used [REGIONS];
   int          region_next;
-  logic        lite_aw_held;
-  logic [11:0] lite_addr;
-  logic        lite_w_held;
-  logic [31:0] lite_data;
+  logic [11:0] lite_addr   [$];
+  logic [35:0] lite_data   [$];
+  logic [35:0] lite_beat;
+  logic        lite_b_open;
 
   function automatic longint index_bytes(logic [31:0] size, logic [31:0] format);
     longint width = longint'(size[15:0]);
@@ -126,64 +126,52 @@ module rsl_axi_wr_chk #(
     return 1'b0;
   endfunction
 
-  task automatic stage_write(logic [11:0] addr, logic [31:0] data);
-    case (addr)
-      REG_OUT_ADDR_LO: stage_out_addr[31:0] = data;
-      REG_OUT_ADDR_HI: stage_out_addr[39:32] = data[7:0];
-      REG_OUT_SIZE: stage_out_size = data;
-      REG_INDEX_ADDR_LO: stage_index_addr[31:0] = data;
-      REG_INDEX_ADDR_HI: stage_index_addr[39:32] = data[7:0];
-      REG_SIZE: stage_size = data;
-      REG_FORMAT: stage_format = data;
-      REG_PROXY_Y_ADDR_LO: stage_proxy[0][31:0] = data;
-      REG_PROXY_Y_ADDR_HI: stage_proxy[0][39:32] = data[7:0];
-      REG_PROXY_CB_ADDR_LO: stage_proxy[1][31:0] = data;
-      REG_PROXY_CB_ADDR_HI: stage_proxy[1][39:32] = data[7:0];
-      REG_PROXY_CR_ADDR_LO: stage_proxy[2][31:0] = data;
-      REG_PROXY_CR_ADDR_HI: stage_proxy[2][39:32] = data[7:0];
-      REG_PROXY_ALPHA_ADDR_LO: stage_proxy[3][31:0] = data;
-      REG_PROXY_ALPHA_ADDR_HI: stage_proxy[3][39:32] = data[7:0];
-      REG_PROXY_Y_STRIDE: stage_proxy[4] = 40'(data[23:0]);
-      REG_PROXY_C_STRIDE: stage_proxy[5] = 40'(data[23:0]);
-      REG_PROXY_OUT_ADDR_LO: stage_proxy[6][31:0] = data;
-      REG_PROXY_OUT_ADDR_HI: stage_proxy[6][39:32] = data[7:0];
-      REG_PROXY_OUT_SIZE: stage_proxy[7] = 40'(data);
-      REG_PROXY_INDEX_ADDR_LO: stage_proxy[8][31:0] = data;
-      REG_PROXY_INDEX_ADDR_HI: stage_proxy[8][39:32] = data[7:0];
-      REG_SUBMIT: begin
-        if (stage_format[27]) begin
-          longint w = longint'(stage_size[15:0]);
-          longint h = longint'(stage_size[31:16]);
-          longint hp = stage_format[25] ? ((h + 1) / 2 + 1) / 2 + (h / 2 + 1) / 2 : (h + 1) / 2;
-          longint wp = (w + 1) / 2;
-          logic [31:0] psize = {16'(hp), 16'(wp)};
-          for (int p = 0; p < 4; p++) begin
-            region_low[region_next] = stage_proxy[p];
-            region_high[region_next] = {1'b0, stage_proxy[p]} +
-                41'(hp * longint'((p == 1 || p == 2) ? stage_proxy[5] : stage_proxy[4]));
-            region_used[region_next] = 1'b1;
-            region_next = (region_next + 1) % REGIONS;
-          end
-          region_low[region_next] = stage_proxy[6];
-          region_high[region_next] = {1'b0, stage_proxy[6]} + 41'(stage_proxy[7]);
-          region_used[region_next] = 1'b1;
-          region_next = (region_next + 1) % REGIONS;
-          region_low[region_next] = stage_proxy[8];
-          region_high[region_next] = {1'b0, stage_proxy[8]} + 41'(index_bytes(psize, stage_format));
-          region_used[region_next] = 1'b1;
-          region_next = (region_next + 1) % REGIONS;
-        end
-        region_low[region_next] = stage_out_addr;
-        region_high[region_next] = {1'b0, stage_out_addr} + 41'(stage_out_size);
-        region_used[region_next] = 1'b1;
-        region_low[(region_next+1)%REGIONS] = stage_index_addr;
-        region_high[(region_next+1)%REGIONS] = {1'b0, stage_index_addr} +
-            41'(index_bytes(stage_size, stage_format));
-        region_used[(region_next+1)%REGIONS] = 1'b1;
-        region_next = (region_next + 2) % REGIONS;
+  function automatic logic [31:0] staged(logic [11:0] addr);
+    return stage[(int'(addr)-STAGE_FIRST)/4];
+  endfunction
+
+  // An address register pair, bits 31:0 then bits 39:32 in bits 7:0
+  function automatic logic [39:0] staged_addr(logic [11:0] addr);
+    logic [31:0] high = staged(addr + 12'd4);
+    return {high[7:0], staged(addr)};
+  endfunction
+
+  function automatic void add_region(logic [39:0] low, longint bytes);
+    region_low[region_next] = low;
+    region_high[region_next] = {1'b0, low} + 41'(bytes);
+    region_used[region_next] = 1'b1;
+    region_next = (region_next + 1) % REGIONS;
+  endfunction
+
+  // Apply one register write under its strobes, as the register file does
+  task automatic stage_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strobe);
+    logic [31:0] size = staged(REG_SIZE);
+    logic [31:0] format = staged(REG_FORMAT);
+    int word = (int'(addr) - STAGE_FIRST) / 4;
+    if (strobe == 4'h0) return;
+    if (addr == REG_SUBMIT) begin
+      if (format[27]) begin
+        longint w = longint'(size[15:0]);
+        longint h = longint'(size[31:16]);
+        longint hp = format[25] ? ((h + 1) / 2 + 1) / 2 + (h / 2 + 1) / 2 : (h + 1) / 2;
+        longint wp = (w + 1) / 2;
+        longint luma_stride = longint'(staged(REG_PROXY_Y_STRIDE) & 32'h00FFFFFF);
+        longint chroma_stride = longint'(staged(REG_PROXY_C_STRIDE) & 32'h00FFFFFF);
+        logic [31:0] proxy_size = {16'(hp), 16'(wp)};
+        add_region(staged_addr(REG_PROXY_Y_ADDR_LO), hp * luma_stride);
+        add_region(staged_addr(REG_PROXY_CB_ADDR_LO), hp * chroma_stride);
+        add_region(staged_addr(REG_PROXY_CR_ADDR_LO), hp * chroma_stride);
+        add_region(staged_addr(REG_PROXY_ALPHA_ADDR_LO), hp * luma_stride);
+        add_region(staged_addr(REG_PROXY_OUT_ADDR_LO), longint'(staged(REG_PROXY_OUT_SIZE)));
+        add_region(staged_addr(REG_PROXY_INDEX_ADDR_LO), index_bytes(proxy_size, format));
       end
-      default: ;
-    endcase
+      add_region(staged_addr(REG_OUT_ADDR_LO), longint'(staged(REG_OUT_SIZE)));
+      add_region(staged_addr(REG_INDEX_ADDR_LO), index_bytes(size, format));
+    end else if (addr >= 12'(STAGE_FIRST) && word < STAGE_WORDS) begin
+      for (int b = 0; b < 4; b++) begin
+        if (strobe[b]) stage[word][8*b+:8] = data[8*b+:8];
+      end
+    end
   endtask
 
   // Pair write beats with their bursts
@@ -200,28 +188,22 @@ module rsl_axi_wr_chk #(
       beats.delete();
       beat = 0;
       region_next = 0;
-      lite_aw_held = 1'b0;
-      lite_w_held = 1'b0;
-      stage_out_addr = '0;
-      stage_out_size = '0;
-      stage_index_addr = '0;
-      stage_size = '0;
-      stage_format = '0;
+      lite_addr.delete();
+      lite_data.delete();
+      lite_b_open = 1'b0;
+      for (int i = 0; i < STAGE_WORDS; i++) stage[i] = '0;
       for (int i = 0; i < REGIONS; i++) region_used[i] = 1'b0;
     end else begin
-      // AXI4-Lite writes complete when both halves have arrived
-      if (s_axil_awvalid && s_axil_awready) begin
-        lite_aw_held = 1'b1;
-        lite_addr = s_axil_awaddr;
-      end
-      if (s_axil_wvalid && s_axil_wready) begin
-        lite_w_held = 1'b1;
-        lite_data   = s_axil_wdata;
-      end
-      if (lite_aw_held && lite_w_held) begin
-        stage_write({lite_addr[11:2], 2'b00}, lite_data);
-        lite_aw_held = 1'b0;
-        lite_w_held  = 1'b0;
+      // Apply a register write once both halves are held and the previous response has been
+      // taken, as the slave does with a write that it holds behind a waiting response
+      if (s_axil_bvalid && s_axil_bready) lite_b_open = 1'b0;
+      if (s_axil_awvalid && s_axil_awready) lite_addr.push_back(s_axil_awaddr);
+      if (s_axil_wvalid && s_axil_wready) lite_data.push_back({s_axil_wstrb, s_axil_wdata});
+      if (lite_addr.size() != 0 && lite_data.size() != 0 && !lite_b_open) begin
+        lite_beat = lite_data.pop_front();
+        stage_write({lite_addr[0][11:2], 2'b00}, lite_beat[31:0], lite_beat[35:32]);
+        void'(lite_addr.pop_front());
+        lite_b_open = 1'b1;
       end
 
       if (aw_done) bursts.push_back({m_axi_awaddr, m_axi_awlen});
@@ -278,6 +260,9 @@ bind rsl_venc rsl_axi_wr_chk #(
     .s_axil_wvalid (s_axil_wvalid),
     .s_axil_wready (s_axil_wready),
     .s_axil_wdata  (s_axil_wdata),
+    .s_axil_wstrb  (s_axil_wstrb),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
     .m_axi_awvalid (m_axi_awvalid),
     .m_axi_awready (m_axi_awready),
     .m_axi_awaddr  (m_axi_awaddr),
