@@ -60,6 +60,9 @@ module tb_axi_rd_mem #(
   logic                beat_second;
   int unsigned         completed;
   logic                beat_alpha;
+  logic                beat_error;
+  bit                  error_beat;
+  bit                  error_held;
   logic        [511:0] line;
   logic        [ 39:0] beat_addr;
   bit                  trace;
@@ -402,6 +405,8 @@ module tb_axi_rd_mem #(
       rvalid <= 1'b0;
       rlast <= 1'b0;
       beat_alpha <= 1'b0;
+      beat_error <= 1'b0;
+      ctl.rd_error_waiting <= 1'b0;
       beat_second <= 1'b0;
       beat_proxy <= 1'b0;
       rresp <= RESP_OKAY;
@@ -463,11 +468,19 @@ module tb_axi_rd_mem #(
       if (rvalid && rready && beat_alpha) ctl.alpha_r_beats <= ctl.alpha_r_beats + 1;
       if (rvalid && rready && beat_second) ctl.second_r_beats <= ctl.second_r_beats + 1;
       if (rvalid && rready && beat_proxy) ctl.proxy_r_beats <= ctl.proxy_r_beats + 1;
+      if (rvalid && rready && beat_error) ctl.rd_error_cycle <= ctl.cycle;
 
-      // Present the next beat
+      // Present the next beat. The error beat goes out no earlier than its release cycle.
+      ctl.rd_error_waiting <= 1'b0;
       if (!rvalid || rready) begin
+        error_beat = bursts.size() != 0 &&
+            (int'(bursts[0].number) == ctl.rd_error_burst || bursts[0].marked_error) &&
+            (beat == ctl.rd_error_beat ||
+             (beat + 1 == bursts[0].beats && ctl.rd_error_beat >= bursts[0].beats));
+        error_held = error_beat && ctl.cycle + 1 < ctl.rd_error_release;
+        if (error_held && bursts[0].due <= ctl.cycle) ctl.rd_error_waiting <= 1'b1;
         if (bursts.size() != 0 && bursts[0].due <= ctl.cycle &&
-            ($urandom % 100) >= ctl.rd_gap_percent) begin
+            ($urandom % 100) >= ctl.rd_gap_percent && !error_held) begin
           beat_addr = (bursts[0].addr & ~40'(BYTES - 1)) + 40'(beat * BYTES);
           tb_mem_read(beat_addr, BYTES, line);
           rvalid <= 1'b1;
@@ -477,9 +490,8 @@ module tb_axi_rd_mem #(
           beat_alpha <= bursts[0].alpha;
           beat_second <= bursts[0].second;
           beat_proxy <= bursts[0].proxy;
-          if ((int'(bursts[0].number) == ctl.rd_error_burst || bursts[0].marked_error) &&
-              (beat == ctl.rd_error_beat ||
-               (beat + 1 == bursts[0].beats && ctl.rd_error_beat >= bursts[0].beats))) begin
+          beat_error <= error_beat;
+          if (error_beat) begin
             rresp <= ctl.rd_error_resp;
             if (bursts[0].alpha) ctl.alpha_errors <= ctl.alpha_errors + 1;
             if (bursts[0].second) ctl.second_errors <= ctl.second_errors + 1;

@@ -49,6 +49,7 @@ module tb_axi_wr_mem #(
     longint unsigned due;
     logic [1:0]      resp;
     logic [3:0]      id;
+    bit              watched;
   } response_t;
 
   burst_t              bursts    [$];
@@ -75,6 +76,10 @@ module tb_axi_wr_mem #(
   int unsigned         aw_stalls;
   int unsigned         w_stalls;
   int unsigned         stray_reports;
+  logic                bvalid_watched;
+  logic        [  1:0] next_resp;
+  bit                  watched;
+  bit                  eligible;
 
   // Tile line ends of split parts still waiting for their other part, by the page address
   longint unsigned     split_firsts        [longint unsigned];
@@ -190,8 +195,10 @@ module tb_axi_wr_mem #(
       awready <= 1'b0;
       wready <= 1'b0;
       bvalid <= 1'b0;
+      bvalid_watched <= 1'b0;
       bresp <= RESP_OKAY;
       bid <= '0;
+      ctl.b_watch_waiting <= 1'b0;
       ctl.aw_count <= 0;
       ctl.w_beats <= 0;
       ctl.b_count <= 0;
@@ -246,7 +253,11 @@ module tb_axi_wr_mem #(
         beats.push_back('{wdata, wstrb, wlast});
         written = written + 1;
       end
-      if (bvalid && bready) answered = answered + 1;
+      if (bvalid && bready) begin
+        answered = answered + 1;
+        ctl.b_last_cycle <= ctl.cycle;
+        if (bvalid_watched) ctl.b_watch_cycle <= ctl.cycle;
+      end
 
       // Commit beats to memory in burst order
       while (bursts.size() != 0 && beats.size() != 0) begin
@@ -269,12 +280,14 @@ module tb_axi_wr_mem #(
         end
         if (beat + 1 == bursts[0].beats) begin
           ctl.b_last_due <= ctl.cycle + ctl.b_latency;
-          responses.push_back(
-              '{ctl.cycle + ctl.b_latency,
-              int'(bursts[0].number) == ctl.wr_error_burst ||
+          next_resp = int'(bursts[0].number) == ctl.wr_error_burst ||
               (bursts[0].plane >= 0 && bursts[0].proxy_number == ctl.wr_error_proxy_burst) ?
-              ctl.wr_error_resp : RESP_OKAY,
-              bursts[0].id});
+              ctl.wr_error_resp : RESP_OKAY;
+          watched = next_resp != RESP_OKAY || (ctl.b_watch_addr != 0 &&
+              ctl.b_watch_addr >= longint'(bursts[0].addr & ~40'(BYTES - 1)) &&
+              ctl.b_watch_addr < longint'(bursts[0].addr & ~40'(BYTES - 1)) +
+              longint'(bursts[0].beats) * BYTES);
+          responses.push_back('{ctl.cycle + ctl.b_latency, next_resp, bursts[0].id, watched});
           void'(bursts.pop_front());
           beat = 0;
         end else begin
@@ -282,10 +295,16 @@ module tb_axi_wr_mem #(
         end
       end
 
-      // Answer in order
+      // Answer in order. A watched response goes out no earlier than its release cycle.
+      ctl.b_watch_waiting <= 1'b0;
       if (!bvalid || bready) begin
-        if (!ctl.b_hold && responses.size() != 0 && responses[0].due <= ctl.cycle) begin
+        eligible = !ctl.b_hold && responses.size() != 0 && responses[0].due <= ctl.cycle;
+        if (eligible && responses[0].watched && ctl.cycle + 1 < ctl.b_release) begin
+          bvalid <= 1'b0;
+          ctl.b_watch_waiting <= 1'b1;
+        end else if (eligible) begin
           bvalid <= 1'b1;
+          bvalid_watched <= responses[0].watched;
           bresp  <= responses[0].resp;
           bid    <= responses[0].id;
           void'(responses.pop_front());

@@ -31,6 +31,19 @@ interface tb_ctl_if (
   logic            [1:0] wr_error_resp;
   int unsigned           b_latency;
 
+  // Scheduled handshakes. A watched write response (one of the burst that holds
+  // b_watch_addr, or any error response) and the read error beat are presented
+  // no earlier than their release cycle, and the waiting flags say that one is
+  // held, ready, with nothing ahead of it.
+  longint unsigned       b_watch_addr;
+  longint unsigned       b_release;
+  logic                  b_watch_waiting;
+  longint unsigned       b_watch_cycle;
+  longint unsigned       b_last_cycle;
+  longint unsigned       rd_error_release;
+  logic                  rd_error_waiting;
+  longint unsigned       rd_error_cycle;
+
   // Traffic counts since reset, from the memories
   longint unsigned       cycle = 0;
   int unsigned           ar_count;

@@ -266,6 +266,9 @@ class tb_env;
     ctl.wr_error_proxy_burst = -1;
     ctl.wr_error_resp    = 2'b10;
     ctl.b_latency        = 4;
+    ctl.b_watch_addr     = 0;
+    ctl.b_release        = 0;
+    ctl.rd_error_release = 0;
   endfunction
 
   task cycles(int unsigned count);
