@@ -114,6 +114,15 @@ interface tb_ctl_if (
   // Signals the tests wait on
   logic                  arvalid;
   logic                  awvalid;
+  logic                  awready;
+  logic                  wvalid;
+  logic                  wready;
+
+  // Clock edges with rst high, and those at which an output that reset must hold low was high
+  int unsigned           reset_edges;
+  int unsigned           reset_loud_edges;
+  logic            [7:0] reset_loud_outputs;
+  longint unsigned       reset_loud_cycle;
 
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;

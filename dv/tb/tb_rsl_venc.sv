@@ -198,6 +198,26 @@ module tb_rsl_venc;
   assign ctl.irq     = irq;
   assign ctl.arvalid = arvalid;
   assign ctl.awvalid = awvalid;
+  assign ctl.awready = awready;
+  assign ctl.wvalid  = wvalid;
+  assign ctl.wready  = wready;
+
+  // Watch the outputs that reset holds low: the VALIDs of both masters and the READYs and
+  // VALIDs of the AXI4-Lite slave, from ARVALID down to RVALID
+  logic [7:0] reset_outputs;
+  assign reset_outputs = {
+    arvalid, awvalid, wvalid, axil.awready, axil.wready, axil.arready, axil.bvalid, axil.rvalid
+  };
+  always @(posedge clk) begin
+    if (ctl.rst) begin
+      ctl.reset_edges <= ctl.reset_edges + 1;
+      if (reset_outputs != '0) begin
+        ctl.reset_loud_edges   <= ctl.reset_loud_edges + 1;
+        ctl.reset_loud_outputs <= reset_outputs;
+        ctl.reset_loud_cycle   <= ctl.cycle;
+      end
+    end
+  end
 
   // Overall cycle limit, a backstop behind each test's own watchdog
   longint unsigned max_cycles;
