@@ -60,6 +60,7 @@ class tb_tests extends tb_env;
         if (!found) run_interlaced(name, found);
         if (!found) run_proxy(name, found);
         if (!found) run_lanes(name, found);
+        if (!found) run_meet(name, found);
         if (!found) fail($sformatf("unknown test %s", name));
       end
     endcase
@@ -1150,5 +1151,6 @@ class tb_tests extends tb_env;
 `include "tb_tests_interlaced.svh"
 `include "tb_tests_proxy.svh"
 `include "tb_tests_lanes.svh"
+`include "tb_tests_meet.svh"
 
 endclass
