@@ -3,6 +3,10 @@
   // An address that no register decodes, for writes without effect
   localparam bit [11:0] REG_UNMAPPED = 12'h0F0;
 
+  // Held handshakes of the memories: the read error beat, and the watched write response
+  localparam int HELD_READ = 0;
+  localparam int HELD_WRITE = 1;
+
   // Cycles from presenting a write on the idle slave to its effect
   int unsigned lite_latency;
 
@@ -21,8 +25,8 @@
         proxy_results = 1'b1;
         test_meet_done(1'b1);
       end
-      "meet_read_abort": test_meet_read_abort();
-      "meet_write_abort": test_meet_write_abort();
+      "meet_read_abort": test_meet_error_abort(HELD_READ);
+      "meet_write_abort": test_meet_error_abort(HELD_WRITE);
       "meet_read_write": test_meet_read_write();
       "meet_submit_load": test_meet_submit_load();
       "meet_reset_write": test_meet_reset_write();
@@ -141,10 +145,6 @@
     ctl.aw_ready_percent = 100;
     ctl.w_ready_percent  = 100;
   endfunction
-
-  // Held handshakes of the memories: the read error beat, and the watched write response
-  localparam int HELD_READ = 0;
-  localparam int HELD_WRITE = 1;
 
   function bit held(int which);
     return which == HELD_READ ? ctl.rd_error_waiting : ctl.b_watch_waiting;
@@ -271,89 +271,69 @@
 
   // Errors and abort in one cycle
 
-  // Read error at T against an abort from T-1 to T+2
-  task test_meet_read_abort();
+  // Sweep an abort, then a stop, from T-1 to T+2 against a read or a write error at T
+  task test_meet_error_abort(int which);
     longint offsets[4] = '{-1, 0, 1, 2};
-    int tag = 16'hC200;
+    int tag = which == HELD_READ ? 16'hC200 : 16'hC300;
+    int error_code = which == HELD_READ ? RESULT_READ_ERROR : RESULT_WRITE_ERROR;
+    string error_name = "read error";
+    if (which == HELD_WRITE) error_name = "write error";
     calibrate_lite();
-    foreach (offsets[k]) begin
-      int id = new_job("blocks", 64, 32, 1'b0, widest(8), RATE_MIDDLE);
-      longint unsigned start, release_cycle, effect;
-      tb_result_t result;
-      bit [31:0] irq_status, error;
-      bit reached;
-      int code = offsets[k] < 0 ? RESULT_ABORTED : RESULT_READ_ERROR;
-      string what = $sformatf("abort at %s of a read error", cycle_name(offsets[k]));
-      if (id < 0) continue;
-      $display("[%0d] %s", ctl.cycle, what);
-      meet_memory(30);
-      ctl.rd_error_burst = int'(ctl.ar_count) + 2;
-      ctl.rd_error_beat = 0;
-      ctl.rd_error_resp = 2'b10;
-      ctl.rd_error_release = '1;
-      start_job(id, tag, start);
-      wait_held(HELD_READ, frame_limit(id), reached);
-      if (!reached) begin
-        fail($sformatf("%s: the error beat was never held", what));
-        reset_block();
-        mem_defaults();
-        tb_job_free(id);
-        continue;
-      end
-      release_cycle = ctl.cycle + 8;
-      ctl.rd_error_release = release_cycle;
-      place_write(release_cycle + offsets[k], REG_CONTROL, 32'h1 << CONTROL_ABORT, effect);
-      step_to(release_cycle + 2);
-      check(effect == release_cycle + offsets[k] && ctl.rd_error_cycle == release_cycle,
-            $sformatf("%s: abort in cycle %0d, error beat in %0d; intended %0d and %0d", what,
-                      effect, ctl.rd_error_cycle, release_cycle + offsets[k], release_cycle));
-      take_result(frame_limit(id), result, irq_status, error);
-      finish_job(id, tag++, code, 1'b0, start, result, 1'b0);
-      if (result.seen) check_result_irq(what, code, irq_status, error);
-    end
-    mem_defaults();
-    recovery_frame(tag);
-  endtask
+    for (int stop = 0; stop < 2; stop++) begin
+      foreach (offsets[k]) begin
+        int id = new_job("blocks", 64, 32, 1'b0, widest(8), RATE_MIDDLE);
+        longint unsigned start, release_cycle, effect, handshake;
+        tb_result_t result;
+        bit [31:0] irq_status, error;
+        bit reached;
+        int code = offsets[k] < 0 ? RESULT_ABORTED : error_code;
+        string request = "abort";
+        string what;
+        if (id < 0) continue;
+        if (stop) request = "stop";
+        what = $sformatf("%s at %s of a %s", request, cycle_name(offsets[k]), error_name);
+        $display("[%0d] %s", ctl.cycle, what);
 
-  // Write error at T against an abort from T-1 to T+2
-  task test_meet_write_abort();
-    longint offsets[4] = '{-1, 0, 1, 2};
-    int tag = 16'hC300;
-    calibrate_lite();
-    foreach (offsets[k]) begin
-      int id = new_job("blocks", 64, 32, 1'b0, widest(8), RATE_MIDDLE);
-      longint unsigned start, release_cycle, effect;
-      tb_result_t result;
-      bit [31:0] irq_status, error;
-      bit reached;
-      int code = offsets[k] < 0 ? RESULT_ABORTED : RESULT_WRITE_ERROR;
-      string what = $sformatf("abort at %s of a write error", cycle_name(offsets[k]));
-      if (id < 0) continue;
-      $display("[%0d] %s", ctl.cycle, what);
-      meet_memory(30);
-      ctl.wr_error_burst = int'(ctl.aw_count);
-      ctl.wr_error_resp = 2'b10;
-      ctl.b_release = '1;
-      start_job(id, tag, start);
-      wait_held(HELD_WRITE, frame_limit(id), reached);
-      if (!reached) begin
-        fail($sformatf("%s: the error response was never held", what));
-        reset_block();
-        mem_defaults();
-        tb_job_free(id);
-        continue;
+        // Hold the error beat or response
+        meet_memory(30);
+        if (which == HELD_READ) begin
+          ctl.rd_error_burst = int'(ctl.ar_count) + 2;
+          ctl.rd_error_beat = 0;
+          ctl.rd_error_resp = 2'b10;
+          ctl.rd_error_release = '1;
+        end else begin
+          ctl.wr_error_burst = int'(ctl.aw_count);
+          ctl.wr_error_resp = 2'b10;
+          ctl.b_release = '1;
+        end
+        start_job(id, tag, start);
+        wait_held(which, frame_limit(id), reached);
+        if (!reached) begin
+          fail($sformatf("%s: the %s was never held", what, error_name));
+          reset_block();
+          mem_defaults();
+          tb_job_free(id);
+          continue;
+        end
+
+        // Release it in cycle T and place the request around it
+        release_cycle = ctl.cycle + 8;
+        if (which == HELD_READ) ctl.rd_error_release = release_cycle;
+        else ctl.b_release = release_cycle;
+        place_write(release_cycle + offsets[k], REG_CONTROL, stop ? 32'h1 << CONTROL_STOP :
+                    32'h1 << CONTROL_ABORT, effect);
+        step_to(release_cycle + 2);
+        handshake = which == HELD_READ ? ctl.rd_error_cycle : ctl.b_watch_cycle;
+        check(effect == release_cycle + offsets[k] && handshake == release_cycle, $sformatf(
+              "%s: %s in cycle %0d, %s handshake in %0d; intended %0d and %0d", what, request,
+              effect, error_name, handshake, release_cycle + offsets[k], release_cycle));
+
+        // Expect the code of the first event, the error when both meet
+        take_result(frame_limit(id), result, irq_status, error);
+        finish_job(id, tag++, code, 1'b0, start, result, 1'b0);
+        if (result.seen) check_result_irq(what, code, irq_status, error);
+        if (stop) reg_write(REG_CONTROL, 32'h0);
       end
-      release_cycle = ctl.cycle + 8;
-      ctl.b_release = release_cycle;
-      place_write(release_cycle + offsets[k], REG_CONTROL, 32'h1 << CONTROL_ABORT, effect);
-      step_to(release_cycle + 2);
-      check(effect == release_cycle + offsets[k] && ctl.b_watch_cycle == release_cycle,
-            $sformatf("%s: abort in cycle %0d, error response in %0d; intended %0d and %0d",
-                      what, effect, ctl.b_watch_cycle, release_cycle + offsets[k],
-                      release_cycle));
-      take_result(frame_limit(id), result, irq_status, error);
-      finish_job(id, tag++, code, 1'b0, start, result, 1'b0);
-      if (result.seen) check_result_irq(what, code, irq_status, error);
     end
     mem_defaults();
     recovery_frame(tag);
