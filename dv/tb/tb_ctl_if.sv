@@ -31,6 +31,19 @@ interface tb_ctl_if (
   logic            [1:0] wr_error_resp;
   int unsigned           b_latency;
 
+  // Scheduled handshakes. A watched write response (one of the burst that holds
+  // b_watch_addr, or any error response) and the read error beat are presented
+  // no earlier than their release cycle, and the waiting flags say that one is
+  // held, ready, with nothing ahead of it.
+  longint unsigned       b_watch_addr;
+  longint unsigned       b_release;
+  logic                  b_watch_waiting;
+  longint unsigned       b_watch_cycle;
+  longint unsigned       b_last_cycle;
+  longint unsigned       rd_error_release;
+  logic                  rd_error_waiting;
+  longint unsigned       rd_error_cycle;
+
   // Traffic counts since reset, from the memories
   longint unsigned       cycle = 0;
   int unsigned           ar_count;
@@ -101,6 +114,15 @@ interface tb_ctl_if (
   // Signals the tests wait on
   logic                  arvalid;
   logic                  awvalid;
+  logic                  awready;
+  logic                  wvalid;
+  logic                  wready;
+
+  // Clock edges with rst high, and those at which an output that reset must hold low was high
+  int unsigned           reset_edges;
+  int unsigned           reset_loud_edges;
+  logic            [7:0] reset_loud_outputs;
+  longint unsigned       reset_loud_cycle;
 
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;

@@ -62,6 +62,7 @@ class tb_tests extends tb_env;
         if (!found) run_lanes(name, found);
         if (!found) run_scale(name, found);
         if (!found) run_checker_tests(name, found);
+        if (!found) run_meet(name, found);
         if (!found) fail($sformatf("unknown test %s", name));
       end
     endcase
@@ -1154,5 +1155,6 @@ class tb_tests extends tb_env;
 `include "tb_tests_lanes.svh"
 `include "tb_tests_scale.svh"
 `include "tb_tests_chk.svh"
+`include "tb_tests_meet.svh"
 
 endclass
