@@ -184,7 +184,6 @@ module rsl_csr #(
       .s_axil_rdata    (s_axil_rdata),
       .s_axil_rresp    (s_axil_rresp),
       .copy_active     (copy_active),
-      .submit_reject   (submit_reject),
       .loading         (loading),
       .write_go        (write_go),
       .write_word      (write_word),

@@ -259,7 +259,9 @@ module rsl_csr_queue (
   // the main check that follows depends on inputs up to six cycles old.
   assign check_proxy = (start_state_reg == START_PROXY_CHECK) && (check_count_reg != SETTLE_LAST);
 
-  assign loading = (start_state_reg == START_LOAD);
+  // The head is being loaded or checked, up to the cycle before it leaves the queue
+  assign loading = (start_state_reg == START_LOAD) || (start_state_reg == START_PROXY_CHECK) ||
+      ((start_state_reg == START_CHECK) && !check_end);
   assign start_idle = (start_state_reg == START_IDLE);
   assign proxy_loading = (start_state_reg == START_PROXY_LOAD);
   assign capture_valid = capture_valid_reg;

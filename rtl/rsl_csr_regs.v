@@ -29,7 +29,6 @@ module rsl_csr_regs #(
 
     // Register writes
     input  wire        copy_active,
-    input  wire        submit_reject,
     input  wire        loading,
     output wire        write_go,
     output wire [ 9:0] write_word,
@@ -182,10 +181,12 @@ module rsl_csr_regs #(
   assign write_bits = w_data_reg & byte_mask;
   assign write_any = |w_strb_reg;
 
-  // Take effect once address and data are held, the last response has gone and no copy runs
+  // Take effect once address and data are held, the last response has gone and no copy runs.
+  // A submit also waits while the head is loaded and checked, until the cycle it leaves the
+  // queue, so that it meets the count that the head leaves behind.
   assign write_submit = (aw_word_reg == WORD_SUBMIT) && write_any;
   assign write_ready = aw_held_reg && w_held_reg && !b_valid_reg && !copy_active;
-  assign submit_blocked = write_submit && !submit_reject && loading;
+  assign submit_blocked = write_submit && loading;
   assign write_go = write_ready && !submit_blocked;
   assign submit_write = write_go && write_submit;
 

@@ -1857,6 +1857,95 @@ module tb_rsl_csr #(
     finish_test("submit in the cycle a full queue starts its head");
   endtask
 
+  // With stop set, fill the queue, then clear stop in cycle T so that the head loads, and
+  // place a submit of a ninth descriptor so that it takes effect in cycle T + offset. A submit
+  // during the load and the check waits until the head leaves the queue, and is then taken
+  // with seven queued, so all nine descriptors run.
+  task automatic test_submit_in_load();
+    bit met_wait;
+    bit queued;
+    longint clear_cycle;
+    longint submit_cycle;
+    longint start_cycle;
+    int tag;
+    logic [31:0] error_bits;
+    $display("test submit while the head of a full queue loads");
+    met_wait = 0;
+    for (int offset = 3; offset < 30; offset++) begin
+      reset_block();
+      frame_cycles = 10;
+      tag = 3200 + 10 * offset;
+      axil_write(CONTROL, 32'h2);
+      for (int i = 0; i < 8; i++) begin
+        submit(make_descriptor(64, 32, 0, 10, 1, tag + i));
+      end
+      program_descriptor(make_descriptor(64, 32, 0, 10, 1, tag + 8));
+
+      // Clear stop with its response held, then hold the submit behind it
+      awaddr  = CONTROL;
+      wdata   = 0;
+      wstrb   = 4'hF;
+      awvalid = 1'b1;
+      wvalid  = 1'b1;
+      bready  = 1'b0;
+      @(posedge clk);
+      while (!(awready && wready)) @(posedge clk);
+      #1;
+      awvalid = 1'b0;
+      wvalid = 1'b0;
+      clear_cycle = -1;
+      submit_cycle = -1;
+      start_cycle = -1;
+      queued = 0;
+      for (int cycle = 0; cycle < 80; cycle++) begin
+        @(negedge clk);
+        if (u_dut.write_go && u_dut.write_word == CONTROL[11:2]) clear_cycle = cycle;
+        if (u_dut.submit_write && submit_cycle < 0) submit_cycle = cycle;
+        if (u_dut.descriptor_start && start_cycle < 0) start_cycle = cycle;
+        if (clear_cycle >= 0 && cycle == clear_cycle + 1) begin
+          awaddr  = SUBMIT;
+          wdata   = 1;
+          awvalid = 1'b1;
+          wvalid  = 1'b1;
+        end
+        if (clear_cycle >= 0 && cycle == clear_cycle + 2) begin
+          queued  = u_dut.u_regs.aw_held_reg && u_dut.u_regs.w_held_reg;
+          awvalid = 1'b0;
+          wvalid  = 1'b0;
+        end
+        bready = (clear_cycle >= 0 && cycle >= clear_cycle + offset - 1);
+      end
+      bready = 1'b0;
+      if (clear_cycle < 0 || submit_cycle < 0 || start_cycle < 0 || !queued) begin
+        $display("FAIL: offset %0d: clear at %0d, submit held %0d at %0d, start at %0d", offset,
+                 clear_cycle, queued, submit_cycle, start_cycle);
+        errors++;
+      end else if (submit_cycle < start_cycle) begin
+        $display("FAIL: offset %0d: submit at T+%0d took effect before the head left at T+%0d",
+                 offset, submit_cycle - clear_cycle, start_cycle - clear_cycle);
+        errors++;
+      end
+      if (submit_cycle > clear_cycle + offset) met_wait = 1;
+      axil_read(ERROR, error_bits);
+      if (error_bits != 32'h0) begin
+        $display("FAIL: offset %0d: submit at T+%0d refused, error %h", offset,
+                 submit_cycle - clear_cycle, error_bits);
+        errors++;
+      end
+      for (int i = 0; i < 9; i++) begin
+        wait_result(100);
+        expect_result(tag + i, CODE_OK, 0, 0, $sformatf("offset %0d, descriptor %0d", offset, i));
+      end
+      axil_write(IRQ_STATUS, 32'h7);
+    end
+    if (!met_wait) begin
+      $display("FAIL: no submit waited for the head");
+      errors++;
+    end
+    reset_block();
+    finish_test("submit while the head of a full queue loads");
+  endtask
+
   task automatic test_random(input int descriptors, input bit alpha, input bit fields = 0,
                              input bit proxy = 0);
     descriptor_t d;
@@ -3248,6 +3337,7 @@ module tb_rsl_csr #(
     test_random(60, 0);
     test_random(60, 1);
     test_submit_at_start();
+    test_submit_in_load();
     test_release10_descriptor();
     test_reset_mid_frame();
     test_field_bits();
