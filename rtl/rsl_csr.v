@@ -106,7 +106,10 @@ module rsl_csr #(
   wire [  3:0] write_strb;
   wire         submit_write;
   wire         abort_write;
+  wire         stop_write;
   wire         stop;
+  wire         abort_aligned;
+  wire         stop_aligned;
   wire [  9:0] read_word;
 
   // Queue and start sequencer
@@ -191,7 +194,10 @@ module rsl_csr #(
       .write_strb      (write_strb),
       .submit_write    (submit_write),
       .abort_write     (abort_write),
+      .stop_write      (stop_write),
       .stop            (stop),
+      .abort_aligned   (abort_aligned),
+      .stop_aligned    (stop_aligned),
       .copy_word       (copy_word),
       .proxy_copy_data (proxy_copy_data),
       .copy_data       (copy_data),
@@ -230,6 +236,9 @@ module rsl_csr #(
       .ram_rdata        (ram_rdata),
       .stop             (stop),
       .abort_write      (abort_write),
+      .stop_write       (stop_write),
+      .abort_aligned    (abort_aligned),
+      .stop_aligned     (stop_aligned),
       .active           (active),
       .result_room      (result_room),
       .proxy_load_begin (proxy_load_begin),
@@ -297,8 +306,8 @@ module rsl_csr #(
       .descriptor_reject(descriptor_reject),
       .proxy_start      (proxy_start),
       .proxy_cancel_load(proxy_cancel_load),
-      .abort_write      (abort_write),
-      .stop             (stop),
+      .abort            (abort_aligned),
+      .stop             (stop_aligned),
       .descriptor_ok    (descriptor_ok),
       .active           (active),
       .proxy_load_begin (proxy_load_begin),

@@ -19,7 +19,7 @@ module rsl_csr_frame #(
     input  wire descriptor_reject,
     input  wire proxy_start,
     input  wire proxy_cancel_load,
-    input  wire abort_write,
+    input  wire abort,
     input  wire stop,
     output wire descriptor_ok,
     output wire active,
@@ -146,6 +146,10 @@ module rsl_csr_frame #(
   reg                    units_idle_reg;
   reg  [           31:0] main_bytes_reg;
   reg                    proxy_cancel_reg;
+  reg                    write_error_reg;
+  reg                    overflow_reg;
+  wire                   error_event;
+  wire                   done_event;
   wire                   proxy_cancel_event;
   wire                   proxy_cancel_now;
   wire                   main_end_cancel;
@@ -331,12 +335,18 @@ module rsl_csr_frame #(
   assign source_width = shadow_width_reg;
   assign source_height = shadow_height_reg;
 
-  // Pick the first flush cause, hardware errors ahead of an abort
+  // Every event reaches the choice of the first one two cycles after its cycle at the ports:
+  // the read error and the frame's completion from their units, the write error and the
+  // overflow after one more cycle here, abort and stop from rsl_csr_regs. Of the events of
+  // one cycle, a read error comes first, then a write error, an overflow, the completion,
+  // and last an abort or stop.
+  assign error_event = read_error || write_error_reg || overflow_reg;
+  assign done_event = frame_done && !error_event;
   assign flush_cause = read_error ? RESULT_READ_ERROR :
-      write_error ? RESULT_WRITE_ERROR :
-      overflow ? RESULT_OVERFLOW : RESULT_ABORTED;
-  assign flush_begin = active_reg && !flush_reg && !done_seen_reg && !frame_done &&
-      (read_error || write_error || overflow || abort_write || stop);
+      write_error_reg ? RESULT_WRITE_ERROR :
+      overflow_reg ? RESULT_OVERFLOW : RESULT_ABORTED;
+  assign flush_begin = active_reg && !flush_reg && !done_seen_reg &&
+      (error_event || (!frame_done && (abort || stop)));
 
   // End the frame once every unit is idle after its done or a settled flush
   assign frame_end = active_reg && units_idle_reg &&
@@ -345,7 +355,7 @@ module rsl_csr_frame #(
   // From the main pass's done to the proxy pass's start, abort and stop end the proxy pass
   // without a flush, because the main frame has completed and no proxy traffic has begun
   assign proxy_cancel_event = active_reg && shadow_proxy_reg && !flush_reg &&
-      (done_seen_reg || frame_done) && (abort_write || stop);
+      (done_seen_reg || done_event) && (abort || stop);
   assign proxy_cancel_now = proxy_cancel_reg || proxy_cancel_event;
   assign main_end_cancel = frame_end && done_seen_reg && shadow_proxy_reg && proxy_cancel_now;
   assign proxy_load_begin = frame_end && done_seen_reg && shadow_proxy_reg && !proxy_cancel_now;
@@ -362,8 +372,12 @@ module rsl_csr_frame #(
       units_idle_reg   <= 1'b0;
       main_bytes_reg   <= 32'd0;
       proxy_cancel_reg <= 1'b0;
+      write_error_reg  <= 1'b0;
+      overflow_reg     <= 1'b0;
     end else begin
-      units_idle_reg <= units_idle;
+      units_idle_reg  <= units_idle;
+      write_error_reg <= write_error;
+      overflow_reg    <= overflow;
 
       if (descriptor_start || proxy_start) begin
         active_reg <= 1'b1;
@@ -373,13 +387,13 @@ module rsl_csr_frame #(
 
       if (frame_end) begin
         done_seen_reg <= 1'b0;
-      end else if (active_reg && !flush_reg && frame_done) begin
+      end else if (active_reg && !flush_reg && done_event) begin
         done_seen_reg   <= 1'b1;
         frame_bytes_reg <= frame_bytes;
       end
 
       // Keep the main frame's size through the proxy pass
-      if (active_reg && !flush_reg && frame_done && shadow_proxy_reg) begin
+      if (active_reg && !flush_reg && done_event && shadow_proxy_reg) begin
         main_bytes_reg <= frame_bytes;
       end
 

@@ -22,6 +22,9 @@ module rsl_csr_queue (
     // Start and check sequence
     input  wire stop,
     input  wire abort_write,
+    input  wire stop_write,
+    input  wire abort_aligned,
+    input  wire stop_aligned,
     input  wire active,
     input  wire result_room,
     input  wire proxy_load_begin,
@@ -96,6 +99,7 @@ module rsl_csr_queue (
   wire                     check_counting;
   wire                     check_end;
   wire                     proxy_verdict;
+  wire                     proxy_cancel;
 
   // Queue occupancy
   assign queue_full = (count_reg == QUEUE_FULL_COUNT) && !queue_pop;
@@ -174,10 +178,13 @@ module rsl_csr_queue (
   // Read two more words for a proxy descriptor, once word 1 has told which it is
   assign load_last = shadow_proxy ? PROXY_LAST_WORD : LAST_WORD;
 
-  // Start the proxy pass after the settle time of the check, unless abort or stop ends it
-  assign proxy_cancel_load = (start_state_reg == START_PROXY_LOAD) && (abort_write || stop);
+  // Start the proxy pass after the settle time of the check, unless abort or stop ends it.
+  // The load takes each in the cycle of its write, and also two cycles later as the frame
+  // does, so that one written in the two cycles before the load began ends the pass too.
+  assign proxy_cancel = abort_write || stop_write || stop || abort_aligned || stop_aligned;
+  assign proxy_cancel_load = (start_state_reg == START_PROXY_LOAD) && proxy_cancel;
   assign proxy_start = (start_state_reg == START_PROXY_LOAD) && (check_count_reg == SETTLE_LAST) &&
-      !abort_write && !stop;
+      !proxy_cancel;
 
   assign check_counting = (start_state_reg == START_CHECK) ||
       (start_state_reg == START_PROXY_CHECK) || (start_state_reg == START_PROXY_LOAD);

@@ -36,7 +36,10 @@ module rsl_csr_regs #(
     output wire [ 3:0] write_strb,
     output wire        submit_write,
     output wire        abort_write,
+    output wire        stop_write,
     output wire        stop,
+    output wire        abort_aligned,
+    output wire        stop_aligned,
 
     // Staged descriptor words for the queue
     input  wire [  2:0] copy_word,
@@ -161,7 +164,10 @@ module rsl_csr_regs #(
 
 
   // Control
+  wire                control_write;
   reg                 stop_reg;
+  reg  [         1:0] abort_delay_reg;
+  reg                 stop_delay_reg;
 
   // AXI4-Lite handshakes
   // Readies are forced low in reset so no access is taken while the block is reset.
@@ -369,19 +375,36 @@ module rsl_csr_regs #(
     endcase
   end
 
-  // Take abort and stop from the control register
-  assign abort_write = write_go && (aw_word_reg == WORD_CONTROL) && w_strb_reg[0] &&
-      w_data_reg[CONTROL_ABORT];
+  // Take abort and stop from the control register, in the cycle the write takes effect
+  assign control_write = write_go && (aw_word_reg == WORD_CONTROL) && w_strb_reg[0];
+  assign abort_write = control_write && w_data_reg[CONTROL_ABORT];
+  assign stop_write = control_write && w_data_reg[CONTROL_STOP];
 
   always @(posedge clk) begin
     if (rst) begin
       stop_reg <= 1'b0;
-    end else if (write_go && (aw_word_reg == WORD_CONTROL) && w_strb_reg[0]) begin
+    end else if (control_write) begin
       stop_reg <= w_data_reg[CONTROL_STOP];
     end
   end
 
   assign stop = stop_reg;
+
+  // Delay abort and stop to two cycles after the cycle of their write, the delay with which
+  // a read error and the completion of a frame reach the choice of the flush cause. An abort
+  // counts only while a descriptor is busy in the cycle of its write.
+  always @(posedge clk) begin
+    if (rst) begin
+      abort_delay_reg <= 2'b00;
+      stop_delay_reg  <= 1'b0;
+    end else begin
+      abort_delay_reg <= {abort_delay_reg[0], abort_write && (active || proxy_loading)};
+      stop_delay_reg  <= stop_reg;
+    end
+  end
+
+  assign abort_aligned = abort_delay_reg[1];
+  assign stop_aligned = stop_delay_reg;
 
   // Read one register at a time, two cycles after the address for the activity counters
   assign count_sel = read_word_reg[4:0];

@@ -274,7 +274,7 @@ bind rsl_csr rsl_cover_csr u_rsl_cover_csr (
     .flush_begin_write   (u_frame.flush_begin && u_frame.flush_cause == RESULT_WRITE_ERROR),
     .flush_begin_overflow(u_frame.flush_begin && u_frame.flush_cause == RESULT_OVERFLOW),
     .flush_begin_abort   (u_frame.flush_begin && u_frame.flush_cause == RESULT_ABORTED &&
-                          abort_write),
+                          abort_aligned),
     .flushing_read       (u_frame.flush_reg && u_frame.flush_code_reg == RESULT_READ_ERROR),
     .flushing_write      (u_frame.flush_reg && u_frame.flush_code_reg == RESULT_WRITE_ERROR),
     .flushing_overflow   (u_frame.flush_reg && u_frame.flush_code_reg == RESULT_OVERFLOW),

@@ -82,7 +82,19 @@ module rsl_csr_chk #(
     input logic [  39:0] cfg_out_addr,
     input logic [  39:0] cfg_index_addr,
     input logic [1529:0] cfg_bits,
-    input logic [ 209:0] cfg_proxy_bits
+    input logic [ 209:0] cfg_proxy_bits,
+    input logic          read_error,
+    input logic          write_error,
+    input logic          overflow,
+    input logic          frame_done,
+    input logic          abort_write,
+    input logic          stop_write,
+    input logic          flush_begin,
+    input logic [   3:0] flush_code,
+    input logic          proxy_cancel_load,
+    input logic          submit_write,
+    input logic [   2:0] start_state,
+    input logic          check_end
 );
 
   localparam int QUEUE_DEPTH = 8;
@@ -344,6 +356,76 @@ module rsl_csr_chk #(
     end
   end
 
+  // Events by their cycle at the ports, each seen two cycles later: a read error two cycles
+  // after its R beat and the completion two cycles after the header's B (the delays of their
+  // units), a write error one cycle after its B and an overflow one cycle after its slice,
+  // both delayed one more cycle here, abort in the cycle of its write while a descriptor is
+  // busy, and stop in the cycle after its write
+  localparam logic [2:0] START_LOAD = 3'd1;
+  localparam logic [2:0] START_CHECK = 3'd2;
+  localparam logic [2:0] START_PROXY_CHECK = 3'd3;
+
+  logic [1:0] abort_past;
+  logic       write_error_past;
+  logic       overflow_past;
+  logic       stop_past;
+  logic       port_error;
+  logic [3:0] port_code;
+  logic       port_cancel;
+  logic       running;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      abort_past       <= 2'b00;
+      write_error_past <= 1'b0;
+      overflow_past    <= 1'b0;
+      stop_past        <= 1'b0;
+    end else begin
+      abort_past       <= {abort_past[0], abort_write && (active || proxy_load)};
+      write_error_past <= write_error;
+      overflow_past    <= overflow;
+      stop_past        <= stop;
+    end
+  end
+
+  assign port_error = read_error || write_error_past || overflow_past;
+  assign port_code = read_error ? 4'd1 : write_error_past ? 4'd2 : overflow_past ? 4'd3 : 4'd4;
+  assign port_cancel = abort_past[1] || stop_past;
+  assign running = active && !flush && !done_seen;
+
+  // The first event at the ports decides: an error, in the documented order, ahead of the
+  // completion and of an abort or stop, and the completion ahead of an abort or stop
+  a_first_error :
+  assert property (@(posedge clk) disable iff (rst) running && port_error |->
+      flush_begin ##1 flush && flush_code == $past(port_code));
+  a_done_first :
+  assert property (@(posedge clk) disable iff (rst) running && frame_done && !port_error |->
+      !flush_begin);
+  a_cancel_flush :
+  assert property (@(posedge clk) disable iff (rst)
+      running && !frame_done && !port_error && port_cancel |->
+      flush_begin ##1 flush && flush_code == 4'd4);
+  a_flush_cause :
+  assert property (@(posedge clk) disable iff (rst) flush_begin |->
+      running && (port_error || (!frame_done && port_cancel)));
+
+  // An abort or stop from the completion of the main pass to the start of the proxy pass
+  // ends the proxy pass: none in the last three cycles, and one seen two cycles late
+  // during the load ends it
+  a_proxy_start_clean :
+  assert property (@(posedge clk) disable iff (rst) proxy_start |->
+      !stop && !abort_write && !stop_write && !$past(abort_write) && !$past(stop_write) &&
+      !$past(abort_write, 2) && !$past(stop_write, 2));
+  a_proxy_load_cancel :
+  assert property (@(posedge clk) disable iff (rst) proxy_load && port_cancel |->
+      proxy_cancel_load);
+
+  // A submit waits while the head is loaded and checked, until the cycle it leaves the queue
+  a_submit_after_load :
+  assert property (@(posedge clk) disable iff (rst) submit_write |->
+      !(start_state == START_LOAD || start_state == START_PROXY_CHECK ||
+        (start_state == START_CHECK && !check_end)));
+
   // A read is answered three cycles after it is accepted, and the next one is taken once
   // the answer is taken
   a_read_latency :
@@ -436,6 +518,18 @@ bind rsl_csr rsl_csr_chk #(
     .cfg_chroma444(cfg_chroma444),
     .cfg_out_addr(cfg_out_addr),
     .cfg_index_addr(cfg_index_addr),
+    .read_error(read_error),
+    .write_error(write_error),
+    .overflow(overflow),
+    .frame_done(frame_done),
+    .abort_write(abort_write),
+    .stop_write(stop_write),
+    .flush_begin(u_frame.flush_begin),
+    .flush_code(u_frame.flush_code_reg),
+    .proxy_cancel_load(proxy_cancel_load),
+    .submit_write(submit_write),
+    .start_state(u_queue.start_state_reg),
+    .check_end(u_queue.check_end),
     .cfg_proxy_bits({
       cfg_proxy,
       cfg_proxy_frame,

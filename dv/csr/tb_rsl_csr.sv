@@ -192,6 +192,9 @@ module tb_rsl_csr #(
   logic inject_proxy_only;
   logic idle_in_frame;
   logic finish_now;
+  logic pulse_read;
+  logic pulse_write;
+  logic pulse_overflow;
   logic busy;
   int countdown;
   int flush_countdown;
@@ -414,6 +417,11 @@ module tb_rsl_csr #(
           lag_countdown <= idle_lag;
         end
       end
+
+      // Raise an error when told, as its unit passes it on
+      if (busy && pulse_read) read_error <= 1'b1;
+      if (busy && pulse_write) write_error <= 1'b1;
+      if (busy && pulse_overflow) overflow <= 1'b1;
 
       // Finish the frame when told
       if (busy && !flush && finish_now) begin
@@ -1323,6 +1331,99 @@ module tb_rsl_csr #(
     expect_result(600, CODE_OK, 0, 0, "abort meets completion");
     axil_write(IRQ_STATUS, 32'h7);
     finish_test("abort in the cycle the frame completes");
+  endtask
+
+  // Events of the units and an abort or stop, each placed by the cycle in which it arrives
+  // at the ports, against a CONTROL write that takes effect in cycle X: the frame header's B
+  // (frame_done two cycles later), an R beat with SLVERR (read_error two cycles later), a B
+  // with SLVERR (write_error one cycle later) and the slice that overflows (overflow one
+  // cycle later). Offsets count from X, NONE leaves an event out. The first event decides,
+  // in the order read error, write error, overflow, completion, abort or stop.
+  localparam int NONE = -100;
+  int event_rows = 0;
+
+  task automatic test_event_order(input string name, input logic [31:0] control,
+                                  input int done_at, input int read_at, input int write_at,
+                                  input int overflow_at, input int code, input bit proxy = 0);
+    localparam int X = 8;
+    bit seen;
+    bit took_effect;
+    bit main_done;
+    int tag;
+    int main_number;
+    logic [31:0] status;
+    $display("test %s", name);
+    tag = 3100 + event_rows;
+    event_rows++;
+    frame_cycles = 1_000_000;
+    flush_cycles = 3;
+    if (proxy) submit(make_proxy_descriptor(128, 64, 0, 2, tag));
+    else submit(make_descriptor(128, 64, 0, 10, 2, tag));
+    wait_frame_start(200, seen);
+    main_number = frame_number;
+    wait_cycles(5);
+
+    // Park the control write behind an unanswered write, then release it into cycle X
+    awaddr  = IRQ_ENABLE;
+    wdata   = 0;
+    wstrb   = 4'hF;
+    awvalid = 1'b1;
+    wvalid  = 1'b1;
+    bready  = 1'b0;
+    @(posedge clk);
+    while (!(awready && wready)) @(posedge clk);
+    #1;
+    awaddr = CONTROL;
+    wdata  = control;
+    @(posedge clk);
+    while (!(awready && wready)) @(posedge clk);
+    #1;
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    took_effect = 0;
+    for (int c = 0; c < X + 8; c++) begin
+      @(negedge clk);
+      if (c == X && u_dut.write_go && u_dut.write_word == CONTROL[11:2]) took_effect = 1;
+      bready = (c >= X - 1) && (c <= X + 1);
+      finish_now = (done_at != NONE) && (c == X + done_at + 1);
+      pulse_read = (read_at != NONE) && (c == X + read_at + 1);
+      pulse_write = (write_at != NONE) && (c == X + write_at);
+      pulse_overflow = (overflow_at != NONE) && (c == X + overflow_at);
+    end
+    finish_now = 1'b0;
+    pulse_read = 1'b0;
+    pulse_write = 1'b0;
+    pulse_overflow = 1'b0;
+    bready = 1'b0;
+    if (!took_effect) begin
+      $display("FAIL: %s: the control write did not take effect in cycle %0d", name, X);
+      errors++;
+    end
+
+    // Read the result, or give up on the descriptor
+    wait_result(60);
+    axil_read(STATUS, status);
+    if (!status[3]) begin
+      $display("FAIL: %s: no result, status %h", name, status);
+      errors++;
+      reset_block();
+    end else if (proxy) begin
+      // The main pass completed when its completion came first, or with the abort or stop,
+      // and not with an error
+      main_done = (done_at != NONE) && (done_at <= 0) && (code == CODE_ABORTED);
+      if (main_done) begin
+        expect_proxy_result(tag, code, 1, 0, 1, 32'h3000 + 32'(main_number), 0, name);
+      end else begin
+        expect_proxy_result(tag, code, 0, 0, 0, 0, 0, name);
+      end
+    end else begin
+      expect_result(tag, code, code == CODE_OK, 32'h3000 + 32'(main_number), name);
+    end
+    if (control[1]) axil_write(CONTROL, 32'h0);
+    axil_write(IRQ_STATUS, 32'h7);
+    wait_cycles(5);
+    expect_read(STATUS, 32'h1, "idle after the descriptor");
+    finish_test(name);
   endtask
 
   task automatic test_stop_active();
@@ -2905,9 +3006,10 @@ module tb_rsl_csr #(
         continue;
       end
 
-      // Classify the event against the main done and the proxy start. Stop acts from the
-      // cycle after its write, abort in the cycle of its write.
-      event_cycle += stop;
+      // Classify the event against the main pass's completion and the proxy start, by their
+      // cycles at the ports: abort and stop in the cycle of their write, the completion two
+      // cycles before frame_done
+      if (done_cycle >= 0) done_cycle -= 2;
       in_load = 0;
       foreach (load_cycles[i]) begin
         if (load_cycles[i] == event_cycle) in_load = 1;
@@ -3285,6 +3387,9 @@ module tb_rsl_csr #(
     done_on_control = 1'b0;
     idle_in_frame = 1'b0;
     finish_now = 1'b0;
+    pulse_read = 1'b0;
+    pulse_write = 1'b0;
+    pulse_overflow = 1'b0;
     count_source = 0;
     region_active = '0;
     staged_alpha_addr = 0;
@@ -3323,6 +3428,33 @@ module tb_rsl_csr #(
     test_flush(CODE_ABORTED, "abort");
     test_abort_idle();
     test_abort_at_done();
+    test_event_order("abort in the cycle the frame completes", 32'h1, 0, NONE, NONE, NONE,
+                     CODE_OK);
+    test_event_order("abort one cycle after the frame completes", 32'h1, -1, NONE, NONE, NONE,
+                     CODE_OK);
+    test_event_order("abort one cycle before the frame completes", 32'h1, 1, NONE, NONE, NONE,
+                     CODE_ABORTED);
+    test_event_order("stop in the cycle the frame completes", 32'h2, 0, NONE, NONE, NONE, CODE_OK);
+    test_event_order("stop one cycle before the frame completes", 32'h2, 1, NONE, NONE, NONE,
+                     CODE_ABORTED);
+    test_event_order("abort with a read error of the same cycle", 32'h1, NONE, 0, NONE, NONE,
+                     CODE_READ_ERROR);
+    test_event_order("abort one cycle after a read error", 32'h1, NONE, -1, NONE, NONE,
+                     CODE_READ_ERROR);
+    test_event_order("abort one cycle before a read error", 32'h1, NONE, 1, NONE, NONE,
+                     CODE_ABORTED);
+    test_event_order("abort with a write error of the same cycle", 32'h1, NONE, NONE, 0, NONE,
+                     CODE_WRITE_ERROR);
+    test_event_order("stop with a write error of the same cycle", 32'h2, NONE, NONE, 0, NONE,
+                     CODE_WRITE_ERROR);
+    test_event_order("abort with an overflow of the same cycle", 32'h1, NONE, NONE, NONE, 0,
+                     CODE_OVERFLOW);
+    test_event_order("read and write error of the same cycle", 32'h0, NONE, 0, 0, NONE,
+                     CODE_READ_ERROR);
+    test_event_order("write error one cycle before a read error", 32'h0, NONE, 1, 0, NONE,
+                     CODE_WRITE_ERROR);
+    test_event_order("write error on the response of the frame header", 32'h0, 0, NONE, 0, NONE,
+                     CODE_WRITE_ERROR);
     test_stop_active();
     test_pop_empty();
     test_activity();
@@ -3359,6 +3491,16 @@ module tb_rsl_csr #(
     test_proxy_pass_error(CODE_OVERFLOW, 0, "overflow in the proxy pass");
     test_proxy_pass_error(CODE_ABORTED, 0, "abort in the proxy pass");
     test_proxy_pass_error(CODE_ABORTED, 1, "stop in the proxy pass");
+    test_event_order("abort in the cycle the main pass completes", 32'h1, 0, NONE, NONE, NONE,
+                     CODE_ABORTED, 1);
+    test_event_order("abort one cycle after the main pass completes", 32'h1, -1, NONE, NONE, NONE,
+                     CODE_ABORTED, 1);
+    test_event_order("abort one cycle before the main pass completes", 32'h1, 1, NONE, NONE, NONE,
+                     CODE_ABORTED, 1);
+    test_event_order("stop in the cycle the main pass completes", 32'h2, 0, NONE, NONE, NONE,
+                     CODE_ABORTED, 1);
+    test_event_order("write error and abort as the main pass completes", 32'h1, 0, NONE, 0, NONE,
+                     CODE_WRITE_ERROR, 1);
     test_proxy_cancel(0, "abort around the end of the main pass");
     test_proxy_cancel(1, "stop around the end of the main pass");
     test_proxy_busy();
