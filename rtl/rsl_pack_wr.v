@@ -543,8 +543,8 @@ module rsl_pack_wr #(
       (outstanding_reg == {OUTSTANDING_W{1'b0}});
   assign write_error = write_error_reg;
 
-  // AXI outputs
-  assign m_axi_awvalid = aw_valid_reg;
+  // AXI outputs, each VALID low while reset is high, also in its first cycle
+  assign m_axi_awvalid = aw_valid_reg && !rst;
   assign m_axi_awaddr = aw_addr_reg;
   assign m_axi_awlen   = (RATIO == 1) ? {3'd0, aw_beats_reg} - 8'd1 : {2'd0, aw_beats_reg, 1'b0} - 8'd1;
   assign m_axi_awsize = AXI_SIZE;
@@ -552,7 +552,7 @@ module rsl_pack_wr #(
   assign m_axi_awid = 4'd0;
   assign m_axi_awcache = CACHE_MODIFIABLE;
   assign m_axi_awprot = 3'd0;
-  assign m_axi_wvalid = w_valid_reg;
+  assign m_axi_wvalid = w_valid_reg && !rst;
   assign m_axi_wdata = w_data_reg;
   assign m_axi_wstrb = w_strb_reg;
   assign m_axi_wlast = w_last_reg;

@@ -74,9 +74,10 @@ module rsl_fetch_chk #(
   assert property (@(posedge clk) disable iff (rst) m_axi_arvalid |->
       int'(m_axi_araddr[11:0]) % BEAT_BYTES == 0);
 
-  // No VALID while in reset
+  // No VALID, and no RREADY, while in reset
   a_reset_quiet :
-  assert property (@(posedge clk) rst |-> !m_axi_arvalid && !m_row_valid && !m_alpha_valid);
+  assert property (@(posedge clk) rst |->
+      !m_axi_arvalid && !m_axi_rready && !m_row_valid && !m_alpha_valid);
 
   // Beats arrive for issued bursts only, and rlast ends each burst
   always @(posedge clk) begin

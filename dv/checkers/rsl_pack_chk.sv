@@ -206,6 +206,10 @@ module rsl_pack_chk (
     end
   end
 
+  // No write VALID while in reset, also in its first cycle
+  a_reset_quiet :
+  assert property (@(posedge clk) rst |-> !m_axi_awvalid && !m_axi_wvalid);
+
   // A frame completes only with every slice
   a_done_complete :
   assert property (@(posedge clk) disable iff (rst || flush)

@@ -81,6 +81,10 @@ module rsl_pack_wr_chk #(
   assign aw_done = m_axi_awvalid && m_axi_awready;
   assign w_done  = m_axi_wvalid && m_axi_wready;
 
+  // No VALID while in reset, also in its first cycle
+  a_reset_quiet :
+  assert property (@(posedge clk) rst |-> !m_axi_awvalid && !m_axi_wvalid);
+
   // Requests held until accepted
   a_aw_hold :
   assert property (@(posedge clk) disable iff (rst) m_axi_awvalid && !m_axi_awready |=>

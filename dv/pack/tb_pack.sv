@@ -808,6 +808,52 @@ module tb_pack;
     errors = 0;
   endtask
 
+  // Reset in a cycle in which a write address, or a write data beat, waits for its READY:
+  // AWVALID and WVALID are low in every cycle with rst high, the first one included
+  task automatic run_reset_held(string name, bit data_side, longint out, longint index);
+    int cycles = 0;
+    int bad = 0;
+    bit found = 0;
+    make_frame(40, 300);
+    start_frame(40, out, index, 32'hFFFF_FFFF);
+    stall_pct = 97;
+    fork
+      drive_info();
+      drive_words();
+    join_none
+    while (!found && cycles < 100000) begin
+      @(negedge clk);
+      cycles++;
+      found = data_side ? (wvalid && !wready) : (awvalid && !awready);
+    end
+    if (found) begin
+      rst = 1'b1;
+      for (int c = 0; c < 2; c++) begin
+        #1;
+        if (awvalid || wvalid) begin
+          $display("ERROR: AWVALID %0d and WVALID %0d in cycle %0d with rst high", awvalid,
+                   wvalid, c);
+          bad++;
+        end
+        @(negedge clk);
+      end
+      rst = 1'b0;
+    end
+    disable fork;
+    info_valid = 1'b0;
+    word_valid = 1'b0;
+    stall_pct  = 10;
+    repeat (2) @(posedge clk);
+    if (found && bad == 0 && idle) begin
+      $display("PASS %s: reset %0d cycles into the frame", name, cycles);
+      passed++;
+    end else begin
+      $display("FAIL %s: held %0s found %0d, %0d cycles with a VALID in reset, idle %0d", name,
+               data_side ? "W" : "AW", found, bad, idle);
+      failed++;
+    end
+  endtask
+
   // A frame of the given picture, progressive or interlaced, with the slice counts of the
   // interface document. A nonzero want_slices is checked against the count and data offset.
   task automatic run_geometry(string name, int width, int height, int slice_log2, bit interlaced,
@@ -885,6 +931,9 @@ module tb_pack;
                  0, 512, 1184);
     run_geometry("interlaced_alpha", 640, 48, 1, 1, 1, 200, 40'h10_0013_0FE0, 40'h20_0011_0000,
                  300);
+    run_reset_held("reset_aw_held", 0, 40'h10_0013_8000, 40'h20_0011_8000);
+    run_reset_held("reset_w_held", 1, 40'h10_0013_C000, 40'h20_0011_C000);
+    run_frame("after_reset", 16, 100, 40'h10_0013_E000, 40'h20_0011_E000);
     // Proxy picture bursts beside the bitstream
     proxy_lines = 24;
     proxy_base  = 40'h30_0000_0F00;
