@@ -12,7 +12,7 @@ progress: depth 40
 reach: mode cover
 reach: depth 45
 reach_progress: mode cover
-reach_progress: depth 40
+reach_progress: depth 45
 
 [engines]
 proof: smtbmc bitwuzla

@@ -253,6 +253,84 @@ module rsl_csr_formal #(
   assert property (@(posedge clk) rst || !started_reg ||
       posted_reg - popped_reg == 16'(u_dut.result_level));
 
+  // Events by their cycle at the ports, each seen two cycles later: read error and completion
+  // as they come, write error and overflow one cycle later, abort two cycles after its write
+  // while a descriptor is busy, stop one cycle after the stop register. The first event
+  // decides, errors in their order ahead of the completion, the completion ahead of an abort
+  // or stop.
+  logic [1:0] abort_past_reg;
+  logic [1:0] control_past_reg;
+  logic       write_error_past_reg;
+  logic       overflow_past_reg;
+  logic       stop_past_reg;
+  logic       port_error;
+  logic [3:0] port_code;
+  logic       port_cancel;
+  logic       running;
+  logic       control_event;
+
+  assign control_event = u_dut.abort_write || u_dut.stop_write;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      abort_past_reg       <= 2'b00;
+      control_past_reg     <= 2'b00;
+      write_error_past_reg <= 1'b0;
+      overflow_past_reg    <= 1'b0;
+      stop_past_reg        <= 1'b0;
+    end else begin
+      abort_past_reg <= {abort_past_reg[0], u_dut.abort_write && (u_dut.active || proxy_load)};
+      control_past_reg     <= {control_past_reg[0], control_event};
+      write_error_past_reg <= write_error;
+      overflow_past_reg    <= overflow;
+      stop_past_reg        <= u_dut.u_regs.stop_reg;
+    end
+  end
+
+  assign port_error = read_error || write_error_past_reg || overflow_past_reg;
+  assign port_code = read_error ? 4'd1 : write_error_past_reg ? 4'd2 : overflow_past_reg ? 4'd3 :
+      4'd4;
+  assign port_cancel = abort_past_reg[1] || stop_past_reg;
+  assign running = u_dut.u_frame.active_reg && !u_dut.u_frame.flush_reg &&
+      !u_dut.u_frame.done_seen_reg;
+
+  a_first_error :
+  assert property (@(posedge clk) rst || !started_reg || !(running && port_error) ||
+      (u_dut.u_frame.flush_begin && u_dut.u_frame.flush_cause == port_code));
+  a_done_first :
+  assert property (@(posedge clk) rst || !started_reg ||
+      !(running && frame_done && !port_error) || !u_dut.u_frame.flush_begin);
+  a_cancel_flush :
+  assert property (@(posedge clk) rst || !started_reg ||
+      !(running && !frame_done && !port_error && port_cancel) ||
+      (u_dut.u_frame.flush_begin && u_dut.u_frame.flush_cause == 4'd4));
+  a_flush_cause :
+  assert property (@(posedge clk) rst || !started_reg || !u_dut.u_frame.flush_begin ||
+      (running && (port_error || (!frame_done && port_cancel))));
+
+  // No abort or stop in the last three cycles before the proxy pass starts, and one that
+  // reaches the load two cycles late ends it
+  a_proxy_start_clean :
+  assert property (@(posedge clk) rst || !started_reg || !u_dut.proxy_start ||
+      (!control_event && control_past_reg == 2'b00 && !u_dut.u_regs.stop_reg));
+  a_proxy_load_cancel :
+  assert property (@(posedge clk) rst || !started_reg || !(proxy_load && port_cancel) ||
+      u_dut.proxy_cancel_load);
+
+  // A submit waits while the head is loaded and checked, until the cycle it leaves the queue
+  a_submit_after_load :
+  assert property (@(posedge clk) rst || !started_reg || !u_dut.submit_write ||
+      !(start_state == START_LOAD || start_state == START_PROXY_CHECK ||
+        (start_state == START_CHECK && !u_dut.u_queue.check_end)));
+
+  // Reach a completion, and a flush for each cause, in the cycle of an abort that the
+  // completion or the error comes before
+  c_done_with_abort :
+  cover property (@(posedge clk) !rst && running && frame_done && abort_past_reg[1]);
+  c_error_with_abort :
+  cover property (@(posedge clk) !rst && running && read_error && write_error_past_reg &&
+      abort_past_reg[1]);
+
   // A held write takes effect within WRITE_LIMIT cycles, a read is accepted within READ_LIMIT
 `ifdef WRITE_PROGRESS
   a_write_progress :
@@ -375,6 +453,20 @@ module rsl_csr_formal #(
        (read_wait_reg <= r_wait_reg + 8'd2 && 32'(r_wait_reg) <= RESPONSE_WAIT)));
   l_b_wait :
   assert property (@(posedge clk) rst || !started_reg || 32'(b_wait_reg) <= RESPONSE_WAIT);
+
+  // The delays of the block match those of the events above, and a proxy load that goes on
+  // has seen no abort or stop
+  l_event_delays :
+  assert property (@(posedge clk) rst || !started_reg ||
+      (abort_past_reg == u_dut.u_regs.abort_delay_reg &&
+       stop_past_reg == u_dut.u_regs.stop_delay_reg &&
+       write_error_past_reg == u_dut.u_frame.write_error_reg &&
+       overflow_past_reg == u_dut.u_frame.overflow_reg));
+  l_proxy_load_quiet :
+  assert property (@(posedge clk) rst || !started_reg || !proxy_load ||
+      u_dut.u_queue.check_count_reg == '0 ||
+      (!u_dut.u_regs.stop_reg && !control_past_reg[0] &&
+       (u_dut.u_queue.check_count_reg == 3'd1 || !control_past_reg[1])));
 
   genvar entry;
   generate

@@ -186,6 +186,10 @@ module rsl_fetch_rd_formal #(
     ar_len_reg     <= m_axi_arlen;
   end
 
+  // No ARVALID and no RREADY while in reset, its first cycle included
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst || (!m_axi_arvalid && !m_axi_rready));
+
   // Every beat taken is written once, with its own data, one cycle later
   a_beat_kept :
   assert property (@(posedge clk) rst || !u_dut.beat_valid_reg || beat_write);

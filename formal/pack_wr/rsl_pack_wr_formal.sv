@@ -207,6 +207,10 @@ module rsl_pack_wr_formal #(
 
   assign aw_end = {1'b0, m_axi_awaddr[11:0]} + 13'(BEAT_BYTES) * ({5'd0, m_axi_awlen} + 13'd1);
 
+  // No VALID while in reset, its first cycle included
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst || (!m_axi_awvalid && !m_axi_wvalid));
+
   // Beats of each burst in AW order, WLAST on the last
   a_w_after_aw :
   assert property (@(posedge clk) rst || !m_axi_wvalid || aw_pending_reg != '0);
