@@ -1027,7 +1027,8 @@ Requests that meet
      - Both take effect and the count is unchanged. This holds also when the
        queue was full, so that submit is accepted
    * - Submit while the head is being loaded
-     - The write waits until the load is done, then takes effect
+     - The write waits until the head has been loaded and checked, then
+       takes effect
    * - Result pop in the cycle a result is pushed
      - Both take effect. A pop of an empty FIFO in that cycle is an error
        (ERROR bit 1) and removes nothing, so the pushed result stays
