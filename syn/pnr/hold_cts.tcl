@@ -1,8 +1,9 @@
 # Hold repair after the clock tree, with a larger buffer budget
 
 # Repair with the stock margins, in up to four rounds of HOLD_BUFFER_PERCENT of the
-# instances each. A slice buffer bank has few instances beside its macros, and each of its
-# 400 input bits needs 100 to 160 ps of hold delay at BC, far past the default 20%. The
+# instances each. A slice buffer bank or the alpha group buffer has few instances beside
+# its macros, and each input bit that writes a macro needs about 100 to 160 ps of hold
+# delay at BC, far past the default 20%. The
 # repair stops a round with an error when it reaches its buffer count, so each round is
 # caught and the next one starts from the larger instance count.
 estimate_parasitics -placement
