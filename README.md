@@ -518,7 +518,29 @@ neighbouring blocks compose at BC whatever their insertion delays are.
 The rows of the tables below whose commit is 3c2bea8 or later were laid
 out on this SDC. Every other row was laid out on the earlier one, which set
 2,780 ps, a minimum input delay of 278 ps and a minimum output delay of 0,
-and does not sign off a block on the current constraints. A block of up to 70,000 cells after synthesis is
+and does not sign off a block on the current constraints.
+
+These blocks were laid out on the current constraints, with syn/config.mk
+of the commit named, on RTL that is that of this tree. Hold buffers are the
+count inserted at the clock tree and after global routing.
+
+| Block | Commit | Cells after layout | Setup WNS at WC (ps) | Hold WNS at BC (ps) | Power at WC (mW) | Hold buffers | Result | Run time |
+|---|---|---|---|---|---|---|---|---|
+| rsl_code | 3c2bea8 | 2,995 | +1088 | +11 | 0.156 | 195 | pass, all 157 flops with clip activity | 8 min on 2 threads |
+| rsl_alpha_token | 3c2bea8 | 6,123 | +1303 | +6 | 0.597 | 846 | pass, 817 of 821 flops with clip activity | 13 min on 2 threads |
+| rsl_fifo:WIDTH=288,DEPTH=4 | 3c2bea8 | 6,636 | +955 | +0 | 0.773 | 299 | pass, 1,161 of 1,163 flops with clip activity | 13 min on 2 threads |
+| rsl_tokenize | 3c2bea8 | 7,772 | +1176 | +3 | 0.758 | 1,415 | pass, all 888 flops with clip activity | 17 min on 2 threads |
+| rsl_pwr | 2f5a157 | 6,691 | +626 | +17 | 0.703 | 321 | pass on the second attempt, with hold repaired at a 40 ps margin. The first, at 20 ps, ended with -1 ps at the output gate_en[16] | 20 min on 2 threads |
+| rsl_alpha_chain | 3c2bea8 | 9,152 | +1159 | +4 | 0.649 | 842 | pass, all 867 flops with clip activity | 25 min on 2 threads |
+| rsl_alpha_word | 3c2bea8 | 9,949 | +1052 | +5 | 0.549 | 1,116 | pass, all 573 flops with clip activity | 44 min on 2 threads |
+| rsl_alpha_pack | 3c2bea8 | 11,805 | +1003 | +3 | 0.537 | 938 | pass, all 594 flops with clip activity | 50 min on 2 threads |
+| rsl_sbuf_bank | c379539 | 7,237 | +1226 | +7 | 13.623 | 4,742 | pass on the third run, with hold repaired in rounds by syn/pnr/hold_cts.tcl. The first stopped at the clock tree at the repair's buffer limit (-45 ps left), and the second at a buffer budget that the repair does not take | 48 min on 1 thread |
+| rsl_sbuf_bank3 | b510524 | | | | | about 7,000 | miss after two attempts: at 40% and at 25% utilization hold repair at the clock tree placed its buffers, but detailed placement found no site for some of them beside the macro pins | 6 min each to the clock tree |
+| rsl_alpha_buf | 3c2bea8 | | | | | 3,593 | first attempt stopped at the clock tree at the repair's buffer limit, hold WNS -96 ps at the write data of a group RAM. It now repairs in rounds, not run yet | 4 min to the clock tree |
+
+Every row that passes has no router DRC violation and every net routed.
+Power takes the activity of the clips described below. The other blocks of
+both tables have not been laid out on the current constraints. A block of up to 70,000 cells after synthesis is
 laid out whole. A larger unit is taken by its sub-modules, and so are
 rsl_sbuf (about 66,000 cells), whose parts were signed off while the limit
 was 40,000, and rsl_alpha (68,604), whose global routing overflowed at its
