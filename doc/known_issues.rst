@@ -218,7 +218,22 @@ here. A release has none of the feature or corruption entries.
        so the next register write waits two cycles longer, and the proxy
        pass starts 8 cycles after the main pass completes while its derived
        geometry settles. A descriptor without the bit is unchanged.
-   * - Layout (``make pnr``)
+   * - Layout on the current constraints
+     - The SDC now sets 2,776 ps and hold budgets of 139 ps on every port
+       (README, Layout). Nine blocks pass on it: rsl_code, rsl_alpha_token,
+       rsl_fifo:WIDTH=288,DEPTH=4, rsl_tokenize, rsl_pwr (second attempt),
+       rsl_alpha_chain, rsl_alpha_word, rsl_alpha_pack and rsl_sbuf_bank.
+       rsl_sbuf_bank3 is a miss after two attempts, because the hold buffers
+       on the write data of its macros found no site beside the macro pins
+       at 40% or at 25% utilization. rsl_alpha_buf stopped at the clock tree
+       in its first attempt (hold WNS -96 ps at a group RAM's write data).
+       Blocks whose inputs write RAM macros directly need 100 to 160 ps of
+       hold delay per input bit at this budget. A register stage in front of
+       the macro ports, or a larger budget on those ports alone, would remove
+       the chains. Every other block, rsl_csr and rsl_pack_wr with their
+       changed RTL among them, has not been laid out on these constraints,
+       and neither ``make synth`` nor the netlist tests have run on them.
+   * - Layout on the earlier constraints (``make pnr``)
      - Every block passes on the RTL before the proxy stream, as the
        README's Layout section lists, and rsl_pwr passes on the proxy RTL.
        rsl_fetch on the proxy RTL (39,961 cells) is a miss after two
