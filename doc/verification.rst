@@ -650,6 +650,46 @@ example ``make test-top TB_VARIANT=axi128 TB_SET=checkers``).
        without strobes, which queues nothing
      - ``proxy_strobes``
 
+Requests that meet
+------------------
+
+These tests place a request in an exact cycle relative to another event at
+the ports and sweep it over the cycles around that event. The memory models
+can hold a chosen write response or the read beat that carries an error
+until a given cycle and record the cycle of its handshake, and each test
+fails unless the intended alignment was reached. Each ends with a normal
+frame. They run in the ``ci``, ``long`` and ``lanes3`` sets, and the set
+``meet`` selects them alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 75 25
+
+   * - Case
+     - Test
+   * - Abort, then stop, taking effect from one cycle before to two cycles
+       after the last B handshake of a 48 x 32 frame. Code 4 before it,
+       code 0 with a valid index from it on
+     - ``meet_done_abort``
+   * - The same at the main pass of a proxy descriptor. From the last B on,
+       code 4 with bits 4 and 6 set, the main frame's size, and no read of
+       the proxy pass
+     - ``meet_done_proxy``
+   * - Abort or stop around an R beat with SLVERR, and around a B response
+       with SLVERR
+     - ``meet_read_abort``, ``meet_write_abort``
+   * - A read error one cycle before, in and one cycle after the cycle of a
+       write error
+     - ``meet_read_write``
+   * - A SUBMIT that would take effect 3 to 13 cycles after the head of a
+       full queue starts to load. It waits, and all nine descriptors are
+       coded
+     - ``meet_submit_load``
+   * - Reset raised while AWVALID or WVALID waits, for one and two cycles.
+       No VALID of a master and no READY or VALID of the slave is high at
+       any edge with rst high
+     - ``meet_reset_write``
+
 Three-lane build
 ----------------
 
