@@ -2074,7 +2074,12 @@ netlist as for the module in which the three were local parameters.
      - Results are posted and popped in submit order, exactly one per
        accepted descriptor, and never while the result FIFO is full. With
        every response taken within 2 cycles, a read is accepted within 8
-       cycles.
+       cycles. Of the events at the ports (read error, write error,
+       overflow, completion, abort and stop), the first one by its port
+       cycle decides the result, errors of one cycle in that order ahead of
+       the completion and the completion ahead of an abort or stop. An abort
+       or stop during the proxy load ends the proxy pass, and a SUBMIT waits
+       while the head is loaded and checked.
      - smtbmc bitwuzla, k-induction depth 2
      - 55 s
      - The queue RAM keeps only the tag of each entry and the descriptor
@@ -2082,7 +2087,7 @@ netlist as for the module in which the three were local parameters.
    * - ``csr_progress``
      - With every response taken within 2 cycles, a held AXI4-Lite write
        takes effect within 24 cycles.
-     - smtbmc bitwuzla, bmc depth 40
+     - smtbmc bitwuzla, bmc depth 40 (its cover task at depth 45)
      - 86 s
      - Bounded: only the first 40 cycles after reset are checked
    * - ``csr_check_alpha``
