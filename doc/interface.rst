@@ -263,6 +263,12 @@ Ports
      - 1
      - Level interrupt, high while any enabled interrupt status bit is set
 
+The units are laid out against these port budgets at 360 MHz: an input
+arrives at most 30% of the period and at least 5% of the period
+(139 ps) after the clock edge, and an output changes no earlier than 139 ps
+after the edge and settles within 70% of the period. Your interconnect must
+keep to the same budgets.
+
 AXI behaviour
 -------------
 
