@@ -821,7 +821,7 @@ places them in two rows of three facing pairs on the 311.4 um die, luma
 and Cr at the bottom and Cb and alpha at the top, each flipped so that its
 clock and control pins face the core across a 28 um channel. The clock
 tree is still 834 ps deep at WC after CTS (612 and 677 ps after routing),
-against the 278 ps minimum input delay of the SDC, so hold repair at the
+against the 278 ps minimum input delay of the earlier SDC, so hold repair at the
 clock tree places 9,612 buffers, 4,215 of them on the input nets, 2,734 in
 u_rd (the R data register and its flags) and about 2,340 in the four
 walkers (their configuration inputs). Registering the R channel and the
