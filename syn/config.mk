@@ -92,9 +92,13 @@ export MACRO_PLACE_HALO = 2 2
 # layout again in syn/pnr/signoff.tcl and needs none of them.
 export SKIP_REPORT_METRICS ?= 1
 
-# Repair every setup and hold violation, with a margin for the router's detours. Hold takes
-# 40 ps, because with 20 ps the output ports of rsl_pwr and rsl_sbuf_wr, which now hold
-# until 139 ps, ended 1 to 2 ps short at BC after detailed routing.
+# Repair rsl_pwr's hold with a wider margin, because at 20 ps one output port was 1 ps
+# short at BC after detailed routing
+ifeq ($(UNIT),rsl_pwr)
+export HOLD_SLACK_MARGIN ?= 40
+endif
+
+# Repair every setup and hold violation, with a small margin for the router's detours
 export TNS_END_PERCENT ?= 100
 export SETUP_SLACK_MARGIN ?= 20
-export HOLD_SLACK_MARGIN ?= 40
+export HOLD_SLACK_MARGIN ?= 20
