@@ -223,6 +223,9 @@ here. A release has none of the feature or corruption entries.
        (README, Layout). Nine blocks pass on it: rsl_code, rsl_alpha_token,
        rsl_fifo:WIDTH=288,DEPTH=4, rsl_tokenize, rsl_pwr (second attempt),
        rsl_alpha_chain, rsl_alpha_word, rsl_alpha_pack and rsl_sbuf_bank.
+       rsl_sbuf_wr is a miss after two attempts: with a 20 ps hold margin
+       its write data outputs ended 2 ps short at BC after routing, and with
+       40 ps the repair reached its buffer limit at the clock tree.
        rsl_sbuf_bank3 is a miss after two attempts, because the hold buffers
        on the write data of its macros found no site beside the macro pins
        at 40% or at 25% utilization. rsl_alpha_buf stopped at the clock tree
