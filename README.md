@@ -536,6 +536,7 @@ count inserted at the clock tree and after global routing.
 | rsl_alpha_pack | 3c2bea8 | 11,805 | +1003 | +3 | 0.537 | 938 | pass, all 594 flops with clip activity | 50 min on 2 threads |
 | rsl_sbuf_bank | c379539 | 7,237 | +1226 | +7 | 13.623 | 4,742 | pass on the third run, with hold repaired in rounds by syn/pnr/hold_cts.tcl. The first stopped at the clock tree at the repair's buffer limit (-45 ps left), and the second at a buffer budget that the repair does not take | 48 min on 1 thread |
 | rsl_sbuf_wr | 3c2bea8, a8ddda0 | 12,700 | +594 | -2 | 1.175 | 1,416 | miss after two attempts. The first, with a 20 ps hold margin, ended with -2 ps at BC at the output wr_data[106] after detailed routing. The second, with a 40 ps margin, stopped at the clock tree at the repair's buffer limit with -23 ps left at wr_ce[1] | 52 min on 2 threads, then 7 min to the clock tree |
+| rsl_csr | ffed9a8 | 30,324 after synthesis | +624 after global routing | +25.5 after global routing | | 1,019 | through global routing only, on this tree's rsl_csr RTL (the event order at the ports and the submit during the head's load). Its detailed route was not run, because it needs most of the machine and the CI run held it. The slacks are from `make pnr-stage`, with the wires estimated from global routing | 15 min to global routing on 2 threads |
 | rsl_sbuf_bank3 | b510524 | | | | | about 7,000 | miss after two attempts: at 40% and at 25% utilization hold repair at the clock tree placed its buffers, but detailed placement found no site for some of them beside the macro pins | 6 min each to the clock tree |
 | rsl_alpha_buf | 3c2bea8 | | | | | 3,593 | first attempt stopped at the clock tree at the repair's buffer limit, hold WNS -96 ps at the write data of a group RAM. It now repairs in rounds, not run yet | 4 min to the clock tree |
 
