@@ -233,8 +233,11 @@ here. A release has none of the feature or corruption entries.
        Blocks whose inputs write RAM macros directly need 100 to 160 ps of
        hold delay per input bit at this budget. A register stage in front of
        the macro ports, or a larger budget on those ports alone, would remove
-       the chains. Every other block, rsl_csr and rsl_pack_wr with their
-       changed RTL among them, has not been laid out on these constraints,
+       the chains. rsl_csr, whose RTL changed, has been through global
+       routing only (+624 ps setup at WC and +25 ps hold at BC with
+       estimated wires). Every other block, rsl_pack_wr with its changed
+       reset of AWVALID and WVALID among them, has not been laid out on
+       these constraints,
        and neither ``make synth`` nor the netlist tests have run on them.
    * - Layout on the earlier constraints (``make pnr``)
      - Every block passes on the RTL before the proxy stream, as the
