@@ -32,7 +32,9 @@ coverage:
 	for test in $$(awk '!/^#/ && $$2 ~ /(^|,)ci(,|$$)/ {print $$1}' dv/tb/tests.txt); do \
 	  file=$(call tb_dir,default)/logs-ci/$$test.dat; \
 	  if [ -s $$file ]; then files="$$files $$file"; \
-	  else echo "coverage: no data from top-level test $$test"; missing=1; fi; \
+	  elif [[ " $(TB_KNOWN_FAIL) " != *" default:$$test "* ]]; then \
+	    echo "coverage: no data from top-level test $$test"; missing=1; \
+	  fi; \
 	done; \
 	for set in $(TB_LANES_SETS); do \
 	  for test in $$(awk -v set=$$set '!/^#/ && index("," $$2 ",", "," set ",") {print $$1}' dv/tb/tests.txt); do \
