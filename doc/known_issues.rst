@@ -187,6 +187,14 @@ here. A release has none of the feature or corruption entries.
        the 8-core time on a free machine. A CI run whose cores are shared at equal weight
        with other work took longer than 120 minutes, and ``chain_lanes24``
        then passed its task limit, so the run needs the machine to itself.
+       The tree with the tests of requests that meet, the register traffic
+       tests and the scale tests (13 more tests in ``ci`` and ``lanes3``,
+       three more in every build's ``builds`` set, and longer csr unit tests
+       and proofs) reached coverage after 2,540 s on 8 cores on a clean
+       clone of commit c842923, beside a layout on 2 to 4 cores. Its
+       coverage step failed on the missing data of the scale tests, which
+       are known failures, and passed after the fix of commit 6fe3595 on the
+       same data. Its 2-core time has not been measured.
    * - Write master proof depth
      - At the shipped sizes ``pack_wr_order_axi256`` and
        ``pack_wr_order_axi128`` prove, with the proxy source, that every
