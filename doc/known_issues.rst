@@ -18,10 +18,13 @@ here. A release has none of the feature or corruption entries.
        ``make netlist-test`` passed with rsl_alpha as a netlist on the alpha
        RTL. Laid out whole, rsl_alpha (68,604 cells) overflowed global
        routing where its token logic crowds the input pins, so it is taken
-       by its sub-modules, and all six of them pass. Of the other units that
-       alpha changed, rsl_csr, rsl_pwr, rsl_qsearch, rsl_sbuf_rd and
-       rsl_sbuf_wr pass on the RTL before the proxy stream, and so do
-       rsl_pack and rsl_fetch (README, Layout).
+       by its sub-modules. On the current constraints rsl_alpha_token,
+       rsl_alpha_chain, rsl_alpha_word and rsl_alpha_pack pass,
+       rsl_alpha_buf has not finished a layout (see Hold budgets of the
+       ports) and rsl_alpha_code has not been laid out. Of the other units
+       that alpha changed, rsl_pwr passes, rsl_sbuf_wr is a miss, and
+       rsl_csr, rsl_qsearch, rsl_sbuf_rd, rsl_pack and rsl_fetch are not
+       signed off (see Layout on the current constraints).
    * - Interlaced field scans sign-off
      - Interlaced frames code at the top level, and their tests run in
        ``make test`` on every build, bit-exact against the reference model.
@@ -29,9 +32,9 @@ here. A release has none of the feature or corruption entries.
        progressive 8K figure and the 4K60 duty are no worse than on the alpha
        RTL, ``make synth`` times the whole design with positive slack and
        ``make netlist-test`` passes with an interlaced frame in every
-       netlist-top group (README, Measured results). Every block that the
-       interlaced frames changed passes ``make pnr`` on the RTL before the
-       proxy stream, rsl_fetch included.
+       netlist-top group (README, Measured results). The blocks that the
+       interlaced frames changed are not all signed off on the current
+       constraints (see Layout on the current constraints).
    * - Field quality under the frame's rate control
      - The rate rule of the bitstream format spreads the frame's bytes over
        the slices of both fields in coded order, and unspent bytes only
@@ -90,8 +93,9 @@ here. A release has none of the feature or corruption entries.
        tests). Those ran on the RTL of commit 8fd42b8. The three-lane
        slice buffers have changed since (the readers' early buffer take and
        a loop index of rsl_sbuf_wr3), and neither ``make synth`` nor the
-       netlist tests have run on that RTL. Not every one of the build's
-       layouts has run (see Layout).
+       netlist tests have run on that RTL. None of the build's own blocks
+       signs off on the current constraints (see Layout on the current
+       constraints).
    * - Read rate of pictures narrower than a tile
      - Every line of such a picture is a short burst, and at most 16 bursts
        are in flight, so at a read latency of 200 cycles a 128 x 64 frame
@@ -158,17 +162,19 @@ here. A release has none of the feature or corruption entries.
      - The proxy codes at the top level, and its tests run in ``make test``
        on every build, bit-exact against the reference model. ``make
        synth``, every target of ``make netlist-test`` and the 8K and 4K60
-       runs pass (README, Release 1.0). ``make pnr`` passes on rsl_proxy,
-       rsl_csr and rsl_pwr on their proxy RTL and on the two FIFO blocks
-       that stand for rsl_pack. Two gaps remain. rsl_fetch on the proxy
-       RTL is a miss after two attempts (see Layout). rsl_pack grew to
-       about 114,000 cells, 103,465 of them in rsl_pack_wr, whose four
-       beat FIFOs of 16 x 256 bits hold most of them, so it is taken by
-       its FIFO blocks, and the logic beside them (the header, slice-size
-       and index logic of rsl_pack and the AXI control and small FIFOs of
-       rsl_pack_wr, about 22,000 cells) has not been laid out. A
-       hierarchical layout with the FIFO blocks as macros, or the beat
-       FIFOs in RAM macros, would cover it.
+       runs pass on commits before the changes of rsl_csr and rsl_pack_wr
+       (README, Release 1.0). On the current constraints rsl_pwr and the
+       FIFO of single-beat writes (``rsl_fifo:WIDTH=288,DEPTH=4``) pass, and
+       rsl_proxy, rsl_fetch, rsl_csr and the beat FIFOs
+       (``rsl_fifo:WIDTH=256,DEPTH=16``) are not signed off (see Layout on
+       the current constraints). rsl_pack grew to about 114,000 cells,
+       103,465 of them in rsl_pack_wr, whose four beat FIFOs of 16 x 256
+       bits hold most of them, so it is taken by its FIFO blocks, and the
+       logic beside them (the header, slice-size and index logic of
+       rsl_pack and the AXI control and small FIFOs of rsl_pack_wr, about
+       22,000 cells) has not been laid out. A hierarchical layout with the
+       FIFO blocks as macros, or the beat FIFOs in RAM macros, would cover
+       it.
    * - CI time
      - The CI run that landed commit d1c5209, on a clean clone of a 2-core
        machine, passed in 102.2 minutes (6,129 s), 18 minutes inside the
@@ -227,85 +233,63 @@ here. A release has none of the feature or corruption entries.
        pass starts 8 cycles after the main pass completes while its derived
        geometry settles. A descriptor without the bit is unchanged.
    * - Layout on the current constraints
-     - The SDC now sets 2,776 ps and hold budgets of 139 ps on every port
-       (README, Layout). Nine blocks pass on it: rsl_code, rsl_alpha_token,
-       rsl_fifo:WIDTH=288,DEPTH=4, rsl_tokenize, rsl_pwr (second attempt),
-       rsl_alpha_chain, rsl_alpha_word, rsl_alpha_pack and rsl_sbuf_bank.
-       rsl_sbuf_wr is a miss after two attempts: with a 20 ps hold margin
-       its write data outputs ended 2 ps short at BC after routing, and with
-       40 ps the repair reached its buffer limit at the clock tree.
-       rsl_sbuf_bank3 is a miss after two attempts, because the hold buffers
-       on the write data of its macros found no site beside the macro pins
-       at 40% or at 25% utilization. rsl_alpha_buf stopped at the clock tree
-       in its first attempt (hold WNS -96 ps at a group RAM's write data).
-       Blocks whose inputs write RAM macros directly need 100 to 160 ps of
-       hold delay per input bit at this budget. A register stage in front of
-       the macro ports, or a larger budget on those ports alone, would remove
-       the chains. rsl_csr, whose RTL changed, has been through global
-       routing only (+624 ps setup at WC and +25 ps hold at BC with
-       estimated wires). Every other block, rsl_pack_wr with its changed
-       reset of AWVALID and WVALID among them, has not been laid out on
-       these constraints,
-       and neither ``make synth`` nor the netlist tests have run on them.
-   * - Layout on the earlier constraints (``make pnr``)
-     - Every block passes on the RTL before the proxy stream, as the
-       README's Layout section lists, and rsl_pwr passes on the proxy RTL.
-       rsl_fetch on the proxy RTL (39,961 cells) is a miss after two
-       attempts. Its gated tree now has 4,775 sinks (4,102 before) at a
-       depth of six to seven buffers, so hold repair at the clock tree needs
-       more than 10,600 buffers on the input paths, most on the R data
-       register. The first attempt stopped at the repair's buffer limit
-       (hold WNS -123 ps). The second allowed 35% of the instances, closed
-       hold with 10,909 buffers, and then global routing ended with
-       overflow on 961 gcell edges at the die edge where ``m_axi_rdata``
-       enters. The fix is in the design: a clock tree that does not reach
-       about 800 ps, so that the input paths need no hold chains, or input
-       pins and their first flops spread over a longer edge. rsl_proxy
-       passes on its second attempt, with its eight macros placed by
-       syn/pnr/proxy_macros.tcl, but its detailed route needs the machine
-       nearly alone: on 6 threads it was ended by the out-of-memory killer
-       at 20.7 GB, and on 3 threads it peaked at 21.5 GB. rsl_csr passes on
-       its split RTL, and the two FIFO blocks of rsl_pack_wr pass (see
-       Quarter-resolution proxy sign-off for the logic of rsl_pack beside
-       them). Of the units that eqy did not decide at two lanes, the
-       sub-modules of rsl_sbuf and of rsl_rcount pass again (see Units not
-       decided by eqy). Of the blocks of the
-       three-lane build (``make pnr-lanes3``, README, Layout) rsl_sbuf_bank3,
-       rsl_tokenize, rsl_ent_word, rsl_ent_pack and the sub-modules of
-       rsl_fetch and rsl_proxy named under Three-lane fetch sign-off and
-       Three-lane proxy at the top level pass. rsl_qmul has been through
-       global routing, and rsl_sbuf_rd3 (twice), rsl_sbuf_wr3, rsl_qpre,
-       rsl_chain, rsl_fifo:WIDTH=648,DEPTH=4 and rsl_proxy_drain have not
-       been laid out, and rsl_fetch_ring is a miss after two attempts. rsl_qpre and rsl_chain
-       (about 67,000 cells) and rsl_sbuf_wr3, rsl_qmul and the two readers
-       (38,000 to 53,000) each need most of the machine's memory to route.
+     - The SDC sets a period of 2,776 ps and hold budgets of 139 ps on
+       every port (README, Layout), and only layouts of commit 3c2bea8 or
+       later sign a block off on it. Of the entries of ``PNR_BLOCKS`` and
+       ``PNR_LANES3_BLOCKS`` nine pass: rsl_sbuf_bank, rsl_code,
+       rsl_alpha_token, ``rsl_fifo:WIDTH=288,DEPTH=4``, rsl_tokenize,
+       rsl_pwr, rsl_alpha_chain, rsl_alpha_word and rsl_alpha_pack.
+       rsl_sbuf_wr is a miss after two attempts, with -2 ps of hold slack
+       at BC at a write data output as its best figure. With a 20 ps hold
+       margin its routed outputs end that short, and with 40 ps the repair
+       reaches its buffer limit at the clock tree. rsl_sbuf_bank3 and
+       rsl_alpha_buf stop at the hold repair of their macro inputs (see
+       Hold budgets of the ports). rsl_csr has been through global routing
+       only, with +624 ps of setup slack at WC and +25.5 ps of hold slack
+       at BC on estimated wires. Every other block has not been laid out on
+       these constraints, and each block of more than 30,000 cells needs
+       most of the layout machine's memory to route. rsl_fetch was a miss
+       after two attempts on the earlier constraints (proxy RTL, commit
+       e9d6e44), its best ending global routing with overflow on 961 gcell
+       edges. Its clock tree was about 800 ps deep at WC, so hold repair
+       put more than 10,600 buffers on its input paths, and their chains at
+       the R data register crowded the die edge where ``m_axi_rdata``
+       enters. The fix is in the design, a shallower tree or the input pins
+       and their first flops spread over a longer edge. The RTL of rsl_csr
+       and rsl_pack_wr changed after commit 121293e, and neither ``make
+       synth`` nor the netlist tests have run on it.
    * - Gated clock trees
-     - The gates of rsl_dct_lane (3,614 and 1,075 sinks, 317 and 298 ps of
-       insertion delay at WC) and rsl_pack (11,535 sinks, 330 ps and 24 ps of
-       skew at WC) have been through routing. That of rsl_fetch (1,956
-       sinks before the alpha plane) has now been through routing too: on
-       the RTL before the proxy stream it drives 4,102 sinks with 612 ps of
-       insertion delay and 114 ps of skew at WC, and the free-running tree
-       reaches 677 ps with 558 ps of skew. The two gates of rsl_alpha sit outside its laid-out
-       sub-modules, and were last through a clock tree when rsl_alpha was
-       laid out whole (4,912 and 2,637 sinks, 746 and 691 ps at WC). A
-       sub-module's gated clock input is timed as an ideal clock
-       in phase with the parent clock, so the parent's gate delay and the
-       skew between the two trees are not modelled.
+     - No block with a clock gate (rsl_dct_lane, rsl_fetch and rsl_proxy)
+       has been through a clock tree on the current constraints, so no
+       gated tree has figures on them. The gates of rsl_alpha and rsl_pack
+       sit outside their laid-out sub-modules and are in no layout. A
+       sub-module's gated clock input is timed as an ideal clock in phase
+       with the parent clock, so the parent's gate delay and the skew
+       between the two trees are not modelled.
    * - Hold budgets of the ports
      - The SDC gives every input a minimum delay of 139 ps and every output a
        minimum delay of -139 ps, so two laid-out neighbours compose at BC
        without a top-level hold run. No run times the assembled units for
-       hold, and the top level's clock distribution to each unit's clock port
-       is not modelled. The inputs of the slice buffer banks feed RAM
-       macros, whose hold at BC needs 100 to 160 ps more than the budget on
-       about 400 input bits, so these blocks repair hold in rounds that may
-       add more than their own instance count in buffers (syn/pnr/hold_cts.tcl).
+       hold, and the top level's clock distribution to each unit's clock
+       port is not modelled. Inputs that write RAM macros directly need 100
+       to 160 ps of hold delay per bit at BC beyond the budget, on about
+       400 input bits of a slice buffer bank. rsl_sbuf_bank,
+       rsl_sbuf_bank3 and rsl_alpha_buf therefore repair hold in rounds
+       (syn/pnr/hold_cts.tcl), which may add more buffers than the block
+       has instances. rsl_sbuf_bank passes that way. rsl_sbuf_bank3 is a
+       miss after two attempts, because at 40% and at 25% utilization
+       detailed placement finds no site beside the macro pins for some of
+       its about 7,000 hold buffers. rsl_alpha_buf has not finished a
+       layout, and with the stock repair it reached the buffer limit at the
+       clock tree with -96 ps of hold slack at a group RAM's write data. A
+       register stage in front of the macro ports, or a larger budget on
+       those ports alone, would remove the chains.
    * - Hold uncertainty
      - The SDC gives hold 20 ps of clock uncertainty and setup 50 ps. With
        50 ps on hold, repair reached its buffer limit in rsl_qsearch and
-       rsl_tokenize. rsl_csr passes hold at BC on this RTL with 2 ps to
-       spare, so its margin rests on the 20 ps.
+       rsl_tokenize. Most blocks that pass on the current constraints have
+       0 to 7 ps of hold slack at BC (README, Layout), so their margin
+       rests on the 20 ps.
    * - BC timing of XOR, XNOR and half-adder cells
      - OpenSTA warns (STA-1111) that the timing groups of these cells in the
        fast-corner library do not match the slow-corner cells, so their BC
@@ -429,15 +413,15 @@ here. A release has none of the feature or corruption entries.
        rsl_qpre with its top four pairs tied to zero, because no 12-pair
        rsl_qpre exists yet. The unused lanes are left for synthesis to
        remove, which has not been checked.
-   * - Three-lane quantizer, coder and counters in part laid out
+   * - Three-lane quantizer, coder and counters not laid out
      - At NUM_LANES = 3 rsl_quant (191,956 cells), rsl_ent (224,488 cells)
        and the counters pass ``make synth SYNTH_PARAMS="NUM_LANES=3"``,
        where none has an endpoint among the design's 5,000 worst, which
-       end at +1,134 ps. Of their three-lane sub-modules rsl_tokenize,
-       rsl_ent_word and rsl_ent_pack pass ``make pnr`` (README, Layout).
-       rsl_qmul has been through global routing only, and rsl_qpre and
-       rsl_chain (about 67,000 cells each, so each needs the machine
-       alone) have not been laid out.
+       end at +1,134 ps. None of their three-lane sub-modules
+       (rsl_tokenize, rsl_ent_word, rsl_ent_pack, rsl_qmul, rsl_qpre and
+       rsl_chain) has been laid out on the current constraints (README,
+       Layout). rsl_qpre and rsl_chain (about 67,000 cells each) need the
+       machine alone to route.
    * - Three-lane proxy fed by a stand-in fetch
      - The three-lane build of the proxy testbench regroups the beats of the
        two-lane fetch into the beats of a three-lane fetch (triple 4:4:4
@@ -461,17 +445,16 @@ here. A release has none of the feature or corruption entries.
        ``perf_8k_proxy_444_sw8`` and ``perf_8k_proxy_444_sw1`` bit-exact and
        is synthesized in the build (52,014 cells, 8 macros). It cannot be
        routed whole in the memory of the layout machine, so it is laid out
-       by its sub-modules (README, Layout). rsl_proxy_mean and both kinds
-       of rsl_proxy_plane pass ``make pnr``, and rsl_proxy_drain has not
-       been laid out.
+       by its sub-modules (README, Layout), none of which has been laid
+       out on the current constraints.
    * - Synthesis of the lane-count modules
      - rsl_qpre, rsl_qmul, rsl_tokenize, rsl_chain and rsl_rcount_counter
        take ``NUM_LANES``. ``make synth SYNTH_PARAMS="NUM_LANES=3"`` times
        one counter on its own with its ports at the constraint budgets at
        +412 ps (an operand enable to the 24-lane multiplier), with rsl_chain
-       67,168 cells, rsl_qmul 51,662 and rsl_tokenize 9,139. Of them only
-       rsl_tokenize has been laid out at 24 lanes (see Three-lane
-       quantizer, coder and counters in part laid out).
+       67,168 cells, rsl_qmul 51,662 and rsl_tokenize 9,139. None of them
+       has been laid out at 24 lanes on the current constraints (see
+       Three-lane quantizer, coder and counters not laid out).
    * - Counter bank testbench at two lanes
      - rsl_rcount takes ``NUM_LANES`` and passes the padding count of each
        last beat to its counters, but ``make test-rcount`` builds the bank
@@ -502,13 +485,13 @@ here. A release has none of the feature or corruption entries.
        build. eqy did not decide rsl_proxy, rsl_sbuf or the flattened
        rsl_rcount, and was not tried on rsl_venc. They are shown equal by
        Yosys on their own logic with black boxes (abc pdr on a miter for
-       rsl_sbuf). rsl_proxy and the three sub-modules of rsl_sbuf
-       (rsl_sbuf_bank, rsl_sbuf_rd and rsl_sbuf_wr) pass ``make pnr`` again
-       on this tree's RTL, with the slacks of their earlier rows, and so do
-       the sub-modules of rsl_rcount (rsl_qpre, rsl_qmul, rsl_chain, rsl_code
-       and rsl_tokenize, README, Layout). The logic of rsl_rcount beside
-       them and rsl_venc as a whole are not laid out, so for them the rule
-       is met only by ``make synth`` of the whole design.
+       rsl_sbuf). On the current constraints rsl_sbuf_bank and the shared
+       rsl_code and rsl_tokenize pass, rsl_sbuf_wr is a miss, and
+       rsl_proxy, rsl_sbuf_rd, rsl_qpre, rsl_qmul and rsl_chain have not
+       been laid out (README, Layout), so the rule is not yet met for these
+       units. The logic of rsl_rcount beside its sub-modules and rsl_venc
+       as a whole are not laid out, so for them the rule is met only by
+       ``make synth`` of the whole design.
    * - Three-lane fetch sign-off
      - rsl_fetch at NUM_LANES = 3 runs in its unit testbench, in the read
        tracker proof and in the top-level tests of the three-lane build,
@@ -516,20 +499,14 @@ here. A release has none of the feature or corruption entries.
        SYNTH_PARAMS="NUM_LANES=3"`` (58,135 cells, 24 macros, no endpoint
        among the design's 5,000 worst). It cannot be routed whole in the
        memory of the layout machine, so it is laid out by its sub-modules
-       (README, Layout). rsl_fetch_seq, rsl_fetch_walk, rsl_fetch_rd and
-       rsl_fetch_fmt pass ``make pnr``. rsl_fetch_ring, whose six slot
-       macros carry the 512-bit words, is a miss after two attempts, with
-       +1450 ps of setup slack and +34 ps of hold slack after global
-       routing as its best figures. The first attempt stopped at the clock
-       tree, where detailed placement found no site for 26 input buffers
-       between the macros and the die edge, and the second, with a larger
-       die and the macros 12 um inside the core, was ended by the
-       out-of-memory killer at 12.0 GB in its first detailed-routing
-       iteration, beside a CI run. Its route needs the machine to itself.
-       rsl_fetch_alpha passes too, and the row queue (rsl_fifo of 648 x 4)
-       has not been laid out. ``make lint``
-       and ``make elab`` reach it through the three-lane top level, and the
-       elaboration finds nothing in rsl_fetch.
+       (README, Layout), and none of them has been laid out on the current
+       constraints. On the earlier constraints rsl_fetch_ring, whose six
+       slot macros carry the 512-bit words, was a miss after two attempts,
+       with +1450 ps of setup slack and +34 ps of hold slack after global
+       routing as its best figures, and its detailed route needs the
+       machine to itself. ``make lint`` and ``make elab`` reach it through
+       the three-lane top level, and the elaboration finds nothing in
+       rsl_fetch.
    * - Read bus margin of three-lane 4:4:4 with alpha
      - At one 4:4:4 beat every other cycle a macroblock needs 32 read beats
        of 512 bits in 32 cycles when alpha is on, so the read bus has no
@@ -544,9 +521,10 @@ here. A release has none of the feature or corruption entries.
      - The three-lane slice buffers run in their unit testbench, in the
        ownership proof and in the top-level tests of the three-lane build. They are timed only inside ``make synth
        SYNTH_PARAMS="NUM_LANES=3"`` (rsl_sbuf 183,635 cells and 72 macros,
-       no endpoint among the design's 5,000 worst). rsl_sbuf_bank3 passes
-       ``make pnr``, and rsl_sbuf_wr3 and rsl_sbuf_rd3 have not been laid
-       out. The early take of the readers (Slice buffers, section
+       no endpoint among the design's 5,000 worst). rsl_sbuf_bank3 is a
+       miss after two attempts on the current constraints (see Hold
+       budgets of the ports), and rsl_sbuf_wr3 and rsl_sbuf_rd3 have not
+       been laid out. The early take of the readers (Slice buffers, section
        Ownership) came after that synthesis run and has not been timed.
        The front test takes 23.64 samples per clock through them in 4:4:4
        against 24 (see Three-lane front rate).
