@@ -612,17 +612,19 @@ flow's synthesis at commit 8fd42b8.
 | rsl_proxy_plane, both kinds | syn/pnr/proxy_plane_macros.tcl | the macro placer puts the plane's two buffers face to face, as in the whole unit |
 | rsl_fetch with `NUM_LANES=3` | syn/pnr/fetch_macros_lanes3.tcl | not in either list, see below |
 
-syn/pnr/hold_cts.tcl repairs hold with the stock margins in up to four
-rounds of `HOLD_BUFFER_PERCENT` of the instances each, and then legalizes
+syn/pnr/hold_cts.tcl repairs hold with the margins of syn/config.mk in up
+to four rounds of `HOLD_BUFFER_PERCENT` of the instances each, and then legalizes
 the buffers. A round stops with an error when it reaches its buffer count,
 so the script catches it and starts the next round from the larger
 instance count.
 
 syn/pnr/fetch_macros.tcl places the twelve ring macros of the two-lane
-rsl_fetch (luma, Cb, Cr and alpha) in two rows of three facing pairs on
-the 311.4 um die, luma and Cr at the bottom and Cb and alpha at the top.
-Each macro is flipped so that its clock and control pins face the core
-across a 28 um channel.
+rsl_fetch (luma, Cb, Cr and alpha) in two rows of three facing pairs, luma
+and Cr at the bottom and Cb and alpha at the top. Each macro is flipped so
+that its clock and control pins face the core across a 28 um channel. Its
+positions are fixed for the 311.4 um die of the unit before the proxy
+stream (37,571 cells), and the unit now has 39,590 cells after the flow's
+synthesis, so check them against the floorplan before you rerun it.
 
 On three lanes a ring slot holds its 512-bit word in two 256 x 256 macros
 side by side. syn/pnr/fetch_ring_macros_lanes3.tcl places the six slot
