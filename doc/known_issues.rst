@@ -127,10 +127,15 @@ here. A release has none of the feature or corruption entries.
        fail on the default and three-lane builds and are listed in
        ``TB_KNOWN_FAIL``. The frames are bit-exact with the model. Only
        the exact size at every scale below the chosen one shows that none
-       fits, so a search that meets the rule needs up to 64 exact counters
-       at 16 coefficients per clock instead of 16 (the counters hold about
-       2.1 of the 2.95 million cells), or passes that cost the throughput
-       target. With random budgets about 1 budget in 4,000 is affected.
+       fits. The two counter banks give 16 exact sizes per slice, so a
+       search that meets the rule needs up to 64 exact counters at 16
+       coefficients per clock (the counters hold about 2.1 of the 2.95
+       million cells), or extra counting rounds of one slice period each on
+       every slice whose chosen scale is above 16, which lower the
+       throughput on content coded at such scales. The requirements'
+       eight counters per bank, two-pass search and real-time rating leave
+       no room for either, so the rule waits on a decision between them.
+       With random budgets about 1 budget in 4,000 is affected.
    * - Scale search at the three-lane slice rate
      - With eight counters rsl_qsearch sustains one slice every 24 cycles
        in its unit testbench (counter latency 16), against about 21 cycles
