@@ -71,8 +71,9 @@ ifeq ($(UNIT),rsl_proxy_plane)
 # Stand the two tile buffers apart, because the macro placer faces their pin edges across one channel
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pnr/proxy_plane_macros.tcl
 endif
-# Repair hold with a larger buffer budget where the inputs write RAM macros directly
-ifneq ($(filter rsl_sbuf_bank rsl_sbuf_bank3 rsl_alpha_buf,$(UNIT)),)
+# Repair hold with a larger buffer budget where the inputs write RAM macros directly, and in
+# the fetch sequencer, whose 1,240 cells leave too few for the hold delay of its outputs
+ifneq ($(filter rsl_sbuf_bank rsl_sbuf_bank3 rsl_alpha_buf rsl_fetch_seq,$(UNIT)),)
 export HOLD_BUFFER_PERCENT ?= 100
 endif
 # Leave room for those buffers in the three-lane bank, where detailed placement found no
