@@ -72,8 +72,9 @@ ifeq ($(UNIT),rsl_proxy_plane)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pnr/proxy_plane_macros.tcl
 endif
 # Repair hold with a larger buffer budget where the inputs write RAM macros directly, and in
-# the fetch sequencer, whose 1,240 cells leave too few for the hold delay of its outputs
-ifneq ($(filter rsl_sbuf_bank rsl_sbuf_bank3 rsl_alpha_buf rsl_fetch_seq,$(UNIT)),)
+# the fetch sequencer and read tracker, whose outputs need more hold buffers than a fifth
+# of their instances
+ifneq ($(filter rsl_sbuf_bank rsl_sbuf_bank3 rsl_alpha_buf rsl_fetch_seq rsl_fetch_rd,$(UNIT)),)
 export HOLD_BUFFER_PERCENT ?= 100
 endif
 # Leave room for those buffers in the three-lane bank, where detailed placement found no
