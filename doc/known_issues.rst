@@ -237,6 +237,16 @@ here. A release has none of the feature or corruption entries.
        so the next register write waits two cycles longer, and the proxy
        pass starts 8 cycles after the main pass completes while its derived
        geometry settles. A descriptor without the bit is unchanged.
+   * - Register block test gaps
+     - The place of an overflow in the order of events of one cycle is
+       tested in the csr unit testbench only, because the overflow has no
+       port cycle at the top level. ``test_submit_at_start`` of that
+       testbench passes on the RTL before and after the submit was made to
+       wait for the head to leave the queue, so it does not test the wait.
+       A submit at the start of a proxy descriptor's load waits about 21
+       cycles, close to the 24-cycle bound of the checker's progress
+       property. rsl_pack_wr_chk counts a write response on BVALID alone,
+       which holds only because rsl_pack_wr ties BREADY high.
    * - Layout on the current constraints
      - The SDC sets a period of 2,776 ps and hold budgets of 139 ps on
        every port (README, Layout), and only layouts of commit 3c2bea8 or
