@@ -481,8 +481,8 @@ placement come from synthesis only.
 | Formal proofs | every task decided | 76 of 76 tasks pass in the 8-core CI run of commit fdbf04e (439 s with 8 jobs, `chain_lanes24` 439 s), the 26 proof-size tasks of `pack_wr_order` among them | `make formal` |
 | Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models, rsl_alpha and rsl_proxy included, proxy RTL (commit e9d6e44) | at least 0 | +1200 ps (rsl_csr's flush register to an ACTIVITY counter of rsl_pwr). Synthesis took 15.5 minutes at a load average of about 12 on 8 cores | `make synth` |
 | Worst setup slack, whole netlist in one OpenSTA run, counters included, proxy RTL (commit e9d6e44) | at least 0 | +1207 ps (the DCT's read bank select to the column pass of lane 0), 2,956,633 cells, 223,144 flops, 77 macros (9.5 GB peak, 7.1 minutes of timing). +1207 ps on the RTL before the proxy stream | `make synth SYNTH_FLAT=1` |
-| Worst setup slack of one counter on its own, ports at the constraint budgets | at least 0 | +528 ps | `make synth` |
-| Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models, commit 121293e (the three-lane logic in every unit, the split rsl_csr, the CONFIG register), which predates the changes of rsl_csr and rsl_pack_wr at commits 6e7e8d8, aeb058e and dc1547e | at least 0 | +1190 ps (rsl_csr's flush register to an ACTIVITY counter of rsl_pwr), 2,951,940 cells, 223,144 flops, 77 macros. Synthesis took 2 h 4 min on a 2-core machine, at the lowest priority beside a CI run and four testbench builds | `make synth` |
+| Worst setup slack of one counter on its own, ports at the constraint budgets, commit b57da58 | at least 0 | +525 ps (an operand enable to the multiplier of rsl_qmul) | `make synth` |
+| Worst setup slack, whole design at 360 MHz, ASAP7 slow corner, after synthesis, counters as timing models, this tree's RTL (commit b57da58) | at least 0 | +1190 ps (rsl_csr's flush register to an ACTIVITY counter of rsl_pwr), 2,950,692 cells, 223,149 flops, 77 macros (rsl_csr 29,800 cells, rsl_pack 114,085). Synthesis took 829 s at two parts at a time beside layouts, and timing 140 s | `make synth` |
 | Cells, flops and RAM macros of the default build, proxy RTL (commit e9d6e44) | none | 2,956,633 cells, 223,144 flops, 77 macros (rsl_proxy 44,600 cells, 6,570 flops, 8 macros; rsl_fetch 39,760 cells, 5,420 flops, 12 macros; rsl_pack 113,975 cells, 20,353 flops) | `make synth` |
 | Worst setup slack per unit at 360 MHz, ASAP7 slow corner, after synthesis (an earlier RTL, not re-run) | at least 0 | +427 ps (rsl_pack) to +1593 ps (rsl_csr) | `make synth-unit UNIT=...` |
 | rsl_code netlist in its own testbench | pass | 207,240 codes, none failed | `make netlist-code` |
