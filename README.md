@@ -603,8 +603,9 @@ flow's synthesis at commit 8fd42b8.
 | every block | `CORE_UTILIZATION` 40, `PLACE_DENSITY` 0.60, `MACRO_PLACE_HALO` 2 2, `SETUP_SLACK_MARGIN` and `HOLD_SLACK_MARGIN` 20 ps, `TNS_END_PERCENT` 100 | every violation is repaired, with a small margin for the router's detours |
 | every block | `SKIP_REPORT_METRICS` 1 | syn/pnr/signoff.tcl times the final layout again and needs none of the flow's stage reports |
 | rsl_ent_word, both builds | `CORE_UTILIZATION` 30, `PLACE_DENSITY` 0.45 | at 40% and 0.60 its word shifters left 2,082 router violations with no global-routing overflow |
-| rsl_pwr | `HOLD_SLACK_MARGIN` 40 ps | at 20 ps one output port was 1 ps short at BC after detailed routing |
+| rsl_pwr, rsl_alpha_code, rsl_ent_word | `HOLD_SLACK_MARGIN` 40 ps | at 20 ps output ports of each were up to 4 ps short at BC after detailed routing |
 | rsl_sbuf_bank, rsl_sbuf_bank3, rsl_alpha_buf | `HOLD_BUFFER_PERCENT` 100, which skips the stock repair at the clock tree and runs syn/pnr/hold_cts.tcl after it | their inputs write RAM macros directly, and each such input bit needs 100 to 160 ps of hold delay at BC |
+| `rsl_fetch_seq:RD_DATA_W=512,NUM_LANES=3`, `rsl_fetch_rd:RD_DATA_W=512` | `HOLD_BUFFER_PERCENT` 100, as above | the hold delay of their outputs needs more buffers than the stock budget of a fifth of their instances |
 | rsl_sbuf_bank3 | `CORE_UTILIZATION` 25 | room for those hold buffers beside the macro pins |
 | rsl_fetch, two lanes | `MACRO_PLACEMENT_TCL` syn/pnr/fetch_macros.tcl | the macro placer puts the ring macros at the die edges with their clock pins out, and the clock tree then delays every register tree to match |
 | `rsl_fetch_ring:RD_DATA_W=512` | syn/pnr/fetch_ring_macros_lanes3.tcl, `CORE_UTILIZATION` 30 | at 40% with the macros 3 um inside the core, detailed placement at the clock tree found no site for 26 input buffers between the macros and the die edge |
@@ -714,29 +715,29 @@ step times.
 | rsl_alpha_word | 3c2bea8 | 8,924 | +1052 | +5 | 0.549 | 1,116 | pass, all 573 flops with clip activity | 44 min, 2 threads |
 | rsl_alpha_pack | 3c2bea8 | 11,118 | +1003 | +3 | 0.537 | 938 | pass, all 594 flops with clip activity | 50 min, 2 threads |
 | rsl_sbuf_wr | 3c2bea8 | 11,646 | +594 | -2 | 1.175 | 1,416 | miss after two attempts, best -2 ps of hold slack at BC at the output wr_data[106] | 52 min, 2 threads |
-| rsl_alpha_buf | | | | | | | not laid out on the current constraints | |
-| rsl_alpha_code | | | | | | | not laid out on the current constraints | |
+| rsl_alpha_buf | 61f2819 | 14,496 | | | | 4,533 | miss after two attempts, best +20 ps of hold slack at BC after the repair at the clock tree, where detailed placement then found no site beside the macro pins for 219 of the hold buffers | 3 min to the clock tree, 2 threads |
+| rsl_alpha_code | b60dc17 | 15,947 | +1090 | +16 | 0.842 | 1,714 | pass, all 987 flops with clip activity | 37 min, 2 threads |
 | rsl_ent_word | | | | | | | not laid out on the current constraints | |
-| rsl_sbuf_rd | | | | | | | not laid out on the current constraints | |
+| rsl_sbuf_rd | b60dc17 | 19,458 | +705 | +3 | 1.576 | 147 | pass, 2,112 of 2,118 flops with clip activity | 46 min, 2 threads |
 | rsl_fifo:WIDTH=256,DEPTH=16 | | | | | | | not laid out on the current constraints | |
 | rsl_ent_pack | | | | | | | not laid out on the current constraints | |
-| rsl_csr | ffed9a8 | 30,324 | +624 after global routing | +25.5 after global routing | | 1,019 | through global routing only, slacks from `make pnr-stage` | 15 min to global routing, 2 threads |
-| rsl_qsearch | | | | | | | not laid out on the current constraints | |
-| rsl_qmul | | | | | | | not laid out on the current constraints | |
-| rsl_dct_lane | | | | | | | not laid out on the current constraints | |
+| rsl_csr | ffed9a8 | 30,324 | +629 | +13 | 4.500 | 1,019 | pass, 5,067 of 5,070 flops with clip activity | 64 min, 2 threads, 5 in detailed routing |
+| rsl_qsearch | 61f2819 | 32,098 | +587 | +27 | 3.393 | 2,240 | pass, 4,973 of 4,994 flops with clip activity | 48 min, 2 threads, 5 in detailed routing |
+| rsl_qmul | 61f2819 | 34,885 | +470 | +3 | 1.333 | 79 | pass, all 994 flops with clip activity | 33 min, 2 threads, 5 in detailed routing |
+| rsl_dct_lane | b57da58 | 37,092 | +266 | +20 | 1.911 | 787 | pass, all 4,689 flops with clip activity | 45 min, 2 threads, 5 in detailed routing |
 | rsl_fetch | | | | | | | not laid out on the current constraints | |
-| rsl_chain | | | | | | | not laid out on the current constraints | |
+| rsl_chain | b60dc17 | 42,608 | +1054 | +27 | 3.051 | 3,109 | pass, all 3,798 flops with clip activity | 56 min, 2 threads, 5 in detailed routing |
 | rsl_proxy | | | | | | | not laid out on the current constraints | |
 | rsl_qpre | | | | | | | not laid out on the current constraints | |
-| rsl_fetch_seq:RD_DATA_W=512,NUM_LANES=3 | | | | | | | not laid out on the current constraints | |
-| rsl_fetch_walk:RD_DATA_W=512 | | | | | | | not laid out on the current constraints | |
-| rsl_proxy_mean | | | | | | | not laid out on the current constraints | |
+| rsl_fetch_seq:RD_DATA_W=512,NUM_LANES=3 | b57da58 | 1,240 | +495 | +7 | 0.087 | 315 | pass, all 120 flops with clip activity | 7 min, 1 thread |
+| rsl_fetch_walk:RD_DATA_W=512 | 61f2819 | 2,795 | +798 | +8 | 0.161 | 226 | pass, all 241 flops with clip activity | 15 min, 1 thread |
+| rsl_proxy_mean | b57da58 | 2,976 | +979 | +10 | 0.168 | 556 | pass, all 241 flops with clip activity | 13 min, 1 thread |
 | rsl_sbuf_bank3 | b510524 | 3,385 | | | | about 7,000 | miss after two attempts, at 40% and at 25% utilization detailed placement found no site beside the macro pins for some hold buffers | 6 min to the clock tree |
 | rsl_fetch_ring:RD_DATA_W=512 | | | | | | | not laid out on the current constraints | |
-| rsl_fetch_rd:RD_DATA_W=512 | | | | | | | not laid out on the current constraints | |
-| rsl_fetch_fmt:RD_DATA_W=512,NUM_LANES=3 | | | | | | | not laid out on the current constraints | |
+| rsl_fetch_rd:RD_DATA_W=512 | 7acff6e | 4,084 | +517 | +6 | 0.579 | 1,910 | pass, 851 of 855 flops with clip activity | 35 min, 1 thread |
+| rsl_fetch_fmt:RD_DATA_W=512,NUM_LANES=3 | b57da58 | 5,894 | +406 | +6 | 0.207 | 532 | pass, all 292 flops with clip activity | 41 min, 1 thread |
 | rsl_proxy_plane | | | | | | | not laid out on the current constraints | |
-| rsl_proxy_plane:CHROMA=1 | | | | | | | not laid out on the current constraints | |
+| rsl_proxy_plane:CHROMA=1 | b60dc17 | 7,536 | +940 | +16 | 3.160 | 321 | pass, 1,851 of 1,852 flops with clip activity | 49 min, 1 thread |
 | rsl_fetch_alpha:RD_DATA_W=512 | | | | | | | not laid out on the current constraints | |
 | rsl_tokenize:NUM_LANES=3 | | | | | | | not laid out on the current constraints | |
 | rsl_proxy_drain | | | | | | | not laid out on the current constraints | |
@@ -771,6 +772,25 @@ clock-tree figures on the current constraints.
 | rsl_alpha_chain | clk | 867 | 142 | 11 | 73 | 8 |
 | rsl_alpha_word | clk | 573 | 126 | 9 | 66 | 6 |
 | rsl_alpha_pack | clk | 594 | 130 | 11 | 68 | 8 |
+| rsl_csr | clk | 4,815 | 280 | 25 | 158 | 15 |
+| rsl_qsearch | clk | 4,994 | 231 | 25 | 130 | 15 |
+| rsl_qmul | clk | 994 | 186 | 13 | 105 | 9 |
+| rsl_dct_lane | clk | 2 | 105 | 32 | 60 | 17 |
+| rsl_dct_lane | u_lane_gate.u_icg | 3,614 | 327 | 41 | 177 | 29 |
+| rsl_dct_lane | u_row_gate.u_icg | 1,075 | 300 | 18 | 157 | 14 |
+| rsl_chain | clk | 3,798 | 250 | 24 | 141 | 16 |
+| rsl_sbuf_rd | clk | 480 | 132 | 12 | 68 | 8 |
+| rsl_sbuf_rd | gclk | 1,638 | 184 | 23 | 98 | 14 |
+| rsl_alpha_code | clk | 987 | 171 | 16 | 91 | 9 |
+| rsl_fetch_seq:RD_DATA_W=512,NUM_LANES=3 | clk | 120 | 131 | 5 | 56 | 4 |
+| rsl_fetch_walk:RD_DATA_W=512 | clk | 3 | 57 | 0 | 30 | 0 |
+| rsl_fetch_walk:RD_DATA_W=512 | gclk | 238 | 126 | 5 | 61 | 4 |
+| rsl_proxy_mean | clk | 241 | 129 | 4 | 63 | 3 |
+| rsl_fetch_rd:RD_DATA_W=512 | clk | 343 | 142 | 8 | 69 | 6 |
+| rsl_fetch_rd:RD_DATA_W=512 | gclk | 512 | 160 | 8 | 75 | 6 |
+| rsl_fetch_fmt:RD_DATA_W=512,NUM_LANES=3 | clk | 4 | 57 | 0 | 30 | 0 |
+| rsl_fetch_fmt:RD_DATA_W=512,NUM_LANES=3 | gclk | 288 | 141 | 12 | 67 | 8 |
+| rsl_proxy_plane:CHROMA=1 | clk | 1,342 | 223 | 25 | 124 | 14 |
 
 ## Known issues
 
