@@ -342,60 +342,35 @@ three-lane build is built and tested (see their sections, and Layout for
 the layouts). The known issues hold no missing feature of release 1.0, no
 data corruption and no hang.
 
-The sign-off runs stand as follows. On the RTL before the proxy stream,
-`make synth` and `make synth SYNTH_FLAT=1` time the whole design at 360 MHz
-with no negative setup slack at the slow corner, `make netlist-test` passes
-with the units as netlists in groups and each counter bank represented by
-one counter, and `make pnr` passed on every block as the Layout section
-then took it, rsl_fetch included with all twelve of its ring macros placed.
-The proxy stream then changed rsl_fetch (the place fields of its two output
-streams), rsl_csr, rsl_pack, rsl_pwr (one more region) and rsl_venc, and
-added rsl_proxy.
-
-On commit 121293e, whose RTL predates the changes of rsl_csr and
-rsl_pack_wr at commits 6e7e8d8, aeb058e and dc1547e and of the three-lane
-slice buffers at commits 663bd50 and 80ca4d2, `make synth` gives +1190 ps
-at the slow corner, and every target of `make netlist-test` passes on its
-netlists: each netlist-top group with its five
+The sign-off runs stand as follows. On this tree's RTL (commit b57da58),
+`make synth` gives +1190 ps at the slow corner, and every target of `make
+netlist-test` passes on its netlists: each netlist-top group with its five
 frames (the proxy frame among them), the three netlist-reset groups, and
-the counter targets (netlist-reset-counter, netlist-code, netlist-rcount).
-They ran as separate invocations, the large netlist-top group split into
-its four units, with the testbench of that commit and the netlist tools of
-today. The Verilator builds took 230 to 713 s at up to 4.3 GB.
+the counter targets (netlist-reset-counter, netlist-code with 207,240
+codes, netlist-rcount with 5,904 checks). They ran as separate invocations
+in two streams, with the large netlist-top group split into rsl_sbuf,
+rsl_pack, and rsl_qsearch with rsl_fetch. The Verilator builds took 281 to
+513 s at up to 4.2 GB. `make synth SYNTH_FLAT=1` has not run on this RTL
+(it gave +1207 ps on the proxy RTL, commit e9d6e44). `make pnr` stands as
+the Layout section gives it, and these are open and listed in the known
+issues (Layout on the current constraints, Quarter-resolution proxy
+sign-off):
 
-On the proxy RTL (commit e9d6e44) these passed: `make synth` and `make
-synth SYNTH_FLAT=1` (+1200 and +1207 ps), the `perf_8k` set and `duty_4k`
-with their earlier cycle counts, the 8K proxy rating and `duty_4k_proxy`,
-the netlist-top groups of rsl_ent, rsl_csr and rsl_pwr and of rsl_quant
-and rsl_dct with the new proxy frame, and `make pnr` of rsl_pwr. Later
-`make pnr` passed on rsl_proxy (commit d229768), with its eight tile buffer
-macros placed by syn/pnr/proxy_macros.tcl, on the two FIFO blocks that now
-stand for rsl_pack (commit d229768) and on the split RTL of rsl_csr (commit
-19870c1), and on commit fedef45 the `perf_8k` set gives its earlier cycle
-counts. The following did not pass or did not run, and are listed in the
-known issues (quarter-resolution proxy sign-off, Layout):
-
-- `make pnr` of rsl_fetch, a miss after two attempts, in hold repair at
-  the clock tree and then in global routing.
+- The blocks that have not been laid out on the current constraints, and
+  the misses after two attempts (rsl_sbuf_wr, rsl_sbuf_bank3 and
+  rsl_alpha_buf).
 - The logic of rsl_pack and rsl_pack_wr beside the FIFO blocks of
   rsl_pack_wr, about 22,000 cells, which is not laid out, because the
   proxy stream grew rsl_pack past 70,000 cells.
 - The whole netlist in one simulation, and either counter bank whole as a
   netlist (it fits in neither simulator here).
 
-Every layout named in this section ran on the constraints before commit
-3c2bea8, which do not sign a block off. On the current constraints every
-block must be laid out again, and the Layout section lists the blocks that
-have been.
-
-The split of rsl_csr into its register file, queue, frame and result
-modules, the CONFIG register and the three-lane logic of the units keep the
-default build's logic. Each changed unit at NUM_LANES = 2 is compared with
-its RTL before the change (Verification runs, section Two-lane equivalence,
-says which run proved which unit, and Known issues lists what is still
-open). The later changes of rsl_csr (commits 6e7e8d8 and aeb058e) and of
-rsl_pack_wr (commit dc1547e) change the default build's logic, and neither
-`make synth` nor the netlist tests have run since them.
+Each unit that the split of rsl_csr, the CONFIG register or the three-lane
+logic changed was compared at NUM_LANES = 2 with its RTL before the change
+(Verification runs, section Two-lane equivalence, says which run proved
+which unit). The later changes of rsl_csr and rsl_pack_wr change the
+default build's logic on purpose and are covered by the tests, `make synth`
+and the netlist tests above.
 
 ## Build and test
 
@@ -489,8 +464,8 @@ placement come from synthesis only.
 | Counter netlist from unknown state in Icarus | every output known after reset | known | `make netlist-reset-counter` |
 | Units as netlists in the RTL top level, four bit-exact 128 x 64 frames (4:2:2 10-bit at slice width 8, 4:4:4 12-bit at slice width 1, 4:2:2 10-bit with alpha at slice width 4, decoded alpha equal to the source, and 4:2:2 10-bit interlaced, bottom field first, at slice width 2), in groups: rsl_alpha; rsl_ent, rsl_csr and rsl_pwr; rsl_quant and rsl_dct; rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch; counter 0 of each bank | pass | every group passes | `make netlist-top` |
 | Units as netlists started from unknown state in Icarus, in three groups (rsl_alpha with the second) | every VALID, READY and interrupt output known after reset | known in every group | `make netlist-reset` |
-| Counter bank testbench with counter 0 as a netlist | pass | 4,264 checks, none failed | `make netlist-rcount` |
-| Every netlist target above, on the netlists of `make synth` of commit 121293e, which predates the changes of rsl_csr and rsl_pack_wr at commits 6e7e8d8, aeb058e and dc1547e | pass | every target and group passes, the proxy frame of netlist-top included. The targets ran as separate invocations, two or three side by side on a 2-core machine, the group of rsl_sbuf, rsl_pack, rsl_qsearch and rsl_fetch split into its four units, with the testbench of that commit and the netlist tools of today, about 50 minutes from first start to last finish. Verilator builds took 230 to 713 s at up to 4.3 GB, the Icarus reset builds 50 to 83 s at up to 4.3 GB | `make netlist-test` |
+| Counter bank testbench with counter 0 as a netlist | pass | 5,904 checks, none failed, on commit b57da58 | `make netlist-rcount` |
+| Every netlist target above, on the netlists of `make synth` of this tree's RTL (commit b57da58) | pass | every target and group passes, the proxy frame of netlist-top included. The targets ran as separate invocations in two streams beside layouts, the large netlist-top group split into rsl_sbuf, rsl_pack, and rsl_qsearch with rsl_fetch, with Verilator builds of 281 to 513 s at up to 4.2 GB | `make netlist-test` |
 | Netlist targets of the three-lane build, on the netlists of `make synth SYNTH_PARAMS="NUM_LANES=3"` of commits 5cf3292 and ad9791e, which predate the changes of rsl_csr and rsl_pack_wr at commits 6e7e8d8, aeb058e and dc1547e | pass | the six netlist-reset groups, netlist-reset-counter, netlist-code, netlist-rcount and all nine netlist-top groups pass, each netlist-top group with 6 of 6 frames. The groups of rsl_quant, rsl_ent and rsl_pwr, rsl_sbuf and one counter of each bank ran on commit fbb89e8 with up to 10 GB per build (Three-lane build) | `make netlist-test NETLIST_PARAMS="NUM_LANES=3"` |
 | CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, on a 2-core machine | within the 120-minute CI limit | 98.8 minutes (5,931 s, 9,104 CPU-seconds) on commit c051db6, with other work held to a few percent of the cores: formal 532 s (50 tasks), then lint, elaboration, the tests and the 60 mutant rows (5,206 s of the run), coverage from 5,924 s. A clean-clone run of commit 121293e (the 26 proof-size tasks of `pack_wr_order` added, the three-lane top level merged, mutant runs stopped at their first failed case) passed every step in 7,611 s, formal 76 of 76 in 1,078 s, but it is no measure of the CI time: other work ran beside it, and the mutant copies, each in its own session, were held at the lowest priority with that work for most of the run. The tree since adds the `lanes3` set to `make test` and leaves the three-lane mutant rows out of `make ci`. On that tree (commit d1c5209) the CI run that landed it, on a clean clone of a 2-core machine with an empty HOME, passed in 102.2 minutes (6,129 s), 18 minutes inside the limit | `.ci/run` |
 | CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | 41.5 minutes (2,491 s) on commit 79bf8c4, with the 91-test `lanes3` set and the three-lane elaboration, beside a layout on 2 threads for its first 12 minutes and another on 1 thread throughout (load average 12 to 14): formal 76 of 76 in 674 s, lint, elaboration, the tests and the 60 mutant rows (882 s of them) to 2,481 s, then coverage (4,910 of 4,910 lines, 1,969 of 1,974 branches, 167 of 167 cover points). Before that, 30.7 minutes (1,844 s) on commit fdbf04e (the commits after it change documents and remove a stray coverage data file), the final steps and sign-off of a small layout beside its first four minutes: formal 76 of 76 in 439 s (`chain_lanes24` 439 s), lint, elaboration, the tests and the 60 mutant rows (776 s of them) to 1,841 s, then coverage | `.ci/run` |
