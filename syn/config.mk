@@ -94,9 +94,9 @@ export MACRO_PLACE_HALO = 2 2
 # layout again in syn/pnr/signoff.tcl and needs none of them.
 export SKIP_REPORT_METRICS ?= 1
 
-# Repair hold with a wider margin in rsl_pwr, rsl_alpha_code and rsl_ent_word, because at
-# 20 ps output ports of each were up to 4 ps short at BC after detailed routing
-ifneq ($(filter rsl_pwr rsl_alpha_code rsl_ent_word,$(UNIT)),)
+# Repair hold with a wider margin in these blocks, because at 20 ps output ports of each
+# were up to 4 ps short at BC after detailed routing
+ifneq ($(filter rsl_pwr rsl_alpha_code rsl_ent_word rsl_fetch_alpha,$(UNIT)),)
 export HOLD_SLACK_MARGIN ?= 40
 endif
 
