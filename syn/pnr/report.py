@@ -2,8 +2,8 @@
 """Rossland-VENC layout summary."""
 
 import glob
-import math
 import json
+import math
 import os
 import re
 import sys
@@ -199,9 +199,10 @@ def main():
         hold_wc = figures[("hold_wns", "WC")][0]
         unrouted = int(figures["unrouted_nets"])
         problems = []
-        if min(setup_wc, setup_bc) < 0:
+        # Count a slack rounded to -0.0 as negative, because it was below zero before rounding
+        if any(math.copysign(1, slack) < 0 for slack in (setup_wc, setup_bc)):
             problems.append("setup")
-        if min(hold_bc, hold_wc) < 0:
+        if any(math.copysign(1, slack) < 0 for slack in (hold_bc, hold_wc)):
             problems.append("hold")
         if drc:
             problems.append("DRC")
