@@ -96,7 +96,7 @@ export SKIP_REPORT_METRICS ?= 1
 
 # Repair hold with a wider margin in these blocks, because at 20 ps output ports of each
 # were up to 4 ps short at BC after detailed routing
-ifneq ($(filter rsl_pwr rsl_alpha_code rsl_ent_word rsl_fetch_alpha,$(UNIT)),)
+ifneq ($(filter rsl_pwr rsl_alpha_code rsl_ent_word rsl_fetch_alpha rsl_tokenize,$(UNIT)),)
 export HOLD_SLACK_MARGIN ?= 40
 endif
 
