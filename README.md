@@ -692,9 +692,9 @@ step times.
 | rsl_sbuf_wr | 3c2bea8 | 11,646 | +594 | -2 | 1.175 | 1,416 | miss after two attempts, best -2 ps of hold slack at BC at the output wr_data[106] | 52 min, 2 threads |
 | rsl_alpha_buf | 61f2819 | 14,496 | | | | 4,533 | miss after two attempts, best +20 ps of hold slack at BC after the repair at the clock tree, where detailed placement then found no site beside the macro pins for 219 of the hold buffers | 3 min to the clock tree, 2 threads |
 | rsl_alpha_code | b60dc17 | 15,947 | +1090 | +16 | 0.842 | 1,714 | pass, all 987 flops with clip activity | 37 min, 2 threads |
-| rsl_ent_word | | | | | | | not laid out on the current constraints | |
+| rsl_ent_word | 6f3d577 | 17,628 | +334 | +20 | 1.081 | 1,799 | pass, all 1,105 flops with clip activity | 68 min, 2 threads |
 | rsl_sbuf_rd | b60dc17 | 19,458 | +705 | +3 | 1.576 | 147 | pass, 2,112 of 2,118 flops with clip activity | 46 min, 2 threads |
-| rsl_fifo:WIDTH=256,DEPTH=16 | | | | | | | not laid out on the current constraints | |
+| rsl_fifo:WIDTH=256,DEPTH=16 | 6f3d577 | 21,381 | +619 | +13 | 2.689 | 841 | pass, 4,111 of 4,115 flops with clip activity | 47 min, 2 threads |
 | rsl_ent_pack | | | | | | | not laid out on the current constraints | |
 | rsl_csr | ffed9a8 | 30,324 | +629 | +13 | 4.500 | 1,019 | pass, 5,067 of 5,070 flops with clip activity | 64 min, 2 threads, 5 in detailed routing |
 | rsl_qsearch | 61f2819 | 32,098 | +587 | +27 | 3.393 | 2,240 | pass, 4,973 of 4,994 flops with clip activity | 48 min, 2 threads, 5 in detailed routing |
@@ -766,6 +766,8 @@ clock-tree figures on the current constraints.
 | rsl_fetch_fmt:RD_DATA_W=512,NUM_LANES=3 | clk | 4 | 57 | 0 | 30 | 0 |
 | rsl_fetch_fmt:RD_DATA_W=512,NUM_LANES=3 | gclk | 288 | 141 | 12 | 67 | 8 |
 | rsl_proxy_plane:CHROMA=1 | clk | 1,342 | 223 | 25 | 124 | 14 |
+| rsl_ent_word | clk | 1,105 | 162 | 24 | 89 | 19 |
+| rsl_fifo:WIDTH=256,DEPTH=16 | clk | 4,115 | 200 | 14 | 111 | 10 |
 
 ## Known issues
 
