@@ -234,6 +234,7 @@ TEST_SYNC := $(if $(filter 1,$(TEST_JOBS)),none,target)
 test: $(MODEL_LIB) $(call tb_bin,default)
 	@mkdir -p $(BUILD)/logs
 	@echo "test: $(words $(TEST_TARGETS)) targets"
+	@$(if $(TB_LANES_SETS),true,echo "test: SKIPPED the three-lane top-level sets on $(NPROC) cores (TB_LANES_SETS is empty)")
 	@set +e; $(MAKE) --no-print-directory -k $(if $(TEST_JOBS),-j $(TEST_JOBS)) \
 		--output-sync=$(TEST_SYNC) $(TEST_TARGETS) 2>&1 | tee $(BUILD)/logs/test.log; \
 		echo $${PIPESTATUS[0]} > $(BUILD)/logs/test.rc

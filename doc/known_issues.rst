@@ -83,8 +83,10 @@ here. A release has none of the feature or corruption entries.
        before the abort.
    * - Three-lane build
      - ``make test`` builds its testbench and runs the set ``lanes3`` on it,
-       and ``make test TB_LANES_SETS=`` leaves them out if the CI time
-       cannot take them. The set passes 91 of 91, and its coverage data
+       except on one or two cores, where it leaves them out and says so,
+       because the CI run there would pass its time limit (see CI time).
+       A CI run on a 2-core machine therefore does not test the three-lane
+       top level. The set passes 91 of 91, and its coverage data
        was merged in a clean-clone CI run of commit 79bf8c4.
        The whole ``ci`` set passes on the build, 121 of 121 (README,
        Three-lane build). ``make elab`` checks the build and finds it
@@ -181,31 +183,21 @@ here. A release has none of the feature or corruption entries.
        FIFO blocks as macros, or the beat FIFOs in RAM macros, would cover
        it.
    * - CI time
-     - The CI run that landed commit d1c5209, on a clean clone of a 2-core
-       machine, passed in 102.2 minutes (6,129 s), 18 minutes inside the
-       120-minute limit. On 8 cores a clean-clone run of commit fdbf04e
-       passed in 30.7 minutes (1,844 s), 0.7 minutes past the 30-minute
-       aim, and ``chain_lanes24`` alone held the formal step for 439 s of
-       it. That tree runs the ``lanes3`` set and the 26
-       proof-size tasks of ``pack_wr_order`` in ``make ci`` and leaves the
-       twelve three-lane mutant rows out. Adding those rows, whose eight
-       three-lane baselines cost more than the margin, would need the same
-       time cut elsewhere. This tree adds 35 tests to ``lanes3`` (about 120
-       CPU-seconds with coverage) and the three-lane elaboration (about 55
-       CPU-seconds), about 1.5 minutes of a 2-core run, and its 2-core time
-       has not been measured. Its 8-core run passed in 41.5 minutes (2,491
-       s, commit 79bf8c4) with two layouts beside it, so it is no measure of
-       the 8-core time on a free machine. A CI run whose cores are shared at equal weight
-       with other work took longer than 120 minutes, and ``chain_lanes24``
-       then passed its task limit, so the run needs the machine to itself.
-       The tree with the tests of requests that meet, the register traffic
-       tests and the scale tests (13 more tests in ``ci`` and ``lanes3``,
-       three more in every build's ``builds`` set, and longer csr unit tests
-       and proofs) reached coverage after 2,540 s on 8 cores on a clean
-       clone of commit c842923, beside a layout on 2 to 4 cores. Its
-       coverage step failed on the missing data of the scale tests, which
-       are known failures, and passed after the fix of commit 6fe3595 on the
-       same data. Its 2-core time has not been measured.
+     - A clean-clone ``.ci/run`` of commit 53708d8 with ``CI_NPROC=2``,
+       pinned to two cores while layouts ran on the other six, passed in
+       122.1 minutes (7,323 s), past the 120-minute limit: formal took 19
+       minutes, the tests, mutants, lint and elaboration 103, and the
+       coverage merge 12 s. In that run the three-lane testbench took 693 s
+       to build and its 101 tests 1,126 s of simulation, so from the next
+       commit on ``make test`` leaves the three-lane sets out on one or two
+       cores (see Three-lane build), about 15 minutes of a 2-core run by
+       those figures. The 2-core time with that change has not been
+       measured, and neither has a 2-core run on an otherwise idle machine
+       (commit c051db6 took 98.8 minutes on one). On 8 cores the landing
+       run of commit 61f2819 passed in 37.7 minutes (2,260 s), past the
+       30-minute aim. A CI run whose cores are shared at equal weight with
+       other work took longer than 120 minutes, and ``chain_lanes24`` then
+       passed its task limit, so the run needs its cores to itself.
    * - Write master proof depth
      - At the shipped sizes ``pack_wr_order_axi256`` and
        ``pack_wr_order_axi128`` prove, with the proxy source, that every

@@ -85,8 +85,8 @@ them instrumented. ``make test-top-builds`` runs the ``builds`` set of the
 counters4, slice, axi128 and narrow builds on its own, and
 ``make test-top-lanes3`` runs the sets of the three-lane build.
 
-The make variable ``TB_LANES_SETS`` (default ``lanes3``) names the sets that
-``make test`` runs on the three-lane build. Set it empty, for example
+The make variable ``TB_LANES_SETS`` (default ``lanes3``, and empty on one or
+two cores) names the sets that ``make test`` runs on the three-lane build. Set it empty, for example
 ``make test TB_LANES_SETS=``, to leave the three-lane build out of
 ``make test``. ``make coverage`` then needs the same setting, which
 ``make ci`` passes to both.

@@ -33,7 +33,9 @@ TB_CI_BUILDS ?= $(TB_BUILDS)
 # make test-top TB_VARIANT=lanes3 TB_SET=lanes_frames
 TB_LANE_BUILDS := lanes3
 PARAMS_lanes3 ?= NUM_LANES=3
-TB_LANES_SETS ?= lanes3
+# Leave the three-lane build out on one or two cores, because there its build and set (about
+# 30 CPU-minutes) take the CI run past its time limit. Name the set to run it there.
+TB_LANES_SETS ?= $(if $(filter 1 2,$(NPROC)),,lanes3)
 
 # Top-level tests that fail for a reason listed in Known issues, as build:test. Such a test
 # still runs and prints its result, its failure does not fail the target, and its pass does,

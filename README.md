@@ -203,8 +203,9 @@ that codes a 4:4:4 frame, one 4:2:2 test each of clips, interlaced frames,
 alpha and the proxy, the corner cases, the build tests, the error, abort
 and reset tests, the CONFIG and plane alignment tests, `duty_short`, and
 `proxy_tiles_444`, whose 512-wide 4:4:4 picture makes rsl_proxy close a
-tile every 16 macroblocks. `make test TB_LANES_SETS=` leaves the build out
-if the CI time cannot take it. The set passes 91 of 91 bit-exact on
+tile every 16 macroblocks. On one or two cores `make test` leaves the build out
+and says so, because with it a CI run there passes its time limit, and
+`make test TB_LANES_SETS=lanes3` runs it anyway. The set passes 91 of 91 bit-exact on
 commit b544315, in 10 minutes with two jobs beside two layouts, the model,
 clips and the testbench with coverage built first.
 You run any other set by name:
@@ -390,8 +391,9 @@ shipped build: the default build runs the whole short set, the NUM_COUNTERS
 = 4, MAX_SLICE_MB = 1, 2 and 4, AXI_DATA_W = 128 and MAX_WIDTH = 512 builds
 each run the eight `build_*` tests (`build_alpha`, `build_interlaced` and
 `build_proxy` among them), and the NUM_LANES = 3 build runs the set
-`lanes3`. `make ci TB_LANES_SETS=` leaves the three-lane build out of the
-tests and the coverage merge. `make mutants` plants each deliberate one-line
+`lanes3` (not on one or two cores, see Three-lane build). `make ci
+TB_LANES_SETS=` leaves the three-lane build out of the tests and the
+coverage merge. `make mutants` plants each deliberate one-line
 fault of the mutant table in a copy of the RTL and runs the test named in
 its row, which must fail. `make ci` leaves out the rows drawn on the
 three-lane lines (m61 to m72) and names each in its log, because their
@@ -467,7 +469,7 @@ placement come from synthesis only.
 | Counter bank testbench with counter 0 as a netlist | pass | 5,904 checks, none failed, on commit b57da58 | `make netlist-rcount` |
 | Every netlist target above, on the netlists of `make synth` of this tree's RTL (commit b57da58) | pass | every target and group passes, the proxy frame of netlist-top included. The targets ran as separate invocations in two streams beside layouts, the large netlist-top group split into rsl_sbuf, rsl_pack, and rsl_qsearch with rsl_fetch, with Verilator builds of 281 to 513 s at up to 4.2 GB | `make netlist-test` |
 | Netlist targets of the three-lane build, on the netlists of `make synth SYNTH_PARAMS="NUM_LANES=3"` of commits 5cf3292 and ad9791e, which predate the changes of rsl_csr and rsl_pack_wr at commits 6e7e8d8, aeb058e and dc1547e | pass | the six netlist-reset groups, netlist-reset-counter, netlist-code, netlist-rcount and all nine netlist-top groups pass, each netlist-top group with 6 of 6 frames. The groups of rsl_quant, rsl_ent and rsl_pwr, rsl_sbuf and one counter of each bank ran on commit fbb89e8 with up to 10 GB per build (Three-lane build) | `make netlist-test NETLIST_PARAMS="NUM_LANES=3"` |
-| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, on a 2-core machine | within the 120-minute CI limit | 98.8 minutes (5,931 s, 9,104 CPU-seconds) on commit c051db6, with other work held to a few percent of the cores: formal 532 s (50 tasks), then lint, elaboration, the tests and the 60 mutant rows (5,206 s of the run), coverage from 5,924 s. A clean-clone run of commit 121293e (the 26 proof-size tasks of `pack_wr_order` added, the three-lane top level merged, mutant runs stopped at their first failed case) passed every step in 7,611 s, formal 76 of 76 in 1,078 s, but it is no measure of the CI time: other work ran beside it, and the mutant copies, each in its own session, were held at the lowest priority with that work for most of the run. The tree since adds the `lanes3` set to `make test` and leaves the three-lane mutant rows out of `make ci`. On that tree (commit d1c5209) the CI run that landed it, on a clean clone of a 2-core machine with an empty HOME, passed in 102.2 minutes (6,129 s), 18 minutes inside the limit | `.ci/run` |
+| CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, `CI_NPROC=2` and the run pinned to two cores | within the 120-minute CI limit | 122.1 minutes (7,323 s) on commit 53708d8, with layouts on the other six cores, a miss (Known issues, CI time). Later commits leave the three-lane sets out on two cores, which has not been timed | `.ci/run` |
 | CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | 41.5 minutes (2,491 s) on commit 79bf8c4, with the 91-test `lanes3` set and the three-lane elaboration, beside a layout on 2 threads for its first 12 minutes and another on 1 thread throughout (load average 12 to 14): formal 76 of 76 in 674 s, lint, elaboration, the tests and the 60 mutant rows (882 s of them) to 2,481 s, then coverage (4,910 of 4,910 lines, 1,969 of 1,974 branches, 167 of 167 cover points). Before that, 30.7 minutes (1,844 s) on commit fdbf04e (the commits after it change documents and remove a stray coverage data file), the final steps and sign-off of a small layout beside its first four minutes: formal 76 of 76 in 439 s (`chain_lanes24` 439 s), lint, elaboration, the tests and the 60 mutant rows (776 s of them) to 1,841 s, then coverage | `.ci/run` |
 
 The fill figure follows the definition in the bitstream format document: it
