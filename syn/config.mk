@@ -72,8 +72,9 @@ ifeq ($(UNIT),rsl_proxy_plane)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pnr/proxy_plane_macros.tcl
 endif
 # Repair hold with a larger buffer budget where the inputs write RAM macros directly, and in
-# the fetch sequencer, read tracker and alpha walker, the tokenizer and the proxy plane, whose outputs need
-# more hold buffers than a fifth of their instances (the last three at the wider margin below)
+# the fetch sequencer, read tracker and alpha walker, the tokenizer and the proxy plane,
+# whose outputs need more hold buffers than a fifth of their instances (the last three at
+# the wider margin below)
 ifneq ($(filter rsl_sbuf_bank rsl_sbuf_bank3 rsl_alpha_buf rsl_fetch_seq rsl_fetch_rd \
 	rsl_fetch_alpha rsl_tokenize rsl_proxy_plane,$(UNIT)),)
 export HOLD_BUFFER_PERCENT ?= 100
