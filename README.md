@@ -715,7 +715,7 @@ step times.
 | rsl_fetch_fmt:RD_DATA_W=512,NUM_LANES=3 | b57da58 | 5,894 | +406 | +6 | 0.207 | 532 | pass, all 292 flops with clip activity | 41 min, 1 thread |
 | rsl_proxy_plane | b60dc17 | 6,159 | +1104 | -0.1 | 2.899 | | not signed off: its first attempt ended with -0.1 ps of hold slack at BC at the output room after routing, and a second, with the settings now in syn/config.mk, has not run | 44 min, 1 thread |
 | rsl_proxy_plane:CHROMA=1 | b60dc17 | 7,536 | +940 | +16 | 3.160 | 321 | pass, 1,851 of 1,852 flops with clip activity | 49 min, 1 thread |
-| rsl_fetch_alpha:RD_DATA_W=512 | 61f2819, ebb007e | 7,903 | +534 | -1 | 0.897 | 1,747 at the second | miss after two attempts, best -0.7 ps of hold slack at BC at the output m_tag[5] after routing at a 20 ps margin. The second, at 40 ps, stopped at the clock tree at the repair's buffer limit. The config now also repairs it in rounds, which has not run | 35 min, 1 thread |
+| rsl_fetch_alpha:RD_DATA_W=512 | 6f3d577, ebb007e | 7,903 | +534 | -1 | 0.897 | 1,747 at the second | miss after two attempts, best -0.7 ps of hold slack at BC at the output m_tag[5] after routing at a 20 ps margin. The second, at 40 ps, stopped at the clock tree at the repair's buffer limit. The config now also repairs it in rounds, which has not run | 35 min, 1 thread |
 | rsl_tokenize:NUM_LANES=3 | | | | | | | not laid out on the current constraints | |
 | rsl_proxy_drain | ebb007e | 10,445 | +699 | +3 | 1.005 | 24 | pass, 1,494 of 1,496 flops with clip activity | 35 min, 1 thread |
 | rsl_fifo:WIDTH=648,DEPTH=4 | | | | | | | not laid out on the current constraints | |
