@@ -1575,8 +1575,8 @@ because one eqy run of rsl_csr takes about 48 minutes here.
 A unit that eqy cannot decide must be laid out again on the default build.
 eqy did not decide rsl_proxy, rsl_sbuf or the flattened rsl_rcount, and
 was not tried on rsl_venc. Each is shown equal by the other methods above.
-rsl_proxy and the sub-modules of rsl_sbuf and rsl_rcount pass ``make pnr``
-again on this tree's RTL (Known issues, Units not decided by eqy).
+Known issues (Units not decided by eqy) says which of their layouts pass on
+the current constraints.
 
 Long runs
 ~~~~~~~~~
