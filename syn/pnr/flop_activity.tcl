@@ -104,9 +104,10 @@ proc match_flop_activity { table_path scope apply } {
         [expr { $bit % $width }]]
     }
     # Give a flop without a register name that drives an output port the port's bit,
-    # because synthesis can drop the name of a register that is assigned to a port
+    # because synthesis can drop the name of a register that is assigned to a port. Follow
+    # up to 12 buffers, because hold repair at a 40 ps margin chains that many before a port.
     if { ![info exists bits($name)] && [regexp {(^|/)_\d+_(/QN?)?$} $name] } {
-      set driven [output_port_of [get_nets -quiet -of_objects $pin] 3]
+      set driven [output_port_of [get_nets -quiet -of_objects $pin] 12]
       if { $driven != "" && [info exists bits($driven)] } {
         set name $driven
       }
