@@ -72,11 +72,11 @@ ifeq ($(UNIT),rsl_proxy_plane)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pnr/proxy_plane_macros.tcl
 endif
 # Repair hold with a larger buffer budget where the inputs write RAM macros directly, and in
-# the fetch sequencer, read tracker and alpha walker, the tokenizer and the proxy plane,
-# whose outputs need more hold buffers than a fifth of their instances (the last three at
-# the wider margin below)
+# the fetch sequencer, read tracker and alpha walker, the tokenizer, the proxy plane and
+# the FIFO blocks, whose outputs need more hold buffers than a fifth of their instances
+# (the last four at the wider margin below)
 ifneq ($(filter rsl_sbuf_bank rsl_sbuf_bank3 rsl_alpha_buf rsl_fetch_seq rsl_fetch_rd \
-	rsl_fetch_alpha rsl_tokenize rsl_proxy_plane,$(UNIT)),)
+	rsl_fetch_alpha rsl_tokenize rsl_proxy_plane rsl_fifo,$(UNIT)),)
 export HOLD_BUFFER_PERCENT ?= 100
 endif
 # Leave room for those buffers in the three-lane bank, where detailed placement found no
@@ -98,7 +98,8 @@ export SKIP_REPORT_METRICS ?= 1
 
 # Repair hold with a wider margin in these blocks, because at 20 ps output ports of each
 # were up to 4 ps short at BC after detailed routing
-ifneq ($(filter rsl_pwr rsl_alpha_code rsl_ent_word rsl_fetch_alpha rsl_tokenize rsl_proxy_plane,$(UNIT)),)
+ifneq ($(filter rsl_pwr rsl_alpha_code rsl_ent_word rsl_fetch_alpha rsl_tokenize rsl_proxy_plane \
+	rsl_fifo,$(UNIT)),)
 export HOLD_SLACK_MARGIN ?= 40
 endif
 

@@ -580,9 +580,9 @@ flow's synthesis at commit 8fd42b8.
 | every block | `CORE_UTILIZATION` 40, `PLACE_DENSITY` 0.60, `MACRO_PLACE_HALO` 2 2, `SETUP_SLACK_MARGIN` and `HOLD_SLACK_MARGIN` 20 ps, `TNS_END_PERCENT` 100 | every violation is repaired, with a small margin for the router's detours |
 | every block | `SKIP_REPORT_METRICS` 1 | syn/pnr/signoff.tcl times the final layout again and needs none of the flow's stage reports |
 | rsl_ent_word, both builds | `CORE_UTILIZATION` 30, `PLACE_DENSITY` 0.45 | at 40% and 0.60 its word shifters left 2,082 router violations with no global-routing overflow |
-| rsl_pwr, rsl_alpha_code, rsl_ent_word, `rsl_fetch_alpha:RD_DATA_W=512`, rsl_tokenize (both builds, run at 20 ps on two lanes), rsl_proxy_plane (both kinds, not run with it) | `HOLD_SLACK_MARGIN` 40 ps | at 20 ps output ports of each were up to 4 ps short at BC after detailed routing |
+| rsl_pwr, rsl_alpha_code, rsl_ent_word, `rsl_fetch_alpha:RD_DATA_W=512`, rsl_tokenize (both builds, run at 20 ps on two lanes), rsl_proxy_plane (both kinds, not run with it), rsl_fifo (every size, run with it at 648 x 4 only) | `HOLD_SLACK_MARGIN` 40 ps | at 20 ps output ports of each were up to 4 ps short at BC after detailed routing |
 | rsl_sbuf_bank, rsl_sbuf_bank3, rsl_alpha_buf | `HOLD_BUFFER_PERCENT` 100, which skips the stock repair at the clock tree and runs syn/pnr/hold_cts.tcl after it | their inputs write RAM macros directly, and each such input bit needs 100 to 160 ps of hold delay at BC |
-| `rsl_fetch_seq:RD_DATA_W=512,NUM_LANES=3`, `rsl_fetch_rd:RD_DATA_W=512`, `rsl_fetch_alpha:RD_DATA_W=512`, rsl_tokenize (both builds), rsl_proxy_plane (both kinds) | `HOLD_BUFFER_PERCENT` 100, as above | the hold delay of their outputs needs more buffers than the stock budget of a fifth of their instances, in the last three at a 40 ps margin |
+| `rsl_fetch_seq:RD_DATA_W=512,NUM_LANES=3`, `rsl_fetch_rd:RD_DATA_W=512`, `rsl_fetch_alpha:RD_DATA_W=512`, rsl_tokenize (both builds), rsl_proxy_plane (both kinds), rsl_fifo (every size) | `HOLD_BUFFER_PERCENT` 100, as above | the hold delay of their outputs needs more buffers than the stock budget of a fifth of their instances, in the last four at a 40 ps margin |
 | rsl_sbuf_bank3 | `CORE_UTILIZATION` 25 | room for those hold buffers beside the macro pins |
 | rsl_fetch, two lanes | `MACRO_PLACEMENT_TCL` syn/pnr/fetch_macros.tcl | the macro placer puts the ring macros at the die edges with their clock pins out, and the clock tree then delays every register tree to match |
 | `rsl_fetch_ring:RD_DATA_W=512` | syn/pnr/fetch_ring_macros_lanes3.tcl, `CORE_UTILIZATION` 30 | at 40% with the macros 3 um inside the core, detailed placement at the clock tree found no site for 26 input buffers between the macros and the die edge |
