@@ -697,7 +697,7 @@ step times.
 | rsl_ent_word | 6f3d577 | 17,628 | +334 | +20 | 1.081 | 1,799 | pass, all 1,105 flops with clip activity | 68 min, 2 threads |
 | rsl_sbuf_rd | b60dc17 | 19,458 | +705 | +3 | 1.576 | 147 | pass, 2,112 of 2,118 flops with clip activity | 46 min, 2 threads |
 | rsl_fifo:WIDTH=256,DEPTH=16 | 6f3d577 | 21,381 | +619 | +13 | 2.689 | 841 | pass, 4,111 of 4,115 flops with clip activity | 47 min, 2 threads |
-| rsl_ent_pack | | | | | | | not laid out on the current constraints | |
+| rsl_ent_pack | ebb007e | 28,734 | +877 | +5 | 1.468 | 109 | pass, 1,691 of 1,694 flops with clip activity | 72 min, 2 threads |
 | rsl_csr | ffed9a8 | 30,324 | +629 | +13 | 4.500 | 1,019 | pass, 5,067 of 5,070 flops with clip activity | 64 min, 2 threads, 5 in detailed routing |
 | rsl_qsearch | 61f2819 | 32,098 | +587 | +27 | 3.393 | 2,240 | pass, 4,973 of 4,994 flops with clip activity | 48 min, 2 threads, 5 in detailed routing |
 | rsl_qmul | 61f2819 | 34,885 | +470 | +3 | 1.333 | 79 | pass, all 994 flops with clip activity | 33 min, 2 threads, 5 in detailed routing |
@@ -716,7 +716,7 @@ step times.
 | rsl_proxy_plane | b60dc17 | 6,159 | +1104 | -0.1 | 2.899 | | not signed off: its first attempt ended with -0.1 ps of hold slack at BC at the output room after routing, and a second, with the settings now in syn/config.mk, has not run | 44 min, 1 thread |
 | rsl_proxy_plane:CHROMA=1 | b60dc17 | 7,536 | +940 | +16 | 3.160 | 321 | pass, 1,851 of 1,852 flops with clip activity | 49 min, 1 thread |
 | rsl_fetch_alpha:RD_DATA_W=512 | 6f3d577, ebb007e | 7,903 | +534 | -1 | 0.897 | 1,747 at the second | miss after two attempts, best -0.7 ps of hold slack at BC at the output m_tag[5] after routing at a 20 ps margin. The second, at 40 ps, stopped at the clock tree at the repair's buffer limit. The config now also repairs it in rounds, which has not run | 35 min, 1 thread |
-| rsl_tokenize:NUM_LANES=3 | | | | | | | not laid out on the current constraints | |
+| rsl_tokenize:NUM_LANES=3 | aaf02b2 | 9,132 | +1142 | +20 | 1.176 | 2,774 | pass, all 1,321 flops with clip activity | 41 min, 1 thread |
 | rsl_proxy_drain | ebb007e | 10,445 | +699 | +3 | 1.005 | 24 | pass, 1,494 of 1,496 flops with clip activity | 35 min, 1 thread |
 | rsl_fifo:WIDTH=648,DEPTH=4 | | | | | | | not laid out on the current constraints | |
 | rsl_ent_word:NUM_LANES=3 | | | | | | | not laid out on the current constraints | |
@@ -771,6 +771,8 @@ clock-tree figures on the current constraints.
 | rsl_ent_word | clk | 1,105 | 162 | 24 | 89 | 19 |
 | rsl_fifo:WIDTH=256,DEPTH=16 | clk | 4,115 | 200 | 14 | 111 | 10 |
 | rsl_proxy_drain | clk | 1,496 | 168 | 11 | 88 | 6 |
+| rsl_ent_pack | clk | 1,694 | 201 | 26 | 112 | 14 |
+| rsl_tokenize:NUM_LANES=3 | clk | 1,321 | 172 | 14 | 91 | 8 |
 
 ## Known issues
 
