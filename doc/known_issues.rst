@@ -14,17 +14,16 @@ here. A release has none of the feature or corruption entries.
      - Reason
    * - Alpha plane sign-off
      - The alpha plane codes at the top level, its tests run in ``make test``
-       on every build, its 8K throughput meets every limit and
-       ``make netlist-test`` passed with rsl_alpha as a netlist on the alpha
-       RTL. Laid out whole, rsl_alpha (68,604 cells) overflowed global
-       routing where its token logic crowds the input pins, so it is taken
-       by its sub-modules. On the current constraints rsl_alpha_token,
-       rsl_alpha_chain, rsl_alpha_word and rsl_alpha_pack pass,
-       rsl_alpha_buf has not finished a layout (see Hold budgets of the
-       ports) and rsl_alpha_code has not been laid out. Of the other units
-       that alpha changed, rsl_pwr passes, rsl_sbuf_wr is a miss, and
-       rsl_csr, rsl_qsearch, rsl_sbuf_rd, rsl_pack and rsl_fetch are not
-       signed off (see Layout on the current constraints).
+       on every build, its 8K throughput meets every limit and ``make
+       netlist-test`` passes with rsl_alpha as a netlist on this tree's RTL.
+       Laid out whole, rsl_alpha (68,604 cells) overflowed global routing where
+       its token logic crowds the input pins, so it is taken by its
+       sub-modules. On the current constraints rsl_alpha_token,
+       rsl_alpha_chain, rsl_alpha_word, rsl_alpha_pack and rsl_alpha_code pass,
+       and rsl_alpha_buf is a miss after two attempts (see Hold budgets of the
+       ports). Of the other units that alpha changed, rsl_pwr, rsl_csr,
+       rsl_qsearch and rsl_sbuf_rd pass, rsl_sbuf_wr is a miss, and rsl_fetch
+       has not been laid out (see Layout on the current constraints).
    * - Interlaced field scans sign-off
      - Interlaced frames code at the top level, and their tests run in
        ``make test`` on every build, bit-exact against the reference model.
@@ -166,22 +165,20 @@ here. A release has none of the feature or corruption entries.
        document requires the once-each rule only of a frame that runs to its
        end.
    * - Quarter-resolution proxy sign-off
-     - The proxy codes at the top level, and its tests run in ``make test``
-       on every build, bit-exact against the reference model. ``make
-       synth``, every target of ``make netlist-test`` and the 8K and 4K60
-       runs pass on commits before the changes of rsl_csr and rsl_pack_wr
-       (README, Release 1.0). On the current constraints rsl_pwr and the
-       FIFO of single-beat writes (``rsl_fifo:WIDTH=288,DEPTH=4``) pass, and
-       rsl_proxy, rsl_fetch, rsl_csr and the beat FIFOs
-       (``rsl_fifo:WIDTH=256,DEPTH=16``) are not signed off (see Layout on
-       the current constraints). rsl_pack grew to about 114,000 cells,
-       103,465 of them in rsl_pack_wr, whose four beat FIFOs of 16 x 256
-       bits hold most of them, so it is taken by its FIFO blocks, and the
-       logic beside them (the header, slice-size and index logic of
-       rsl_pack and the AXI control and small FIFOs of rsl_pack_wr, about
-       22,000 cells) has not been laid out. A hierarchical layout with the
-       FIFO blocks as macros, or the beat FIFOs in RAM macros, would cover
-       it.
+     - The proxy codes at the top level, and its tests run in ``make test`` on
+       every build, bit-exact against the reference model. ``make synth`` and
+       every target of ``make netlist-test`` pass on this tree's RTL, and the
+       8K and 4K60 runs passed on commits before the changes of rsl_csr and
+       rsl_pack_wr (README, Release 1.0). On the current constraints rsl_pwr,
+       rsl_csr and both FIFO blocks of rsl_pack_wr pass, and rsl_proxy and
+       rsl_fetch have not been laid out (see Layout on the current
+       constraints). rsl_pack grew to about 114,000 cells, 103,465 of them in
+       rsl_pack_wr, whose four beat FIFOs of 16 x 256 bits hold most of them,
+       so it is taken by its FIFO blocks, and the logic beside them (the
+       header, slice-size and index logic of rsl_pack and the AXI control and
+       small FIFOs of rsl_pack_wr, about 22,000 cells) has not been laid out. A
+       hierarchical layout with the FIFO blocks as macros, or the beat FIFOs in
+       RAM macros, would cover it.
    * - CI time
      - A clean-clone ``.ci/run`` of commit 53708d8 with ``CI_NPROC=2``,
        pinned to two cores while layouts ran on the other six, passed in
@@ -240,57 +237,66 @@ here. A release has none of the feature or corruption entries.
        property. rsl_pack_wr_chk counts a write response on BVALID alone,
        which holds only because rsl_pack_wr ties BREADY high.
    * - Layout on the current constraints
-     - The SDC sets a period of 2,776 ps and hold budgets of 139 ps on
-       every port (README, Layout), and only layouts of commit 3c2bea8 or
-       later sign a block off on it. Of the entries of ``PNR_BLOCKS`` and
-       ``PNR_LANES3_BLOCKS`` nine pass: rsl_sbuf_bank, rsl_code,
-       rsl_alpha_token, ``rsl_fifo:WIDTH=288,DEPTH=4``, rsl_tokenize,
-       rsl_pwr, rsl_alpha_chain, rsl_alpha_word and rsl_alpha_pack.
-       rsl_sbuf_wr is a miss after two attempts, with -2 ps of hold slack
-       at BC at a write data output as its best figure. With a 20 ps hold
-       margin its routed outputs end that short, and with 40 ps the repair
-       reaches its buffer limit at the clock tree. rsl_sbuf_bank3 and
-       rsl_alpha_buf stop at the hold repair of their macro inputs (see
-       Hold budgets of the ports). rsl_csr has been through global routing
-       only, with +624 ps of setup slack at WC and +25.5 ps of hold slack
-       at BC on estimated wires. Every other block has not been laid out on
-       these constraints, and each block of more than 30,000 cells needs
-       most of the layout machine's memory to route. rsl_fetch was a miss
-       after two attempts on the earlier constraints (proxy RTL, commit
-       e9d6e44), its best ending global routing with overflow on 961 gcell
-       edges. Its clock tree was about 800 ps deep at WC, so hold repair
-       put more than 10,600 buffers on its input paths, and their chains at
-       the R data register crowded the die edge where ``m_axi_rdata``
-       enters. The fix is in the design, a shallower tree or the input pins
-       and their first flops spread over a longer edge. The RTL of rsl_csr
-       and rsl_pack_wr changed after commit 121293e, and neither ``make
-       synth`` nor the netlist tests have run on it.
+     - The SDC sets a period of 2,776 ps and hold budgets of 139 ps on every
+       port (README, Layout), and only layouts of commit 3c2bea8 or later sign
+       a block off on it. Of ``PNR_BLOCKS`` these pass: rsl_sbuf_bank,
+       rsl_code, rsl_alpha_token, ``rsl_fifo:WIDTH=288,DEPTH=4``, rsl_tokenize,
+       rsl_pwr, rsl_alpha_chain, rsl_alpha_word, rsl_alpha_pack,
+       rsl_alpha_code, rsl_ent_word, rsl_sbuf_rd,
+       ``rsl_fifo:WIDTH=256,DEPTH=16``, rsl_ent_pack, rsl_csr, rsl_qsearch,
+       rsl_qmul, rsl_dct_lane, rsl_chain. rsl_qpre has been through global
+       routing only, and rsl_fetch and rsl_proxy have not been laid out (each
+       needs about 20 GB in detailed routing, so the machine alone).
+       rsl_sbuf_wr is a miss after two attempts, with -2 ps of hold slack at BC
+       at a write data output as its best figure, and rsl_alpha_buf is one too
+       (see Hold budgets of the ports). Of ``PNR_LANES3_BLOCKS`` these pass:
+       ``rsl_fetch_seq``, ``rsl_fetch_walk``, rsl_proxy_mean, ``rsl_fetch_rd``,
+       ``rsl_fetch_fmt``, ``rsl_proxy_plane:CHROMA=1``,
+       ``rsl_tokenize:NUM_LANES=3`` and rsl_proxy_drain. rsl_sbuf_bank3 and
+       ``rsl_fetch_alpha:RD_DATA_W=512`` are misses after two attempts,
+       rsl_fetch_alpha with -0.7 ps of hold slack at BC at an output as its
+       best figure. rsl_proxy_plane ended 0.1 ps short of hold at BC at an
+       output, and its second attempt has not run.
+       ``rsl_fifo:WIDTH=648,DEPTH=4`` ended 1 ps short of hold at BC at an
+       output in its first attempt, and its second, at a 40 ps margin with
+       repair in rounds, has not finished. The other three-lane blocks
+       (``rsl_fetch_ring:RD_DATA_W=512``, ``rsl_ent_word:NUM_LANES=3``, both
+       kinds of rsl_sbuf_rd3, ``rsl_ent_pack:NUM_LANES=3,SIDE_W=20``,
+       ``rsl_qmul:NUM_LANES=3``, rsl_sbuf_wr3, ``rsl_qpre:NUM_LANES=3`` and
+       ``rsl_chain:NUM_LANES=3``) have not been laid out. In most first
+       attempts that failed, an output port ended 0.1 to 4 ps short of hold at
+       BC after detailed routing, although it was repaired with a 20 ps margin.
+       Those blocks are repaired at 40 ps, with repair in rounds where the
+       stock budget runs out, but not every block has these settings. rsl_fetch
+       was a miss after two attempts on the earlier constraints, where its 800
+       ps clock tree put more than 10,600 hold buffers on its input paths and
+       their chains crowded the die edge where ``m_axi_rdata`` enters, and
+       syn/pnr/fetch_macros.tcl still has the positions of that smaller die.
    * - Gated clock trees
-     - No block with a clock gate (rsl_dct_lane, rsl_fetch and rsl_proxy)
-       has been through a clock tree on the current constraints, so no
-       gated tree has figures on them. The gates of rsl_alpha and rsl_pack
-       sit outside their laid-out sub-modules and are in no layout. A
-       sub-module's gated clock input is timed as an ideal clock in phase
-       with the parent clock, so the parent's gate delay and the skew
+     - The two gates of rsl_dct_lane have been through routing on the current
+       constraints (3,614 and 1,075 sinks, 327 and 300 ps of insertion delay at
+       WC, README, Layout). rsl_fetch and rsl_proxy, whose gates are inside
+       them, have not been laid out. The gates of rsl_alpha, rsl_pack, rsl_sbuf
+       and rsl_fetch's sub-modules sit outside the laid-out blocks and are in
+       no layout. A sub-module's gated clock input is timed as an ideal clock
+       in phase with the parent clock, so the parent's gate delay and the skew
        between the two trees are not modelled.
    * - Hold budgets of the ports
      - The SDC gives every input a minimum delay of 139 ps and every output a
        minimum delay of -139 ps, so two laid-out neighbours compose at BC
-       without a top-level hold run. No run times the assembled units for
-       hold, and the top level's clock distribution to each unit's clock
-       port is not modelled. Inputs that write RAM macros directly need 100
-       to 160 ps of hold delay per bit at BC beyond the budget, on about
-       400 input bits of a slice buffer bank. rsl_sbuf_bank,
-       rsl_sbuf_bank3 and rsl_alpha_buf therefore repair hold in rounds
-       (syn/pnr/hold_cts.tcl), which may add more buffers than the block
-       has instances. rsl_sbuf_bank passes that way. rsl_sbuf_bank3 is a
-       miss after two attempts, because at 40% and at 25% utilization
-       detailed placement finds no site beside the macro pins for some of
-       its about 7,000 hold buffers. rsl_alpha_buf has not finished a
-       layout, and with the stock repair it reached the buffer limit at the
-       clock tree with -96 ps of hold slack at a group RAM's write data. A
-       register stage in front of the macro ports, or a larger budget on
-       those ports alone, would remove the chains.
+       without a top-level hold run. No run times the assembled units for hold,
+       and the top level's clock distribution to each unit's clock port is not
+       modelled. Inputs that write RAM macros directly need 100 to 160 ps of
+       hold delay per bit at BC beyond the budget, on about 400 input bits of a
+       slice buffer bank. rsl_sbuf_bank, rsl_sbuf_bank3 and rsl_alpha_buf
+       therefore repair hold in rounds (syn/pnr/hold_cts.tcl), which may add
+       more buffers than the block has instances. rsl_sbuf_bank passes that
+       way. rsl_sbuf_bank3 and rsl_alpha_buf are misses after two attempts,
+       because detailed placement at the clock tree finds no site beside the
+       macro pins for some of their hold buffers (219 of 4,533 in
+       rsl_alpha_buf, whose hold slack after the repair was +20 ps). A register
+       stage in front of the macro ports, or a larger budget on those ports
+       alone, would remove the chains.
    * - Hold uncertainty
      - The SDC gives hold 20 ps of clock uncertainty and setup 50 ps. With
        50 ps on hold, repair reached its buffer limit in rsl_qsearch and
@@ -421,12 +427,12 @@ here. A release has none of the feature or corruption entries.
        rsl_qpre exists yet. The unused lanes are left for synthesis to
        remove, which has not been checked.
    * - Three-lane quantizer, coder and counters not laid out
-     - At NUM_LANES = 3 rsl_quant (191,956 cells), rsl_ent (224,488 cells)
-       and the counters pass ``make synth SYNTH_PARAMS="NUM_LANES=3"``,
-       where none has an endpoint among the design's 5,000 worst, which
-       end at +1,134 ps. None of their three-lane sub-modules
-       (rsl_tokenize, rsl_ent_word, rsl_ent_pack, rsl_qmul, rsl_qpre and
-       rsl_chain) has been laid out on the current constraints (README,
+     - At NUM_LANES = 3 rsl_quant (191,956 cells), rsl_ent (224,488 cells) and
+       the counters pass ``make synth SYNTH_PARAMS="NUM_LANES=3"``, where none
+       has an endpoint among the design's 5,000 worst, which end at +1,134 ps.
+       Of their three-lane sub-modules ``rsl_tokenize:NUM_LANES=3`` passes on
+       the current constraints, and rsl_ent_word, rsl_ent_pack, rsl_qmul,
+       rsl_qpre and rsl_chain at three lanes have not been laid out (README,
        Layout). rsl_qpre and rsl_chain (about 67,000 cells each) need the
        machine alone to route.
    * - Three-lane proxy fed by a stand-in fetch
@@ -449,19 +455,21 @@ here. A release has none of the feature or corruption entries.
        triple beats stall at 304, reaches that state. No two-lane case does.
    * - Three-lane proxy at the top level
      - At NUM_LANES = 3 rsl_proxy codes the 8K 4:4:4 proxy frames of
-       ``perf_8k_proxy_444_sw8`` and ``perf_8k_proxy_444_sw1`` bit-exact and
-       is synthesized in the build (52,014 cells, 8 macros). It cannot be
-       routed whole in the memory of the layout machine, so it is laid out
-       by its sub-modules (README, Layout), none of which has been laid
-       out on the current constraints.
+       ``perf_8k_proxy_444_sw8`` and ``perf_8k_proxy_444_sw1`` bit-exact and is
+       synthesized in the build (52,014 cells, 8 macros). It cannot be routed
+       whole in the memory of the layout machine, so it is laid out by its
+       sub-modules (README, Layout). On the current constraints rsl_proxy_mean,
+       ``rsl_proxy_plane:CHROMA=1`` and rsl_proxy_drain pass, and
+       rsl_proxy_plane ended 0.1 ps short of hold at an output in its first
+       attempt.
    * - Synthesis of the lane-count modules
-     - rsl_qpre, rsl_qmul, rsl_tokenize, rsl_chain and rsl_rcount_counter
-       take ``NUM_LANES``. ``make synth SYNTH_PARAMS="NUM_LANES=3"`` times
-       one counter on its own with its ports at the constraint budgets at
-       +412 ps (an operand enable to the 24-lane multiplier), with rsl_chain
-       67,168 cells, rsl_qmul 51,662 and rsl_tokenize 9,139. None of them
-       has been laid out at 24 lanes on the current constraints (see
-       Three-lane quantizer, coder and counters not laid out).
+     - rsl_qpre, rsl_qmul, rsl_tokenize, rsl_chain and rsl_rcount_counter take
+       ``NUM_LANES``. ``make synth SYNTH_PARAMS="NUM_LANES=3"`` times one
+       counter on its own with its ports at the constraint budgets at +412 ps
+       (an operand enable to the 24-lane multiplier), with rsl_chain 67,168
+       cells, rsl_qmul 51,662 and rsl_tokenize 9,139. Of them only rsl_tokenize
+       has been laid out at 24 lanes on the current constraints (see Three-lane
+       quantizer, coder and counters not laid out).
    * - Counter bank testbench at two lanes
      - rsl_rcount takes ``NUM_LANES`` and passes the padding count of each
        last beat to its counters, but ``make test-rcount`` builds the bank
@@ -490,30 +498,31 @@ here. A release has none of the feature or corruption entries.
    * - Units not decided by eqy
      - A unit that eqy cannot decide must be laid out again on the default
        build. eqy did not decide rsl_proxy, rsl_sbuf or the flattened
-       rsl_rcount, and was not tried on rsl_venc. They are shown equal by
-       Yosys on their own logic with black boxes (abc pdr on a miter for
-       rsl_sbuf). On the current constraints rsl_sbuf_bank and the shared
-       rsl_code and rsl_tokenize pass, rsl_sbuf_wr is a miss, and
-       rsl_proxy, rsl_sbuf_rd, rsl_qpre, rsl_qmul and rsl_chain have not
-       been laid out (README, Layout), so the rule is not yet met for these
-       units. The logic of rsl_rcount beside its sub-modules and rsl_venc
-       as a whole are not laid out, so for them the rule is met only by
-       ``make synth`` of the whole design.
+       rsl_rcount, and was not tried on rsl_venc. They are shown equal by Yosys
+       on their own logic with black boxes (abc pdr on a miter for rsl_sbuf).
+       On the current constraints rsl_sbuf_bank, rsl_sbuf_rd and the counter's
+       sub-modules rsl_qmul, rsl_chain, rsl_code and rsl_tokenize pass,
+       rsl_sbuf_wr is a miss, rsl_qpre has been through global routing only,
+       and rsl_proxy has not been laid out (README, Layout), so the rule is not
+       yet met for rsl_sbuf and rsl_proxy or for rsl_rcount. The logic of
+       rsl_rcount beside its sub-modules and rsl_venc as a whole are not laid
+       out, so for them the rule is met only by ``make synth`` of the whole
+       design.
    * - Three-lane fetch sign-off
      - rsl_fetch at NUM_LANES = 3 runs in its unit testbench, in the read
-       tracker proof and in the top-level tests of the three-lane build,
-       where the 8K runs meet their limits. It is timed inside ``make synth
-       SYNTH_PARAMS="NUM_LANES=3"`` (58,135 cells, 24 macros, no endpoint
-       among the design's 5,000 worst). It cannot be routed whole in the
-       memory of the layout machine, so it is laid out by its sub-modules
-       (README, Layout), and none of them has been laid out on the current
-       constraints. On the earlier constraints rsl_fetch_ring, whose six
-       slot macros carry the 512-bit words, was a miss after two attempts,
-       with +1450 ps of setup slack and +34 ps of hold slack after global
-       routing as its best figures, and its detailed route needs the
-       machine to itself. ``make lint`` and ``make elab`` reach it through
-       the three-lane top level, and the elaboration finds nothing in
-       rsl_fetch.
+       tracker proof and in the top-level tests of the three-lane build, where
+       the 8K runs meet their limits. It is timed inside ``make synth
+       SYNTH_PARAMS="NUM_LANES=3"`` (58,135 cells, 24 macros, no endpoint among
+       the design's 5,000 worst). It cannot be routed whole in the memory of
+       the layout machine, so it is laid out by its sub-modules (README,
+       Layout). On the current constraints rsl_fetch_seq, rsl_fetch_walk,
+       rsl_fetch_rd and rsl_fetch_fmt pass, the row queue
+       (``rsl_fifo:WIDTH=648,DEPTH=4``) is not signed off, rsl_fetch_alpha is a
+       miss after two attempts, and rsl_fetch_ring, whose six slot macros carry
+       the 512-bit words, has not been laid out (it was a miss after two
+       attempts on the earlier constraints, and its detailed route needs the
+       machine to itself). ``make lint`` and ``make elab`` reach it through the
+       three-lane top level, and the elaboration finds nothing in rsl_fetch.
    * - Read bus margin of three-lane 4:4:4 with alpha
      - At one 4:4:4 beat every other cycle a macroblock needs 32 read beats
        of 512 bits in 32 cycles when alpha is on, so the read bus has no
