@@ -244,19 +244,18 @@ here. A release has none of the feature or corruption entries.
        rsl_pwr, rsl_alpha_chain, rsl_alpha_word, rsl_alpha_pack,
        rsl_alpha_code, rsl_ent_word, rsl_sbuf_rd,
        ``rsl_fifo:WIDTH=256,DEPTH=16``, rsl_ent_pack, rsl_csr, rsl_qsearch,
-       rsl_qmul, rsl_dct_lane, rsl_chain. rsl_qpre has been through global
-       routing only, and rsl_fetch and rsl_proxy have not been laid out (each
-       needs about 20 GB in detailed routing, so the machine alone).
-       rsl_sbuf_wr is a miss after two attempts, with -2 ps of hold slack at BC
-       at a write data output as its best figure, and rsl_alpha_buf is one too
-       (see Hold budgets of the ports). Of ``PNR_LANES3_BLOCKS`` these pass:
-       ``rsl_fetch_seq``, ``rsl_fetch_walk``, rsl_proxy_mean, ``rsl_fetch_rd``,
-       ``rsl_fetch_fmt``, ``rsl_proxy_plane:CHROMA=1``,
-       ``rsl_tokenize:NUM_LANES=3`` and rsl_proxy_drain. rsl_sbuf_bank3 and
-       ``rsl_fetch_alpha:RD_DATA_W=512`` are misses after two attempts,
-       rsl_fetch_alpha with -0.7 ps of hold slack at BC at an output as its
-       best figure. rsl_proxy_plane ended 0.1 ps short of hold at BC at an
-       output, and its second attempt has not run.
+       rsl_qmul, rsl_dct_lane, rsl_chain and rsl_qpre. rsl_fetch and rsl_proxy
+       have not been laid out (each needs about 20 GB in detailed routing, so
+       the machine alone). rsl_sbuf_wr is a miss after two attempts, with -2 ps
+       of hold slack at BC at a write data output as its best figure, and
+       rsl_alpha_buf is one too (see Hold budgets of the ports). Of
+       ``PNR_LANES3_BLOCKS`` these pass: ``rsl_fetch_seq``, ``rsl_fetch_walk``,
+       rsl_proxy_mean, ``rsl_fetch_rd``, ``rsl_fetch_fmt``,
+       ``rsl_proxy_plane:CHROMA=1``, ``rsl_tokenize:NUM_LANES=3`` and
+       rsl_proxy_drain. rsl_sbuf_bank3 and ``rsl_fetch_alpha:RD_DATA_W=512``
+       are misses after two attempts, rsl_fetch_alpha with -0.7 ps of hold
+       slack at BC at an output as its best figure. rsl_proxy_plane ended 0.1
+       ps short of hold at BC at an output, and its second attempt has not run.
        ``rsl_fifo:WIDTH=648,DEPTH=4`` ended 1 ps short of hold at BC at an
        output in its first attempt, and its second, at a 40 ps margin with
        repair in rounds, has not finished. The other three-lane blocks
@@ -501,13 +500,12 @@ here. A release has none of the feature or corruption entries.
        rsl_rcount, and was not tried on rsl_venc. They are shown equal by Yosys
        on their own logic with black boxes (abc pdr on a miter for rsl_sbuf).
        On the current constraints rsl_sbuf_bank, rsl_sbuf_rd and the counter's
-       sub-modules rsl_qmul, rsl_chain, rsl_code and rsl_tokenize pass,
-       rsl_sbuf_wr is a miss, rsl_qpre has been through global routing only,
-       and rsl_proxy has not been laid out (README, Layout), so the rule is not
-       yet met for rsl_sbuf and rsl_proxy or for rsl_rcount. The logic of
-       rsl_rcount beside its sub-modules and rsl_venc as a whole are not laid
-       out, so for them the rule is met only by ``make synth`` of the whole
-       design.
+       sub-modules rsl_qpre, rsl_qmul, rsl_chain, rsl_code and rsl_tokenize
+       pass, rsl_sbuf_wr is a miss, and rsl_proxy has not been laid out
+       (README, Layout), so the rule is not yet met for rsl_sbuf and rsl_proxy.
+       The logic of rsl_rcount beside its sub-modules and rsl_venc as a whole
+       are not laid out, so for them the rule is met only by ``make synth`` of
+       the whole design.
    * - Three-lane fetch sign-off
      - rsl_fetch at NUM_LANES = 3 runs in its unit testbench, in the read
        tracker proof and in the top-level tests of the three-lane build, where

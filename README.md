@@ -705,7 +705,7 @@ step times.
 | rsl_fetch | | | | | | | not laid out on the current constraints | |
 | rsl_chain | b60dc17 | 42,608 | +1054 | +27 | 3.051 | 3,109 | pass, all 3,798 flops with clip activity | 56 min, 2 threads, 5 in detailed routing |
 | rsl_proxy | | | | | | | not laid out on the current constraints | |
-| rsl_qpre | | | | | | | not laid out on the current constraints | |
+| rsl_qpre | 7acff6e | 44,776 | +1050 | +4 | 1.247 | 942 | pass, all 1,035 flops with clip activity | 46 min, 2 threads, 5 in detailed routing |
 | rsl_fetch_seq:RD_DATA_W=512,NUM_LANES=3 | b57da58 | 1,240 | +495 | +7 | 0.087 | 315 | pass, all 120 flops with clip activity | 7 min, 1 thread |
 | rsl_fetch_walk:RD_DATA_W=512 | 61f2819 | 2,795 | +798 | +8 | 0.161 | 226 | pass, all 241 flops with clip activity | 15 min, 1 thread |
 | rsl_proxy_mean | b57da58 | 2,976 | +979 | +10 | 0.168 | 556 | pass, all 241 flops with clip activity | 13 min, 1 thread |
@@ -773,6 +773,7 @@ clock-tree figures on the current constraints.
 | rsl_proxy_drain | clk | 1,496 | 168 | 11 | 88 | 6 |
 | rsl_ent_pack | clk | 1,694 | 201 | 26 | 112 | 14 |
 | rsl_tokenize:NUM_LANES=3 | clk | 1,321 | 172 | 14 | 91 | 8 |
+| rsl_qpre | clk | 1,035 | 203 | 28 | 118 | 19 |
 
 ## Known issues
 
