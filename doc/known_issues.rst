@@ -251,14 +251,12 @@ here. A release has none of the feature or corruption entries.
        rsl_alpha_buf is one too (see Hold budgets of the ports). Of
        ``PNR_LANES3_BLOCKS`` these pass: ``rsl_fetch_seq``, ``rsl_fetch_walk``,
        rsl_proxy_mean, ``rsl_fetch_rd``, ``rsl_fetch_fmt``,
-       ``rsl_proxy_plane:CHROMA=1``, ``rsl_tokenize:NUM_LANES=3`` and
-       rsl_proxy_drain. rsl_sbuf_bank3 and ``rsl_fetch_alpha:RD_DATA_W=512``
-       are misses after two attempts, rsl_fetch_alpha with -0.7 ps of hold
-       slack at BC at an output as its best figure. rsl_proxy_plane ended 0.1
-       ps short of hold at BC at an output, and its second attempt has not run.
-       ``rsl_fifo:WIDTH=648,DEPTH=4`` ended 1 ps short of hold at BC at an
-       output in its first attempt, and its second, at a 40 ps margin with
-       repair in rounds, has not finished. The other three-lane blocks
+       ``rsl_proxy_plane:CHROMA=1``, ``rsl_tokenize:NUM_LANES=3``,
+       rsl_proxy_drain and ``rsl_fifo:WIDTH=648,DEPTH=4``. rsl_sbuf_bank3 and
+       ``rsl_fetch_alpha:RD_DATA_W=512`` are misses after two attempts,
+       rsl_fetch_alpha with -0.7 ps of hold slack at BC at an output as its
+       best figure. rsl_proxy_plane ended 0.1 ps short of hold at BC at an
+       output, and its second attempt has not run. The other three-lane blocks
        (``rsl_fetch_ring:RD_DATA_W=512``, ``rsl_ent_word:NUM_LANES=3``, both
        kinds of rsl_sbuf_rd3, ``rsl_ent_pack:NUM_LANES=3,SIDE_W=20``,
        ``rsl_qmul:NUM_LANES=3``, rsl_sbuf_wr3, ``rsl_qpre:NUM_LANES=3`` and
@@ -515,12 +513,12 @@ here. A release has none of the feature or corruption entries.
        the layout machine, so it is laid out by its sub-modules (README,
        Layout). On the current constraints rsl_fetch_seq, rsl_fetch_walk,
        rsl_fetch_rd and rsl_fetch_fmt pass, the row queue
-       (``rsl_fifo:WIDTH=648,DEPTH=4``) is not signed off, rsl_fetch_alpha is a
-       miss after two attempts, and rsl_fetch_ring, whose six slot macros carry
-       the 512-bit words, has not been laid out (it was a miss after two
-       attempts on the earlier constraints, and its detailed route needs the
-       machine to itself). ``make lint`` and ``make elab`` reach it through the
-       three-lane top level, and the elaboration finds nothing in rsl_fetch.
+       (``rsl_fifo:WIDTH=648,DEPTH=4``) passes, rsl_fetch_alpha is a miss after
+       two attempts, and rsl_fetch_ring, whose six slot macros carry the
+       512-bit words, has not been laid out (it was a miss after two attempts
+       on the earlier constraints, and its detailed route needs the machine to
+       itself). ``make lint`` and ``make elab`` reach it through the three-lane
+       top level, and the elaboration finds nothing in rsl_fetch.
    * - Read bus margin of three-lane 4:4:4 with alpha
      - At one 4:4:4 beat every other cycle a macroblock needs 32 read beats
        of 512 bits in 32 cycles when alpha is on, so the read bus has no

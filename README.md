@@ -718,7 +718,7 @@ step times.
 | rsl_fetch_alpha:RD_DATA_W=512 | 6f3d577, ebb007e | 7,903 | +534 | -1 | 0.897 | 1,747 at the second | miss after two attempts, best -0.7 ps of hold slack at BC at the output m_tag[5] after routing at a 20 ps margin. The second, at 40 ps, stopped at the clock tree at the repair's buffer limit. The config now also repairs it in rounds, which has not run | 35 min, 1 thread |
 | rsl_tokenize:NUM_LANES=3 | aaf02b2 | 9,132 | +1142 | +20 | 1.176 | 2,774 | pass, all 1,321 flops with clip activity | 41 min, 1 thread |
 | rsl_proxy_drain | ebb007e | 10,445 | +699 | +3 | 1.005 | 24 | pass, 1,494 of 1,496 flops with clip activity | 35 min, 1 thread |
-| rsl_fifo:WIDTH=648,DEPTH=4 | | | | | | | not laid out on the current constraints | |
+| rsl_fifo:WIDTH=648,DEPTH=4 | 17d5b26 | 13,382 | +633 | +17 | 1.823 | 4,987 | pass, 2,601 of 2,603 flops with clip activity | 29 min, 2 threads |
 | rsl_ent_word:NUM_LANES=3 | | | | | | | not laid out on the current constraints | |
 | rsl_sbuf_rd3:AHEAD_ROWS=64 | | | | | | | not laid out on the current constraints | |
 | rsl_sbuf_rd3 | | | | | | | not laid out on the current constraints | |
@@ -774,6 +774,7 @@ clock-tree figures on the current constraints.
 | rsl_ent_pack | clk | 1,694 | 201 | 26 | 112 | 14 |
 | rsl_tokenize:NUM_LANES=3 | clk | 1,321 | 172 | 14 | 91 | 8 |
 | rsl_qpre | clk | 1,035 | 203 | 28 | 118 | 19 |
+| rsl_fifo:WIDTH=648,DEPTH=4 | clk | 2,603 | 178 | 13 | 95 | 8 |
 
 ## Known issues
 
