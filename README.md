@@ -673,9 +673,11 @@ slacks and clock-tree lines as the sign-off does.
 
 The table lists every entry of `PNR_BLOCKS` and then every entry of
 `PNR_LANES3_BLOCKS`. Only the rows with a commit were laid out on the
-current constraints. Their figures come from `make pnr` or `make
-pnr-lanes3` with syn/config.mk of that commit, on RTL that is that of this
-tree. Slacks are the worst after detailed routing unless the row says
+current constraints. Their figures come from the scripts that `make pnr`
+runs (syn/pnr/layout.sh, signoff.sh and report.py, with the clips of `make
+pnr-vcd` and `make pnr-vcd-lanes3`), started block by block with
+syn/config.mk of that commit, on RTL that is that of this tree. Where two
+commits are named, the block's two attempts ran on them. Slacks are the worst after detailed routing unless the row says
 otherwise, power is the VCD total, hold buffers are those inserted at the
 clock tree and after global routing, and run time is the sum of the flow's
 step times.
