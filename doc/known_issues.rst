@@ -190,8 +190,8 @@ here. A release has none of the feature or corruption entries.
        cores (see Three-lane build), about 15 minutes of a 2-core run by
        those figures. The 2-core time with that change has not been
        measured, and neither has a 2-core run on an otherwise idle machine
-       (commit c051db6 took 98.8 minutes on one). On 8 cores the landing
-       run of commit 61f2819 passed in 37.7 minutes (2,260 s), past the
+       (commit c051db6 took 98.8 minutes on one). On 8 cores a clean-clone
+       run of commit 8b189f1 passed in 33.4 minutes (2,003 s), past the
        30-minute aim. A CI run whose cores are shared at equal weight with
        other work took longer than 120 minutes, and ``chain_lanes24`` then
        passed its task limit, so the run needs its cores to itself.

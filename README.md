@@ -470,7 +470,7 @@ placement come from synthesis only.
 | Every netlist target above, on the netlists of `make synth` of this tree's RTL (commit b57da58) | pass | every target and group passes, the proxy frame of netlist-top included. The targets ran as separate invocations in two streams beside layouts, the large netlist-top group split into rsl_sbuf, rsl_pack, and rsl_qsearch with rsl_fetch, with Verilator builds of 281 to 513 s at up to 4.2 GB | `make netlist-test` |
 | Netlist targets of the three-lane build, on the netlists of `make synth SYNTH_PARAMS="NUM_LANES=3"` of commits 5cf3292 and ad9791e, which predate the changes of rsl_csr and rsl_pack_wr at commits 6e7e8d8, aeb058e and dc1547e | pass | the six netlist-reset groups, netlist-reset-counter, netlist-code, netlist-rcount and all nine netlist-top groups pass, each netlist-top group with 6 of 6 frames. The groups of rsl_quant, rsl_ent and rsl_pwr, rsl_sbuf and one counter of each bank ran on commit fbb89e8 with up to 10 GB per build (Three-lane build) | `make netlist-test NETLIST_PARAMS="NUM_LANES=3"` |
 | CI run on 2 cores, `bash .ci/run` on a clean clone with an empty HOME, `CI_NPROC=2` and the run pinned to two cores | within the 120-minute CI limit | 122.1 minutes (7,323 s) on commit 53708d8, with layouts on the other six cores, a miss (Known issues, CI time). Later commits leave the three-lane sets out on two cores, which has not been timed | `.ci/run` |
-| CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | 37.7 minutes (2,260 s), the landing run of commit 61f2819 (no breakdown kept). A miss of the aim (Known issues, CI time) | `.ci/run` |
+| CI run on 8 cores, `bash .ci/run` on a clean clone with an empty HOME | 30 minutes | 33.4 minutes (2,003 s) on commit 8b189f1, beside a layout on 2 threads for its first 6 minutes: formal, then lint, elaboration, the tests and the mutant rows to 1,992 s, then coverage (4,921 of 4,921 lines, 1,972 of 1,976 branches, 167 of 167 cover points). A miss of the aim (Known issues, CI time) | `.ci/run` |
 
 The fill figure follows the definition in the bitstream format document: it
 leaves out slices coded at scale 1, which cannot spend more, and slices
